@@ -1,0 +1,634 @@
+Estragon-MIMO specification
+===========================
+
+Estragon-MIMO detects up to 16 uplink layers from 64 antennas. Sixteen slices
+of four antennas each turn time-domain samples into frequency-domain resource
+elements (REs), estimate the channel and form partial matched-filter and Gram
+sums. The combining network adds the sixteen partial sums. The LDL^H engine
+factors the regularized Gram matrix of every PRB, and the detection engine
+solves every data RE against the factor of its PRB. The SINR unit, the
+reciprocity calibration unit and the channel export unit are build options.
+
+The ports and registers are specified in the interface document, the number
+formats in the numerics document, and the internals of each unit in its own
+unit document. This document fixes what passes between the units, the central
+timeline, the RE schedule, the memories, the budgets, the error cases and the
+resets.
+
+Clock, reset and builds
+-----------------------
+
+The block has one clock, ``clk``, at 491.52 MHz (2,034 ps), and one
+asynchronous active-low reset, ``rst_n``, released through a reset
+synchronizer. While ``rst_n`` is asserted and for the synchronizer's two cycles
+after it is released, every READY and VALID output is low, so no port accepts
+a transfer. The memory behind the AXI4 master must be reset with ``rst_n``,
+because a burst cut by the hard reset cannot be completed.
+
+Three localparams in the build include file ``esm_build.vh`` enable the SINR
+unit, the calibration unit and the export unit. Two builds ship. The full
+build (``rtl/esm_full.f``) has all three and the base build
+(``rtl/esm_base.f``) has none. Both builds have the same ports. A left-out
+unit drives its outputs idle, its registers read as zero, and the ID register
+reports which options are present.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 10 58
+
+   * - Unit
+     - Module
+     - Instances
+     - Job
+   * - Register file
+     - esm_regs
+     - 1
+     - AXI4-Lite slave, descriptor banks, table RAMs, counters, interrupt,
+       datapath reset sequence
+   * - Slot scheduler
+     - esm_sched
+     - 1
+     - Central timeline, per-symbol control, RE control broadcast, backlog
+       issue
+   * - Ingest
+     - esm_ingest
+     - 16
+     - Slot alignment, per-antenna gain, saturation, CP removal,
+       misalignment check
+   * - FFT
+     - esm_fft
+     - 16
+     - Radix-2 front stage, two four-channel radix-2^2 SDF paths, reorder
+       RAM, block floating point
+   * - RE demapper
+     - esm_demap
+     - 16
+     - Subcarrier-order readout, normalization, pilot and data split, RE
+       buffer for pre-pilot data
+   * - Channel estimator
+     - esm_chest
+     - 16
+     - Pilot conjugate multiply, pilot hold RAM, despreading, smoothing,
+       noise, H RAM
+   * - Matched filter
+     - esm_mf
+     - 16
+     - 32 complex MACs for H^H y per RE and H^H H per PRB
+   * - Combining network
+     - esm_comb
+     - 1
+     - 16-way pipelined sum with exponent alignment, tag check, noise sum
+   * - LDL^H engine
+     - esm_ldl
+     - 1
+     - Regularization, interleaved 16x16 LDL^H, reciprocals, pivot floor,
+       factor RAM
+   * - Detection engine
+     - esm_det
+     - 1
+     - Forward substitution, diagonal scaling, back substitution, rounding,
+       output queues
+   * - SINR unit
+     - esm_sinr
+     - option
+     - L^-1, diagonal of the regularized inverse, SINR stream
+   * - Calibration
+     - esm_cal
+     - option
+     - Response RAM, least-squares sweeps, correction RAM
+   * - Export
+     - esm_export
+     - option
+     - Calibrated channel per PRB to memory over the AXI4 master
+
+``esm_slice`` contains one ingest, FFT, demapper, estimator and matched
+filter. ``esm_top`` contains the register file, the scheduler, sixteen slices,
+the combining network, the LDL^H engine, the detection engine and the
+options.
+
+What passes between the units
+-----------------------------
+
+Every signal named below is a port of the unit that drives it, with the unit
+prefix of that unit. The field layouts are localparams in ``rtl/include``
+(``esm_tag.vh``, ``esm_link.vh``, ``esm_desc.vh``, ``esm_factor.vh``,
+``esm_tuser.vh``) and the fixed latencies are in ``esm_timing.vh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - From, to
+     - Signals
+     - Content
+   * - esm_regs to all
+     - ``reg_desc0``, ``reg_desc1``, ``reg_active_bank``
+     - Both descriptor banks as flat buses (``esm_desc.vh``) and the index
+       of the active bank. A unit selects a bank with the bank bit that
+       travels with its symbol.
+   * - esm_regs to esm_sched
+     - PRB table and pilot RAM read ports
+     - The scheduler is the only datapath reader of the two table RAMs.
+       Each answers one cycle after the request.
+   * - esm_regs to units
+     - ``reg_dp_clear``
+     - Synchronous clear of every datapath unit during a datapath reset.
+   * - units to esm_regs
+     - event pulses
+     - One pulse per counted event (table in the interface document).
+   * - esm_sched to esm_regs
+     - ``sch_bank_release``
+     - The retiring bank is no longer read by any unit.
+   * - esm_sched to ingest
+     - ``sch_sym_*``
+     - Symbol window: one pulse at the nominal first sample of every
+       symbol, with the symbol number, slot number, CP length, FFT size,
+       cadence, descriptor bank and symbol type.
+   * - ingest to FFT
+     - ``ing_*``
+     - Body samples, one per cycle at most, antennas interleaved 0 to 3,
+       with first and last sample markers, FFT size, symbol number, slot
+       number and a symbol ok flag.
+   * - FFT to demapper
+     - reorder RAM read port
+     - The demapper reads one bin (four antennas of 24-bit samples) every
+       second cycle, with the four exponents and the symbol identity and
+       ok flag of the symbol the RAM holds.
+   * - esm_sched to demapper
+     - ``sch_re_valid``, ``sch_re_tag``, ``sch_re_ctl``
+     - One RE every second cycle at most: tag (``esm_tag.vh``) and RE
+       control (``esm_tag.vh``): active subcarrier index, FFT bin, pilot
+       value, comb position, layer mask and allocation boundaries of the
+       PRB, RE buffer region, first and last markers.
+   * - demapper to estimator
+     - ``dmp_pilot_*``
+     - Pilot and calibration REs: four 16-bit complex samples, four
+       exponents, ok flag, tag and RE control, ``LAT_DMP`` cycles after the
+       scheduler issued them.
+   * - demapper to matched filter
+     - ``dmp_data_*``
+     - Live and backlog REs in the same form, ``LAT_DMP`` cycles after
+       issue.
+   * - estimator to matched filter
+     - ``che_h_*``
+     - The H matrix of one PRB for the Gram: eight consecutive words of
+       eight 32-bit coefficients (word ``w`` holds antenna ``w/2``, layers
+       ``8(w%2)`` to ``8(w%2)+7``), the PRB exponent and the noise partial,
+       ``LAT_CHE_H`` cycles after the PRB's first pilot RE left the
+       demapper.
+   * - matched filter to estimator
+     - H RAM read port
+     - The matched filter loads a PRB's H from the H RAM (eight words) once
+       per PRB of data REs.
+   * - matched filter to combining
+     - ``mf_link`` (``esm_link.vh``)
+     - Per cycle: eight complex 24-bit lanes, exponent, tag, part index, ok
+       flag, and on Gram part 0 the noise partial.
+   * - esm_sched to combining
+     - ``sch_cmb_*``
+     - The expected tag and part of every link cycle, aligned to the link,
+       and the PRB layer mask for Gram words.
+   * - combining to LDL^H
+     - ``cmb_gram_*``
+     - Summed Gram words with exponent, noise sum with antenna count,
+       layer mask, incomplete flag and tag.
+   * - combining to detection
+     - ``cmb_re_*``
+     - Summed H^H y words with exponent, incomplete flag and tag.
+   * - LDL^H to detection
+     - factor RAM read port
+     - Fourteen 512-bit words per PRB (``esm_factor.vh``), requested by PRB
+       and bank.
+   * - LDL^H to esm_sched
+     - ``ldl_ready_*``
+     - Number of PRBs of the current factor bank whose factor is written.
+   * - esm_sched to detection
+     - ``sch_pf_*``
+     - Prefetch of the next data PRB (tag of its first RE), ``LAT_PREFETCH`` cycles before its
+       first RE is issued. The matched filter loads H and the detection engine the factor.
+   * - detection to esm_sched
+     - ``det_bl_credit``
+     - One pulse per backlog beat that leaves the backlog queue.
+
+Timeline and lockstep
+---------------------
+
+Each input port carries four antennas interleaved (antenna 0 to 3), one
+32-bit sample per TVALID. The cadence ``c`` of the active descriptor is the
+number of cycles per port sample (1, 2 or 4). At 4096 points the nominal
+cadence is 1, at 2048 it is 2 and at 1024 it is 4, and a cadence of 1 is
+legal at any size.
+
+The scheduler starts a slot timeline at every accepted ``slot_strobe``. The
+nominal first sample of the slot (antenna 0, first CP sample of symbol 0) is
+due ``SLOT_START_DELAY`` cycles after the cycle in which ``slot_strobe`` is
+high. Symbol ``s`` occupies ``4 (CP_s + N)`` port samples, where ``CP_s`` is
+entry ``s`` of the descriptor's CP table in samples per antenna. Symbol 0
+normally has the long CP, but the table decides. With ``S_s`` the sum of
+``4 (CP_k + N)`` over ``k < s``:
+
+* the nominal first sample of symbol ``s`` is due in cycle
+  ``t0 + c S_s``, where ``t0`` is the nominal first sample of the slot;
+* ``T_s``, the cycle in which the last body sample of symbol ``s`` (antenna
+  3) is due, is ``t0 + c (S_s + 4 (CP_s + N)) - c``;
+* the readout of symbol ``s`` starts at ``T_s + R_N``, with ``R_N`` from
+  ``esm_timing.vh`` (2,256, 4,304 and 8,400 at 1024, 2048 and 4096 points).
+
+The slot ends at ``t0 + c S_14``. A strobe that arrives before the current
+slot's last symbol is due (before ``T_13``) is early: it is ignored and
+counted. A slot whose strobe does not come leaves the timeline idle after its
+last symbol.
+
+Each slice's ingest and FFT run on their own port's samples. A port may lead
+or lag the central timeline by up to 64 cycles (``PORT_SKEW_MAX``). Ingest
+accepts a symbol whose first-sample marker (``tuser[0]``) arrives within 64
+cycles of the symbol window pulse and whose symbol number (``tuser[4:1]``)
+matches the window's. Everything after the FFT reorder RAM runs in lockstep on
+the central timeline, so the combining network sees the same RE from every
+slice in the same cycle. Slice control never depends on slice data. A slice
+whose symbol is missing or misaligned still takes part in every cycle with
+zero data and a cleared ok flag.
+
+A missing slice must not bias detection silently. A slice that misses any
+pilot symbol of an occasion writes zero H and a zero noise share for that
+occasion, so the Gram, the matched filter and the noise estimate all exclude
+its antennas and the factor is exact zero-forcing over the remaining antennas.
+A slice that misses a data symbol after its occasion leaves the Gram
+inconsistent with the matched filter for that symbol. The combining network
+ORs the inverted ok flags into the incomplete flag, every RE of that symbol
+carries the incomplete flag in TUSER, and the event is counted. Masked
+antennas are zeroed at ingest and count as absent everywhere, calibration
+included.
+
+FFT
+---
+
+The FFT starts with a radix-2 decimation-in-frequency butterfly whose N/2
+delay per antenna sits in SRAM. During the second half of the symbol the sum
+output feeds path A and the difference output, rotated by ``W_N^n``, feeds
+path B. Each path is a four-channel interleaved radix-2^2 SDF of N/2 points,
+so path A yields the even bins and path B the odd bins. Both paths start their
+output at ``T_s`` and, because they advance every cycle while draining,
+finish at about ``T_s + 2N``. Input samples with odd index are negated, so bin
+order is subcarrier order (bin ``N/2`` is DC).
+
+Both paths write the reorder RAM, banked by even and odd bin, one word holding
+the four antennas of one bin. The reorder RAM is single-buffered: the readout
+of symbol ``s`` ends before the paths of symbol ``s+1`` begin writing at
+``T_{s+1}``. This holds within a slot at every size and legal cadence, and
+across a slot boundary the commit check below keeps it.
+
+RE schedule after the FFT
+-------------------------
+
+The post-FFT datapath moves one RE (four antennas) every two cycles. The
+scheduler starts the readout of symbol ``s`` at ``T_s + R_N`` and walks the
+active subcarriers ``k = 0`` to ``12 n_PRB - 1`` in order, RE ``k`` in cycle
+``T_s + R_N + 2k``, reading FFT bin ``first_bin + k``. RE ``k`` belongs to
+PRB ``k / 12`` and has subcarrier ``k % 12`` within it. The readout of a
+symbol therefore always occupies the same cycles relative to ``T_s``,
+whatever the masks or allocation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Symbol
+     - Tag kind
+     - Readout goes to
+   * - data after a pilot occasion (live)
+     - LIVE
+     - matched filter, combining, detection, layer output
+   * - data before the slot's first occasion (at most three)
+     - PRE_PILOT
+     - RE buffer region 0, 1 or 2 in order of appearance
+   * - first pilot symbol of a two-symbol occasion
+     - PILOT_FIRST
+     - estimator and its pilot hold RAM
+   * - last pilot symbol of an occasion
+     - PILOT_LAST
+     - estimator, H RAM, Gram in the matched filter, combining, LDL^H
+   * - calibration
+     - CAL
+     - estimator and calibration accumulation (full build)
+   * - empty, or data with no occasion before it in the slot
+     - none
+     - nothing is read
+
+A data symbol after the slot's last occasion uses the factor bank of that
+occasion. A data symbol before the first occasion goes to the RE buffer and is
+detected later from the factor of the slot's first occasion.
+
+Pilots
+~~~~~~
+
+Pilots sit on a comb of 2 or 4 (``comb4``). Layer ``l`` uses comb offset
+``o_l``, frequency code ``f_l`` and time code ``t_l`` from the descriptor.
+The pilot REs of offset ``o`` are the active subcarriers ``k`` with
+``k % C = o``. Their pilot index is ``i = k / C``, counted from the carrier's
+first active subcarrier, and the frequency cover code of layer ``l`` has sign
+``(-1)^(f_l i)``. The time cover code has sign ``(-1)^(t_l u)`` in pilot
+symbol ``u`` (0 or 1) of a two-symbol occasion. With ``tcode_en`` clear, the
+two symbols of an occasion are averaged and ``t_l`` is ignored. Pilot values
+come from the pilot RAM page that the descriptor gives the symbol, entry
+``k``. Every layer of the mask must have a distinct (offset, frequency code,
+time code) triple, which the commit checks.
+
+Despreading never runs across a PRB edge. In comb 4 each offset has three
+pilots per PRB (numbered 0, 1 and 2 within the PRB) and is despread with the
+overlapping pairs (0, 1) and (1, 2). In
+comb 2 each offset has six pilots per PRB, despread with the pairs (0, 1),
+(2, 3) and (4, 5). Within a PRB the signs of a pair follow the global pilot
+index, so a transmitter and the estimator agree in every PRB whatever the
+parity of the PRB's first pilot.
+
+Allocations and smoothing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each PRB has a 32-bit PRB table entry per descriptor bank: the layer mask
+(bits 15:0) and the allocation boundary bits (bits 31:16). Boundary bit ``l``
+set means that a new allocation of layer ``l`` starts at this PRB, so that two
+users that hold the same layer in adjacent PRB ranges are never mixed. An
+allocation of layer ``l`` is a maximal run of PRBs with mask bit ``l`` set,
+split before every PRB whose boundary bit ``l`` is set.
+
+The estimator smooths the per-PRB raw estimates of each layer with a 7-tap
+FIR across PRBs, evaluated at every PRB in the allocation. Taps never reach
+outside the allocation: with ``dl`` the number of PRBs of the allocation to
+the left of PRB ``P`` and ``dr`` the number to the right, each limited to 3,
+the coefficient set ``4 min(dl,3) + min(dr,3)`` is used, and taps beyond the
+allocation multiply zero. Set 15 is the interior set. The band edges are
+allocation edges like any other. The noise residual of a PRB uses only the
+PRB's own pilots.
+
+Matched filter and links
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The matched filter's 32 complex MACs compute H^H y (16 outputs, 64 products)
+for every data RE in two cycles, part 0 holding layers 0 to 7 and part 1
+layers 8 to 15, and the upper triangle of H^H H (136 entries, 544 products)
+in 17 cycles per PRB during the last pilot symbol, entries in row-major order
+of the upper triangle, eight per part. A PRB period is 24 cycles, so the
+matched filter is free seven cycles in every PRB period of a pilot symbol.
+
+Live REs reach the link ``LAT_DMP + LAT_MF_RE`` cycles after issue. The Gram
+of PRB ``P`` reaches the link ``LAT_DMP + LAT_CHE_H + LAT_MF_GRAM`` cycles
+after the issue of PRB ``P``'s first pilot RE. The scheduler keeps backlog
+issue out of the windows in which either can occur.
+
+Combining network
+~~~~~~~~~~~~~~~~~
+
+The combining network is a four-level tree with exponent alignment at each
+node and a fixed latency ``LAT_CMB``. It compares every slice's tag and part
+with the scheduler's own expected tag and part for that cycle. A slice that
+disagrees, or whose valid bit is low while the expected word is valid,
+contributes nothing (mantissa zero, empty exponent), the incomplete flag is
+set on the combined word, the event is counted once per cycle and raises the
+tag error status. A slice whose ok flag is clear contributes its zero data
+normally and sets the incomplete flag of an RE word. For Gram words the ok
+flags are not ORed in, because a slice that missed a pilot already
+contributes zero H. The noise partials and the antenna counts of Gram part 0
+are summed, and the noise is normalized by the number of valid unmasked
+antennas in the LDL^H engine.
+
+Backlog and output
+------------------
+
+The windows in which the matched filter is claimed by the timeline are fixed:
+the live readout windows, the last-pilot windows (from the first pilot RE
+issue to the last Gram) and the calibration windows. The scheduler issues
+backlog REs from the RE buffer in whole PRBs, symbol by symbol and in
+subcarrier order, only for PRBs whose factor is ready, only while the backlog
+queue has credit for the whole PRB, and only outside these windows. It stops
+issuing one PRB period before a window starts and resumes ``BACKLOG_GUARD``
+cycles after a pilot or calibration window ends. Live REs therefore never
+wait, and the matched filter and the combining input are never claimed twice
+in one cycle. Backlog REs are issued at one RE every two cycles, the rate of
+the detection engine.
+
+The layer output carries one RE of 16 layers per beat. Every PRB that has at
+least one layer is one packet of 12 beats, TLAST on the beat of subcarrier
+11. Within a symbol, REs leave in subcarrier order. Live and backlog packets
+interleave only at packet boundaries.
+
+The live queue holds 128 beats (the skid budget, 256 cycles of hold-off at
+the live rate) and is used by live beats alone. The backlog queue holds at
+least 160 beats and is credit-based, so backpressure stalls the backlog issue
+and never drops it. The output arbiter switches between the queues only after
+a TLAST beat and serves the live queue first.
+
+When a live beat finds the live queue full, that beat and the rest of its
+symbol are dropped, the symbol is counted once, and the next symbol starts
+normally. If the dropped beat was not the first of its PRB, the packet is
+closed by a null beat (TKEEP zero, TLAST, dropped flag in TUSER) for which one
+live queue entry is always kept free, so the packet already started ends and
+the arbiter has its boundary. A data symbol whose factor is not valid (no
+occasion, or the factor bank was not written) is dropped and counted. Data REs
+of a PRB with no layers produce no beat. Backlog still undrained when the next
+slot needs its RE buffer region is discarded and counted.
+
+Each PRB's output exponent comes from the peak of its 12 detected REs, so the
+detection engine holds one PRB before rounding to 16 bits.
+
+Memories and banks
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 36 30
+
+   * - Memory
+     - Where
+     - Size
+     - Use
+   * - FFT delay lines
+     - each slice
+     - about 24,600 samples
+     - front stage and the two paths
+   * - Reorder RAM
+     - each slice
+     - 4,096 bins x 4 antennas x 48 bits
+     - even and odd banks
+   * - RE buffer
+     - each slice
+     - 3 regions x 3,276 REs x 4 antennas x 32 bits, with exponents
+     - one region per pre-pilot symbol
+   * - Pilot hold RAM
+     - each slice
+     - 3,276 REs x 4 antennas of products
+     - first symbol of a two-symbol occasion
+   * - H RAM
+     - each slice
+     - 2 banks x 273 PRBs x 64 coefficients x 32 bits, with exponents
+     - one bank per pilot occasion
+   * - Factor RAM
+     - esm_ldl
+     - 2 banks x 273 PRBs x 14 words x 512 bits
+     - one bank per pilot occasion
+   * - Descriptor banks
+     - esm_regs
+     - 2 banks of registers, PRB table and 4 pilot pages
+     - swap only at a slot strobe
+   * - Output queues
+     - esm_det
+     - live 128 beats (plus the null-beat entry), backlog 160 beats
+     -
+
+The H RAM bank and factor bank of an occasion are chosen by the occasion's
+``hbank`` bit, which alternates with every occasion, across slots too. A bank
+is rewritten only after its backlog, SINR and export readers are done or have
+been aborted and counted.
+
+Descriptor banks
+~~~~~~~~~~~~~~~~
+
+Software writes the shadow bank and commits it. At a slot strobe a committed
+shadow becomes active and the bank that was active becomes retiring. Without a
+committed shadow the active descriptor carries into the next slot. A retiring
+bank stays in use until the scheduler reports that its last symbol has left
+every unit that reads it (readout, estimator pipeline and backlog), or until a
+datapath reset, and is then released to software as the new shadow. Every
+symbol carries its descriptor bank bit through the pipeline.
+
+A commit is checked before it is accepted. A failing commit returns SLVERR and
+leaves a status code (the interface document lists the codes). The checks are:
+
+* a legal FFT size, a cadence of 1, 2 or 4, ``1 <= n_PRB``,
+  ``12 n_PRB <= N`` and ``first_bin + 12 n_PRB <= N``;
+* the readout fits its symbol: ``R_N + 2 * 12 n_PRB`` is at most
+  ``c 4 (CP_min + N)`` for the shortest symbol;
+* at most three data symbols before the first occasion, at most two
+  occasions, a two-symbol occasion in adjacent symbols, no data symbol
+  between the two symbols of an occasion;
+* a consistent pilot layer map: distinct (offset, frequency code, time code)
+  triples, offsets below the comb, time codes only in two-symbol occasions
+  with ``tcode_en``;
+* the calibration reference antenna is unmasked;
+* the transition from the descriptor it will follow (below).
+
+Transition check
+~~~~~~~~~~~~~~~~
+
+The new descriptor is checked against the descriptor that will be active
+when the new slot starts (the active one at the time of the commit). With the
+new slot's nominal first sample at cycle 0, the old slot's last symbol has
+``T_13 = -c_old``, because the old slot ends where the new one starts. The
+commit is accepted when both hold, each with a margin of 128 cycles for port
+skew:
+
+* the new slot's first symbol does not feed the FFT paths before the old last
+  symbol has drained: ``c_new (4 (CP_0 + N_new) - 2 N_new) > T_13 + 2 N_old +
+  128``;
+* the new first symbol's paths do not write the reorder RAM before the old
+  last symbol's readout ends: ``T_0(new) > T_13 + R_old + 24 n_PRB_old +
+  128``.
+
+Every transition between nominal cadences passes. A faster cadence after a
+larger size can fail (4096 points followed by 1024 points at cadence 1) and is
+rejected.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Target
+     - Path
+     - Plan figure
+   * - Latency, 4096, 273 PRBs, 16 layers, at most 17,700 cycles
+     - FFT drain to ``T_s + 8,300``, readout from ``T_s + 8,400`` for 6,552
+       cycles, demapper, matched filter, combining, detection and output
+       about 300
+     - last beat near ``T_s + 15,250``
+   * - Latency spread, at most 32 cycles
+     - fixed readout slots per subcarrier
+     - 0 without backpressure
+   * - Factor readiness, 16 layers, at most 2,500 cycles
+     - smoothing look-ahead (96), estimator pipeline, Gram (17), combining,
+       LDL^H queue and factoring
+     - under 1,500
+   * - LDL^H throughput
+     - one 16-layer factor every 24 cycles, about 40 complex MACs
+     - pivot chain hidden by interleaving at least 18 PRBs
+   * - Detection
+     - 240 complex multiplies per RE in two cycles
+     - about 120 multipliers
+
+Error cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Case
+     - Outcome
+     - Counter
+   * - Port symbol marker outside its window, wrong symbol number, missing,
+       or a new marker before the body ends
+     - The symbol is dropped in that slice, which carries zeros and a
+       cleared ok flag for it
+     - MISALIGN (per slice)
+   * - Input sample saturates at the gain
+     - Saturated to the 16-bit range
+     - SAT (per antenna)
+   * - Early slot strobe
+     - Ignored
+     - STROBE_ERR
+   * - Slice tag or part disagrees with the scheduler
+     - Slice zeroed in that cycle, incomplete flag
+     - TAG_ERR
+   * - Slice ok flag clear in a data RE
+     - Incomplete flag on the RE
+     - INCOMPLETE (per symbol)
+   * - Pivot below the floor
+     - Clamped to the floor, flagged in the factor and TUSER
+     - FLOOR (per PRB)
+   * - Live beat finds the live queue full
+     - Rest of symbol dropped, cut packet closed by a null beat
+     - LIVE_DROP (per symbol)
+   * - Data symbol without a valid factor
+     - Symbol dropped
+     - NO_FACTOR (per symbol)
+   * - Backlog undrained when its RE buffer region is needed
+     - Remaining backlog of that symbol discarded
+     - BACKLOG_DISCARD (per symbol)
+   * - Detected value saturates at 16 bits
+     - Saturated
+     - OUT_SAT (per beat)
+   * - Input sample during a datapath reset
+     - Discarded
+     - RESET_DISCARD (per sample)
+   * - Failing commit
+     - SLVERR, bank stays writable
+     - status code
+
+Resets
+------
+
+The hard reset ``rst_n`` returns every unit to its reset state, including
+the register file, and drops every transfer in flight (see the clock section).
+
+The datapath reset is requested by a register bit and reported by a done
+status bit. It proceeds in this order:
+
+1. Intake stops at once. Ingest discards input samples and counts them until
+   the reset ends.
+2. Each master port is brought to a clean boundary. The layer and SINR
+   streams keep a pending beat valid until it is accepted, then close an open
+   packet with one null beat (TKEEP zero, TLAST, flush flag in TUSER). The
+   export master completes any AXI4 burst it has started, with the remaining
+   beats at WSTRB zero, and waits for its write responses.
+3. Every unit except the register file is cleared synchronously by
+   ``reg_dp_clear`` for 16 cycles. Retiring descriptor banks are released,
+   the configuration stays intact, and counters keep their values.
+4. Done is set. The next slot strobe starts a new timeline.
+
+The AXI4-Lite port stays up throughout. No stream beat is accepted or
+presented while ``reg_dp_clear`` is asserted.
