@@ -1,0 +1,14 @@
+// ASAP7 fakeregfile 32x46 black box
+
+module fakeregfile_32x46 (
+    input rclk,
+    input ren_in,
+    input [4:0] raddr_in,
+    output [45:0] rdata_out,
+    input wclk,
+    input wen_in,
+    input [4:0] waddr_in,
+    input [45:0] wdata_in,
+    input [45:0] wmask_in
+);
+endmodule

@@ -1,0 +1,22 @@
+// Reset synchronizer
+
+module esm_rst_sync (
+    input  clk,
+    input  rst_n,
+    output sync_rst_n
+);
+
+  reg [1:0] sync_q;
+
+  // Assert at once, release after two clock edges
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_q <= 2'b00;
+    end else begin
+      sync_q <= {sync_q[0], 1'b1};
+    end
+  end
+
+  assign sync_rst_n = sync_q[1];
+
+endmodule

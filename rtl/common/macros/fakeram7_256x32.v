@@ -1,0 +1,27 @@
+// ASAP7 fakeram 256x32 model
+
+module fakeram7_256x32 (
+    input clk,
+    input ce_in,
+    input we_in,
+    input [7:0] addr_in,
+    input [31:0] wd_in,
+    output reg [31:0] rd_out
+);
+
+  reg [31:0] mem[0:255];
+  integer i;
+
+  // Clear the array and output so that a read never returns X
+  initial begin
+    for (i = 0; i < 256; i = i + 1) mem[i] = {32{1'b0}};
+    rd_out = {32{1'b0}};
+  end
+
+  // Write, or read with rd_out held on a write and while ce_in is low
+  always @(posedge clk) begin
+    if (ce_in && we_in) mem[addr_in] <= wd_in;
+    if (ce_in && !we_in) rd_out <= mem[addr_in];
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+`verilator_config
+
+// Each waiver names its rule and file, with the reason above it
