@@ -1,0 +1,76 @@
+# Estragon-MIMO make targets
+
+SHELL := /bin/bash
+
+BUILD ?= full
+SEED ?= 1
+OUT ?= build/sim
+TB ?=
+F ?=
+SIMARGS ?=
+TESTS ?=
+JOBS ?= $(shell nproc)
+VSIM_JOBS ?= 2
+
+BUILDS := full base
+BUILD_LIST = rtl/esm_$(BUILD).f
+MACRO_MODELS := rtl/macros_sim.f
+MACRO_STUBS := rtl/macros_bb.f
+MACRO_NAMES := $(basename $(notdir $(shell cat $(MACRO_STUBS) 2>/dev/null)))
+CHECKERS := $(wildcard dv/checkers/*.sv)
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+# Modules of a build list, each elaborated alone until esm_top exists
+list_modules = $(basename $(notdir $(filter %.v,$(shell cat $(1) 2>/dev/null))))
+has_top = $(filter esm_top,$(call list_modules,$(1)))
+
+include tools/tools.mk
+
+.PHONY: lint elab sim vsim test
+
+# Lint each build with Verilator and slang
+lint: $(addprefix lint-,$(BUILDS))
+
+# Elaborate each build in synthesis, with the macros as black boxes
+elab: $(addprefix elab-,$(BUILDS))
+
+lint-%:
+	@test -f rtl/esm_$*.f || { echo "lint: rtl/esm_$*.f is missing"; exit 1; }
+	@echo "lint: $* build, Verilator"
+	@if [ -n "$(call has_top,rtl/esm_$*.f)" ]; then top="--top-module esm_top"; \
+	else echo "lint: no esm_top in rtl/esm_$*.f, every top-level module is linted"; \
+	  top="-Wno-MULTITOP"; fi; \
+	verilator --quiet --lint-only -Wall $$top $(LINT_WAIVERS) -f rtl/esm_$*.f -f $(MACRO_MODELS)
+	@echo "lint: $* build, slang"
+	@top="$(if $(call has_top,rtl/esm_$*.f),--top esm_top)"; \
+	slang -q $$top -f rtl/esm_$*.f -f $(MACRO_MODELS)
+
+elab-%:
+	@test -f rtl/esm_$*.f || { echo "elab: rtl/esm_$*.f is missing"; exit 1; }
+	@test -f $(MACRO_STUBS) || { echo "elab: $(MACRO_STUBS) is missing"; exit 1; }
+	@tops="$(or $(call has_top,rtl/esm_$*.f),$(call list_modules,rtl/esm_$*.f))"; \
+	test -n "$$tops" || { echo "elab: rtl/esm_$*.f lists no module"; exit 1; }; \
+	for top in $$tops; do \
+	  echo "elab: $* build, top $$top"; \
+	  $(SYN_LINT) --top $$top -f rtl/esm_$*.f -f $(MACRO_STUBS) 2>&1 || exit 1; \
+	done
+
+# Run one testbench: TB, F, SEED, BUILD, SIMARGS and OUT
+sim:
+	@test -n "$(TB)" -a -n "$(F)" || { echo "sim: set TB and F"; exit 1; }
+	@mkdir -p $(OUT)
+	@set -o pipefail; $(SIM_RUN) 2>&1 | tee $(OUT)/sim.log
+
+# Run one testbench through Verilator, with the same variables
+vsim:
+	@test -n "$(TB)" -a -n "$(F)" || { echo "vsim: set TB and F"; exit 1; }
+	@mkdir -p $(OUT)
+	@set -o pipefail; \
+	verilator --binary --timing --assert --timescale 1ns/1ps -j $(VSIM_JOBS) \
+	  --top-module $(TB) -Mdir $(OUT)/verilator -o sim \
+	  -f $(BUILD_LIST) -f $(MACRO_MODELS) $(CHECKERS) -f $(F) 2>&1 | tee $(OUT)/build.log
+	@set -o pipefail; $(OUT)/verilator/sim +verilator+seed+$(SEED) $(SIMARGS) 2>&1 | tee $(OUT)/sim.log
+
+# Run dv/tests.list, or the tests whose names match the regular expression TESTS
+test:
+	@python3 dv/run_tests -j $(JOBS) $(if $(TESTS),--tests '$(TESTS)')
