@@ -531,6 +531,58 @@ Every transition between nominal cadences passes. A faster cadence after a
 larger size can fail (4096 points followed by 1024 points at cadence 1) and is
 rejected.
 
+Options
+-------
+
+The options are not built yet. Their rules are fixed here so that the rest of
+the block leaves room for them.
+
+SINR unit
+~~~~~~~~~
+
+The SINR unit reads each factor after its occasion, forms L^-1 and the
+diagonal of the regularized inverse, and sends one beat per PRB that has at
+least one layer (16 layers, pivot-floor flags in TUSER) on the SINR stream
+before the factor bank is reused. If the SINR stream is held off that long,
+the rest of the occasion is dropped and counted.
+
+Calibration
+~~~~~~~~~~~
+
+A calibration slot has calibration symbols in which one antenna group (the
+four antennas of one slice) transmits a pilot from the pilot RAM while every
+other slice receives. The four antennas of the group transmit on the four
+comb offsets. Each group transmits in four calibration symbols, and its
+antennas step through the four comb offsets from one symbol to the next
+(antenna ``a`` uses offset ``(a + u) % 4`` in the group's symbol ``u``). The
+responses of the four symbols are accumulated together per subband, so both
+directions of every antenna pair are measured over the same subcarriers and a
+path or chain delay does not turn into a phase error of the correction.
+
+The unit keeps a valid bit for every pair of transmitting group and receiving
+slice. A missed or misaligned symbol in the receiving slice, or a transmitting
+group whose symbols were not all received, clears it. A pair of antennas
+enters the least-squares sums only when both directions are valid, and masked
+antennas never enter. The sweeps run in ascending antenna order with the
+reference antenna held at 1, for the configured number of sweeps::
+
+   b_i = sum_j b_j h(i->j) conj(h(j->i)) / sum_j |h(j->i)|^2
+
+An excluded pair is reported in the calibration status, and an antenna left
+with no valid pair keeps its previous correction and is flagged. Corrections
+are double-buffered, so an export never mixes two solutions.
+
+Export
+~~~~~~
+
+Export reads each occasion's H RAM bank from all slices, multiplies by the
+correction of the PRB's subband, and writes 4 KB of coefficients per PRB
+(64 antennas x 16 layers x 32 bits) to a ring of occasion regions through the
+AXI4 master, in bursts that never cross 4 KB, with a separate exponent table
+per region. The estimator's rewrite of a bank is compared with the export's
+position PRB by PRB, so an export is aborted only where the rewrite overtakes
+it. Write errors and overtaken exports are counted and interrupt.
+
 Budgets
 -------
 

@@ -1,0 +1,185 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below is a failing case worked
+through the plan. The plan was fixed for every one of them, and the
+specification carries the fix. A covering test marked pending does not exist
+yet. The test plan lists every test by name.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - DR-1
+     - A 4096-point slot followed by a 1024-point slot at cadence 1. The new
+       symbol 0 reaches the FFT paths about 5,800 cycles before the old
+       symbol 13 has drained and overwrites the reorder RAM during its
+       readout. Each descriptor passes its own check.
+     - serious
+     - A commit is also checked against the descriptor it will follow.
+     - ``regs_commit`` (register test), ``top_transition`` pending
+   * - DR-2
+     - Port 5 dies after the occasion. Its Gram share stays in the factor
+       while its matched-filter share is zero, about -17 dB error on every
+       layer with no flag. A missed first pilot symbol mixes layers.
+     - serious
+     - Zero H and noise share for a slice that misses any pilot symbol,
+       noise normalized by valid antennas, incomplete flag and counter for a
+       missed data symbol.
+     - ``top_dead_port``, ``top_drop_data_symbol``, ``top_masked_antenna``
+       pending
+   * - DR-3
+     - Backlog fills a shared output queue during a hold-off that ends just
+       into a live window, so the live symbol is dropped while backlog
+       survives. 128 credits also cap the drain rate.
+     - serious
+     - Separate live queue (128 beats) and credit-based backlog queue (160
+       beats), arbiter at packet boundaries, live first.
+     - ``top_holdoff_drain`` pending
+   * - DR-4
+     - Software rewrites a committed shadow after a passing commit, and an
+       unchecked descriptor becomes active at the strobe.
+     - serious
+     - Writes to committed, active or retiring banks get SLVERR, an
+       uncommit command, the swap wins over a same-cycle write.
+     - ``regs_banks`` (register test), formal bank proof pending
+   * - DR-5
+     - A soft reset while the sink holds TREADY low drops TVALID without a
+       handshake, leaves a packet open and never releases the retiring bank.
+     - serious
+     - Soft reset as request and done, pending beats completed, packets
+       closed by a null beat, export bursts completed, retiring bank
+       released.
+     - ``regs_dp_reset`` (register sequence), ``top_soft_reset`` and
+       ``top_hard_reset`` pending
+   * - DR-6
+     - Pre-pilot data with a two-symbol occasion. Backlog issue starts while
+       the last Grams still need the matched filter.
+     - serious
+     - Backlog only outside live, last-pilot and calibration windows, with a
+       guard after each pilot window. A bound checker asserts single claims.
+     - ``sched_backlog`` (scheduler test), checker in every top-level test
+   * - DR-7
+     - Correlation 0.998 (condition number about 1,000) at 35 dB SNR. 16-bit
+       Gram, matched-filter and L words miss the 40 dB target.
+     - serious
+     - At least 24-bit mantissas from the matched filter to the detection
+       datapath, three-stage multipliers, PRB peak output exponent.
+     - ``ldl_unit`` (condition 1,000), ``top_accuracy_cond1000`` pending
+   * - DR-8
+     - The held first pilot symbol needs a second pilot value per RE, so the
+       pilot RAM is busy every cycle.
+     - minor
+     - The first pilot symbol is conjugate-multiplied before it is held.
+     - ``chest_unit`` (two-symbol occasion with two pages)
+   * - DR-9
+     - 4 KB of coefficients per PRB leave no room for exponents in the export
+       record.
+     - minor
+     - Separate exponent table per region.
+     - export test pending (option not built)
+   * - DR-10
+     - The smoothing look-ahead reaches PRB k+3, 96 cycles later, not 72.
+     - minor
+     - Budget corrected to 96.
+     - readiness measurement in ``top_full_slot_4096`` pending
+   * - DR-11
+     - AXI4-Lite answered during the hard reset, and a cut burst completed
+       later against the old address.
+     - minor
+     - No port accepts a transfer during the hard reset. The memory behind
+       the AXI4 master is reset with ``rst_n``.
+     - ``regs_reset`` (register test), ``top_hard_reset`` pending
+   * - DR-12
+     - SINR beats of PRBs with a clamped pivot were not flagged.
+     - minor
+     - Pivot-floor flags on the SINR stream.
+     - SINR test pending (option not built)
+   * - DR-13
+     - A masked calibration reference leaves the sweeps without an anchor,
+       and one correction RAM lets an export mix two solutions.
+     - minor
+     - Commit rejects a masked reference. Corrections are double-buffered.
+     - ``regs_commit`` (masked reference), calibration test pending
+   * - DR-14
+     - A tag check against slice 0 zeroes the 15 good slices when slice 0 is
+       the faulty one.
+     - minor
+     - Every slice is compared with the scheduler's delayed copy.
+     - ``comb_unit`` (mismatch on slice 0), formal tag proof
+   * - DR-15
+     - One-symbol occasions at symbols 12, 13 and 0 rewrite an H bank before
+       a legal export under backpressure has finished.
+     - minor
+     - Rewrite and export positions compared PRB by PRB.
+     - export test pending (option not built)
+
+Second review
+-------------
+
+A second reading of the plan and the requirements found the cases below.
+Nothing was run for them. Each held for the plan, and the specification now
+settles it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - SR-1
+     - Layer 3 is allocated in PRBs 0 to 99 only. The smoothing FIR takes
+       three sevenths of the PRB 99 estimate from PRBs without its pilots, so
+       H is 0.57 of its true value. A second user taking layer 3 from PRB 100
+       leaves the mask unchanged and mixes two channels.
+     - serious
+     - Allocation boundary bits per PRB and layer in the PRB table. Taps
+       stop at allocation edges, which use the edge coefficient sets, and
+       the noise residual uses only the PRB's own pilots.
+     - ``chest_unit`` (boundary inside a mask), ``top_alloc_edge`` pending
+   * - SR-2
+     - A live overflow cuts a PRB short. The arbiter waits for a PRB end that
+       was dropped, backlog stalls, and the demapper cannot find the cut.
+     - serious
+     - TLAST ends every PRB packet. A reserved live queue entry holds a null
+       beat (TKEEP zero, TLAST, dropped flag) that closes a cut packet.
+     - ``det_unit`` (overflow with null beat), ``top_holdoff_drain`` pending
+   * - SR-3
+     - Comb 4 gives three pilots per PRB and 819 across the carrier. Where
+       frequency-code pairs start was not defined, so a transmitter and the
+       estimator can disagree and invert a layer in every second PRB.
+     - serious
+     - The code sign follows the global pilot index parity, and each comb-4
+       PRB is despread with the overlapping pairs (0, 1) and (1, 2).
+     - ``chest_unit`` (comb 4, both codes, odd PRBs)
+   * - SR-4
+     - The four antennas of a group transmit on four comb offsets, so the two
+       directions of a pair are measured on different subcarriers. A 100 ns
+       delay gives 3.2 degrees of error against a 0.5 degree limit.
+     - serious
+     - Each group transmits in four calibration symbols, stepping its
+       antennas through all four offsets, and the responses are accumulated
+       together.
+     - calibration test against true gains with delay, pending (option not
+       built)
+   * - SR-5
+     - A slice misses the symbol in which a group transmits. Its h(i->j)
+       terms are zero while h(j->i) are measured, biasing b_i by 0.6 dB with
+       no flag.
+     - serious
+     - A valid bit per transmitting group and receiving slice. A pair enters
+       the sums only when both directions are valid, and exclusions are
+       reported in status.
+     - calibration test with a missed symbol, pending (option not built)
