@@ -7,3 +7,5 @@ rtl/common/esm_cmul2.v
 rtl/common/esm_cmul3.v
 rtl/common/esm_ram_sp.v
 rtl/common/esm_ram_1r1w.v
+rtl/slice/esm_ingest.v
+rtl/slice/esm_demap.v

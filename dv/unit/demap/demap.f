@@ -1,0 +1,3 @@
++incdir+rtl/include
++incdir+rtl/build/full
+dv/unit/demap/tb_esm_demap.sv

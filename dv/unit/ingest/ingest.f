@@ -1,0 +1,3 @@
++incdir+rtl/include
++incdir+rtl/build/full
+dv/unit/ingest/tb_esm_ingest.sv
