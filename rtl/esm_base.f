@@ -9,3 +9,11 @@ rtl/common/esm_ram_sp.v
 rtl/common/esm_ram_1r1w.v
 rtl/slice/esm_ingest.v
 rtl/slice/esm_demap.v
+rtl/sched/esm_sched.v
+rtl/sched/esm_sched_backlog.v
+rtl/sched/esm_sched_bank.v
+rtl/sched/esm_sched_issue.v
+rtl/sched/esm_sched_launch.v
+rtl/sched/esm_sched_link.v
+rtl/sched/esm_sched_queue.v
+rtl/sched/esm_sched_timeline.v
