@@ -237,16 +237,19 @@ normally has the long CP, but the table decides. With ``S_s`` the sum of
 * the readout of symbol ``s`` starts at ``T_s + R_N``, with ``R_N`` from
   ``esm_timing.vh`` (2,256, 4,304 and 8,400 at 1024, 2048 and 4096 points).
 
-The slot ends at ``t0 + c S_14``. A strobe that arrives before the current
-slot's last symbol is due (before ``T_13``) is early: it is ignored and
-counted. A slot whose strobe does not come leaves the timeline idle after its
-last symbol.
+The slot ends at ``t0 + c S_14``. A strobe that arrives more than
+``SLOT_START_DELAY`` cycles before the current slot ends is early: it is
+ignored and counted. A back-to-back strobe therefore arrives exactly
+``SLOT_START_DELAY`` cycles before the end. A slot whose strobe does not come
+leaves the timeline idle after its last symbol.
 
 Each slice's ingest and FFT run on their own port's samples. A port may lead
 or lag the central timeline by up to 64 cycles (``PORT_SKEW_MAX``). Ingest
 accepts a symbol whose first-sample marker (``tuser[0]``) arrives within 64
 cycles of the symbol window pulse and whose symbol number (``tuser[4:1]``)
-matches the window's. Everything after the FFT reorder RAM runs in lockstep on
+matches the window's. Because a leading port's marker is matched when the
+window pulse arrives, the CP of every symbol must span the lead: at least
+``64 / c + 1`` samples per antenna. Everything after the FFT reorder RAM runs in lockstep on
 the central timeline, so the combining network sees the same RE from every
 slice in the same cycle. Slice control never depends on slice data. A slice
 whose symbol is missing or misaligned still takes part in every cycle with
@@ -314,13 +317,16 @@ whatever the masks or allocation.
    * - calibration
      - CAL
      - estimator and calibration accumulation (full build)
-   * - empty, or data with no occasion before it in the slot
+   * - empty
      - none
      - nothing is read
 
-A data symbol after the slot's last occasion uses the factor bank of that
-occasion. A data symbol before the first occasion goes to the RE buffer and is
-detected later from the factor of the slot's first occasion.
+In a slot with at least one occasion, a data symbol before the first occasion
+goes to the RE buffer and is detected later from the factor of that occasion,
+and a data symbol after an occasion is live against the latest occasion. In a
+slot without an occasion, every data symbol is live against the latest
+occasion of an earlier slot, and the detection engine drops it when that
+factor is not valid.
 
 Pilots
 ~~~~~~
