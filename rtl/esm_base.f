@@ -17,3 +17,10 @@ rtl/sched/esm_sched_launch.v
 rtl/sched/esm_sched_link.v
 rtl/sched/esm_sched_queue.v
 rtl/sched/esm_sched_timeline.v
+rtl/tables/esm_twiddle_rom.v
+rtl/slice/esm_fft_rotate.v
+rtl/slice/esm_fft_stage.v
+rtl/slice/esm_fft_path.v
+rtl/slice/esm_fft_front.v
+rtl/slice/esm_fft_store.v
+rtl/slice/esm_fft.v
