@@ -171,3 +171,484 @@ SINR TUSER
    * - floored
      - 36:21
      - per-layer pivot floor flags
+
+Registers
+---------
+
+The AXI4-Lite slave decodes a 20-bit byte address. Every register is a
+32-bit word at an address that is a multiple of 4, and address bits 1:0 and
+``awprot`` and ``arprot`` are ignored. The names below are the localparams of
+``esm_regmap.vh``, the ``ESM_`` defines of ``sw/esm_regs.h`` and the
+constants of the testbench package ``esm_regs_pkg``.
+
+A write gets one of three responses. OKAY means that it took effect. SLVERR
+means that it was refused and changed nothing: a write to a read-only
+register, to the active window, to a bank that is committed, active or
+retiring, a table write with ``wstrb`` other than ``1111``, a failing commit
+and a refused command. DECERR means that nothing is mapped at the address. A
+read gets OKAY with the value, or DECERR with zero data at an unmapped
+address. Write-only registers read as zero. The register file takes one write
+and one read at a time, and reads never wait for writes.
+
+Within a register, ``wstrb`` selects the bytes that are written, and the
+other bytes keep their value. For a command or write-one-to-clear register the
+bytes not strobed count as zero. Reserved bits read as zero and ignore writes.
+
+Address map
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 54
+
+   * - Address
+     - Name
+     - Contents
+   * - ``0x00000``
+     - ``REG_CTRL_BASE``
+     - control and status registers, event counters
+   * - ``0x01000``
+     - ``REG_DESC_SHADOW_BASE``
+     - descriptor registers of the shadow bank
+   * - ``0x02000``
+     - ``REG_DESC_ACTIVE_BASE``
+     - descriptor registers of the active bank, read-only
+   * - ``0x04000``
+     - ``REG_PRB_SHADOW_BASE``
+     - PRB table of the shadow bank, entry ``p`` (0 to 272) at ``+ 4p``
+   * - ``0x05000``
+     - ``REG_PRB_ACTIVE_BASE``
+     - PRB table of the active bank, read-only
+   * - ``0x40000``
+     - ``REG_PILOT_SHADOW_BASE``
+     - pilot pages of the shadow bank, page ``g`` (0 to 3) entry ``k`` (0 to
+       3,275) at ``+ 0x4000 g + 4k``
+   * - ``0x50000``
+     - ``REG_PILOT_ACTIVE_BASE``
+     - pilot pages of the active bank, read-only
+
+Every other address is unmapped, and so are PRB entries from 273 and pilot
+entries from 3,276. The shadow windows always address the bank that is not
+active, whatever its state, so you can read a committed or retiring bank
+through them. A PRB table entry holds the layer mask in bits 15:0 and the
+allocation boundary bits in bits 31:16. A pilot entry holds I in bits 15:0
+and Q in bits 31:16. The table RAMs are not cleared by any reset.
+
+Control registers
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 40 14 18
+
+   * - Address
+     - Name
+     - Fields
+     - Reset
+     - Access
+   * - ``0x000``
+     - ``ID``
+     - 0 OPT_SINR, 1 OPT_CAL, 2 OPT_EXPORT (options of the build), 15:8
+       version ``0x01``, 31:16 block ID ``0xE5A7``
+     - options
+     - read-only
+   * - ``0x004``
+     - ``BANK_STATUS``
+     - 0 ACTIVE (active bank), 2:1 SHADOW_STATE (0 writable, 1 committed, 2
+       retiring), 31:16 SWAP_COUNT (swaps since the hard reset, wrapping)
+     - 0
+     - read-only
+   * - ``0x008``
+     - ``BANK_CMD``
+     - 0 COMMIT, 1 UNCOMMIT
+     - 0
+     - write-only
+   * - ``0x00C``
+     - ``COMMIT_STATUS``
+     - 7:0 CODE of the last commit command
+     - 0
+     - read-only
+   * - ``0x010``
+     - ``COMMIT_FAILS``
+     - 16:0, bit ``i`` set when check ``i`` failed in the last commit command
+     - 0
+     - read-only
+   * - ``0x014``
+     - ``STATUS``
+     - 15:0 sticky event bits (table below)
+     - 0
+     - write 1 to clear
+   * - ``0x018``
+     - ``IRQ_MASK``
+     - 15:0, bit set: the status bit drives ``irq``
+     - 0
+     - read-write
+   * - ``0x01C``
+     - ``DP_CTRL``
+     - 0 REQUEST (write 1 to start a datapath reset, reads 1 while it runs),
+       8 DONE (set when a sequence completes, cleared by the next request)
+     - 0
+     - write-only bit 0, read-only
+   * - ``0x020``
+     - ``CNT_CLEAR``
+     - 0 ALL (write 1 to clear every event counter)
+     - 0
+     - write-only
+   * - ``0x030``
+     - ``CAL_CTRL``
+     - 0 ENABLE, 8 SOLVED (read-only, set by a calibration solution, cleared
+       by any write of this register)
+     - 0
+     - read-write
+   * - ``0x034``
+     - ``EXPORT_CTRL``
+     - 0 ENABLE, 11:8 REGIONS (number of occasion regions in the ring)
+     - 0
+     - read-write
+   * - ``0x038``
+     - ``EXPORT_BASE``
+     - 31:12 base address of the export ring (4 KB aligned)
+     - 0
+     - read-write
+
+In the base build ``CAL_CTRL``, ``EXPORT_CTRL`` and ``EXPORT_BASE`` read as
+zero and take writes with OKAY and no effect.
+
+Event counters and status
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each counter is 32 bits, counts one per event pulse, stops at ``0xFFFFFFFF``
+and is read-only. ``CNT_CLEAR`` sets all of them to zero. The counters of
+units that the build leaves out read as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 14 36
+
+   * - Address
+     - Counter
+     - Status bit
+     - Event
+   * - ``0x100``
+     - ``CNT_STROBE_ERR``
+     - 3
+     - early slot strobe
+   * - ``0x104``
+     - ``CNT_TAG_ERR``
+     - 4
+     - slice tag or part disagrees with the timeline
+   * - ``0x108``
+     - ``CNT_INCOMPLETE``
+     - 5
+     - data symbol with a slice missing
+   * - ``0x10C``
+     - ``CNT_FLOOR``
+     - 6
+     - pivot clamped to the floor
+   * - ``0x110``
+     - ``CNT_LIVE_DROP``
+     - 7
+     - live symbol dropped at a full live queue
+   * - ``0x114``
+     - ``CNT_NO_FACTOR``
+     - 8
+     - data symbol without a valid factor
+   * - ``0x118``
+     - ``CNT_BACKLOG_DISCARD``
+     - 9
+     - backlog discarded
+   * - ``0x11C``
+     - ``CNT_OUT_SAT``
+     - 10
+     - detected value saturated
+   * - ``0x120``
+     - ``CNT_SINR_DROP``
+     - 11
+     - SINR beats dropped (full build)
+   * - ``0x124``
+     - ``CNT_EXPORT_ABORT``
+     - 12
+     - export overtaken by the estimator (full build)
+   * - ``0x128``
+     - ``CNT_EXPORT_ERR``
+     - 13
+     - export write error (full build)
+   * - ``0x12C``
+     - ``CNT_CAL_DONE``
+     - 14
+     - calibration solution written (full build)
+   * - ``0x200 + 4s``
+     - ``CNT_MISALIGN_BASE``, slice ``s``
+     - 0
+     - misaligned symbol in slice ``s``
+   * - ``0x240 + 4s``
+     - ``CNT_RESET_DISCARD_BASE``, slice ``s``
+     - 2
+     - sample discarded during a datapath reset
+   * - ``0x300 + 4a``
+     - ``CNT_SAT_BASE``, antenna ``a``
+     - 1
+     - input sample saturated at the gain
+
+``STATUS`` bit 15 (DP_DONE) is set when a datapath reset completes. A status
+bit is set by any event of its class and stays set until software writes 1 to
+it. ``irq`` is high while any status bit with its mask bit set is high.
+
+Descriptor registers
+~~~~~~~~~~~~~~~~~~~~
+
+The offsets below are added to either descriptor window. Writes reach the
+shadow bank only, and only while it is writable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 50 18
+
+   * - Offset
+     - Name
+     - Fields
+     - Reset
+   * - ``0x000``
+     - ``D_FORMAT``
+     - 1:0 FFT_SIZE (0 1024, 1 2048, 2 4096), 6:4 CADENCE, 8 COMB4,
+       9 TCODE_EN, 10 NOISE_OVR_EN
+     - 0
+   * - ``0x004``
+     - ``D_CARRIER``
+     - 8:0 NPRB, 27:16 FIRST_BIN
+     - 0
+   * - ``0x008``
+     - ``D_NOISE_SCALE``
+     - 15:0 noise scale
+     - 0
+   * - ``0x00C``
+     - ``D_NOISE_OVR``
+     - 15:0 override mantissa, 23:16 override exponent
+     - 0
+   * - ``0x010``
+     - ``D_FLOOR``
+     - 23:0 pivot floor
+     - 0
+   * - ``0x014``
+     - ``D_CAL``
+     - 5:0 reference antenna, 11:8 sweeps, 19:16 subbands
+     - 0
+   * - ``0x018``
+     - ``D_SYMT``
+     - type of symbol ``s`` in bits ``2s+1:2s`` (0 empty, 1 data, 2 pilot,
+       3 calibration)
+     - 0
+   * - ``0x01C``
+     - ``D_PAGE``
+     - pilot page of symbol ``s`` in bits ``2s+1:2s``
+     - 0
+   * - ``0x020``
+     - ``D_COMB_OFF``
+     - comb offset of layer ``l`` in bits ``2l+1:2l``
+     - 0
+   * - ``0x024``
+     - ``D_CODES``
+     - frequency code of layer ``l`` in bit ``l``, time code in bit ``16+l``
+     - 0
+   * - ``0x028``, ``0x02C``
+     - ``D_ANT_MASK0``, ``D_ANT_MASK1``
+     - antennas 0 to 31 and 32 to 63, bit set: the antenna is masked
+     - 0
+   * - ``0x030``
+     - ``D_LAYERS_USED``
+     - 15:0 layers that some written PRB table entry of the bank uses
+       (read-only)
+     - 0
+   * - ``0x040 + 4s``
+     - ``D_CP_BASE``, symbol ``s`` (0 to 13)
+     - 9:0 CP length in samples per antenna
+     - 0
+   * - ``0x100 + 4a``
+     - ``D_GAIN_BASE``, antenna ``a``
+     - 15:0 gain, 14 fraction bits
+     - ``0x4000``
+   * - ``0x200 + 4i``
+     - ``D_SMOOTH_BASE``, ``i = 7e + t``
+     - 15:0 coefficient of set ``e`` (0 to 15), tap ``t`` (0 to 6)
+     - 0
+
+Every other offset in a window is unmapped. ``D_LAYERS_USED`` counts every
+PRB table entry written since the hard reset, at or beyond NPRB too, so write
+a zero mask to an entry that you stop using.
+
+Bank states
+~~~~~~~~~~~
+
+One bank is active and the other, the shadow, is writable, committed or
+retiring. After the hard reset bank 0 is active with the reset values, and
+bank 1 is writable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Event
+     - Shadow state
+     - Outcome
+   * - commit (``BANK_CMD`` = 1)
+     - writable
+     - the checks run; all pass: OKAY and committed; any fails: SLVERR and
+       writable
+   * - commit
+     - committed or retiring
+     - SLVERR, code 1 (BANK_BUSY), nothing changes
+   * - uncommit (``BANK_CMD`` = 2)
+     - committed
+     - OKAY, writable
+   * - uncommit
+     - writable or retiring
+     - SLVERR, nothing changes
+   * - ``BANK_CMD`` = 3
+     - any
+     - SLVERR, nothing changes
+   * - ``slot_strobe``
+     - committed
+     - the shadow becomes active (``reg_swap``), the old active bank becomes
+       the retiring shadow, ``SWAP_COUNT`` counts
+   * - ``slot_strobe``
+     - writable or retiring
+     - nothing; the active descriptor carries into the next slot
+   * - bank release by the scheduler
+     - retiring
+     - writable; a release that names the active bank is ignored
+   * - end of a datapath reset
+     - retiring
+     - writable
+
+The commit check takes a fixed time and the commit response waits for it
+(see the register file document). The check compares the shadow with the
+active bank, which is the descriptor it will follow.
+
+Commit status codes
+~~~~~~~~~~~~~~~~~~~
+
+``COMMIT_STATUS`` holds the lowest failing code, or 0 (OK) when the commit
+passed, and ``COMMIT_FAILS`` one bit per failing code. Every condition uses
+the field values of the shadow bank as written, with ``N = 1024 * 2^FFT_SIZE``,
+``c`` the cadence, ``R_N`` the readout offset of ``esm_timing.vh`` (the 4096
+value for FFT_SIZE 3) and ``CP_min`` the smallest CP entry. Layers are those
+of ``D_LAYERS_USED``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Code
+     - Name
+     - Fails when
+   * - 1
+     - BANK_BUSY
+     - the shadow is committed or retiring (no check runs)
+   * - 2
+     - FFT_SIZE
+     - FFT_SIZE is 3
+   * - 3
+     - CADENCE
+     - the cadence is not 1, 2 or 4
+   * - 4
+     - NPRB_ZERO
+     - NPRB is 0
+   * - 5
+     - NPRB_SIZE
+     - ``12 NPRB > N``
+   * - 6
+     - FIRST_BIN
+     - ``FIRST_BIN + 12 NPRB > N``
+   * - 7
+     - READOUT
+     - ``R_N + 24 NPRB > 4 c (CP_min + N)``
+   * - 8
+     - PRE_PILOT
+     - more than three data symbols before the first pilot symbol (all data
+       symbols when there is no pilot symbol)
+   * - 9
+     - OCC_COUNT
+     - more than two occasions
+   * - 10
+     - OCC_LENGTH
+     - three or more adjacent pilot symbols
+   * - 11
+     - LAYER_OFFSET
+     - a used layer has comb offset 2 or 3 while COMB4 is clear
+   * - 12
+     - LAYER_DUP
+     - two used layers have the same (offset, frequency code, time code),
+       the time code counting only with TCODE_EN set
+   * - 13
+     - TCODE
+     - TCODE_EN is set and an occasion has one symbol
+   * - 14
+     - CAL_REF
+     - full build: the reference antenna of ``D_CAL`` is masked
+   * - 15
+     - TRANS_DRAIN
+     - the transition check's first condition fails
+   * - 16
+     - TRANS_READOUT
+     - the transition check's second condition fails
+
+An occasion is a run of adjacent pilot symbols, so two adjacent pilot symbols
+form one two-symbol occasion and a data symbol can never sit inside an
+occasion. The transition conditions are those of the specification's
+"Transition check", with the old FFT size, cadence and NPRB taken from the
+active bank. They pass while the active bank still holds the reset values
+(before the first swap).
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests in one cycle
+     - Outcome
+   * - a strobe and the completion of a commit check that passes
+     - the commit takes effect and the bank swaps at that strobe (the swap
+       wins), the commit gets OKAY
+   * - a strobe and the apply cycle of a write to the shadow window, or of
+       an uncommit
+     - the swap wins, the write or uncommit gets SLVERR and changes nothing
+   * - a commit and a write
+     - cannot meet, because the write channel takes one write at a time and
+       the commit response waits for its check
+   * - a strobe during a datapath reset (``reg_intake_stop`` high)
+     - no swap; a committed shadow stays committed and swaps at the first
+       strobe after the reset
+   * - a host read of a table RAM and a scheduler read of the same bank
+     - the scheduler reads, and the host read waits for a cycle without a
+       scheduler read of that bank (at most one cycle at the scheduler's
+       rate)
+   * - a host write and a scheduler read of a table RAM
+     - host writes reach only a writable shadow, which the scheduler does not
+       read; if it does, the scheduler still goes first
+   * - a write to a committed, active or retiring bank
+     - SLVERR, nothing changes
+   * - a datapath reset request while one runs
+     - OKAY, ignored
+   * - an event and ``CNT_CLEAR`` in its apply cycle
+     - the counter restarts at 1 (the event is counted after the clear)
+   * - a status bit set and cleared in one cycle
+     - the bit stays set
+   * - a calibration solution and a write of ``CAL_CTRL``
+     - SOLVED is set
+   * - any request while ``rst_n`` is low
+     - not accepted: every READY and VALID is low; the first request can be
+       accepted in the first cycle after ``rst_n`` rises, and a transfer in
+       flight at the reset is dropped
+
+Datapath reset
+~~~~~~~~~~~~~~
+
+Writing 1 to ``DP_CTRL.REQUEST`` starts the sequence of the specification's
+"Resets" section. ``reg_intake_stop`` and ``reg_flush_req`` go high, the
+register file waits until ``det_quiet``, ``sinr_quiet`` and ``exp_quiet`` are
+high in the same cycle (the last two only in the full build), raises
+``reg_dp_clear`` for 16 cycles, releases a retiring bank, and sets
+``DP_CTRL.DONE`` and ``STATUS.DP_DONE``. Configuration, tables, counters and a
+committed shadow keep their state. The AXI4-Lite port stays up throughout.

@@ -1,0 +1,189 @@
+// Register file checker
+
+module esm_regs_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic awvalid,
+    input logic awready,
+    input logic wvalid,
+    input logic wready,
+    input logic bvalid,
+    input logic bready,
+    input logic [1:0] bresp,
+    input logic arvalid,
+    input logic arready,
+    input logic rvalid,
+    input logic rready,
+    input logic [1:0] rresp,
+    input logic [31:0] rdata,
+    input logic slot_strobe,
+    input logic reg_swap,
+    input logic reg_active_bank,
+    input logic swap_now,
+    input logic active_q,
+    input logic [1:0] shadow_state_q,
+    input logic commit_pass,
+    input logic desc_wr_en,
+    input logic table_wr_req,
+    input logic reg_intake_stop,
+    input logic reg_flush_req,
+    input logic reg_dp_clear,
+    input logic sch_prb_rd_en,
+    input logic [8:0] sch_prb_rd_addr,
+    input logic sch_pilot_rd_en,
+    input logic [11:0] sch_pilot_rd_addr,
+    input logic [15:0] status,
+    input logic [15:0] irq_mask,
+    input logic irq
+);
+
+  localparam logic [1:0] WRITABLE = 2'd0;
+  localparam logic [1:0] COMMITTED = 2'd1;
+  localparam logic [1:0] RETIRING = 2'd2;
+
+  int writes_open;
+  int reads_open;
+
+  // Count accepted requests against responses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_open <= 0;
+      reads_open  <= 0;
+    end else begin
+      writes_open <= writes_open + int'(awvalid && awready) - int'(bvalid && bready);
+      reads_open  <= reads_open + int'(arvalid && arready) - int'(rvalid && rready);
+    end
+  end
+
+  // Slave responses hold until taken
+  a_bvalid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bvalid && !bready |=> bvalid && $stable(bresp));
+
+  a_rvalid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rvalid && !rready |=> rvalid && $stable(rresp) && $stable(rdata));
+
+  a_one_write_open :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open inside {0, 1});
+
+  a_one_read_open :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open inside {0, 1});
+
+  a_bvalid_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> writes_open == 1);
+
+  a_rvalid_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> reads_open == 1);
+
+  a_no_exokay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bvalid |-> bresp != 2'b01) and (rvalid |-> rresp inside {2'b00, 2'b11}));
+
+  // Banks swap only at a slot strobe, from a committed shadow
+  a_swap_at_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_now |-> slot_strobe);
+
+  a_swap_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swap_now |-> (shadow_state_q == COMMITTED) || commit_pass);
+
+  a_swap_not_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_now |-> !reg_intake_stop);
+
+  a_swap_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_now |=> reg_swap);
+
+  a_swap_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_swap |=> !reg_swap);
+
+  a_active_moves_at_swap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (active_q != $past(active_q)) |-> reg_swap);
+
+  a_active_output :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_active_bank == active_q);
+
+  a_swap_retires :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_now |=> shadow_state_q == RETIRING);
+
+  a_shadow_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_state_q != 2'd3);
+
+  // Writes reach only a writable shadow
+  a_desc_write_writable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_wr_en |-> shadow_state_q == WRITABLE && !swap_now);
+
+  a_table_write_writable :
+  assert property (@(posedge clk) disable iff (!rst_n) table_wr_req |-> shadow_state_q == WRITABLE);
+
+  // Datapath reset sequence
+  a_clear_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(reg_dp_clear) |-> reg_dp_clear [* 16] ##1 !reg_dp_clear);
+
+  a_clear_inside_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_dp_clear |-> reg_intake_stop && reg_flush_req);
+
+  a_stop_with_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_intake_stop == reg_flush_req);
+
+  // Scheduler reads stay in range and leave every second cycle free
+  a_prb_read_range :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_prb_rd_en |-> sch_prb_rd_addr < 9'd273);
+
+  a_pilot_read_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_pilot_rd_en |-> sch_pilot_rd_addr < 12'd3276);
+
+  a_prb_read_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_prb_rd_en |=> !sch_prb_rd_en);
+
+  a_pilot_read_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_pilot_rd_en |=> !sch_pilot_rd_en);
+
+  // Interrupt follows the masked status
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 irq == $past(|(status & irq_mask)));
+
+endmodule
+
+bind esm_regs esm_regs_chk u_esm_regs_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .awvalid(s_axil_awvalid),
+    .awready(s_axil_awready),
+    .wvalid(s_axil_wvalid),
+    .wready(s_axil_wready),
+    .bvalid(s_axil_bvalid),
+    .bready(s_axil_bready),
+    .bresp(s_axil_bresp),
+    .arvalid(s_axil_arvalid),
+    .arready(s_axil_arready),
+    .rvalid(s_axil_rvalid),
+    .rready(s_axil_rready),
+    .rresp(s_axil_rresp),
+    .rdata(s_axil_rdata),
+    .slot_strobe(slot_strobe),
+    .reg_swap(reg_swap),
+    .reg_active_bank(reg_active_bank),
+    .swap_now(swap_now),
+    .active_q(active_q),
+    .shadow_state_q(shadow_state_q),
+    .commit_pass(commit_pass),
+    .desc_wr_en(desc_wr_en),
+    .table_wr_req(table_wr_req),
+    .reg_intake_stop(reg_intake_stop),
+    .reg_flush_req(reg_flush_req),
+    .reg_dp_clear(reg_dp_clear),
+    .sch_prb_rd_en(sch_prb_rd_en),
+    .sch_prb_rd_addr(sch_prb_rd_addr),
+    .sch_pilot_rd_en(sch_pilot_rd_en),
+    .sch_pilot_rd_addr(sch_pilot_rd_addr),
+    .status(status),
+    .irq_mask(irq_mask),
+    .irq(irq)
+);

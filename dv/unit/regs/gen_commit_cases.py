@@ -1,0 +1,256 @@
+#!/usr/bin/env python3
+"""Write commit check cases with their expected codes for the register file testbench.
+
+Each line holds a descriptor, whether it is made active after a passing commit, and the
+expected lowest code and fail bitmap, computed here from the commit rules of the register
+file document. The active descriptor is tracked across lines, so transition cases follow
+the descriptor of an earlier line.
+"""
+
+import argparse
+import os
+import random
+
+EMPTY, DATA, PILOT, CAL = 0, 1, 2, 3
+POINTS = {0: 1024, 1: 2048, 2: 4096, 3: 8192}
+READOUT = {0: 2256, 1: 4304, 2: 8400, 3: 8400}
+LONG_CP = {0: 88, 1: 176, 2: 352}
+NORMAL_CP = {0: 72, 1: 144, 2: 288}
+
+CODES = ["OK", "BANK_BUSY", "FFT_SIZE", "CADENCE", "NPRB_ZERO", "NPRB_SIZE", "FIRST_BIN",
+         "READOUT", "PRE_PILOT", "OCC_COUNT", "OCC_LENGTH", "LAYER_OFFSET", "LAYER_DUP",
+         "TCODE", "CAL_REF", "TRANS_DRAIN", "TRANS_READOUT"]
+
+
+def code(name):
+    return CODES.index(name)
+
+
+def baseline(size=2, cadence=1, nprb=None):
+    """A legal descriptor at one size, 16 layers on comb 4 with time codes."""
+    points = POINTS[size]
+    if nprb is None:
+        nprb = min(273, points // 12)
+    types = [DATA] * 14
+    types[2] = types[3] = PILOT
+    types[10] = types[11] = PILOT
+    return {
+        "size": size, "cadence": cadence, "nprb": nprb,
+        "first_bin": (points - 12 * nprb) // 2,
+        "comb4": 1, "tcode_en": 1,
+        "cal_ref": 5,
+        "types": types,
+        "offsets": [layer % 4 for layer in range(16)],
+        "fcodes": [(layer // 4) % 2 for layer in range(16)],
+        "tcodes": [layer // 8 for layer in range(16)],
+        "ant_mask": 0,
+        "used": 0xFFFF,
+        "cp": [LONG_CP.get(size, 352)] + [NORMAL_CP.get(size, 288)] * 13,
+    }
+
+
+def occasions(types):
+    """Runs of adjacent pilot symbols as (start, length)."""
+    runs = []
+    index = 0
+    while index < 14:
+        if types[index] == PILOT:
+            start = index
+            while index < 14 and types[index] == PILOT:
+                index += 1
+            runs.append((start, index - start))
+        else:
+            index += 1
+    return runs
+
+
+def check(desc, old, full_build):
+    """Failing codes of a commit of desc after old (None: the reset descriptor)."""
+    fails = set()
+    size, cadence, nprb = desc["size"], desc["cadence"], desc["nprb"]
+    points = POINTS[size]
+    if size == 3:
+        fails.add("FFT_SIZE")
+    if cadence not in (1, 2, 4):
+        fails.add("CADENCE")
+    if nprb == 0:
+        fails.add("NPRB_ZERO")
+    if 12 * nprb > points:
+        fails.add("NPRB_SIZE")
+    if desc["first_bin"] + 12 * nprb > points:
+        fails.add("FIRST_BIN")
+    if READOUT[size] + 24 * nprb > 4 * cadence * (min(desc["cp"]) + points):
+        fails.add("READOUT")
+    types = desc["types"]
+    first_pilot = types.index(PILOT) if PILOT in types else 14
+    if sum(1 for index in range(first_pilot) if types[index] == DATA) > 3:
+        fails.add("PRE_PILOT")
+    runs = occasions(types)
+    if len(runs) > 2:
+        fails.add("OCC_COUNT")
+    if any(length >= 3 for _, length in runs):
+        fails.add("OCC_LENGTH")
+    used = [layer for layer in range(16) if desc["used"] >> layer & 1]
+    if not desc["comb4"] and any(desc["offsets"][layer] >= 2 for layer in used):
+        fails.add("LAYER_OFFSET")
+    keys = [(desc["offsets"][layer], desc["fcodes"][layer],
+             desc["tcodes"][layer] if desc["tcode_en"] else 0) for layer in used]
+    if len(set(keys)) != len(keys):
+        fails.add("LAYER_DUP")
+    if desc["tcode_en"] and any(length == 1 for _, length in runs):
+        fails.add("TCODE")
+    if full_build and desc["ant_mask"] >> desc["cal_ref"] & 1:
+        fails.add("CAL_REF")
+    if old is not None:
+        old_points = POINTS[old["size"]]
+        cp0 = desc["cp"][0]
+        # New symbol 0 reaches the paths after the old last symbol drained
+        drain_left = cadence * (4 * (cp0 + points) - 2 * points)
+        drain_right = -old["cadence"] + 2 * old_points + 128
+        if not drain_left > drain_right:
+            fails.add("TRANS_DRAIN")
+        # New symbol 0 ends after the old readout ended
+        start_left = cadence * 4 * (cp0 + points) - cadence
+        start_right = -old["cadence"] + READOUT[old["size"]] + 24 * old["nprb"] + 128
+        if not start_left > start_right:
+            fails.add("TRANS_READOUT")
+    bitmap = sum(1 << code(name) for name in fails)
+    lowest = min((code(name) for name in fails), default=0)
+    return lowest, bitmap
+
+
+def words(desc):
+    """Register words of a descriptor, in the order the testbench writes them."""
+    fmt = desc["size"] | desc["cadence"] << 4 | desc["comb4"] << 8 | desc["tcode_en"] << 9
+    carrier = desc["nprb"] | desc["first_bin"] << 16
+    symt = sum(value << (2 * index) for index, value in enumerate(desc["types"]))
+    comb = sum(value << (2 * index) for index, value in enumerate(desc["offsets"]))
+    codes = sum(value << index for index, value in enumerate(desc["fcodes"]))
+    codes |= sum(value << (16 + index) for index, value in enumerate(desc["tcodes"]))
+    return [fmt, carrier, desc["cal_ref"], symt, comb, codes, desc["ant_mask"] & 0xFFFFFFFF,
+            desc["ant_mask"] >> 32, desc["used"]] + desc["cp"]
+
+
+def random_desc(rng):
+    size = rng.choice([0, 1, 2, 2, 3]) if rng.random() < 0.9 else 3
+    desc = baseline(min(size, 2), rng.choice([1, 2, 4]))
+    desc["size"] = size
+    if rng.random() < 0.15:
+        desc["cadence"] = rng.randrange(8)
+    points = POINTS[size]
+    desc["nprb"] = rng.choice([0, 1, rng.randrange(1, 512), min(511, points // 12),
+                               min(511, points // 12 + 1)])
+    desc["first_bin"] = rng.randrange(4096) if rng.random() < 0.3 else \
+        max(0, (points - 12 * desc["nprb"]) // 2)
+    desc["cp"] = [rng.choice([rng.randrange(1024), desc["cp"][1]]) for _ in range(14)]
+    if rng.random() < 0.5:
+        desc["types"] = [rng.choice([EMPTY, DATA, DATA, PILOT, CAL]) for _ in range(14)]
+    desc["comb4"] = rng.randrange(2)
+    desc["tcode_en"] = rng.randrange(2)
+    desc["offsets"] = [rng.randrange(4) for _ in range(16)]
+    desc["fcodes"] = [rng.randrange(2) for _ in range(16)]
+    desc["tcodes"] = [rng.randrange(2) for _ in range(16)]
+    desc["used"] = rng.choice([1 << rng.randrange(16), rng.randrange(1 << 16), 0,
+                               (1 << rng.randrange(1, 5)) - 1])
+    desc["cal_ref"] = rng.randrange(64)
+    desc["ant_mask"] = rng.choice([0, 1 << rng.randrange(64), rng.getrandbits(64)])
+    return desc
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--build", choices=["full", "base"], default="full")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--random", type=int, default=80)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+    full_build = args.build == "full"
+
+    cases = []
+
+    def add(name, desc, activate=False):
+        cases.append((name, desc, activate))
+
+    # One failing case per check, on top of a legal descriptor
+    add("legal_4096", baseline())
+    desc = baseline(); desc["size"] = 3; add("fft_size", desc)
+    for value in (0, 3, 5, 7):
+        desc = baseline(); desc["cadence"] = value; add(f"cadence_{value}", desc)
+    desc = baseline(); desc["nprb"] = 0; add("nprb_zero", desc)
+    desc = baseline(0, 4, 85); desc["nprb"] = 86; desc["first_bin"] = 0; add("nprb_size", desc)
+    desc = baseline(); desc["first_bin"] = 821; add("first_bin", desc)
+    desc = baseline(); desc["first_bin"] = 820; add("first_bin_edge", desc)
+    desc = baseline(0, 1, 85); desc["cp"] = [88] + [72] * 6 + [10] + [72] * 6; add("readout", desc)
+    desc = baseline(0, 1, 85); desc["cp"] = [88] + [72] * 6 + [50] + [72] * 6
+    add("readout_edge", desc)
+    desc = baseline(); desc["types"] = [DATA] * 4 + [PILOT, PILOT] + [DATA] * 8
+    add("pre_pilot", desc)
+    desc = baseline(); desc["types"] = [DATA] * 3 + [PILOT, PILOT] + [DATA] * 9
+    add("pre_pilot_three", desc)
+    desc = baseline(); desc["types"] = [EMPTY, CAL, DATA, DATA, DATA, DATA] + [DATA] * 8
+    add("pre_pilot_no_occasion", desc)
+    desc = baseline(); desc["tcode_en"] = 0; desc["used"] = 0x00FF
+    desc["types"] = [PILOT, DATA, PILOT, DATA, PILOT] + [DATA] * 9; add("occ_count", desc)
+    desc = baseline(); desc["types"] = [DATA, PILOT, PILOT, PILOT] + [DATA] * 10
+    add("occ_length", desc)
+    desc = baseline(); desc["comb4"] = 0; desc["used"] = 0x000F; add("layer_offset", desc)
+    desc = baseline(); desc["comb4"] = 0; desc["used"] = 0x0303; add("layer_offset_ok", desc)
+    desc = baseline(); desc["used"] = 0x0101 | 0x0010; desc["tcode_en"] = 0
+    add("layer_dup_tcode_off", desc)
+    desc = baseline(); desc["offsets"][7] = 3; desc["fcodes"][7] = 0; add("layer_dup", desc)
+    desc = baseline(); desc["offsets"][7] = 3; desc["fcodes"][7] = 0; desc["used"] = 0xFF7F
+    add("layer_dup_unused", desc)
+    desc = baseline(); desc["types"] = [DATA, PILOT] + [DATA] * 8 + [PILOT, PILOT, DATA, DATA]
+    add("tcode", desc)
+    desc = baseline(); desc["ant_mask"] = 1 << 5; add("cal_ref", desc)
+    desc = baseline(); desc["ant_mask"] = ~(1 << 5) & (2**64 - 1); add("cal_ref_ok", desc)
+
+    # Transitions between nominal sizes and cadences, and the illegal fast one
+    nominal = {"A": baseline(2, 1), "B": baseline(1, 2), "C": baseline(0, 4)}
+    fast = baseline(0, 1, 85)
+    add("nominal_A", nominal["A"], True)
+    add("trans_4096c1_to_1024c1", fast)
+    for first, second in ("AA", "AB", "BB", "BC", "CC", "CA", "AC", "CB", "BA"):
+        add(f"trans_{first}{second}", nominal[second], True)
+    add("trans_2048c2_to_1024c1", fast)
+    add("trans_2048c2_to_4096c1", nominal["A"], True)
+
+    # Transitions inside the 128-cycle margins of each condition
+    wide = baseline(2, 1, 341)
+    add("wide_4096", wide, True)
+    desc = baseline(0, 4); desc["cp"][0] = 20; add("trans_readout_margin", desc)
+    desc = baseline(0, 4); desc["cp"][0] = 21; add("trans_readout_margin_pass", desc)
+    add("back_to_4096", nominal["A"], True)
+    desc = baseline(0, 4); desc["cp"][0] = 0; add("trans_drain_margin", desc)
+    desc = baseline(0, 4); desc["cp"][0] = 8; add("trans_drain_margin_pass", desc)
+
+    # Transitions whose two sides are equal, which fail
+    add("wide_again", wide, True)
+    desc = baseline(2, 1); desc["cp"][0] = 82; add("trans_readout_equal", desc)
+    add("back_to_1024c4", nominal["C"], True)
+    desc = baseline(0, 1, 80); desc["cp"][0] = 31; add("trans_drain_equal", desc)
+    desc = baseline(0, 1, 80); desc["cp"][0] = 32; add("trans_drain_above", desc)
+
+    for index in range(args.random):
+        desc = random_desc(rng)
+        add(f"random_{index}", desc, rng.random() < 0.3)
+
+    # End on the nominal 4096-point descriptor, which may follow any legal one and itself
+    add("final_A", nominal["A"], True)
+
+    active = None
+    os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
+    with open(args.out, "w") as handle:
+        for name, desc, activate in cases:
+            lowest, bitmap = check(desc, active, full_build)
+            fields = words(desc)
+            handle.write(f"{name} {int(activate)} " + " ".join(f"{value:x}" for value in fields) +
+                         f" {lowest:x} {bitmap:x}\n")
+            if activate and bitmap == 0:
+                active = desc
+    print(f"gen_commit_cases: {len(cases)} cases written to {args.out}")
+
+
+if __name__ == "__main__":
+    main()

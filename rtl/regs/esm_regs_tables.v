@@ -1,0 +1,193 @@
+// PRB table and pilot RAM of one bank
+
+module esm_regs_tables (
+    clk,
+    rst_n,
+    sch_prb_rd,
+    sch_prb_addr,
+    sch_pilot_rd,
+    sch_pilot_page,
+    sch_pilot_addr,
+    prb_rd_data,
+    pilot_rd_data,
+    wr_req,
+    wr_pilot,
+    wr_page,
+    wr_index,
+    wr_data,
+    wr_done,
+    rd_req,
+    rd_pilot,
+    rd_page,
+    rd_index,
+    rd_grant,
+    layers_used
+);
+
+  // Include files are shared by every unit, so most of their names go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_desc.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer PILOT_PAGES = 4;
+  localparam integer USE_W = PRB_W;
+
+  // States of a PRB table write
+  localparam [1:0] RMW_IDLE = 2'd0;
+  localparam [1:0] RMW_READ = 2'd1;
+  localparam [1:0] RMW_CAPTURE = 2'd2;
+  localparam [1:0] RMW_WRITE = 2'd3;
+
+  input clk;
+  input rst_n;
+  input sch_prb_rd;
+  input [PRB_W-1:0] sch_prb_addr;
+  input sch_pilot_rd;
+  input [DESC_PAGE_W-1:0] sch_pilot_page;
+  input [RE_W-1:0] sch_pilot_addr;
+  output [31:0] prb_rd_data;
+  output [PILOT_W-1:0] pilot_rd_data;
+  input wr_req;
+  input wr_pilot;
+  input [DESC_PAGE_W-1:0] wr_page;
+  input [RE_W-1:0] wr_index;
+  input [31:0] wr_data;
+  output reg wr_done;
+  input rd_req;
+  input rd_pilot;
+  input [DESC_PAGE_W-1:0] rd_page;
+  input [RE_W-1:0] rd_index;
+  output rd_grant;
+  output [NUM_LAYERS-1:0] layers_used;
+
+  reg [1:0] rmw_state_q;
+  reg [NUM_LAYERS-1:0] old_mask_q;
+  reg [MAX_PRB-1:0] written_q;
+  reg [USE_W-1:0] use_count_q[0:NUM_LAYERS-1];
+  integer layer;
+
+  // Arbitrate the PRB table: scheduler, then host write, then host read
+  wire prb_wr_read = (rmw_state_q == RMW_READ) && !sch_prb_rd;
+  wire prb_wr_write = (rmw_state_q == RMW_WRITE) && !sch_prb_rd;
+  wire prb_rd_take = rd_req && !rd_pilot && !sch_prb_rd && !prb_wr_read && !prb_wr_write;
+  wire prb_ce = sch_prb_rd || prb_wr_read || prb_wr_write || prb_rd_take;
+  wire prb_we = !sch_prb_rd && prb_wr_write;
+  wire [PRB_W-1:0] prb_addr = sch_prb_rd ? sch_prb_addr :
+      (prb_wr_read || prb_wr_write) ? wr_index[PRB_W-1:0] : rd_index[PRB_W-1:0];
+
+  // Arbitrate the pilot RAM the same way
+  wire pilot_wr_take = wr_req && wr_pilot && !wr_done && !sch_pilot_rd;
+  wire pilot_rd_take = rd_req && rd_pilot && !sch_pilot_rd && !pilot_wr_take;
+  wire pilot_ce = sch_pilot_rd || pilot_wr_take || pilot_rd_take;
+  wire pilot_we = pilot_wr_take && !sch_pilot_rd;
+  wire [DESC_PAGE_W-1:0] pilot_page = sch_pilot_rd ? sch_pilot_page :
+      pilot_wr_take ? wr_page : rd_page;
+  wire [RE_W-1:0] pilot_addr = sch_pilot_rd ? sch_pilot_addr : pilot_wr_take ? wr_index : rd_index;
+
+  assign rd_grant = prb_rd_take || pilot_rd_take;
+
+  // Pad the written flags to the index range so that no read passes their end
+  wire [(1<<PRB_W)-1:0] written_padded = {{((1 << PRB_W) - MAX_PRB) {1'b0}}, written_q};
+
+  // Sequence a PRB table write: read the old entry, then write
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_state_q <= RMW_IDLE;
+      old_mask_q <= {NUM_LAYERS{1'b0}};
+      wr_done <= 1'b0;
+    end else begin
+      wr_done <= 1'b0;
+      case (rmw_state_q)
+        RMW_IDLE: begin
+          if (wr_req && !wr_pilot && !wr_done) rmw_state_q <= RMW_READ;
+        end
+        RMW_READ: begin
+          if (prb_wr_read) rmw_state_q <= RMW_CAPTURE;
+        end
+        RMW_CAPTURE: begin
+          old_mask_q  <= written_padded[wr_index[PRB_W-1:0]] ? prb_rd_data[NUM_LAYERS-1:0] :
+              {NUM_LAYERS{1'b0}};
+          rmw_state_q <= RMW_WRITE;
+        end
+        default: begin
+          if (prb_wr_write) begin
+            rmw_state_q <= RMW_IDLE;
+            wr_done <= 1'b1;
+          end
+        end
+      endcase
+      if (pilot_wr_take) wr_done <= 1'b1;
+    end
+  end
+
+  // Track written entries and the number of entries using each layer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= {MAX_PRB{1'b0}};
+      for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
+        use_count_q[layer] <= {USE_W{1'b0}};
+      end
+    end else if (prb_wr_write) begin
+      written_q[wr_index[PRB_W-1:0]] <= 1'b1;
+      for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
+        if (wr_data[layer] && !old_mask_q[layer]) begin
+          use_count_q[layer] <= use_count_q[layer] + 1'b1;
+        end else if (!wr_data[layer] && old_mask_q[layer]) begin
+          use_count_q[layer] <= use_count_q[layer] - 1'b1;
+        end
+      end
+    end
+  end
+
+  genvar used_index;
+  generate
+    for (used_index = 0; used_index < NUM_LAYERS; used_index = used_index + 1) begin : g_used
+      assign layers_used[used_index] = (use_count_q[used_index] != {USE_W{1'b0}});
+    end
+  endgenerate
+
+  esm_ram_sp #(
+      .DEPTH(MAX_PRB),
+      .WIDTH(32)
+  ) u_prb_ram (
+      .clk  (clk),
+      .ce   (prb_ce),
+      .we   (prb_we),
+      .addr (prb_addr),
+      .wdata(wr_data),
+      .rdata(prb_rd_data)
+  );
+
+  // One RAM per pilot page, so that the page selects a RAM instead of adding an offset
+  reg [DESC_PAGE_W-1:0] pilot_page_s1;
+  wire [PILOT_W-1:0] page_rd_data[0:PILOT_PAGES-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pilot_page_s1 <= {DESC_PAGE_W{1'b0}};
+    end else if (pilot_ce && !pilot_we) begin
+      pilot_page_s1 <= pilot_page;
+    end
+  end
+
+  genvar page;
+  generate
+    for (page = 0; page < PILOT_PAGES; page = page + 1) begin : g_page
+      esm_ram_sp #(
+          .DEPTH(MAX_SC),
+          .WIDTH(PILOT_W)
+      ) u_pilot_ram (
+          .clk  (clk),
+          .ce   (pilot_ce && (pilot_page == page)),
+          .we   (pilot_we),
+          .addr (pilot_addr),
+          .wdata(wr_data),
+          .rdata(page_rd_data[page])
+      );
+    end
+  endgenerate
+
+  assign pilot_rd_data = page_rd_data[pilot_page_s1];
+
+endmodule
