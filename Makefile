@@ -24,9 +24,18 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 list_modules = $(basename $(notdir $(filter %.v,$(shell cat $(1) 2>/dev/null))))
 has_top = $(filter esm_top,$(call list_modules,$(1)))
 
-include tools/tools.mk
+# Synthesis of UNIT (esm_top by default) with top parameters PARAMS=name=value,..
+comma := ,
+UNIT ?= $(call has_top,$(BUILD_LIST))
+PARAMS ?=
+SYN_SDC ?= syn/esm.sdc
+SYN_TAG = $(UNIT)$(if $(PARAMS),_$(subst =,,$(subst $(comma),_,$(PARAMS))))
+SYN_OUT ?= build/synth/$(BUILD)/$(SYN_TAG)
 
-.PHONY: lint elab sim vsim test
+include tools/tools.mk
+include tools/synth.mk
+
+.PHONY: lint elab sim vsim test synth
 
 # Lint each build with Verilator and slang
 lint: $(addprefix lint-,$(BUILDS))
@@ -74,3 +83,12 @@ vsim:
 # Run dv/tests.list, or the tests whose names match the regular expression TESTS
 test:
 	@python3 dv/run_tests -j $(JOBS) $(if $(TESTS),--tests '$(TESTS)')
+
+# Synthesize one unit, or esm_top, at the slow corner against the clock of syn/esm.sdc
+synth:
+	@test -n "$(UNIT)" || { echo "synth: no esm_top in $(BUILD_LIST), set UNIT"; exit 1; }
+	@mkdir -p $(SYN_OUT)
+	@echo "synth: $(UNIT)$(if $(PARAMS), $(PARAMS)), $(BUILD) build, into $(SYN_OUT)"
+	@set -o pipefail; $(SYN_RUN) 2>&1 | tee $(SYN_OUT)/synth.log >/dev/null || \
+	  { tail -n 20 $(SYN_OUT)/synth.log; echo "synth: $(UNIT) did not complete"; exit 1; }
+	@$(SYN_SUMMARY)
