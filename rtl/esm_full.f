@@ -29,3 +29,11 @@ rtl/regs/esm_regs_check.v
 rtl/regs/esm_regs_desc.v
 rtl/regs/esm_regs_events.v
 rtl/regs/esm_regs_tables.v
+rtl/core/esm_comb_node.v
+rtl/core/esm_comb.v
+rtl/core/esm_det_regfifo.v
+rtl/core/esm_det_stage.v
+rtl/core/esm_det_solve.v
+rtl/core/esm_det_output.v
+rtl/core/esm_det_queue.v
+rtl/core/esm_det.v

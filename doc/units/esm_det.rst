@@ -1,0 +1,325 @@
+Detection engine (esm_det)
+==========================
+
+The detection engine solves every data RE against the LDL^H factor of its
+PRB. For the matched-filter vector ``b`` of an RE it computes
+``x = L^-H D^-1 L^-1 b`` in three steps (forward substitution ``L z = b``,
+diagonal scaling ``w = D^-1 z`` and back substitution ``L^H x = w``), holds
+the 12 REs of a PRB to find the PRB's output exponent, rounds the layers to
+int16 I and Q and writes one beat per RE into the live or the backlog queue.
+An arbiter sends the queues' packets to the layer stream.
+
+The solver is a pipeline that takes one RE every two cycles, the rate of the
+combined RE words (part 0 and part 1 on consecutive cycles). Every
+substitution step is one pipeline stage with its own multipliers, so live and
+backlog REs never wait inside the engine. Backpressure acts only at the
+queues. Each stage has one three-stage complex multiplier (int32 by int25) per
+updated element: 120 for the forward pass, 120 for the back pass and 16 for
+the scaling. A stage is busy only every second cycle, so sharing each
+multiplier between two elements would halve the count, which this version
+does not do.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 14 52
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock, asynchronous active-low reset
+   * - ``reg_dp_clear``
+     - in
+     - 1
+     - synchronous clear of all control state, queues included
+   * - ``sch_pf_valid``, ``sch_pf_tag``
+     - in
+     - 1, 32
+     - prefetch of a PRB: tag of its first RE
+   * - ``det_fac_rd_en``, ``det_fac_rd_bank``, ``det_fac_rd_prb``
+     - out
+     - 1, 1, 9
+     - factor read request, one cycle after the prefetch
+   * - ``ldl_fac_valid``, ``ldl_fac_idx``, ``ldl_fac_word``
+     - in
+     - 1, 4, 512
+     - the 14 factor words of the request
+   * - ``cmb_re_valid``, ``cmb_re_part``, ``cmb_re_tag``, ``cmb_re_lanes``,
+       ``cmb_re_exp``, ``cmb_re_incomplete``
+     - in
+     - 1, 5, 32, 384, 8, 1
+     - combined RE words (esm_comb)
+   * - ``m_layer_tdata``, ``m_layer_tkeep``, ``m_layer_tuser``,
+       ``m_layer_tlast``, ``m_layer_tvalid``
+     - out
+     - 512, 64, 40, 1, 1
+     - layer stream (interface document, layer TUSER table)
+   * - ``m_layer_tready``
+     - in
+     - 1
+     - layer stream handshake
+   * - ``det_bl_credit``
+     - out
+     - 1
+     - pulse, one backlog queue entry is free again
+   * - ``reg_flush_req``
+     - in
+     - 1
+     - level, close the stream and stop
+   * - ``det_quiet``
+     - out
+     - 1
+     - level, the stream is closed and idle after a flush
+   * - ``evt_live_drop``, ``evt_no_factor``, ``evt_out_sat``
+     - out
+     - 1
+     - event pulses
+
+Factor prefetch
+---------------
+
+Every ``sch_pf_valid`` pulse starts a factor read one cycle later, for the
+PRB and the ``hbank`` bit of ``sch_pf_tag``. The 14 words are written into
+one slot of a ring of 10 factor slots in registers, the slot that follows the
+previous prefetch's. While the words arrive, the engine derives the per-PRB
+constants listed under Numerics. The slot of a PRB is rewritten ten prefetches
+later, at least 240 cycles after its own prefetch, and the PRB's last RE has
+left the solver 228 cycles after its prefetch, so the ring needs no
+handshake. The ring holds several PRBs because the solver pipeline is deeper
+than a PRB period and every stage reads its coefficients from the slot of the
+RE it holds.
+
+The prefetch tags also wait in a four-entry queue. When part 0 of an RE with
+subcarrier 0 arrives, the engine takes the next prefetch tag from the queue,
+and the RE uses that prefetch's slot if the tags are equal. The other REs of
+the PRB use the same slot.
+
+The engine reads the factor record as follows (``esm_factor.vh``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Word, bits
+     - Content
+   * - 0 to 11
+     - strictly lower entries of ``L`` in column order: entry ``n`` (column
+       ``j``, row ``i > j``, ``n = sum_{c<j} (15 - c) + i - j - 1``) in word
+       ``n / 10`` at bits ``48 (n % 10)``, I in the low 24 bits, Q in the
+       high 24 bits, value ``m * 2^c_j``
+   * - 12
+     - ``D^-1`` entry ``k`` at bits ``32 k``: uint24 mantissa in bits 23:0,
+       int8 exponent ``d_k`` in bits 31:24
+   * - 13, ``[8j +: 8]``
+     - column exponent ``c_j`` (int8), ``j`` = 0 to 14
+   * - 13, ``[143:128]``
+     - layer mask of the PRB
+   * - 13, ``[159:144]``
+     - per-layer pivot floor flags
+   * - 13, bit 160, bit 161
+     - factor valid, Gram incomplete
+
+Bits 127:120 of word 13 are not used by the engine.
+
+Numerics
+--------
+
+All mantissas are two's complement, and complex values are handled
+component by component. For every RE the engine keeps one exponent for the
+whole vector.
+
+Input
+~~~~~
+
+The two RE words carry ``(m_l, e_0)`` for layers 0 to 7 and ``(m_l, e_1)`` for
+layers 8 to 15. With ``e_b = max(e_0, e_1)`` every component is aligned with
+``b_l = floor_shift(m_l, e_b - e_p)`` (0 or -1 for a shift of 24 or more), and
+the solver starts with ``z_l = 32 b_l`` as int32 (five fraction bits and
+three bits of headroom) and the vector exponent ``e_z = e_b - 5``.
+
+Substitution stages
+~~~~~~~~~~~~~~~~~~~
+
+The column shift of column ``j`` is ``s_j = min(max(-c_j, 0), 63)``. A
+positive ``c_j`` is outside the operating range. One substitution update of
+element ``i`` by pivot ``k`` with coefficient ``a`` and shift ``s`` is
+
+``v_i = sat(v_i - round_shift(a * v_k, s), 32)``
+
+where ``a * v_k`` is the exact complex product (int24 by int32) and
+``round_shift(p, 0) = p``.
+
+* Forward substitution has stages ``k = 0`` to 14, in that order. Stage
+  ``k`` updates every ``i > k`` with ``a = L_ik`` and ``s = s_k``.
+* Back substitution has stages ``k = 15`` down to 1. Stage ``k`` updates every
+  ``i < k`` with ``a = conj(L_ki)`` and ``s = s_i``.
+
+Every update of a stage uses the values that the stage received, so the
+order within a stage does not matter.
+
+Diagonal scaling
+~~~~~~~~~~~~~~~~
+
+With ``d_max`` the largest ``D^-1`` exponent ``d_k`` over the layers of the
+mask, each element is scaled by its reciprocal pivot (uint24 mantissa
+``r_k``) with the shift ``t_k = min(max(23 + d_max - d_k, 0), 63)``:
+
+``w_k = sat(round_shift(z_k * r_k, t_k), 32)``
+
+Back substitution starts from ``w`` and produces ``x`` with the vector
+exponent ``e_x = e_z + d_max + 23 = e_b + d_max + 18``.
+
+Output exponent and rounding
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each RE, ``p`` is the largest ``mag(x_l)`` over the layers of the mask,
+and ``n = e_x + bitlen(p) - 15``. The PRB exponent is
+``E = min(max(max_RE n, -128), 127)``, the largest ``n`` of its 12 REs. Each
+active layer of an RE is output as
+
+``o_l = sat(round_shift(x_l, E - e_x), 16)`` for ``E - e_x > 0``, and
+``sat(x_l * 2^(e_x - E), 16)`` otherwise,
+
+with a right shift of 40 or more taken as 40 and a left shift of 17 or more
+taken as 17. Both limits leave the results unchanged, because a larger right
+shift of an int32 still gives 0 and a larger left shift of a nonzero value
+still saturates. A beat in which any active component saturated pulses ``evt_out_sat``
+once. Layers outside the mask are zero.
+
+Accuracy
+~~~~~~~~
+
+Inside the solver every element takes at most 15 rounded updates in each
+pass, plus one rounding in the scaling, so each pass adds less than 8 LSBs of
+its own format per element. You can check the output against the float64
+solution ``x = A^-1 b`` of the reconstructed factor (``A = L D L^H`` from the
+record's quantized entries and ``b`` from the RE words). Every active
+component is within
+
+``2^E + 8 (||A^-1||_inf 2^(e_b - 5) + ||L^-H||_inf 2^e_x)``
+
+of ``x``, the first term for the output rounding and the other two for the
+forward and the back pass carried to ``x``. With a Gram condition number of
+1,000 and ``b`` near full scale this is a few output LSBs, far below the
+accuracy target.
+
+Output
+------
+
+Every RE of a PRB with at least one layer becomes one beat, in subcarrier
+order. Layer ``l`` is in ``tdata[32l +: 32]`` (I low) and ``tkeep[4l +: 4]``
+is set for the layers of the mask. TUSER carries the slot, symbol and PRB of
+the tag, the subcarrier, ``E``, the OR of the floor flags, the incomplete flag
+(either RE word, or the factor's Gram incomplete bit), and the backlog flag
+(tag kind BACKLOG). TLAST is set on subcarrier 11.
+
+Live beats (kind LIVE) go to the live queue and backlog beats (kind BACKLOG)
+to the backlog queue. A beat leaves the rounding stage at most once per
+cycle, in PRB bursts of 12.
+
+Live queue and drops
+~~~~~~~~~~~~~~~~~~~~
+
+The live queue has 129 entries. A live beat is written only while fewer than
+128 entries are used. A live beat that finds 128 used is dropped, and so is
+every further live beat of the same symbol (slot and symbol number). The
+symbol is counted once on ``evt_live_drop``. If the dropped beat was not the
+first of its PRB, a null beat is written into the 129th entry: TKEEP zero,
+TDATA zero, TLAST, the dropped flag and the TUSER fields of the dropped beat.
+The next symbol starts normally.
+
+Backlog queue
+~~~~~~~~~~~~~
+
+The backlog queue has 160 entries. The scheduler's credits keep it from
+overflowing, and a checker assertion watches that. ``det_bl_credit`` pulses
+once for every beat that leaves the backlog queue, and once for every backlog
+RE that the engine drops for a missing factor (those REs had credits too).
+When both happen in one cycle the second pulse follows in a later cycle.
+
+Missing factor
+~~~~~~~~~~~~~~
+
+An RE is dropped at the input when its PRB has no prefetch, when the prefetch
+tag disagrees, or when the factor's valid bit is clear. The first such RE of
+every symbol (kind, slot and symbol of the tag) pulses ``evt_no_factor``. REs
+of a PRB whose factor mask is empty are dropped without an event.
+
+Arbiter
+~~~~~~~
+
+The arbiter chooses a queue only when no packet is open, the live queue
+first. Once a beat is presented, TVALID and the beat are held until TREADY,
+and the arbiter stays with the queue until a TLAST beat has been accepted.
+
+Flush
+~~~~~
+
+While ``reg_flush_req`` is high the engine takes no new REs or prefetches and
+writes no beats into the queues. A beat already presented stays valid until it
+is accepted. If a packet is open after that, the engine sends one null beat
+(TKEEP zero, TLAST, flush flag, TUSER fields of the last beat sent). Then
+``det_quiet`` is set and the stream stays idle until ``reg_dp_clear``, which
+empties both queues and clears every control register.
+
+Pipeline and memories
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Step
+     - Cycles
+     - Content
+   * - input
+     - 3
+     - pair the two RE words, align, slot look-up
+   * - forward stages 0 to 14
+     - 5 each
+     - three-stage complex multiplier, shift, subtract and saturate
+   * - scaling
+     - 5
+     - as a substitution stage, with the reciprocal pivots
+   * - back stages 15 to 1
+     - 5 each
+     - as forward
+   * - peak
+     - 4
+     - magnitude, maximum over the mask, ``bitlen``, ``n``
+   * - hold and rounding
+     - 24 + 3
+     - the PRB's 12 REs in a double-buffered RAM, then one beat per cycle
+
+From part 1 of an RE to the end of back substitution the solver takes 158
+cycles. The factor ring is 10 slots of registers (about 72 kbit), because
+every stage reads its own coefficients from the slot in parallel, which no
+RAM macro can serve. The hold RAM (2 x 16 entries of the vector, exponent, tag and flags),
+the live queue (129 beats) and the backlog queue (160 beats) use the RAM
+wrappers. A queue entry holds TDATA, the layer mask, TUSER and TLAST, and
+the queue keeps its next beats in a three-entry register FIFO so it can give
+one beat per cycle.
+
+Unit test
+---------
+
+``dv/unit/det/gen_det.py`` builds random regularized Gram matrices (some with
+two correlated users, condition numbers up to several thousand), factors them
+with SciPy, quantizes the factor into the record format and drives a script of
+prefetches and RE words, with random sink backpressure. ``tb_esm_det`` plays
+the script, serves the factor reads as the LDL^H read port does and logs every
+accepted beat and event. ``check_det.py`` then checks, against
+``scipy.linalg.solve_triangular`` in float64, every active component within
+the bound above, the exponent within one of the float64 PRB peak, and exactly
+the TKEEP, TUSER fields, TLAST, packet order per symbol, empty and invalid
+PRBs (no beats, one ``evt_no_factor``), the live queue overflow (one
+``evt_live_drop``, the symbol cut to a prefix with a dropped null beat), the
+backlog credits (one per backlog beat) and the flush (flush null beat on an
+open packet, ``det_quiet``). The checker ``dv/checkers/esm_det_chk.sv`` holds
+the AXI4-Stream rules, the queue limits and the arbiter rule.

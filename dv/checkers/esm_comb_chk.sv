@@ -1,0 +1,112 @@
+// Combining network checker
+
+module esm_comb_chk #(
+    parameter int SLICE_COUNT = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic [SLICE_COUNT*466-1:0] mf_link_all,
+    input logic sch_cmb_valid,
+    input logic [31:0] sch_cmb_tag,
+    input logic [4:0] sch_cmb_part,
+    input logic [15:0] sch_cmb_mask,
+    input logic cmb_re_valid,
+    input logic [4:0] cmb_re_part,
+    input logic [31:0] cmb_re_tag,
+    input logic cmb_gram_valid,
+    input logic [4:0] cmb_gram_part,
+    input logic [31:0] cmb_gram_tag,
+    input logic [15:0] cmb_gram_mask,
+    input logic evt_tag_err
+);
+
+  localparam int LAT = 10;
+  localparam int LINK_W = 466;
+  localparam int TAG_LSB = 392;
+  localparam int VALID_BIT = 424;
+  localparam int PART_LSB = 461;
+
+  // Count cycles since the last reset or clear
+  logic [4:0] clean_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clean_q <= '0;
+    else if (reg_dp_clear) clean_q <= '0;
+    else if (clean_q < 5'd20) clean_q <= clean_q + 5'd1;
+  end
+
+  // Recompute the slice check
+  logic disagree;
+  always_comb begin
+    disagree = 1'b0;
+    for (int s = 0; s < SLICE_COUNT; s++) begin
+      if (sch_cmb_valid) begin
+        if (!mf_link_all[s*LINK_W+VALID_BIT]
+            || mf_link_all[s*LINK_W+TAG_LSB+:32] != sch_cmb_tag
+            || mf_link_all[s*LINK_W+PART_LSB+:5] != sch_cmb_part)
+          disagree = 1'b1;
+      end else if (mf_link_all[s*LINK_W+VALID_BIT]) begin
+        disagree = 1'b1;
+      end
+    end
+  end
+
+  wire [2:0] kind = sch_cmb_tag[19:17];
+  wire expect_re = sch_cmb_valid && (kind == 3'd0 || kind == 3'd1);
+  wire expect_gram = sch_cmb_valid && (kind == 3'd5);
+  wire settled = clean_q >= 5'(LAT);
+
+  // Every expected word leaves exactly LAT cycles later, in order
+  a_re_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> cmb_re_valid == $past(
+      expect_re, LAT
+  ));
+
+  a_gram_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> cmb_gram_valid == $past(
+      expect_gram, LAT
+  ));
+
+  a_re_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && cmb_re_valid |->
+      cmb_re_tag == $past(sch_cmb_tag, LAT) && cmb_re_part == $past(sch_cmb_part, LAT));
+
+  a_gram_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && cmb_gram_valid |->
+      cmb_gram_tag == $past(sch_cmb_tag, LAT) && cmb_gram_part == $past(sch_cmb_part, LAT)
+      && cmb_gram_mask == $past(sch_cmb_mask, LAT));
+
+  a_quiet_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !settled |-> !cmb_re_valid
+      && !cmb_gram_valid && !evt_tag_err);
+
+  a_tag_err :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> evt_tag_err == $past(
+      disagree, LAT
+  ));
+
+  a_one_output :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cmb_re_valid && cmb_gram_valid));
+
+endmodule
+
+bind esm_comb esm_comb_chk #(
+    .SLICE_COUNT(SLICE_COUNT)
+) u_esm_comb_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .mf_link_all(mf_link_all),
+    .sch_cmb_valid(sch_cmb_valid),
+    .sch_cmb_tag(sch_cmb_tag),
+    .sch_cmb_part(sch_cmb_part),
+    .sch_cmb_mask(sch_cmb_mask),
+    .cmb_re_valid(cmb_re_valid),
+    .cmb_re_part(cmb_re_part),
+    .cmb_re_tag(cmb_re_tag),
+    .cmb_gram_valid(cmb_gram_valid),
+    .cmb_gram_part(cmb_gram_part),
+    .cmb_gram_tag(cmb_gram_tag),
+    .cmb_gram_mask(cmb_gram_mask),
+    .evt_tag_err(evt_tag_err)
+);

@@ -1,0 +1,202 @@
+#!/usr/bin/env python3
+"""Check the detection engine's beat log against the float64 expectations."""
+
+import argparse
+import json
+import math
+import os
+import sys
+
+KIND_BACKLOG = 1
+FRACTION_BITS = 5
+
+
+def field(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def parse_log(path):
+    beats, events, marks = [], [], {}
+    for line in open(path):
+        parts = line.split()
+        if parts[0] == "BEAT":
+            beats.append(dict(cycle=int(parts[1]), data=int(parts[2], 16), keep=int(parts[3], 16),
+                              user=int(parts[4], 16), last=int(parts[5])))
+        elif parts[0] == "EVT":
+            events.append(parts[2])
+        elif parts[0] in ("QUIET", "CLEARED"):
+            marks[parts[0]] = int(parts[1])
+        elif parts[0] == "SUMMARY":
+            marks["summary"] = parts[1:]
+    return beats, events, marks
+
+
+def expected_beats(prb):
+    """The 12 beats of a PRB as (sc, values) with the float64 solution."""
+    return [(sc, prb["res"][sc]) for sc in range(12)]
+
+
+def tolerance(prb, res, exp):
+    """Output rounding plus the solver's internal rounding, carried to the output LSB.
+
+    Every element of z takes at most 15 updates and x at most 15, each rounded
+    by half an LSB, and the scaling adds one more rounding. Rounding errors of
+    the forward pass reach x through A^-1 = L^-H D^-1 L^-1 and those of the
+    back pass through L^-H (infinity norms)."""
+    lsb_z = 2.0 ** (res["exp_b"] - FRACTION_BITS)
+    lsb_x = 2.0 ** (res["exp_b"] - FRACTION_BITS + prb["dmax"] + 23)
+    internal = 8.0 * (prb["norm_z"] * lsb_z + prb["norm_x"] * lsb_x)
+    return 1.0 + internal / 2.0**exp
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True)
+    args = parser.parse_args()
+    expect = json.load(open(os.path.join(args.dir, "det_expect.json")))["prbs"]
+    beats, events, marks = parse_log(os.path.join(args.dir, "det_beats.log"))
+    errors = []
+    worst = 0.0
+    exp_exact = 0
+    exp_total = 0
+
+    # Group the stream into packets
+    packets, current = [], []
+    for beat in beats:
+        current.append(beat)
+        if beat["last"]:
+            packets.append(current)
+            current = []
+    if current:
+        errors.append(f"stream ends inside a packet of {len(current)} beats")
+
+    # Expected PRBs per symbol, in order
+    pending = {}
+    for prb in expect:
+        if prb["mask"] == 0 or not prb["valid"]:
+            continue
+        pending.setdefault((prb["kind"], prb["sym"]), []).append(prb)
+    delivered = {key: 0 for key in pending}
+    cut = {}
+
+    for packet in packets:
+        user = packet[0]["user"]
+        sym = field(user, 10, 4)
+        prb_index = field(user, 14, 9)
+        kind = KIND_BACKLOG if field(user, 39, 1) else 0
+        key = (kind, sym)
+        if key not in pending or not pending[key]:
+            errors.append(f"packet of symbol {sym} PRB {prb_index} not expected")
+            continue
+        prb = pending[key].pop(0)
+        if prb_index != prb["prb"] or field(user, 0, 10) != prb["slot"]:
+            errors.append(f"symbol {sym}: PRB {prb_index} where PRB {prb['prb']} was due")
+            continue
+        data_beats = [b for b in packet if b["keep"] != 0]
+        nulls = [b for b in packet if b["keep"] == 0]
+        if nulls:
+            null = nulls[0]
+            if len(nulls) != 1 or packet[-1] is not null:
+                errors.append(f"symbol {sym} PRB {prb_index}: null beat not last")
+            flag = "dropped" if field(null["user"], 38, 1) else "flush" if field(null["user"], 37, 1) else ""
+            wanted = {"overflow": "dropped", "flush": "flush"}.get(prb["special"], "?")
+            if flag != wanted:
+                errors.append(f"symbol {sym} PRB {prb_index}: null beat flag {flag or 'none'}, "
+                              f"expected {wanted}")
+            if not data_beats:
+                errors.append(f"symbol {sym} PRB {prb_index}: null beat closes an empty packet")
+            cut[key] = True
+        elif len(packet) != 12:
+            errors.append(f"symbol {sym} PRB {prb_index}: {len(packet)} beats")
+        if cut.get(key) is None and nulls:
+            cut[key] = True
+        delivered[key] += 1
+
+        # Output exponent from the float64 PRB peak
+        mask = prb["mask"]
+        peak = max(max(abs(v[0]), abs(v[1])) for r in prb["res"]
+                   for l, v in enumerate(r["x"]) if mask >> l & 1)
+        exp_float = math.floor(math.log2(peak)) + 1 - 15 if peak > 0 else -128
+        keep = 0
+        for l in range(16):
+            if mask >> l & 1:
+                keep |= 0xF << (4 * l)
+        for beat in data_beats:
+            sc = field(beat["user"], 23, 4)
+            if sc != data_beats.index(beat):
+                errors.append(f"symbol {sym} PRB {prb_index}: beat {data_beats.index(beat)} has sc {sc}")
+                continue
+            res = prb["res"][sc]
+            exp = signed(field(beat["user"], 27, 8), 8)
+            exp_total += 1
+            exp_exact += exp == exp_float
+            if abs(exp - exp_float) > 1:
+                errors.append(f"symbol {sym} PRB {prb_index} sc {sc}: exponent {exp}, float {exp_float}")
+            flags = dict(floored=field(beat["user"], 35, 1), incomplete=field(beat["user"], 36, 1),
+                         flush=field(beat["user"], 37, 1), dropped=field(beat["user"], 38, 1),
+                         backlog=field(beat["user"], 39, 1))
+            want = dict(floored=int(prb["floored"] != 0),
+                        incomplete=int(res["incomplete"] or prb["fac_incomplete"]),
+                        flush=0, dropped=0, backlog=int(prb["kind"] == KIND_BACKLOG))
+            if flags != want:
+                errors.append(f"symbol {sym} PRB {prb_index} sc {sc}: flags {flags}, expected {want}")
+            if beat["keep"] != keep:
+                errors.append(f"symbol {sym} PRB {prb_index} sc {sc}: TKEEP {beat['keep']:x}, expected {keep:x}")
+            if beat["last"] != (sc == 11):
+                errors.append(f"symbol {sym} PRB {prb_index} sc {sc}: TLAST {beat['last']}")
+            for l in range(16):
+                for c in range(2):
+                    out = signed(field(beat["data"], 32 * l + 16 * c, 16), 16)
+                    if not mask >> l & 1:
+                        if out != 0:
+                            errors.append(f"symbol {sym} PRB {prb_index} sc {sc}: inactive layer {l} not zero")
+                        continue
+                    ref = res["x"][l][c] / 2.0**exp
+                    if abs(ref) > 32767:
+                        ok = out == (32767 if ref > 0 else -32768)
+                        err = 0.0
+                    else:
+                        err = abs(out - ref)
+                        ok = err <= tolerance(prb, res, exp)
+                    worst = max(worst, err)
+                    if not ok:
+                        errors.append(f"symbol {sym} PRB {prb_index} sc {sc} layer {l}: {out}, "
+                                      f"float64 {ref:.3f} LSB (cond {prb['cond']:.0f})")
+
+    # Symbol-level rules
+    for key, remaining in pending.items():
+        special = (remaining[0]["special"] if remaining else
+                   next(p["special"] for p in expect if (p["kind"], p["sym"]) == key))
+        if special in ("overflow", "flush"):
+            if special == "overflow" and not remaining and not cut.get(key):
+                errors.append(f"symbol {key[1]}: overflow symbol was not cut")
+        elif remaining:
+            errors.append(f"symbol {key[1]}: {len(remaining)} PRBs missing")
+    counts = {name: events.count(name) for name in ("live_drop", "no_factor", "credit", "out_sat")}
+    backlog_beats = sum(1 for b in beats if field(b["user"], 39, 1))
+    if counts["live_drop"] != 1:
+        errors.append(f"{counts['live_drop']} live drop events, expected 1")
+    if counts["no_factor"] != 1:
+        errors.append(f"{counts['no_factor']} no-factor events, expected 1")
+    if counts["credit"] != backlog_beats:
+        errors.append(f"{counts['credit']} credits for {backlog_beats} backlog beats")
+    if "QUIET" not in marks:
+        errors.append("no quiet mark in the log")
+
+    for message in errors[:40]:
+        print("check_det: " + message)
+    print(f"check_det: {len(packets)} packets, {len(beats)} beats, {backlog_beats} backlog beats, "
+          f"worst error {worst:.3f} LSB, exponent equal to float64 in {exp_exact} of {exp_total}, "
+          f"events {counts}")
+    if errors:
+        print(f"check_det: FAIL ({len(errors)} errors)")
+        sys.exit(1)
+    print("check_det: PASS")
+
+
+if __name__ == "__main__":
+    main()
