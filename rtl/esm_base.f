@@ -37,3 +37,10 @@ rtl/core/esm_det_solve.v
 rtl/core/esm_det_output.v
 rtl/core/esm_det_queue.v
 rtl/core/esm_det.v
+rtl/tables/esm_recip_seed_rom.v
+rtl/core/esm_ldl_recip.v
+rtl/core/esm_ldl_floor.v
+rtl/core/esm_ldl_engine.v
+rtl/core/esm_ldl_norm.v
+rtl/core/esm_ldl_fram.v
+rtl/core/esm_ldl.v

@@ -1,0 +1,370 @@
+LDL^H engine (esm_ldl)
+======================
+
+The LDL^H engine turns the combined Gram matrix of every PRB into the factor
+that the detection engine solves against. For each PRB it adds the
+regularization ``rho`` to the diagonal, replaces masked layers by identity
+rows and columns, normalizes the matrix to a block exponent, factors it as
+``A = L D L^H`` with unit lower ``L`` and real ``D``, and writes ``L``, ``D^-1``
+and the PRB's flags to the factor RAM as one 14-word factor record.
+
+The factoring is done by 42 identical engines. Each engine
+holds one PRB and works through it alone with one three-stage complex
+multiplier, so 42 PRBs are interleaved and the pivot recurrence of one PRB is
+hidden behind the work of the others. PRBs are handed to the engines in
+round-robin order. Every engine runs the same fixed schedule of 976 cycles
+and starts only on a 24-cycle grid, so engines never compete for the shared
+reciprocal unit or the record bus and PRBs complete in arrival order. An
+engine is free again before its next PRB arrives, because 42 PRB periods
+(1,008 cycles) exceed the schedule plus the longest wait for the grid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Job
+   * - ``esm_ldl``
+     - input capture, descriptor select, grid counter, engine array, record
+       bus, floor event
+   * - ``esm_ldl_norm``
+     - Gram buffer, regularization, normalization, pivot floor threshold,
+       engine load
+   * - ``esm_ldl_engine``
+     - one PRB at a time: left-looking LDL^H with one complex MAC, L and W
+       RAMs, record output
+   * - ``esm_ldl_floor``
+     - pivot saturation, floor compare and clamp
+   * - ``esm_ldl_recip``
+     - pipelined reciprocal, seed table and two Newton steps
+   * - ``esm_ldl_fram``
+     - factor RAM, read port, write queues, ready count
+   * - ``esm_recip_seed_rom``
+     - generated tables: reciprocal seeds and count reciprocals
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 14 50
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock, asynchronous active-low reset
+   * - ``reg_dp_clear``
+     - in
+     - 1
+     - synchronous clear of all control state
+   * - ``reg_desc0``, ``reg_desc1``
+     - in
+     - ``DESC_W``
+     - descriptor banks, selected by the dbank bit of the Gram tag
+   * - ``cmb_gram_valid``
+     - in
+     - 1
+     - Gram word valid
+   * - ``cmb_gram_part``
+     - in
+     - ``LINK_PART_W``
+     - part 0 to 16
+   * - ``cmb_gram_tag``
+     - in
+     - ``TAG_W``
+     - PRB, dbank and hbank of the word
+   * - ``cmb_gram_lanes``, ``cmb_gram_exp``
+     - in
+     - 384, 8
+     - eight int24 complex entries (entry ``j`` I at ``[48j +: 24]``, Q at
+       ``[48j+24 +: 24]``) and their exponent
+   * - ``cmb_gram_incomplete``
+     - in
+     - 1
+     - the word lost a slice contribution
+   * - ``cmb_gram_mask``
+     - in
+     - ``NUM_LAYERS``
+     - layer mask of the PRB
+   * - ``cmb_noise_mant``, ``cmb_noise_exp``, ``cmb_noise_cnt``
+     - in
+     - 24, 8, 7
+     - noise sum and number of valid unmasked antennas, valid with part 0
+   * - ``det_fac_rd_en``
+     - in
+     - 1
+     - factor read request (pulse), at most one per 24 cycles
+   * - ``det_fac_rd_bank``, ``det_fac_rd_prb``
+     - in
+     - 1, ``PRB_W``
+     - factor bank and PRB of the request
+   * - ``ldl_fac_valid``, ``ldl_fac_idx``, ``ldl_fac_word``
+     - out
+     - 1, 4, 512
+     - factor record word ``idx``, words 0 to 13 on consecutive cycles from
+       ``FAC_RD_LAT`` (2) cycles after the request
+   * - ``ldl_ready_bank``
+     - out
+     - 1
+     - factor bank of the current occasion
+   * - ``ldl_ready_count``
+     - out
+     - ``PRB_W+1``
+     - PRBs 0 to count-1 of that bank are written
+   * - ``evt_floor``
+     - out
+     - 1
+     - pulse once per PRB with at least one floored pivot
+
+Input and timing
+----------------
+
+A PRB arrives as 17 Gram words (parts 0 to 16) on consecutive cycles. Part
+``p`` lane ``l`` holds entry ``n = 8p + l`` of the upper triangle in row-major
+order, ``(0,0), (0,1), ..., (0,15), (1,1), ..., (15,15)``. The engine takes
+the tag, the layer mask, the exponent ``eG`` and the noise fields from part 0
+and ORs the incomplete flag of all 17 parts. The exponent of part 0 applies to
+the whole PRB. A later part with another exponent is possible only after a tag
+error, which also sets the incomplete flag, and is not realigned. The
+imaginary parts of the diagonal entries are ignored. Part 0 of successive PRBs
+must be at least 24 cycles apart, and there is no ready signal.
+
+The descriptor bank is the tag's dbank bit. The engine uses its noise
+override enable, noise scale, override mantissa and exponent, and pivot floor.
+The factor bank is the tag's hbank bit and the record address is the tag's
+PRB index.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event (cycle of part 0 is ``t``)
+     - Cycle
+   * - normalized matrix written into the engine
+     - ``t + 25`` to ``t + 41``
+   * - engine waits for the grid
+     - from ``t + 43`` to the first cycle ``Y`` with grid phase 0
+   * - schedule time 0 (first multiply slot)
+     - ``Y + 1``
+   * - record words leave the engine
+     - schedule times 962 to 975
+   * - PRB counted in ``ldl_ready_count``
+     - 5 cycles after word 13 left the engine, 6 if a factor read holds the
+       array
+
+The grid is a free-running count of cycles modulo 24, cleared by reset and
+``reg_dp_clear``. The factor of a PRB is therefore counted 1,024 to 1,048
+cycles after its first Gram word (``Y - t - 43`` is 0 to 23). The unit test
+(``make test TESTS=ldl``) measured 1,024 to 1,047 cycles, against the
+specification's factor readiness budget of 2,500 cycles from the last pilot
+leaving the FFT.
+
+Numerics
+--------
+
+All values are integers. ``round_shift``, ``floor_shift``, ``sat`` and
+``bitlen`` are the operators of the numerics document, and ``round_shift(x,
+s)`` for ``s < 0`` is ``x * 2^-s``. ``clamp(x, lo, hi)`` limits ``x`` to
+``[lo, hi]``. Complex operations act on I and Q separately.
+
+Regularization
+~~~~~~~~~~~~~~
+
+With the noise override enabled, ``u = noise_ovr_mant`` and
+``er = noise_ovr_exp``. Otherwise ``u = noise_mant * noise_scale * RC(cnt)``
+and ``er = noise_exp - 30``, where ``RC(0) = 0`` and
+``RC(c) = floor((2^17 + c) / (2c))`` (``2^16 / c`` rounded) for ``c`` from 1
+to 127. The regularization is ``rho = u * 2^er`` in store units squared.
+
+It is brought to Gram units with eight fraction bits:
+``rho8 = clamp(floor_shift(u, eG - er - 8), 0, 2^48 - 1)``, where a left shift
+(negative shift count) is evaluated exactly before the clamp.
+
+Normalization
+~~~~~~~~~~~~~
+
+Let ``g_i`` be the real part of the diagonal entry ``(i,i)`` and ``a_i = g_i *
+2^8 + rho8``. With ``m = max(0, max a_i)`` over the active layers (``m = 0``
+when the mask is empty), ``b = bitlen(m)`` and ``s = b - 24``. The block
+exponent is ``E = sat(eG - 8 + s, 8)``. Every entry of the normalized matrix
+``Â`` is stored as an int26 complex value, the value in store units squared
+being ``Â * 2^E``:
+
+* active diagonal: ``Â_ii = round_shift(max(a_i, 0), s)``, imaginary 0;
+* masked diagonal: ``Â_ii = 2^23``, imaginary 0;
+* off-diagonal ``(c, r)`` with ``r < c``, both layers active, from the received
+  upper entry ``G_rc``: ``Re Â_cr = sat(round_shift(Re G_rc * 2^8, s), 26)``
+  and ``Im Â_cr = sat(-round_shift(Im G_rc * 2^8, s), 26)``;
+* off-diagonal with a masked layer: 0.
+
+The largest active diagonal ``m_n = round_shift(m, s)`` lies in
+``[2^23, 2^24]`` (or is 0). The pivot floor in normalized units is
+``F = max(1, floor_shift(PIVOT_FLOOR * m_n, 24))``.
+
+Factorization
+~~~~~~~~~~~~~
+
+The engine computes columns ``j = 0`` to 15 in order. ``W_ik`` (``i > k``) is
+the unscaled column value, ``l_ik`` the stored int24 L mantissa, ``f_k`` the
+fraction bits of L column ``k``. For every row ``i >= j`` it forms the
+accumulator (an int32 that cannot overflow)
+
+``acc_ij = Â_ij - sum over k < j of sat(round_shift(W_ik * conj(l_jk), f_k), 28)``
+
+where the complex product is exact and rounded once per component. For
+``j = 0`` the sum is empty. Then:
+
+* ``W_ij = sat(acc_ij, 26)`` for ``i > j``;
+* the raw pivot is ``P_j = sat(Re acc_jj, 26)``. For an active layer with
+  ``P_j < F`` the pivot is ``D_j = F`` and layer ``j`` is flagged as floored,
+  otherwise ``D_j = P_j``. Masked layers are never compared or flagged, and
+  their pivot is exactly ``2^23``.
+
+The reciprocal of ``D_j`` (1 to ``2^25 - 1``) is ``r_j`` with ``p_j =
+bitlen(D_j)``:
+
+#. ``x = D_j * 2^(25 - p_j)``, a 25-bit value with bit 24 set;
+#. ``y0 = SEED[floor_shift(x, 17) - 128]`` with
+   ``SEED[i] = round(2^12 / (1 + (i + 0.5) / 128))`` (round half up),
+   ``i`` from 0 to 127;
+#. ``e1 = round_shift(2^37 - x * y0, 12)``, ``y1 = round_shift(y0 * e1, 12)``;
+#. ``e2 = round_shift(2^49 - x * y1, 24)``, ``y2 = round_shift(y1 * e2, 24)``;
+#. ``r_j = min(y2, 2^24 - 1)``, so that ``1 / D_j`` is about
+   ``r_j * 2^(-23 - p_j)``.
+
+The L column follows with ``sh_j = 13 + ceil(p_j / 2)`` and
+``f_j = 10 + floor(p_j / 2)``:
+
+``l_ij = sat(round_shift(W_ij * r_j, sh_j), 24)`` for ``i > j``,
+
+so that ``L_ij = l_ij * 2^-f_j``. Because ``|W_ij|^2 <= Â_ii D_j``, the
+saturation is reached only by inputs that are not positive semidefinite.
+
+Factor record
+~~~~~~~~~~~~~
+
+L is dimensionless, so its column exponent does not depend on the block
+exponent. ``D^-1`` is given in 1 / (store units squared), so that
+``x = L^-H D^-1 L^-1 b`` for ``b`` in store units squared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Word
+     - Bits
+     - Content
+   * - 0 to 11
+     - ``[48s +: 48]``, ``s`` = 0 to 9
+     - L entry ``n = 10w + s``: I ``l`` in the low 24 bits, Q in the high 24
+       bits. Entries are in column-major order of the strictly lower triangle,
+       ``(1,0), (2,0), ..., (15,0), (2,1), ..., (15,14)``, so entry ``(i,k)``
+       is ``n = 15k - k(k-1)/2 + i - k - 1``. Bits 511:480 are zero.
+   * - 12
+     - ``[32l +: 32]``
+     - ``D^-1`` of layer ``l``: mantissa ``r_l`` in bits 23:0, int8 exponent
+       ``sat(-23 - p_l - E, 8)`` in bits 31:24. Masked layers carry 0.
+   * - 13
+     - ``FAC_COLEXP_LSB + 8k``
+     - int8 exponent ``-f_k`` of L column ``k``, ``k`` = 0 to 14
+   * - 13
+     - ``FAC_EXP_LSB``
+     - block exponent ``E`` of the normalized matrix
+   * - 13
+     - ``FAC_MASK_LSB``, ``FAC_FLOORED_LSB``
+     - layer mask and floored flags (never set for masked layers)
+   * - 13
+     - ``FAC_VALID_BIT``, ``FAC_INCOMPLETE_BIT``
+     - 1, and the OR of the incomplete flags of the 17 Gram words
+
+Masked rows and columns of ``L`` are zero, so the active sub-block is
+factored exactly as if it were alone. ``evt_floor`` pulses with word 13 of a
+record that has a floored flag.
+
+Engine schedule
+---------------
+
+An engine has a W RAM (120 int26 complex entries, column-major like the
+record), an L RAM (the twelve record words) and a matrix RAM (17 words of
+normalized entries, filled by ``esm_ldl_norm``). Every cycle it can issue one
+multiply. For column ``j`` it issues, with ``q = max(j, 1)`` slots per
+accumulation (the single slot of column 0 multiplies by zero):
+
+#. the pivot accumulation, ``q`` slots;
+#. the W accumulations of rows ``j+1`` to 15, ``(15 - j) q`` slots;
+#. a wait until the reciprocal of ``D_j`` is back and the last W entry has
+   been written;
+#. the L products of rows ``j+1`` to 15, one slot each.
+
+With the last pivot slot of column ``j`` at schedule time ``P`` and the last W
+slot at ``X``, the pivot leaves the floor stage at ``P + 7``. The reciprocal
+request is made at the first cycle ``R >= P + 8`` whose grid phase equals
+``RES[j]``, with ``RES = 9, 0, 14, 16, 4, 1, 2, 8, 17, 3, 6, 10, 5, 18, 19,
+11`` for ``j = 0`` to 15. The reciprocal answers at ``R + 13`` and the L
+products start at ``max(R + 15, X + 9)``. The next column starts in the cycle
+after the last L product of this one. After column 15 the engine sends its 14
+record words on consecutive cycles from ``R + 16``. The phases are distinct and
+every engine starts on the grid, so no two engines ever request in the same
+cycle, and the schedule is 976 cycles long whatever the data.
+
+Reciprocal unit
+~~~~~~~~~~~~~~~
+
+``esm_ldl_recip`` is a 13-stage pipeline shared by all engines: normalize,
+seed lookup, then the two Newton steps, each multiply of more than 13 by 13
+bits split into two registered partial products. It accepts one request per
+cycle and returns the engine index with the result.
+
+Factor RAM
+----------
+
+The factor RAM holds two banks of 273 records in two ``esm_ram_sp`` arrays of
+3,822 x 512 bits, one for the even and one for the odd record words. Word
+``w`` of PRB ``P`` in bank ``h`` is at address ``(273h + P) * 7 + floor(w/2)``
+of array ``w mod 2``.
+
+A read request in cycle ``t`` reads the even array in cycles ``t+1``,
+``t+3``, ..., ``t+13`` and the odd array in cycles ``t+2``, ..., ``t+14``,
+and word ``w`` leaves in cycle ``t + 2 + w``. Each array is read at most every
+second cycle. Record words from the engines enter one write queue per array
+(depth 8) and are written in the first cycle in which that array is not read.
+Because requests are at least 24 cycles apart and one record is produced per
+24 cycles at most, a queue holds at most two words and a word waits at most
+one cycle, so reads never stall.
+
+A PRB is counted in ``ldl_ready_count`` when both its word 12 and its word 13
+are written. Part 0 of PRB 0 sets ``ldl_ready_bank`` to the tag's hbank and
+clears the count. Records of the other bank are written but not counted.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/ldl``) drives Gram PRBs generated in float64
+from random and correlated channels and compares every record with
+``scipy.linalg.cholesky`` of the same regularized matrix, computed from the
+integer inputs (``D = diag(C)^2``, ``L = C / diag(C)``), or with a float64
+LDL^H that applies the same floor for PRBs with a floored pivot.
+
+The tolerance follows from the rounding points above. Every stored or
+accumulated term is rounded to at most one LSB of a value bounded by the
+largest diagonal, so the computed factor is the exact factor of ``A + dA``
+with ``|dA_ij| <= g = 2^-18 * max_l A_ll`` (16 terms of at most two LSBs at
+``2^-24``, doubled). Without the noise override the count reciprocal adds
+``rho * cnt * 2^-17`` to ``g``. With ``a_k`` the 1-norm of row ``k`` of
+``L^-1`` from the reference, the first-order bounds are:
+
+* ``|dD_j| <= g a_j^2``, so ``D^-1`` must agree to a relative error of
+  ``g a_j^2 / D_j + 2^-21``;
+* ``|dL_ij| <= g a_j (|L_ij| a_j + sum over j < k <= i of |L_ik| a_k) / D_j
+  + 2^-f_j``.
+
+Mask, floored flags, valid and incomplete bits, the zero entries of masked
+layers, the ready count (order, single steps, final value), the latency and the
+read port timing are checked exactly, and the block exponent is checked
+against the largest diagonal to within one. Matrices are chosen with every
+pivot at least four times above the floor, except for PRBs with two identical
+users, whose second pivot is at least four times below it.

@@ -1,0 +1,125 @@
+// LDL^H engine checker
+
+module esm_ldl_chk #(
+    parameter int ENGINES = 42,
+    parameter int ENGINE_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic cmb_gram_valid,
+    input logic [4:0] cmb_gram_part,
+    input logic [7:0] cmb_gram_exp,
+    input logic cmb_gram_incomplete,
+    input logic det_fac_rd_en,
+    input logic ldl_fac_valid,
+    input logic [3:0] ldl_fac_idx,
+    input logic [9:0] ldl_ready_count,
+    input logic occasion_start,
+    input logic [ENGINES-1:0] engine_busy,
+    input logic [ENGINES-1:0] engine_req_valid,
+    input logic [ENGINES-1:0] engine_out_valid,
+    input logic start_valid,
+    input logic [ENGINE_W-1:0] start_engine,
+    input logic resp_valid,
+    input logic [ENGINE_W-1:0] resp_engine,
+    input logic even_queue_full,
+    input logic odd_queue_full
+);
+
+  localparam int PRB_PERIOD = 24;
+  localparam logic [4:0] LAST_PART = 5'd16;
+  localparam int FAC_RD_LAT = 2;
+  localparam int FAC_WORDS = 14;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || reg_dp_clear);
+
+  // Input contract: 17 consecutive parts, PRBs at least a PRB period apart
+  property parts_consecutive;
+    cmb_gram_valid && cmb_gram_part != LAST_PART |=>
+        cmb_gram_valid && cmb_gram_part == $past(cmb_gram_part) + 5'd1;
+  endproperty
+  assume_parts_consecutive :
+  assert property (parts_consecutive)
+  else $error("esm_ldl_chk: Gram parts not consecutive");
+
+  assume_prb_spacing :
+  assert property (cmb_gram_valid && cmb_gram_part == 5'd0 |=>
+                   !(cmb_gram_valid && cmb_gram_part == 5'd0) [* PRB_PERIOD - 1])
+  else $error("esm_ldl_chk: Gram PRBs closer than one PRB period");
+
+  // The exponent of part 0 holds for the PRB unless a slice was lost
+  assume_exponent_constant :
+  assert property (cmb_gram_valid && cmb_gram_part != 5'd0 && !cmb_gram_incomplete |->
+                   cmb_gram_exp == $past(cmb_gram_exp))
+  else $error("esm_ldl_chk: Gram exponent changes within a complete PRB");
+
+  assume_read_spacing :
+  assert property (det_fac_rd_en |=> !det_fac_rd_en [* PRB_PERIOD - 1])
+  else $error("esm_ldl_chk: factor reads closer than one PRB period");
+
+  // Shared resources are used by one engine at a time
+  assert_one_request :
+  assert property ($onehot0(engine_req_valid))
+  else $error("esm_ldl_chk: two engines request a reciprocal in one cycle");
+
+  assert_one_record :
+  assert property ($onehot0(engine_out_valid))
+  else $error("esm_ldl_chk: two engines drive the record bus");
+
+  assert_start_idle :
+  assert property (start_valid |-> !engine_busy[start_engine])
+  else $error("esm_ldl_chk: PRB handed to a busy engine");
+
+  assert_response_busy :
+  assert property (resp_valid |-> engine_busy[resp_engine])
+  else $error("esm_ldl_chk: reciprocal returned to an idle engine");
+
+  // Write queues never fill, so records are never dropped
+  assert_queues :
+  assert property (!even_queue_full && !odd_queue_full)
+  else $error("esm_ldl_chk: factor write queue full");
+
+  // Read port: words 0 to 13 from FAC_RD_LAT cycles after the request
+  assert_read_burst :
+  assert property (det_fac_rd_en |-> ##FAC_RD_LAT (ldl_fac_valid && ldl_fac_idx == 0) ##1
+                   (ldl_fac_valid && ldl_fac_idx == $past(ldl_fac_idx) + 4'd1) [* FAC_WORDS - 1] ##1
+                   !ldl_fac_valid)
+  else $error("esm_ldl_chk: factor read burst out of order");
+
+  // Ready count moves by at most one and only up within an occasion
+  assert_ready_step :
+  assert property (!occasion_start |=> ldl_ready_count == $past(ldl_ready_count) ||
+                   ldl_ready_count == $past(ldl_ready_count) + 10'd1)
+  else $error("esm_ldl_chk: ready count stepped by more than one");
+
+endmodule
+
+bind esm_ldl esm_ldl_chk #(
+    .ENGINES (ENGINES),
+    .ENGINE_W(ENGINE_W)
+) u_esm_ldl_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .cmb_gram_valid(cmb_gram_valid),
+    .cmb_gram_part(cmb_gram_part),
+    .cmb_gram_exp(cmb_gram_exp),
+    .cmb_gram_incomplete(cmb_gram_incomplete),
+    .det_fac_rd_en(det_fac_rd_en),
+    .ldl_fac_valid(ldl_fac_valid),
+    .ldl_fac_idx(ldl_fac_idx),
+    .ldl_ready_count(ldl_ready_count),
+    .occasion_start(occasion_start),
+    .engine_busy(engine_busy),
+    .engine_req_valid(engine_req_valid),
+    .engine_out_valid(engine_out_valid),
+    .start_valid(start_valid),
+    .start_engine(start_engine),
+    .resp_valid(resp_valid),
+    .resp_engine(resp_engine),
+    .even_queue_full(even_queue_full),
+    .odd_queue_full(odd_queue_full)
+);

@@ -1,0 +1,3 @@
++incdir+rtl/include
++incdir+rtl/build/full
+dv/unit/ldl/tb_esm_ldl.sv

@@ -1,0 +1,352 @@
+#!/usr/bin/env python3
+"""Stimulus and float64 checks for the LDL^H engine testbench."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+import scipy.linalg
+
+LAYERS = 16
+ANTENNAS = 64
+PARTS = 17
+FLOOR_CODE = 1 << 8  # pivot floor 2^-16 of the largest diagonal
+# Factor counted 43 + grid wait (0 to 23) + 976 + 5 cycles after part 0, plus one
+# cycle while a read holds the array (unit document, Input and timing)
+LATENCY_MIN = 1024
+LATENCY_MAX = 1048
+LATENCY_BUDGET = 1500
+
+
+def upper_entries():
+    return [(r, c) for r in range(LAYERS) for c in range(r, LAYERS)]
+
+
+def lower_index(i, k):
+    return 15 * k - k * (k - 1) // 2 + i - k - 1
+
+
+def count_recip_exact(count):
+    return 0.0 if count == 0 else 1.0 / count
+
+
+def random_channel(rng, kind, active):
+    h = (rng.standard_normal((ANTENNAS, LAYERS)) + 1j * rng.standard_normal((ANTENNAS, LAYERS))) / np.sqrt(2)
+    if kind == "correlated":
+        # Mix the active users with a strongly correlated common part
+        common = (rng.standard_normal(ANTENNAS) + 1j * rng.standard_normal(ANTENNAS)) / np.sqrt(2)
+        rho = rng.uniform(0.95, 0.999)
+        for layer in active:
+            h[:, layer] = rho * common + np.sqrt(1 - rho * rho) * h[:, layer]
+    if kind == "identical" and len(active) >= 2:
+        a, b = rng.choice(active, 2, replace=False)
+        h[:, b] = h[:, a]
+    gains = 10 ** (rng.uniform(-0.5, 0.5, LAYERS))
+    return h * gains
+
+
+def make_prb(rng, index, kind, desc):
+    count_layers = int(rng.integers(1, LAYERS + 1))
+    if kind in ("correlated", "identical"):
+        count_layers = max(count_layers, 2)
+    active = sorted(rng.choice(LAYERS, count_layers, replace=False).tolist())
+    mask = sum(1 << layer for layer in active)
+    h = random_channel(rng, kind, active)
+    gram = h.conj().T @ h
+    # Garbage in masked rows and columns: the engine must ignore it
+    for layer in range(LAYERS):
+        if not mask >> layer & 1:
+            gram[layer, :] = 0.3 * gram[layer, :] + 5.0
+            gram[:, layer] = np.conj(gram[layer, :])
+            gram[layer, layer] = 7.0
+    scale_exp = int(rng.integers(10, 30))
+    peak = max(np.max(np.abs(gram.real)), np.max(np.abs(gram.imag)))
+    exponent = int(np.ceil(np.log2(peak / (2 ** 23 - 2)))) if peak > 0 else 0
+    exponent = max(min(exponent, 100), -100)
+    g_int = {}
+    for (r, c) in upper_entries():
+        value = gram[r, c] * 2.0 ** (scale_exp - scale_exp)
+        re = int(np.clip(np.round(value.real / 2.0 ** exponent), -2 ** 23, 2 ** 23 - 1))
+        im = int(np.clip(np.round(value.imag / 2.0 ** exponent), -2 ** 23, 2 ** 23 - 1))
+        g_int[(r, c)] = (re, im)
+    dbank = int(rng.integers(0, 2))
+    count = int(rng.integers(1, 65)) if rng.random() > 0.05 else 0
+    if kind == "identical":
+        snr_db = 80.0
+    else:
+        snr_db = rng.uniform(10, 35)
+    mean_diag = np.mean([gram[l, l].real for l in active])
+    noise_target = mean_diag / 10 ** (snr_db / 10) * count / (desc[dbank]["scale"] / 2 ** 14) if count else 0.0
+    if noise_target > 0:
+        noise_exp = int(np.floor(np.log2(noise_target))) - 22
+        noise_mant = int(min(2 ** 24 - 1, round(noise_target / 2.0 ** noise_exp)))
+    else:
+        noise_exp, noise_mant = -128, 0
+    return {
+        "kind": kind, "mask": mask, "exp": exponent, "g": g_int, "dbank": dbank,
+        "noise_mant": noise_mant, "noise_exp": noise_exp, "count": count,
+        "incomplete": [int(rng.random() < 0.02) for _ in range(PARTS)],
+    }
+
+
+def regularized(prb, desc):
+    d = desc[prb["dbank"]]
+    if d["ovr_en"]:
+        rho = d["ovr_mant"] * 2.0 ** d["ovr_exp"]
+    else:
+        rho = d["scale"] / 2 ** 14 * prb["noise_mant"] * 2.0 ** prb["noise_exp"] * count_recip_exact(prb["count"])
+    active = [l for l in range(LAYERS) if prb["mask"] >> l & 1]
+    n = len(active)
+    a = np.zeros((n, n), dtype=complex)
+    for x, r in enumerate(active):
+        for y, c in enumerate(active):
+            if r <= c:
+                re, im = prb["g"][(r, c)]
+                value = complex(re, im) if r != c else complex(re, 0)
+            else:
+                re, im = prb["g"][(c, r)]
+                value = complex(re, -im)
+            a[x, y] = value * 2.0 ** prb["exp"]
+    a += rho * np.eye(n)
+    return active, a, rho
+
+
+def ldl_clamped(a, floor):
+    n = a.shape[0]
+    lmat = np.eye(n, dtype=complex)
+    dvec = np.zeros(n)
+    flags = np.zeros(n, dtype=bool)
+    w = a.copy()
+    for j in range(n):
+        pivot = (w[j, j] - np.sum(lmat[j, :j] * np.conj(lmat[j, :j]) * dvec[:j])).real
+        if pivot < floor:
+            pivot = floor
+            flags[j] = True
+        dvec[j] = pivot
+        for i in range(j + 1, n):
+            value = a[i, j] - np.sum(lmat[i, :j] * np.conj(lmat[j, :j]) * dvec[:j])
+            lmat[i, j] = value / pivot
+    return lmat, dvec, flags
+
+
+def cmd_gen(args):
+    rng = np.random.default_rng(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+    desc = [
+        {"ovr_en": 0, "scale": int(rng.integers(0x3000, 0x6000)), "ovr_mant": 0, "ovr_exp": 0, "floor": FLOOR_CODE},
+        {"ovr_en": 1, "scale": 0x4000, "ovr_mant": int(rng.integers(2 ** 12, 2 ** 16)), "ovr_exp": -16, "floor": FLOOR_CODE},
+    ]
+    prbs = []
+    times = []
+    time = 20
+    plan = [(0, args.prbs, "back")]
+    if args.second:
+        plan.append((1, args.second, "gaps"))
+    for hbank, count, spacing in plan:
+        for index in range(count):
+            roll = rng.random()
+            kind = "random" if roll < 0.6 else ("correlated" if roll < 0.9 else "identical")
+            while True:
+                prb = make_prb(rng, index, kind, desc)
+                if prb["dbank"] == 1:
+                    # Override near the noise level of this PRB
+                    pass
+                active, a, rho = regularized(prb, desc)
+                maxdiag = max(np.real(np.diag(a))) if len(active) else 0.0
+                floor = desc[prb["dbank"]]["floor"] * 2.0 ** -24 * maxdiag
+                if len(active) == 0:
+                    break
+                lmat, dvec, flags = ldl_clamped(a, -1.0)
+                ratio = dvec / floor if floor > 0 else np.full(len(dvec), np.inf)
+                if kind == "identical":
+                    if np.any(ratio < 0.25) and not np.any((ratio > 0.25) & (ratio < 4)):
+                        break
+                elif np.all(ratio > 4):
+                    break
+            prb["hbank"] = hbank
+            prb["prb"] = index
+            prbs.append(prb)
+            times.append(time)
+            time += 24 if spacing == "back" else int(rng.integers(24, 70))
+        time += 1400
+    with open(os.path.join(args.out, "desc.txt"), "w") as handle:
+        for d in desc:
+            handle.write(f"{d['ovr_en']} {d['scale']} {d['ovr_mant']} {d['ovr_exp'] & 0xff} {d['floor']}\n")
+    with open(os.path.join(args.out, "gram.txt"), "w") as handle:
+        handle.write(f"{len(prbs)} {time}\n")
+        for prb, start in zip(prbs, times):
+            handle.write(f"{start} {prb['prb']} {prb['hbank']} {prb['dbank']} {prb['mask']} {prb['exp'] & 0xff} "
+                         f"{prb['noise_mant']} {prb['noise_exp'] & 0xff} {prb['count']}\n")
+            entries = upper_entries()
+            for part in range(PARTS):
+                word = 0
+                for lane in range(8):
+                    re, im = prb["g"][entries[8 * part + lane]]
+                    word |= ((re & 0xffffff) | ((im & 0xffffff) << 24)) << (48 * lane)
+                handle.write(f"{prb['incomplete'][part]} {word:096x}\n")
+    kinds = {k: sum(1 for p in prbs if p["kind"] == k) for k in ("random", "correlated", "identical")}
+    print(f"ldl_vectors: {len(prbs)} PRBs ({kinds}), run of {time} cycles, written to {args.out}")
+    np.save(os.path.join(args.out, "plan.npy"), np.array([prbs, times, desc], dtype=object), allow_pickle=True)
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def cmd_check(args):
+    prbs, times, desc = np.load(os.path.join(args.out, "plan.npy"), allow_pickle=True)
+    failures = []
+    records = {}
+    with open(os.path.join(args.out, "records.txt")) as handle:
+        for line in handle:
+            bank, prb, idx, word = line.split()
+            records.setdefault((int(bank), int(prb)), {})[int(idx)] = int(word, 16)
+    ready = {}
+    with open(os.path.join(args.out, "ready.txt")) as handle:
+        for line in handle:
+            cycle, bank, count = (int(x) for x in line.split())
+            ready.setdefault(bank, []).append((cycle, count))
+    floor_events = 0
+    with open(os.path.join(args.out, "floor.txt")) as handle:
+        floor_events = sum(1 for _ in handle)
+    worst = {"dinv": 0.0, "l": 0.0}
+    floored_prbs = 0
+    condition = []
+    latencies = []
+    for prb, start in zip(prbs, times):
+        key = (prb["hbank"], prb["prb"])
+        name = f"bank {key[0]} PRB {key[1]}"
+        if key not in records or len(records[key]) != 14:
+            failures.append(f"{name}: record not read back")
+            continue
+        words = records[key]
+        meta = words[13]
+        active, a, rho = regularized(prb, desc)
+        mask = prb["mask"]
+        if (meta >> 128) & 0xffff != mask:
+            failures.append(f"{name}: mask {(meta >> 128) & 0xffff:04x} expected {mask:04x}")
+        if not (meta >> 160) & 1:
+            failures.append(f"{name}: valid bit clear")
+        if (meta >> 161) & 1 != int(any(prb["incomplete"])):
+            failures.append(f"{name}: incomplete bit wrong")
+        block_exp = signed(meta >> 120, 8)
+        colexp = [signed(meta >> (8 * k), 8) for k in range(15)]
+        floored = (meta >> 144) & 0xffff
+        dinv = []
+        for layer in range(LAYERS):
+            entry = (words[12] >> (32 * layer)) & 0xffffffff
+            dinv.append((entry & 0xffffff, signed(entry >> 24, 8)))
+        lval = {}
+        for i in range(LAYERS):
+            for k in range(i):
+                n = lower_index(i, k)
+                entry = (words[n // 10] >> (48 * (n % 10))) & ((1 << 48) - 1)
+                lval[(i, k)] = complex(signed(entry, 24), signed(entry >> 24, 24)) * 2.0 ** colexp[k]
+        # Masked rows, columns and reciprocals are exactly zero
+        for (i, k), value in lval.items():
+            if (not mask >> i & 1 or not mask >> k & 1) and value != 0:
+                failures.append(f"{name}: L({i},{k}) of a masked layer is {value}")
+        for layer in range(LAYERS):
+            if not mask >> layer & 1 and dinv[layer] != (0, 0):
+                failures.append(f"{name}: D^-1 of masked layer {layer} is not zero")
+        if not active:
+            continue
+        maxdiag = max(np.real(np.diag(a)))
+        floor = desc[prb["dbank"]]["floor"] * 2.0 ** -24 * maxdiag
+        if floored:
+            floored_prbs += 1
+        lref, dref, flags = ldl_clamped(a, floor)
+        if not np.any(flags):
+            chol = scipy.linalg.cholesky(a, lower=True)
+            dref = np.real(np.diag(chol)) ** 2
+            lref = chol / np.diag(chol)
+        expected_flags = sum(1 << active[x] for x in range(len(active)) if flags[x])
+        if floored != expected_flags:
+            failures.append(f"{name}: floored {floored:04x} expected {expected_flags:04x}")
+        # First-order tolerance of the document
+        gamma = 2.0 ** -18 * maxdiag
+        if not desc[prb["dbank"]]["ovr_en"]:
+            gamma += rho * prb["count"] * 2.0 ** -17
+        condition.append(np.linalg.cond(a))
+        linv = scipy.linalg.solve_triangular(lref, np.eye(len(active)), lower=True, unit_diagonal=True)
+        norms = np.sum(np.abs(linv), axis=1)
+        for x, layer in enumerate(active):
+            mant, exp = dinv[layer]
+            value = mant * 2.0 ** exp
+            expected = 1.0 / dref[x]
+            tol = gamma * norms[x] ** 2 / dref[x] + 2.0 ** -21
+            err = abs(value - expected) / expected
+            worst["dinv"] = max(worst["dinv"], err / tol)
+            if err > tol:
+                failures.append(f"{name}: D^-1 layer {layer} rel error {err:.3g} above {tol:.3g}")
+        for x, i in enumerate(active):
+            for y, k in enumerate(active[:x]):
+                expected = lref[x, y]
+                got = lval[(i, k)]
+                inner = sum(abs(lref[x, z]) * norms[z] for z in range(y + 1, x + 1))
+                tol = gamma * norms[y] * (abs(expected) * norms[y] + inner) / dref[y] + 2.0 ** colexp[k]
+                err = abs(got - expected)
+                worst["l"] = max(worst["l"], err / tol)
+                if err > tol:
+                    failures.append(f"{name}: L({i},{k}) error {err:.3g} above {tol:.3g}")
+        exp_lo = int(np.floor(np.log2(maxdiag))) - 24
+        if not exp_lo - 1 <= block_exp <= exp_lo + 1:
+            failures.append(f"{name}: block exponent {block_exp}, largest diagonal 2^{np.log2(maxdiag):.2f}")
+    # Ready count: in order, every PRB once, within the budget
+    for bank in (0, 1):
+        events = ready.get(bank, [])
+        counts = [c for _, c in events]
+        if counts != sorted(counts):
+            failures.append(f"bank {bank}: ready count not monotonic")
+        for cycle, count in events:
+            if count == 0:
+                continue
+            prb_index = count - 1
+            match = [t for p, t in zip(prbs, times) if p["hbank"] == bank and p["prb"] == prb_index]
+            if match:
+                latency = cycle - match[0]
+                latencies.append(latency)
+                if not LATENCY_MIN <= latency <= LATENCY_MAX or latency > LATENCY_BUDGET:
+                    failures.append(f"bank {bank} PRB {prb_index}: ready after {latency} cycles")
+        total = sum(1 for p in prbs if p["hbank"] == bank)
+        final = counts[-1] if counts else 0
+        if final != total:
+            failures.append(f"bank {bank}: final ready count {final}, expected {total}")
+    expected_floor_events = sum(1 for prb in prbs if prb["kind"] == "identical" and prb["mask"])
+    if floor_events != floored_prbs:
+        failures.append(f"{floor_events} floor events for {floored_prbs} floored records")
+    print(f"ldl_check: {len(prbs)} PRBs, {floored_prbs} floored ({expected_floor_events} with identical users), "
+          f"worst error over tolerance: D^-1 {worst['dinv']:.3f}, L {worst['l']:.3f}")
+    if condition:
+        print(f"ldl_check: condition numbers up to {max(condition):.3g}, "
+              f"{sum(1 for c in condition if c > 1000)} PRBs above 1,000")
+    if latencies:
+        print(f"ldl_check: factor written {min(latencies)} to {max(latencies)} cycles after the first Gram word")
+    for line in failures[:args.show]:
+        print("ldl_check: FAIL " + line)
+    if failures:
+        print(f"ldl_check: FAIL ({len(failures)} failures)")
+        return 1
+    print("ldl_check: PASS")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("command", choices=["gen", "check"])
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--prbs", type=int, default=273)
+    parser.add_argument("--second", type=int, default=40)
+    parser.add_argument("--show", type=int, default=40)
+    args = parser.parse_args()
+    if args.command == "gen":
+        cmd_gen(args)
+        return 0
+    return cmd_check(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,276 @@
+// LDL^H engine unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_esm_ldl;
+
+  `include "esm_params.vh"
+  `include "esm_tag.vh"
+  `include "esm_link.vh"
+  `include "esm_desc.vh"
+  `include "esm_factor.vh"
+  `include "esm_timing.vh"
+
+  localparam integer PARTS_TOTAL = 17;
+  localparam integer WATCHDOG_SLACK = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic reg_dp_clear = 1'b0;
+  logic [DESC_W-1:0] reg_desc0 = '0;
+  logic [DESC_W-1:0] reg_desc1 = '0;
+  logic cmb_gram_valid = 1'b0;
+  logic [LINK_PART_W-1:0] cmb_gram_part = '0;
+  logic [TAG_W-1:0] cmb_gram_tag = '0;
+  logic [LANES_W-1:0] cmb_gram_lanes = '0;
+  logic [EXP_W-1:0] cmb_gram_exp = '0;
+  logic cmb_gram_incomplete = 1'b0;
+  logic [NUM_LAYERS-1:0] cmb_gram_mask = '0;
+  logic [MANT_W-1:0] cmb_noise_mant = '0;
+  logic [EXP_W-1:0] cmb_noise_exp = '0;
+  logic [ANT_CNT_W-1:0] cmb_noise_cnt = '0;
+  logic det_fac_rd_en = 1'b0;
+  logic det_fac_rd_bank = 1'b0;
+  logic [PRB_W-1:0] det_fac_rd_prb = '0;
+  wire ldl_fac_valid;
+  wire [FAC_WORD_IDX_W-1:0] ldl_fac_idx;
+  wire [FAC_WORD_W-1:0] ldl_fac_word;
+  wire ldl_ready_bank;
+  wire [PRB_W:0] ldl_ready_count;
+  wire evt_floor;
+
+  esm_ldl dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_dp_clear(reg_dp_clear),
+      .reg_desc0(reg_desc0),
+      .reg_desc1(reg_desc1),
+      .cmb_gram_valid(cmb_gram_valid),
+      .cmb_gram_part(cmb_gram_part),
+      .cmb_gram_tag(cmb_gram_tag),
+      .cmb_gram_lanes(cmb_gram_lanes),
+      .cmb_gram_exp(cmb_gram_exp),
+      .cmb_gram_incomplete(cmb_gram_incomplete),
+      .cmb_gram_mask(cmb_gram_mask),
+      .cmb_noise_mant(cmb_noise_mant),
+      .cmb_noise_exp(cmb_noise_exp),
+      .cmb_noise_cnt(cmb_noise_cnt),
+      .det_fac_rd_en(det_fac_rd_en),
+      .det_fac_rd_bank(det_fac_rd_bank),
+      .det_fac_rd_prb(det_fac_rd_prb),
+      .ldl_fac_valid(ldl_fac_valid),
+      .ldl_fac_idx(ldl_fac_idx),
+      .ldl_fac_word(ldl_fac_word),
+      .ldl_ready_bank(ldl_ready_bank),
+      .ldl_ready_count(ldl_ready_count),
+      .evt_floor(evt_floor)
+  );
+
+  always #1 clk = ~clk;
+
+  // Stimulus read from the generator's files
+  class gram_prb;
+    int start;
+    int prb;
+    int hbank;
+    int dbank;
+    int mask;
+    int exponent;
+    int noise_mant;
+    int noise_exp;
+    int count;
+    bit incomplete[PARTS_TOTAL];
+    bit [LANES_W-1:0] lanes[PARTS_TOTAL];
+  endclass
+
+
+  gram_prb prbs[$];
+  string dir;
+  int run_cycles;
+  int cycle = 0;
+  int errors = 0;
+  int record_file;
+  int ready_file;
+  int floor_file;
+
+  task automatic fail(input string text);
+    errors++;
+    $error("tb_esm_ldl: %s", text);
+  endtask
+
+  task automatic read_inputs();
+    int handle;
+    int count;
+    int values[9];
+    int ovr_en, scale, ovr_mant, ovr_exp, pivot_floor;
+    handle = $fopen({dir, "/desc.txt"}, "r");
+    if (handle == 0) $fatal(1, "tb_esm_ldl: cannot open %s/desc.txt", dir);
+    for (int bank = 0; bank < 2; bank++) begin
+      logic [DESC_W-1:0] desc = '0;
+      void'($fscanf(handle, "%d %d %d %d %d", ovr_en, scale, ovr_mant, ovr_exp, pivot_floor));
+      desc[DESC_NOISE_OVR_EN_BIT] = ovr_en[0];
+      desc[DESC_NOISE_SCALE_LSB+:DESC_SCALE_W] = scale[15:0];
+      desc[DESC_NOISE_OVR_MANT_LSB+:DESC_NOISE_MANT_W] = ovr_mant[15:0];
+      desc[DESC_NOISE_OVR_EXP_LSB+:EXP_W] = ovr_exp[7:0];
+      desc[DESC_FLOOR_LSB+:DESC_FLOOR_W] = pivot_floor[23:0];
+      if (bank == 0) reg_desc0 = desc;
+      else reg_desc1 = desc;
+    end
+    $fclose(handle);
+    handle = $fopen({dir, "/gram.txt"}, "r");
+    if (handle == 0) $fatal(1, "tb_esm_ldl: cannot open %s/gram.txt", dir);
+    void'($fscanf(handle, "%d %d", count, run_cycles));
+    for (int index = 0; index < count; index++) begin
+      gram_prb item = new();
+      void'($fscanf(handle, "%d %d %d %d %d %d %d %d %d", values[0], values[1], values[2], values[3],
+                    values[4], values[5], values[6], values[7], values[8]));
+      item.start = values[0];
+      item.prb = values[1];
+      item.hbank = values[2];
+      item.dbank = values[3];
+      item.mask = values[4];
+      item.exponent = values[5];
+      item.noise_mant = values[6];
+      item.noise_exp = values[7];
+      item.count = values[8];
+      for (int part = 0; part < PARTS_TOTAL; part++) begin
+        int flag;
+        void'($fscanf(handle, "%d %h", flag, item.lanes[part]));
+        item.incomplete[part] = flag[0];
+      end
+      prbs.push_back(item);
+    end
+    $fclose(handle);
+    $display("tb_esm_ldl: %0d PRBs over %0d cycles from %s", prbs.size(), run_cycles, dir);
+  endtask
+
+  // Drive the Gram words at their cycles; there is no ready
+  task automatic drive();
+    foreach (prbs[index]) begin
+      gram_prb item = prbs[index];
+      while (cycle < item.start) @(posedge clk);
+      for (int part = 0; part < PARTS_TOTAL; part++) begin
+        cmb_gram_valid <= 1'b1;
+        cmb_gram_part <= part[LINK_PART_W-1:0];
+        cmb_gram_tag <= '0;
+        cmb_gram_tag[TAG_PRB_LSB+:PRB_W] <= item.prb[PRB_W-1:0];
+        cmb_gram_tag[TAG_KIND_LSB+:KIND_W] <= KIND_GRAM;
+        cmb_gram_tag[TAG_HBANK_BIT] <= item.hbank[0];
+        cmb_gram_tag[TAG_DBANK_BIT] <= item.dbank[0];
+        cmb_gram_lanes <= item.lanes[part];
+        cmb_gram_exp <= item.exponent[7:0];
+        cmb_gram_incomplete <= item.incomplete[part];
+        cmb_gram_mask <= item.mask[15:0];
+        cmb_noise_mant <= (part == 0) ? item.noise_mant[23:0] : 24'hx;
+        cmb_noise_exp <= (part == 0) ? item.noise_exp[7:0] : 8'hx;
+        cmb_noise_cnt <= (part == 0) ? item.count[6:0] : 7'hx;
+        @(posedge clk);
+      end
+      cmb_gram_valid <= 1'b0;
+      cmb_gram_part <= 'x;
+      cmb_gram_lanes <= 'x;
+      if (index % 50 == 0) $display("tb_esm_ldl: cycle %0d, PRB %0d of bank %0d sent", cycle, item.prb, item.hbank);
+    end
+  endtask
+
+  // Track ready counts and read every ready record once
+  int ready_queue_bank[$];
+  int ready_queue_prb[$];
+  int last_count[2] = '{0, 0};
+  int last_bank = 0;
+  int records_read = 0;
+  int next_read = 0;
+  int reads_expected = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) cycle <= cycle + 1;
+  end
+
+  // Sample outputs in the middle of the cycle
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (^{ldl_ready_count, ldl_ready_bank, ldl_fac_valid, evt_floor} === 1'bx) fail("unknown value on a control output");
+      if (evt_floor) $fdisplay(floor_file, "%0d", cycle);
+      if (int'(ldl_ready_bank) != last_bank || int'(ldl_ready_count) != last_count[ldl_ready_bank]) begin
+        int bank;
+        int count;
+        bank  = int'(ldl_ready_bank);
+        count = int'(ldl_ready_count);
+        if (count > last_count[bank] + 1 && bank == last_bank) fail($sformatf("ready count jumped to %0d", count));
+        if (bank == last_bank && count < last_count[bank]) fail("ready count went down within an occasion");
+        $fdisplay(ready_file, "%0d %0d %0d", cycle, bank, count);
+        if (count > 0) begin
+          ready_queue_bank.push_back(bank);
+          ready_queue_prb.push_back(count - 1);
+        end
+        last_bank = bank;
+        last_count[bank] = count;
+      end
+    end
+  end
+
+  task automatic reader();
+    forever begin
+      int bank;
+      int prb;
+      while (ready_queue_prb.size() == 0 || cycle < next_read) @(posedge clk);
+      next_read = cycle + PRB_PERIOD + $urandom_range(0, 3) * $urandom_range(0, 4);
+      bank = ready_queue_bank.pop_front();
+      prb = ready_queue_prb.pop_front();
+      det_fac_rd_en <= 1'b1;
+      det_fac_rd_bank <= bank[0];
+      det_fac_rd_prb <= prb[PRB_W-1:0];
+      @(posedge clk);
+      det_fac_rd_en <= 1'b0;
+      det_fac_rd_bank <= 1'bx;
+      det_fac_rd_prb <= 'x;
+      // Words leave on FAC_RD_LAT and the following cycles, exactly
+      for (int wait_cycle = 1; wait_cycle < FAC_RD_LAT; wait_cycle++) begin
+        @(negedge clk);
+        if (ldl_fac_valid) fail("factor word before the read latency");
+      end
+      for (int word = 0; word < FAC_WORDS; word++) begin
+        @(negedge clk);
+        if (!ldl_fac_valid || ldl_fac_idx != word[FAC_WORD_IDX_W-1:0]) begin
+          fail($sformatf("read of bank %0d PRB %0d: word %0d missing (valid %b idx %0d)", bank, prb, word,
+                         ldl_fac_valid, ldl_fac_idx));
+        end
+        if (^ldl_fac_word === 1'bx) fail($sformatf("read of PRB %0d: unknown bits in word %0d", prb, word));
+        $fdisplay(record_file, "%0d %0d %0d %0128h", bank, prb, word, ldl_fac_word);
+      end
+      @(negedge clk);
+      if (ldl_fac_valid) fail("factor word after the record");
+      @(posedge clk);
+      records_read++;
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("DIR=%s", dir)) $fatal(1, "tb_esm_ldl: +DIR is required");
+    read_inputs();
+    record_file = $fopen({dir, "/records.txt"}, "w");
+    ready_file = $fopen({dir, "/ready.txt"}, "w");
+    floor_file = $fopen({dir, "/floor.txt"}, "w");
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    fork
+      drive();
+      reader();
+    join_none
+    while (cycle < run_cycles || ready_queue_prb.size() != 0 || records_read < prbs.size()) begin
+      @(posedge clk);
+      if (cycle > run_cycles + WATCHDOG_SLACK) begin
+        fail($sformatf("watchdog: %0d of %0d records read", records_read, prbs.size()));
+        break;
+      end
+    end
+    repeat (40) @(posedge clk);
+    $fclose(record_file);
+    $fclose(ready_file);
+    $fclose(floor_file);
+    if (errors == 0) $display("tb_esm_ldl: PASS structural checks, %0d records read", records_read);
+    else $display("tb_esm_ldl: FAIL, %0d errors", errors);
+    $finish;
+  end
+
+endmodule

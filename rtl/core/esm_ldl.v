@@ -1,0 +1,297 @@
+// LDL^H engine
+
+module esm_ldl (
+    clk,
+    rst_n,
+    reg_dp_clear,
+    reg_desc0,
+    reg_desc1,
+    cmb_gram_valid,
+    cmb_gram_part,
+    cmb_gram_tag,
+    cmb_gram_lanes,
+    cmb_gram_exp,
+    cmb_gram_incomplete,
+    cmb_gram_mask,
+    cmb_noise_mant,
+    cmb_noise_exp,
+    cmb_noise_cnt,
+    det_fac_rd_en,
+    det_fac_rd_bank,
+    det_fac_rd_prb,
+    ldl_fac_valid,
+    ldl_fac_idx,
+    ldl_fac_word,
+    ldl_ready_bank,
+    ldl_ready_count,
+    evt_floor
+);
+
+  // Shared include files declare more localparams than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_tag.vh"
+  `include "esm_link.vh"
+  `include "esm_desc.vh"
+  `include "esm_factor.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire reg_dp_clear;
+  input wire [DESC_W-1:0] reg_desc0;
+  input wire [DESC_W-1:0] reg_desc1;
+  input wire cmb_gram_valid;
+  input wire [LINK_PART_W-1:0] cmb_gram_part;
+  input wire [TAG_W-1:0] cmb_gram_tag;
+  input wire [LANES_W-1:0] cmb_gram_lanes;
+  input wire [EXP_W-1:0] cmb_gram_exp;
+  input wire cmb_gram_incomplete;
+  input wire [NUM_LAYERS-1:0] cmb_gram_mask;
+  input wire [MANT_W-1:0] cmb_noise_mant;
+  input wire [EXP_W-1:0] cmb_noise_exp;
+  input wire [ANT_CNT_W-1:0] cmb_noise_cnt;
+  input wire det_fac_rd_en;
+  input wire det_fac_rd_bank;
+  input wire [PRB_W-1:0] det_fac_rd_prb;
+  output wire ldl_fac_valid;
+  output wire [FAC_WORD_IDX_W-1:0] ldl_fac_idx;
+  output wire [FAC_WORD_W-1:0] ldl_fac_word;
+  output wire ldl_ready_bank;
+  output wire [PRB_W:0] ldl_ready_count;
+  output wire evt_floor;
+
+  localparam integer ENGINES = 42;
+  localparam integer ENGINE_W = 6;
+  localparam [4:0] GRID_LAST = PRB_PERIOD[4:0] - 5'd1;
+
+  // Select the descriptor bank of the word
+  wire [DESC_W-1:0] desc = cmb_gram_tag[TAG_DBANK_BIT] ? reg_desc1 : reg_desc0;
+  wire ovr_en = desc[DESC_NOISE_OVR_EN_BIT];
+  wire [DESC_SCALE_W-1:0] noise_scale = desc[DESC_NOISE_SCALE_LSB+:DESC_SCALE_W];
+  wire [DESC_NOISE_MANT_W-1:0] ovr_mant = desc[DESC_NOISE_OVR_MANT_LSB+:DESC_NOISE_MANT_W];
+  wire [EXP_W-1:0] ovr_exp = desc[DESC_NOISE_OVR_EXP_LSB+:EXP_W];
+  wire [DESC_FLOOR_W-1:0] pivot_floor = desc[DESC_FLOOR_LSB+:DESC_FLOOR_W];
+
+  // Count the grid
+  reg [4:0] grid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_q <= 5'd0;
+    end else if (reg_dp_clear || grid_q == GRID_LAST) begin
+      grid_q <= 5'd0;
+    end else begin
+      grid_q <= grid_q + 5'd1;
+    end
+  end
+
+  // Regularize and normalize
+  wire load_valid;
+  wire [ENGINE_W-1:0] load_engine;
+  wire [4:0] load_addr;
+  wire [415:0] load_data;
+  wire start_valid;
+  wire [ENGINE_W-1:0] start_engine;
+  wire [24:0] start_floor;
+  wire [7:0] start_exp;
+  wire [15:0] start_mask;
+  wire start_incomplete;
+  wire [8:0] start_prb;
+  wire start_hbank;
+
+  esm_ldl_norm #(
+      .ENGINES (ENGINES),
+      .ENGINE_W(ENGINE_W)
+  ) u_norm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_dp_clear(reg_dp_clear),
+      .in_valid(cmb_gram_valid),
+      .in_part(cmb_gram_part),
+      .in_lanes(cmb_gram_lanes),
+      .in_exp(cmb_gram_exp),
+      .in_incomplete(cmb_gram_incomplete),
+      .in_mask(cmb_gram_mask),
+      .in_noise_mant(cmb_noise_mant),
+      .in_noise_exp(cmb_noise_exp),
+      .in_noise_cnt(cmb_noise_cnt),
+      .in_prb(cmb_gram_tag[TAG_PRB_LSB+:PRB_W]),
+      .in_hbank(cmb_gram_tag[TAG_HBANK_BIT]),
+      .in_ovr_en(ovr_en),
+      .in_scale(noise_scale),
+      .in_ovr_mant(ovr_mant),
+      .in_ovr_exp(ovr_exp),
+      .in_floor(pivot_floor),
+      .load_valid(load_valid),
+      .load_engine(load_engine),
+      .load_addr(load_addr),
+      .load_data(load_data),
+      .start_valid(start_valid),
+      .start_engine(start_engine),
+      .start_floor(start_floor),
+      .start_exp(start_exp),
+      .start_mask(start_mask),
+      .start_incomplete(start_incomplete),
+      .start_prb(start_prb),
+      .start_hbank(start_hbank)
+  );
+
+  // Engine array
+  // Observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ENGINES-1:0] engine_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ENGINES-1:0] engine_req_valid;
+  wire [ENGINES*25-1:0] engine_req_pivot;
+  wire [ENGINES-1:0] engine_out_valid;
+  wire [ENGINES*4-1:0] engine_out_idx;
+  wire [ENGINES*512-1:0] engine_out_word;
+  wire [ENGINES*9-1:0] engine_out_prb;
+  wire [ENGINES-1:0] engine_out_hbank;
+  wire [ENGINES-1:0] engine_out_floored;
+  wire resp_valid;
+  wire [ENGINE_W-1:0] resp_engine;
+  wire [23:0] resp_recip;
+  wire [4:0] resp_bitlen;
+
+  genvar engine;
+  generate
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine
+      esm_ldl_engine #(
+          .ENGINE_INDEX(engine),
+          .ENGINE_W(ENGINE_W)
+      ) u_engine (
+          .clk(clk),
+          .rst_n(rst_n),
+          .reg_dp_clear(reg_dp_clear),
+          .grid_phase(grid_q),
+          .load_wen(load_valid && (load_engine == engine)),
+          .load_addr(load_addr),
+          .load_data(load_data),
+          .start(start_valid && (start_engine == engine)),
+          .start_floor(start_floor),
+          .start_exp(start_exp),
+          .start_mask(start_mask),
+          .start_incomplete(start_incomplete),
+          .start_prb(start_prb),
+          .start_hbank(start_hbank),
+          .busy(engine_busy[engine]),
+          .req_valid(engine_req_valid[engine]),
+          .req_pivot(engine_req_pivot[engine*25+:25]),
+          .resp_valid(resp_valid),
+          .resp_engine(resp_engine),
+          .resp_recip(resp_recip),
+          .resp_bitlen(resp_bitlen),
+          .out_valid(engine_out_valid[engine]),
+          .out_idx(engine_out_idx[engine*4+:4]),
+          .out_word(engine_out_word[engine*512+:512]),
+          .out_prb(engine_out_prb[engine*9+:9]),
+          .out_hbank(engine_out_hbank[engine]),
+          .out_floored(engine_out_floored[engine])
+      );
+    end
+  endgenerate
+
+  // Merge the engine buses, which are zero while idle
+  reg [24:0] req_pivot;
+  reg [ENGINE_W-1:0] req_engine;
+  reg [3:0] out_idx;
+  reg [511:0] out_word;
+  reg [8:0] out_prb;
+  integer source;
+
+  always @(*) begin
+    req_pivot  = 25'd0;
+    req_engine = {ENGINE_W{1'b0}};
+    out_idx    = 4'd0;
+    out_word   = 512'd0;
+    out_prb    = 9'd0;
+    for (source = 0; source < ENGINES; source = source + 1) begin
+      req_pivot = req_pivot | engine_req_pivot[source*25+:25];
+      if (engine_req_valid[source]) req_engine = req_engine | source[ENGINE_W-1:0];
+      out_idx  = out_idx | engine_out_idx[source*4+:4];
+      out_word = out_word | engine_out_word[source*512+:512];
+      out_prb  = out_prb | engine_out_prb[source*9+:9];
+    end
+  end
+
+  // Share the reciprocal
+  esm_ldl_recip #(
+      .ENGINE_W(ENGINE_W)
+  ) u_recip (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_dp_clear(reg_dp_clear),
+      .req_valid(|engine_req_valid),
+      .req_engine(req_engine),
+      .req_pivot(req_pivot),
+      .resp_valid(resp_valid),
+      .resp_engine(resp_engine),
+      .resp_recip(resp_recip),
+      .resp_bitlen(resp_bitlen)
+  );
+
+  // Register the record bus
+  reg record_valid_q;
+  reg [3:0] record_idx_q;
+  reg [511:0] record_word_q;
+  reg [8:0] record_prb_q;
+  reg record_hbank_q;
+  reg floor_event_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_valid_q <= 1'b0;
+      floor_event_q  <= 1'b0;
+    end else if (reg_dp_clear) begin
+      record_valid_q <= 1'b0;
+      floor_event_q  <= 1'b0;
+    end else begin
+      record_valid_q <= |engine_out_valid;
+      floor_event_q  <= |engine_out_floored;
+    end
+  end
+
+  always @(posedge clk) begin
+    record_idx_q   <= out_idx;
+    record_word_q  <= out_word;
+    record_prb_q   <= out_prb;
+    record_hbank_q <= |engine_out_hbank;
+  end
+
+  // Factor RAM
+  wire occasion_start = cmb_gram_valid && (cmb_gram_part == {LINK_PART_W{1'b0}}) &&
+      (cmb_gram_tag[TAG_PRB_LSB+:PRB_W] == {PRB_W{1'b0}});
+  // Observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire even_queue_full;
+  wire odd_queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  esm_ldl_fram u_fram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_dp_clear(reg_dp_clear),
+      .wr_valid(record_valid_q),
+      .wr_idx(record_idx_q),
+      .wr_word(record_word_q),
+      .wr_prb(record_prb_q),
+      .wr_hbank(record_hbank_q),
+      .occasion_start(occasion_start),
+      .occasion_bank(cmb_gram_tag[TAG_HBANK_BIT]),
+      .det_fac_rd_en(det_fac_rd_en),
+      .det_fac_rd_bank(det_fac_rd_bank),
+      .det_fac_rd_prb(det_fac_rd_prb),
+      .ldl_fac_valid(ldl_fac_valid),
+      .ldl_fac_idx(ldl_fac_idx),
+      .ldl_fac_word(ldl_fac_word),
+      .ldl_ready_bank(ldl_ready_bank),
+      .ldl_ready_count(ldl_ready_count),
+      .even_queue_full(even_queue_full),
+      .odd_queue_full(odd_queue_full)
+  );
+
+  assign evt_floor = floor_event_q;
+
+endmodule

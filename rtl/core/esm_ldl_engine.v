@@ -1,0 +1,616 @@
+// LDL^H factoring engine
+
+module esm_ldl_engine #(
+    parameter ENGINE_INDEX = 0,
+    parameter ENGINE_W = 6
+) (
+    input clk,
+    input rst_n,
+    input reg_dp_clear,
+    input [4:0] grid_phase,
+    input load_wen,
+    input [4:0] load_addr,
+    input [415:0] load_data,
+    input start,
+    input [24:0] start_floor,
+    input [7:0] start_exp,
+    input [15:0] start_mask,
+    input start_incomplete,
+    input [8:0] start_prb,
+    input start_hbank,
+    output busy,
+    output req_valid,
+    output [24:0] req_pivot,
+    input resp_valid,
+    input [ENGINE_W-1:0] resp_engine,
+    input [23:0] resp_recip,
+    input [4:0] resp_bitlen,
+    output out_valid,
+    output [3:0] out_idx,
+    output [511:0] out_word,
+    output [8:0] out_prb,
+    output out_hbank,
+    output out_floored
+);
+
+  // Shared include files declare more localparams than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_factor.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [1:0] PH_DOT = 2'd0;
+  localparam [1:0] PH_WAIT = 2'd1;
+  localparam [1:0] PH_LMUL = 2'd2;
+  localparam [1:0] PH_OUT = 2'd3;
+  localparam [2:0] DRAIN_CYCLES = 3'd7;
+  localparam [ENGINE_W-1:0] ENGINE_ID = ENGINE_INDEX;
+  localparam integer ENTRY_W = 48;
+  localparam integer W_ENTRY_W = 52;
+  localparam signed [31:0] TERM_MAX = 32'sd134217727;
+  localparam signed [31:0] TERM_MIN = -32'sd134217728;
+  localparam signed [31:0] W_MAX = 32'sd33554431;
+  localparam signed [31:0] W_MIN = -32'sd33554432;
+  localparam signed [51:0] L_MAX = 52'sd8388607;
+  localparam signed [51:0] L_MIN = -52'sd8388608;
+  localparam signed [51:0] TERM_MAX_WIDE = 52'sd134217727;
+  localparam signed [51:0] TERM_MIN_WIDE = -52'sd134217728;
+
+  // Column-major index of a strictly lower entry
+  function [6:0] lower_base;
+    input [3:0] column;
+    begin
+      case (column)
+        4'd0: lower_base = 7'd0;
+        4'd1: lower_base = 7'd15;
+        4'd2: lower_base = 7'd29;
+        4'd3: lower_base = 7'd42;
+        4'd4: lower_base = 7'd54;
+        4'd5: lower_base = 7'd65;
+        4'd6: lower_base = 7'd75;
+        4'd7: lower_base = 7'd84;
+        4'd8: lower_base = 7'd92;
+        4'd9: lower_base = 7'd99;
+        4'd10: lower_base = 7'd105;
+        4'd11: lower_base = 7'd110;
+        4'd12: lower_base = 7'd114;
+        4'd13: lower_base = 7'd117;
+        default: lower_base = 7'd119;
+      endcase
+    end
+  endfunction
+
+  // Row-major index of the first upper entry of a row
+  function [7:0] upper_base;
+    input [3:0] row;
+    begin
+      case (row)
+        4'd0: upper_base = 8'd0;
+        4'd1: upper_base = 8'd16;
+        4'd2: upper_base = 8'd31;
+        4'd3: upper_base = 8'd45;
+        4'd4: upper_base = 8'd58;
+        4'd5: upper_base = 8'd70;
+        4'd6: upper_base = 8'd81;
+        4'd7: upper_base = 8'd91;
+        4'd8: upper_base = 8'd100;
+        4'd9: upper_base = 8'd108;
+        4'd10: upper_base = 8'd115;
+        4'd11: upper_base = 8'd121;
+        4'd12: upper_base = 8'd126;
+        4'd13: upper_base = 8'd130;
+        4'd14: upper_base = 8'd133;
+        default: upper_base = 8'd135;
+      endcase
+    end
+  endfunction
+
+  // Reciprocal request slot of each column
+  function [4:0] request_slot;
+    input [3:0] column;
+    begin
+      case (column)
+        4'd0: request_slot = 5'd9;
+        4'd1: request_slot = 5'd0;
+        4'd2: request_slot = 5'd14;
+        4'd3: request_slot = 5'd16;
+        4'd4: request_slot = 5'd4;
+        4'd5: request_slot = 5'd1;
+        4'd6: request_slot = 5'd2;
+        4'd7: request_slot = 5'd8;
+        4'd8: request_slot = 5'd17;
+        4'd9: request_slot = 5'd3;
+        4'd10: request_slot = 5'd6;
+        4'd11: request_slot = 5'd10;
+        4'd12: request_slot = 5'd5;
+        4'd13: request_slot = 5'd18;
+        4'd14: request_slot = 5'd19;
+        default: request_slot = 5'd11;
+      endcase
+    end
+  endfunction
+
+  // Control state
+  reg pending_q;
+  reg running_q;
+  reg [1:0] phase_q;
+  reg [3:0] column_q;
+  reg [3:0] row_q;
+  reg [3:0] inner_q;
+  reg [2:0] drain_q;
+  reg recip_have_q;
+  reg request_pending_q;
+  reg [24:0] request_pivot_q;
+  reg [3:0] out_count_q;
+  reg out_read_q;
+  reg [3:0] out_idx_q;
+  reg [3:0] part_count_q;
+  reg [3:0] part_word_q;
+  reg part_write_q;
+
+  // PRB parameters
+  reg [24:0] floor_q;
+  reg signed [7:0] exp_q;
+  reg [15:0] mask_q;
+  reg incomplete_q;
+  reg [8:0] prb_q;
+  reg hbank_q;
+  reg [15:0] floored_q;
+  reg [4:0] bitlen_q[0:15];
+  reg [23:0] recip_q;
+  reg [511:0] dinv_word_q;
+  reg [479:0] part_word_data_q;
+
+  // Issue pipeline tags
+  reg [4:0] slot_valid_q;
+  reg [4:0] slot_lmul_q;
+  reg [4:0] slot_first_q;
+  reg [3:0] slot_zero_q;
+  reg [4:0] slot_last_q;
+  reg [3:0] slot_row_q[1:5];
+  reg [3:0] slot_inner_q[1:5];
+  reg bypass_s1;
+  reg [ENTRY_W-1:0] bypass_entry_s1;
+  reg [3:0] entry_slot_s1;
+  reg [2:0] lane_s1;
+  reg [W_ENTRY_W-1:0] matrix_s2;
+  reg [W_ENTRY_W-1:0] matrix_s3;
+  reg [W_ENTRY_W-1:0] matrix_s4;
+  reg [W_ENTRY_W-1:0] matrix_s5;
+  reg signed [27:0] term_re_s5;
+  reg signed [27:0] term_im_s5;
+  reg signed [23:0] lval_re_s5;
+  reg signed [23:0] lval_im_s5;
+  reg signed [31:0] acc_re_q;
+  reg signed [31:0] acc_im_q;
+  reg acc_done_q;
+  reg acc_pivot_q;
+  reg [3:0] acc_row_q;
+
+  // Issue decode
+  wire [3:0] slots_per_acc = (column_q == 4'd0) ? 4'd1 : column_q;
+  wire issue_dot = running_q && (phase_q == PH_DOT);
+  wire issue_lmul = running_q && (phase_q == PH_LMUL);
+  wire issue = issue_dot || issue_lmul;
+  wire issue_first = (inner_q == 4'd0);
+  wire issue_last = (inner_q == slots_per_acc - 4'd1);
+  wire [3:0] w_column = issue_lmul ? column_q : inner_q;
+  wire [6:0] w_raddr = lower_base(w_column) + {3'd0, row_q} - {3'd0, w_column} - 7'd1;
+  wire [6:0] l_index = lower_base(inner_q) + {3'd0, column_q} - {3'd0, inner_q} - 7'd1;
+  // Divide by ten as a multiply by 205 / 2048, exact below 1029
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [14:0] l_index_scaled = {8'd0, l_index} * 15'd205;
+  wire [3:0] l_word = l_index_scaled[14:11];
+  wire [6:0] l_word_times_ten = {l_word, 3'd0} + {2'd0, l_word, 1'b0};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] l_slot = l_index[3:0] - l_word_times_ten[3:0];
+  wire [7:0] g_index = upper_base(column_q) + {4'd0, row_q} - {4'd0, column_q};
+
+  // RAM ports
+  wire [415:0] matrix_rdata;
+  wire [W_ENTRY_W-1:0] w_rdata;
+  wire [479:0] l_rdata;
+  wire w_wen;
+  wire [6:0] w_waddr;
+  wire [W_ENTRY_W-1:0] w_wdata;
+  wire [3:0] l_raddr = (phase_q == PH_OUT) ? out_count_q : l_word;
+
+  esm_ram_1r1w #(
+      .DEPTH(17),
+      .WIDTH(416)
+  ) u_matrix_ram (
+      .clk  (clk),
+      .ren  (issue),
+      .raddr(g_index[7:3]),
+      .rdata(matrix_rdata),
+      .wen  (load_wen),
+      .waddr(load_addr),
+      .wdata(load_data)
+  );
+
+  esm_ram_1r1w #(
+      .DEPTH(120),
+      .WIDTH(W_ENTRY_W)
+  ) u_w_ram (
+      .clk  (clk),
+      .ren  (issue),
+      .raddr(w_raddr),
+      .rdata(w_rdata),
+      .wen  (w_wen),
+      .waddr(w_waddr),
+      .wdata(w_wdata)
+  );
+
+  esm_ram_1r1w #(
+      .DEPTH(12),
+      .WIDTH(480)
+  ) u_l_ram (
+      .clk  (clk),
+      .ren  (issue_dot || (running_q && phase_q == PH_OUT)),
+      .raddr(l_raddr),
+      .rdata(l_rdata),
+      .wen  (part_write_q),
+      .waddr(part_word_q),
+      .wdata(part_word_data_q)
+  );
+
+  // Sequence the columns
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q   <= 1'b0;
+      running_q   <= 1'b0;
+      phase_q     <= PH_DOT;
+      column_q    <= 4'd0;
+      row_q       <= 4'd0;
+      inner_q     <= 4'd0;
+      drain_q     <= 3'd0;
+      out_count_q <= 4'd0;
+    end else if (reg_dp_clear) begin
+      pending_q   <= 1'b0;
+      running_q   <= 1'b0;
+      phase_q     <= PH_DOT;
+      column_q    <= 4'd0;
+      row_q       <= 4'd0;
+      inner_q     <= 4'd0;
+      drain_q     <= 3'd0;
+      out_count_q <= 4'd0;
+    end else begin
+      if (start) pending_q <= 1'b1;
+      if (drain_q != 3'd0) drain_q <= drain_q - 3'd1;
+
+      if (pending_q && !running_q && grid_phase == 5'd0) begin
+        pending_q <= 1'b0;
+        running_q <= 1'b1;
+        phase_q   <= PH_DOT;
+        column_q  <= 4'd0;
+        row_q     <= 4'd0;
+        inner_q   <= 4'd0;
+      end else if (running_q) begin
+        case (phase_q)
+          PH_DOT: begin
+            if (issue_last) begin
+              inner_q <= 4'd0;
+              if (row_q == 4'd15) begin
+                phase_q <= PH_WAIT;
+                drain_q <= DRAIN_CYCLES;
+              end else begin
+                row_q <= row_q + 4'd1;
+              end
+            end else begin
+              inner_q <= inner_q + 4'd1;
+            end
+          end
+          PH_WAIT: begin
+            if (recip_have_q && drain_q == 3'd0) begin
+              if (column_q == 4'd15) begin
+                phase_q     <= PH_OUT;
+                out_count_q <= 4'd0;
+              end else begin
+                phase_q <= PH_LMUL;
+                row_q   <= column_q + 4'd1;
+              end
+            end
+          end
+          PH_LMUL: begin
+            if (row_q == 4'd15) begin
+              phase_q  <= PH_DOT;
+              column_q <= column_q + 4'd1;
+              row_q    <= column_q + 4'd1;
+              inner_q  <= 4'd0;
+            end else begin
+              row_q <= row_q + 4'd1;
+            end
+          end
+          default: begin
+            if (out_count_q == 4'd13) begin
+              running_q <= 1'b0;
+            end else begin
+              out_count_q <= out_count_q + 4'd1;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // Latch the PRB parameters
+  always @(posedge clk) begin
+    if (start) begin
+      floor_q      <= start_floor;
+      exp_q        <= start_exp;
+      mask_q       <= start_mask;
+      incomplete_q <= start_incomplete;
+      prb_q        <= start_prb;
+      hbank_q      <= start_hbank;
+    end
+  end
+
+  // Move the slot tags down the pipeline
+  integer stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= 5'd0;
+    end else if (reg_dp_clear) begin
+      slot_valid_q <= 5'd0;
+    end else begin
+      slot_valid_q <= {slot_valid_q[3:0], issue};
+    end
+  end
+
+  always @(posedge clk) begin
+    slot_lmul_q <= {slot_lmul_q[3:0], issue_lmul};
+    slot_first_q <= {slot_first_q[3:0], issue_first};
+    slot_zero_q <= {slot_zero_q[2:0], issue_dot && (column_q == 4'd0)};
+    slot_last_q <= {slot_last_q[3:0], issue_last};
+    slot_row_q[1] <= row_q;
+    slot_inner_q[1] <= w_column;
+    for (stage = 2; stage <= 5; stage = stage + 1) begin
+      slot_row_q[stage]   <= slot_row_q[stage-1];
+      slot_inner_q[stage] <= slot_inner_q[stage-1];
+    end
+  end
+
+  // Read the L operand from the open record word when it is not written yet
+  always @(posedge clk) begin
+    bypass_s1       <= (l_word == part_word_q);
+    bypass_entry_s1 <= part_word_data_q[l_slot*ENTRY_W+:ENTRY_W];
+    entry_slot_s1   <= l_slot;
+    lane_s1         <= g_index[2:0];
+  end
+
+  // Multiply
+  wire [ENTRY_W-1:0] l_entry_s1 = bypass_s1 ? bypass_entry_s1 : l_rdata[entry_slot_s1*ENTRY_W+:ENTRY_W];
+  wire column_zero_s1 = slot_zero_q[0];
+  wire signed [24:0] b_re_s1 = slot_lmul_q[0] ? {1'b0, recip_q} :
+      (column_zero_s1 ? 25'sd0 : {l_entry_s1[23], l_entry_s1[23:0]});
+  wire signed [24:0] b_im_s1 = (slot_lmul_q[0] || column_zero_s1) ? 25'sd0 :
+      {l_entry_s1[47], l_entry_s1[47:24]};
+  // The slot tags carry the valid
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire product_valid_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [51:0] product_re_s4;
+  wire signed [51:0] product_im_s4;
+
+  esm_cmul3 #(
+      .A_WIDTH(26),
+      .B_WIDTH(25)
+  ) u_mac (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(slot_valid_q[0]),
+      .in_conj(!slot_lmul_q[0]),
+      .in_a_re(w_rdata[25:0]),
+      .in_a_im(w_rdata[51:26]),
+      .in_b_re(b_re_s1),
+      .in_b_im(b_im_s1),
+      .out_valid(product_valid_s4),
+      .out_re(product_re_s4),
+      .out_im(product_im_s4)
+  );
+
+  // Carry the matrix entry to the accumulator
+  always @(posedge clk) begin
+    matrix_s2 <= matrix_rdata[lane_s1*W_ENTRY_W+:W_ENTRY_W];
+    matrix_s3 <= matrix_s2;
+    matrix_s4 <= matrix_s3;
+    matrix_s5 <= matrix_s4;
+  end
+
+  // Round the product to the accumulator or L format
+  // Only floor(p / 2) is needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [4:0] term_bitlen = bitlen_q[slot_inner_q[4]];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [4:0] term_shift = 5'd10 + {1'b0, term_bitlen[4:1]};
+  wire [4:0] lmul_bitlen = bitlen_q[slot_inner_q[4]];
+  wire [4:0] lmul_shift = 5'd13 + {1'b0, lmul_bitlen[4:1]} + {4'd0, lmul_bitlen[0]};
+  wire [4:0] product_shift = slot_lmul_q[3] ? lmul_shift : term_shift;
+  wire signed [52:0] round_bias = 53'sd1 <<< (product_shift - 5'd1);
+  // The shift is at least 10, so the top bit is a copy of the sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [52:0] rounded_re = ($signed(
+      {product_re_s4[51], product_re_s4}
+  ) + round_bias) >>> product_shift;
+  wire signed [52:0] rounded_im = ($signed(
+      {product_im_s4[51], product_im_s4}
+  ) + round_bias) >>> product_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [51:0] rounded_re_n = rounded_re[51:0];
+  wire signed [51:0] rounded_im_n = rounded_im[51:0];
+
+  always @(posedge clk) begin
+    term_re_s5 <= slot_zero_q[3] ? 28'sd0 : (rounded_re_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
+        (rounded_re_n < TERM_MIN_WIDE) ? TERM_MIN[27:0] : rounded_re_n[27:0];
+    term_im_s5 <= slot_zero_q[3] ? 28'sd0 : (rounded_im_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
+        (rounded_im_n < TERM_MIN_WIDE) ? TERM_MIN[27:0] : rounded_im_n[27:0];
+    lval_re_s5 <= (rounded_re_n > L_MAX) ? L_MAX[23:0] :
+        (rounded_re_n < L_MIN) ? L_MIN[23:0] : rounded_re_n[23:0];
+    lval_im_s5 <= (rounded_im_n > L_MAX) ? L_MAX[23:0] :
+        (rounded_im_n < L_MIN) ? L_MIN[23:0] : rounded_im_n[23:0];
+  end
+
+  // Accumulate
+  wire signed [31:0] matrix_re_s5 = {{6{matrix_s5[25]}}, matrix_s5[25:0]};
+  wire signed [31:0] matrix_im_s5 = {{6{matrix_s5[51]}}, matrix_s5[51:26]};
+  wire signed [31:0] term_re_wide = {{4{term_re_s5[27]}}, term_re_s5};
+  wire signed [31:0] term_im_wide = {{4{term_im_s5[27]}}, term_im_s5};
+  wire dot_s5 = slot_valid_q[4] && !slot_lmul_q[4];
+  wire lmul_s5 = slot_valid_q[4] && slot_lmul_q[4];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_done_q <= 1'b0;
+    end else begin
+      acc_done_q <= dot_s5 && slot_last_q[4] && !reg_dp_clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dot_s5) begin
+      acc_re_q <= (slot_first_q[4] ? matrix_re_s5 : acc_re_q) - term_re_wide;
+      acc_im_q <= (slot_first_q[4] ? matrix_im_s5 : acc_im_q) - term_im_wide;
+    end
+    acc_pivot_q <= (slot_row_q[5] == column_q);
+    acc_row_q   <= slot_row_q[5];
+  end
+
+  // Write W entries
+  // The saturated value fits 26 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [31:0] w_re_sat = (acc_re_q > W_MAX) ? W_MAX : (acc_re_q < W_MIN) ? W_MIN : acc_re_q;
+  wire signed [31:0] w_im_sat = (acc_im_q > W_MAX) ? W_MAX : (acc_im_q < W_MIN) ? W_MIN : acc_im_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign w_wen   = acc_done_q && !acc_pivot_q;
+  assign w_waddr = lower_base(column_q) + {3'd0, acc_row_q} - {3'd0, column_q} - 7'd1;
+  assign w_wdata = {w_im_sat[25:0], w_re_sat[25:0]};
+
+  // Clamp the pivot
+  wire floor_valid;
+  wire [24:0] floor_pivot;
+  wire floor_flag;
+
+  esm_ldl_floor u_floor (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_dp_clear(reg_dp_clear),
+      .in_valid(acc_done_q && acc_pivot_q),
+      .in_acc(acc_re_q),
+      .in_active(mask_q[column_q]),
+      .in_floor(floor_q),
+      .out_valid(floor_valid),
+      .out_pivot(floor_pivot),
+      .out_floored(floor_flag)
+  );
+
+  // Request the reciprocal in the column's own slot
+  wire request_now = request_pending_q && (grid_phase == request_slot(column_q));
+  wire response_mine = resp_valid && (resp_engine == ENGINE_ID);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_pending_q <= 1'b0;
+      recip_have_q      <= 1'b0;
+    end else if (reg_dp_clear) begin
+      request_pending_q <= 1'b0;
+      recip_have_q      <= 1'b0;
+    end else begin
+      if (floor_valid) request_pending_q <= 1'b1;
+      else if (request_now) request_pending_q <= 1'b0;
+
+      if (response_mine) recip_have_q <= 1'b1;
+      else if (phase_q == PH_WAIT && recip_have_q && drain_q == 3'd0) recip_have_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (floor_valid) request_pivot_q <= floor_pivot;
+  end
+
+  // Keep the reciprocal, the bit length and the record entry
+  wire signed [9:0] dinv_exp_full = -10'sd23 - {5'd0, resp_bitlen} - {{2{exp_q[7]}}, exp_q};
+  wire [7:0] dinv_exp = (dinv_exp_full > 10'sd127) ? 8'd127 :
+      (dinv_exp_full < -10'sd128) ? 8'd128 : dinv_exp_full[7:0];
+
+  always @(posedge clk) begin
+    if (response_mine) begin
+      recip_q <= resp_recip;
+      bitlen_q[column_q] <= resp_bitlen;
+      dinv_word_q[column_q*FAC_DINV_ENTRY_W+:FAC_DINV_ENTRY_W] <=
+          mask_q[column_q] ? {dinv_exp, resp_recip} : 32'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pending_q && !running_q && grid_phase == 5'd0) begin
+      floored_q <= 16'd0;
+    end else if (floor_valid && floor_flag) begin
+      floored_q[column_q] <= 1'b1;
+    end
+  end
+
+  // Collect L entries into record words
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_count_q <= 4'd0;
+      part_word_q  <= 4'd0;
+      part_write_q <= 1'b0;
+    end else if (reg_dp_clear || (pending_q && !running_q && grid_phase == 5'd0)) begin
+      part_count_q <= 4'd0;
+      part_word_q  <= 4'd0;
+      part_write_q <= 1'b0;
+    end else begin
+      part_write_q <= lmul_s5 && (part_count_q == 4'd9);
+      if (part_write_q) part_word_q <= part_word_q + 4'd1;
+      if (lmul_s5) part_count_q <= (part_count_q == 4'd9) ? 4'd0 : part_count_q + 4'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lmul_s5) begin
+      part_word_data_q[part_count_q*ENTRY_W+:ENTRY_W] <= {lval_im_s5, lval_re_s5};
+    end
+  end
+
+  // Send the record
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_read_q <= 1'b0;
+    end else begin
+      out_read_q <= running_q && (phase_q == PH_OUT) && !reg_dp_clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    out_idx_q <= out_count_q;
+  end
+
+  wire [119:0] column_exps;
+  genvar column;
+  generate
+    for (column = 0; column < 15; column = column + 1) begin : g_colexp
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [4:0] column_bitlen = bitlen_q[column];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign column_exps[column*8+:8] = 8'd0 - (8'd10 + {4'd0, column_bitlen[4:1]});
+    end
+  endgenerate
+
+  wire [511:0] meta_word = {
+    350'd0, incomplete_q, 1'b1, floored_q & mask_q, mask_q, exp_q, column_exps
+  };
+  wire [511:0] record_word = (out_idx_q == FAC_DINV_WORD[3:0]) ? dinv_word_q :
+      (out_idx_q == FAC_META_WORD[3:0]) ? meta_word : {32'd0, l_rdata};
+
+  assign busy        = pending_q || running_q;
+  assign req_valid   = request_now;
+  assign req_pivot   = request_now ? request_pivot_q : 25'd0;
+  assign out_valid   = out_read_q;
+  assign out_idx     = out_read_q ? out_idx_q : 4'd0;
+  assign out_word    = out_read_q ? record_word : 512'd0;
+  assign out_prb     = out_read_q ? prb_q : 9'd0;
+  assign out_hbank   = out_read_q && hbank_q;
+  assign out_floored = out_read_q && (out_idx_q == FAC_META_WORD[3:0]) && (|(floored_q & mask_q));
+
+endmodule

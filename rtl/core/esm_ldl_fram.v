@@ -1,0 +1,216 @@
+// LDL^H factor RAM
+
+module esm_ldl_fram (
+    input clk,
+    input rst_n,
+    input reg_dp_clear,
+    input wr_valid,
+    input [3:0] wr_idx,
+    input [511:0] wr_word,
+    input [8:0] wr_prb,
+    input wr_hbank,
+    input occasion_start,
+    input occasion_bank,
+    input det_fac_rd_en,
+    input det_fac_rd_bank,
+    input [8:0] det_fac_rd_prb,
+    output ldl_fac_valid,
+    output [3:0] ldl_fac_idx,
+    output [511:0] ldl_fac_word,
+    output ldl_ready_bank,
+    output [9:0] ldl_ready_count,
+    output even_queue_full,
+    output odd_queue_full
+);
+
+  // Shared include files declare more localparams than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_factor.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer HALF_WORDS = FAC_WORDS / 2;
+  localparam integer DEPTH = 2 * MAX_PRB * HALF_WORDS;
+  localparam integer ADDR_W = 12;
+  localparam integer QUEUE_W = ADDR_W + 1 + 1 + 512;
+  localparam [3:0] LAST_READ = 4'd13;
+
+  // Record address of a bank and PRB
+  function [ADDR_W-1:0] record_base;
+    input bank;
+    input [8:0] prb;
+    reg [ADDR_W-1:0] index;
+    begin
+      index = (bank ? MAX_PRB[ADDR_W-1:0] : {ADDR_W{1'b0}}) + {3'd0, prb};
+      record_base = {index[ADDR_W-4:0], 3'd0} - index;
+    end
+  endfunction
+
+  // Read burst state
+  reg read_active_q;
+  reg [3:0] read_count_q;
+  reg [ADDR_W-1:0] read_base_q;
+  reg out_valid_q;
+  reg [3:0] out_idx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_active_q <= 1'b0;
+      read_count_q  <= 4'd0;
+      out_valid_q   <= 1'b0;
+      out_idx_q     <= 4'd0;
+    end else if (reg_dp_clear) begin
+      read_active_q <= 1'b0;
+      read_count_q  <= 4'd0;
+      out_valid_q   <= 1'b0;
+      out_idx_q     <= 4'd0;
+    end else begin
+      if (det_fac_rd_en) begin
+        read_active_q <= 1'b1;
+        read_count_q  <= 4'd0;
+      end else if (read_active_q) begin
+        if (read_count_q == LAST_READ) read_active_q <= 1'b0;
+        read_count_q <= read_count_q + 4'd1;
+      end
+      out_valid_q <= read_active_q;
+      out_idx_q   <= read_count_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (det_fac_rd_en) read_base_q <= record_base(det_fac_rd_bank, det_fac_rd_prb);
+  end
+
+  wire read_even = read_active_q && !read_count_q[0];
+  wire read_odd = read_active_q && read_count_q[0];
+  wire [ADDR_W-1:0] read_addr = read_base_q + {{(ADDR_W - 3) {1'b0}}, read_count_q[3:1]};
+
+  // Queue record words per array
+  reg push_valid_q;
+  reg push_odd_q;
+  reg [QUEUE_W-1:0] push_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_valid_q <= 1'b0;
+    end else begin
+      push_valid_q <= wr_valid && !reg_dp_clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    push_odd_q <= wr_idx[0];
+    push_data_q <= {
+      record_base(wr_hbank, wr_prb) + {{(ADDR_W - 3) {1'b0}}, wr_idx[3:1]},
+      wr_hbank,
+      (wr_idx == FAC_DINV_WORD[3:0]) || (wr_idx == FAC_META_WORD[3:0]),
+      wr_word
+    };
+  end
+
+  wire [QUEUE_W-1:0] even_head;
+  wire [QUEUE_W-1:0] odd_head;
+  wire even_empty;
+  wire odd_empty;
+  wire even_write = !even_empty && !read_even && !reg_dp_clear;
+  wire odd_write = !odd_empty && !read_odd && !reg_dp_clear;
+
+  // Drop queued words during a datapath clear
+  esm_fifo #(
+      .DEPTH(4),
+      .WIDTH(QUEUE_W)
+  ) u_even_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(push_valid_q && !push_odd_q && !reg_dp_clear),
+      .wr_data(push_data_q),
+      .full(even_queue_full),
+      .pop(even_write || reg_dp_clear),
+      .rd_data(even_head),
+      .empty(even_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The queue level is not needed: it never exceeds two words
+      .count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  esm_fifo #(
+      .DEPTH(4),
+      .WIDTH(QUEUE_W)
+  ) u_odd_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(push_valid_q && push_odd_q && !reg_dp_clear),
+      .wr_data(push_data_q),
+      .full(odd_queue_full),
+      .pop(odd_write || reg_dp_clear),
+      .rd_data(odd_head),
+      .empty(odd_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The queue level is not needed: it never exceeds two words
+      .count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Arrays of even and odd record words
+  wire [511:0] even_rdata;
+  wire [511:0] odd_rdata;
+
+  esm_ram_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(512)
+  ) u_even_ram (
+      .clk(clk),
+      .ce(read_even || even_write),
+      .we(even_write),
+      .addr(read_even ? read_addr : even_head[QUEUE_W-1-:ADDR_W]),
+      .wdata(even_head[511:0]),
+      .rdata(even_rdata)
+  );
+
+  esm_ram_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(512)
+  ) u_odd_ram (
+      .clk(clk),
+      .ce(read_odd || odd_write),
+      .we(odd_write),
+      .addr(read_odd ? read_addr : odd_head[QUEUE_W-1-:ADDR_W]),
+      .wdata(odd_head[511:0]),
+      .rdata(odd_rdata)
+  );
+
+  assign ldl_fac_valid = out_valid_q;
+  assign ldl_fac_idx   = out_idx_q;
+  assign ldl_fac_word  = out_idx_q[0] ? odd_rdata : even_rdata;
+
+  // Count completed records of the current bank
+  reg ready_bank_q;
+  reg [9:0] even_done_q;
+  reg [9:0] odd_done_q;
+  wire even_final = even_write && even_head[512] && (even_head[513] == ready_bank_q);
+  wire odd_final = odd_write && odd_head[512] && (odd_head[513] == ready_bank_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_bank_q <= 1'b0;
+      even_done_q  <= 10'd0;
+      odd_done_q   <= 10'd0;
+    end else if (reg_dp_clear) begin
+      ready_bank_q <= 1'b0;
+      even_done_q  <= 10'd0;
+      odd_done_q   <= 10'd0;
+    end else if (occasion_start) begin
+      ready_bank_q <= occasion_bank;
+      even_done_q  <= 10'd0;
+      odd_done_q   <= 10'd0;
+    end else begin
+      if (even_final) even_done_q <= even_done_q + 10'd1;
+      if (odd_final) odd_done_q <= odd_done_q + 10'd1;
+    end
+  end
+
+  assign ldl_ready_bank  = ready_bank_q;
+  assign ldl_ready_count = (even_done_q < odd_done_q) ? even_done_q : odd_done_q;
+
+endmodule

@@ -1,0 +1,490 @@
+// LDL^H regularization and normalization
+
+module esm_ldl_norm #(
+    parameter ENGINES  = 42,
+    parameter ENGINE_W = 6
+) (
+    input clk,
+    input rst_n,
+    input reg_dp_clear,
+    input in_valid,
+    input [4:0] in_part,
+    input [383:0] in_lanes,
+    input [7:0] in_exp,
+    input in_incomplete,
+    input [15:0] in_mask,
+    input [23:0] in_noise_mant,
+    input [7:0] in_noise_exp,
+    input [6:0] in_noise_cnt,
+    input [8:0] in_prb,
+    input in_hbank,
+    input in_ovr_en,
+    input [15:0] in_scale,
+    input [15:0] in_ovr_mant,
+    input [7:0] in_ovr_exp,
+    input [23:0] in_floor,
+    output load_valid,
+    output [ENGINE_W-1:0] load_engine,
+    output [4:0] load_addr,
+    output [415:0] load_data,
+    output start_valid,
+    output [ENGINE_W-1:0] start_engine,
+    output [24:0] start_floor,
+    output [7:0] start_exp,
+    output [15:0] start_mask,
+    output start_incomplete,
+    output [8:0] start_prb,
+    output start_hbank
+);
+
+  localparam [4:0] LAST_PART = 5'd16;
+  localparam integer PARTS = 17;
+  localparam integer LANES = 8;
+  localparam [47:0] RHO_MAX = {48{1'b1}};
+  localparam [25:0] IDENTITY = 26'd8388608;
+  localparam signed [57:0] ENTRY_MAX = 58'sd33554431;
+  localparam signed [57:0] ENTRY_MIN = -58'sd33554432;
+  localparam [ENGINE_W-1:0] LAST_ENGINE = ENGINES - 1;
+
+  // Row and column of upper-triangle entry n
+  function [7:0] entry_position;
+    input integer n;
+    integer row;
+    integer rest;
+    integer step;
+    begin
+      row  = 0;
+      rest = n;
+      for (step = 0; step < 16; step = step + 1) begin
+        if (rest >= 16 - row) begin
+          rest = rest - (16 - row);
+          row  = row + 1;
+        end
+      end
+      entry_position = {row[3:0], 4'd0} | {4'd0, row[3:0] + rest[3:0]};
+    end
+  endfunction
+
+  // Capture the PRB context at part 0
+  reg slot_q;
+  reg last_q;
+  reg [8:0] prb_q;
+  reg hbank_q;
+  reg [15:0] mask_q;
+  reg signed [7:0] exp_q;
+  reg incomplete_q;
+  reg [23:0] noise_mant_q;
+  reg signed [7:0] noise_exp_q;
+  reg [6:0] noise_cnt_q;
+  reg ovr_en_q;
+  reg [15:0] scale_q;
+  reg [15:0] ovr_mant_q;
+  reg signed [7:0] ovr_exp_q;
+  reg [23:0] floor_q;
+  reg [23:0] diag_q[0:15];
+
+  wire first_part = in_valid && (in_part == 5'd0);
+  wire last_part = in_valid && (in_part == LAST_PART);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= 1'b0;
+      last_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      slot_q <= 1'b0;
+      last_q <= 1'b0;
+    end else begin
+      last_q <= last_part;
+      if (last_part) slot_q <= !slot_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (first_part) begin
+      prb_q        <= in_prb;
+      hbank_q      <= in_hbank;
+      mask_q       <= in_mask;
+      exp_q        <= in_exp;
+      noise_mant_q <= in_noise_mant;
+      noise_exp_q  <= in_noise_exp;
+      noise_cnt_q  <= in_noise_cnt;
+      ovr_en_q     <= in_ovr_en;
+      scale_q      <= in_scale;
+      ovr_mant_q   <= in_ovr_mant;
+      ovr_exp_q    <= in_ovr_exp;
+      floor_q      <= in_floor;
+      incomplete_q <= in_incomplete;
+    end else if (in_valid) begin
+      incomplete_q <= incomplete_q || in_incomplete;
+    end
+  end
+
+  genvar layer;
+  generate
+    for (layer = 0; layer < 16; layer = layer + 1) begin : g_diag
+      localparam integer DIAG_INDEX = 16 * layer - (layer * (layer - 1)) / 2;
+      localparam integer DIAG_PART = DIAG_INDEX / LANES;
+      localparam integer DIAG_LANE = DIAG_INDEX % LANES;
+      always @(posedge clk) begin
+        if (in_valid && in_part == DIAG_PART[4:0]) diag_q[layer] <= in_lanes[DIAG_LANE*48+:24];
+      end
+    end
+  endgenerate
+
+  // Buffer the raw words, two PRBs
+  wire [5:0] raw_waddr = (slot_q ? 6'd17 : 6'd0) + {1'b0, in_part};
+  wire [383:0] raw_rdata;
+  reg proc_slot_q;
+  reg [4:0] read_part_q;
+  reg read_active_q;
+  wire [5:0] raw_raddr = (proc_slot_q ? 6'd17 : 6'd0) + {1'b0, read_part_q};
+
+  esm_ram_1r1w #(
+      .DEPTH(2 * PARTS),
+      .WIDTH(384)
+  ) u_raw_ram (
+      .clk  (clk),
+      .ren  (read_active_q),
+      .raddr(raw_raddr),
+      .rdata(raw_rdata),
+      .wen  (in_valid),
+      .waddr(raw_waddr),
+      .wdata(in_lanes)
+  );
+
+  // Form the regularization in Gram units
+  wire [16:0] count_recip;
+  wire [11:0] unused_seed;
+  reg [39:0] noise_scaled_q;
+  reg [16:0] count_recip_q;
+  reg [48:0] rho_low_q;
+  reg [47:0] rho_high_q;
+  reg [56:0] rho_mant_q;
+  reg signed [9:0] rho_exp_q;
+  reg signed [10:0] rho_shift_q;
+  reg [47:0] rho8_q;
+  reg [104:0] rho_left;
+  reg [56:0] rho_right;
+  reg [5:0] left_count;
+
+  esm_recip_seed_rom u_count_rom (
+      .seed_index(7'd0),
+      .seed(unused_seed),
+      .count(noise_cnt_q),
+      .count_recip(count_recip)
+  );
+
+  always @(*) begin
+    left_count = 6'd0 - rho_shift_q[5:0];
+    rho_right  = (rho_shift_q >= 11'sd57) ? 57'd0 : (rho_mant_q >> rho_shift_q[5:0]);
+    rho_left   = {48'd0, rho_mant_q} << left_count;
+  end
+
+  always @(posedge clk) begin
+    noise_scaled_q <= noise_mant_q * scale_q;
+    count_recip_q <= count_recip;
+    rho_low_q <= noise_scaled_q * count_recip_q[8:0];
+    rho_high_q <= noise_scaled_q * count_recip_q[16:9];
+    rho_mant_q <= ovr_en_q ? {41'd0, ovr_mant_q} : ({8'd0, rho_low_q} + {rho_high_q, 9'd0});
+    rho_exp_q      <= ovr_en_q ? {{2{ovr_exp_q[7]}}, ovr_exp_q} : ({{2{noise_exp_q[7]}}, noise_exp_q} - 10'sd30);
+    rho_shift_q <= {{3{exp_q[7]}}, exp_q} - {rho_exp_q[9], rho_exp_q} - 11'sd8;
+    if (rho_shift_q >= 11'sd0) begin
+      rho8_q <= (rho_right > {9'd0, RHO_MAX}) ? RHO_MAX : rho_right[47:0];
+    end else if (rho_mant_q == 57'd0) begin
+      rho8_q <= 48'd0;
+    end else if (rho_shift_q <= -11'sd48) begin
+      rho8_q <= RHO_MAX;
+    end else begin
+      rho8_q <= (rho_left > {57'd0, RHO_MAX}) ? RHO_MAX : rho_left[47:0];
+    end
+  end
+
+  // Hold the PRB while it is normalized
+  reg [8:0] proc_prb_q;
+  reg proc_hbank_q;
+  reg [15:0] proc_mask_q;
+  reg signed [7:0] proc_exp_q;
+  reg proc_incomplete_q;
+  reg [23:0] proc_floor_q;
+  reg [47:0] proc_rho8_q;
+  reg signed [23:0] proc_diag_q[0:15];
+  integer index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      proc_slot_q <= 1'b0;
+    end else if (last_q) begin
+      proc_slot_q <= !slot_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (last_q) begin
+      proc_prb_q        <= prb_q;
+      proc_hbank_q      <= hbank_q;
+      proc_mask_q       <= mask_q;
+      proc_exp_q        <= exp_q;
+      proc_incomplete_q <= incomplete_q;
+      proc_floor_q      <= floor_q;
+      proc_rho8_q       <= rho8_q;
+      for (index = 0; index < 16; index = index + 1) begin
+        proc_diag_q[index] <= diag_q[index];
+      end
+    end
+  end
+
+  // Find the largest active diagonal
+  reg [3:0] proc_valid_q;
+  reg signed [23:0] group_max_q[0:3];
+  reg [3:0] group_any_q;
+  reg signed [23:0] diag_max_q;
+  reg diag_any_q;
+  reg [48:0] peak_q;
+  reg signed [6:0] shift_q;
+  reg signed [7:0] block_exp_q;
+  reg [24:0] peak_norm_q;
+  reg [36:0] floor_low_q;
+  reg [35:0] floor_high_q;
+  // The fraction bits of the floor product are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [48:0] floor_product_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [24:0] floor_int_q;
+
+  reg signed [23:0] group_max[0:3];
+  reg [3:0] group_any;
+  reg signed [23:0] all_max;
+  reg all_any;
+  reg signed [49:0] peak_sum;
+  reg [5:0] peak_bitlen;
+  reg signed [8:0] block_exp_full;
+  // The normalized peak fits 25 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [73:0] peak_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer group;
+  integer member;
+
+  always @(*) begin
+    for (group = 0; group < 4; group = group + 1) begin
+      group_max[group] = -24'sd8388608;
+      group_any[group] = 1'b0;
+      for (member = 0; member < 4; member = member + 1) begin
+        if (proc_mask_q[4*group+member] &&
+            (!group_any[group] || proc_diag_q[4*group+member] > group_max[group])) begin
+          group_max[group] = proc_diag_q[4*group+member];
+          group_any[group] = 1'b1;
+        end
+      end
+    end
+
+    all_max = -24'sd8388608;
+    all_any = 1'b0;
+    for (group = 0; group < 4; group = group + 1) begin
+      if (group_any_q[group] && (!all_any || group_max_q[group] > all_max)) begin
+        all_max = group_max_q[group];
+        all_any = 1'b1;
+      end
+    end
+
+    peak_sum = {{18{diag_max_q[23]}}, diag_max_q, 8'd0} + {2'd0, proc_rho8_q};
+    peak_bitlen = 6'd0;
+    for (member = 0; member < 49; member = member + 1) begin
+      if (peak_q[member]) peak_bitlen = member[5:0] + 6'd1;
+    end
+    block_exp_full = {proc_exp_q[7], proc_exp_q} - 9'sd8 + {{2{shift_q[6]}}, shift_q};
+    if (shift_q > 7'sd0) begin
+      peak_shifted = ({25'd0, peak_q} + (74'd1 << (shift_q - 7'sd1))) >> shift_q;
+    end else begin
+      peak_shifted = {25'd0, peak_q} << (7'sd0 - shift_q);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      proc_valid_q <= 4'd0;
+    end else if (reg_dp_clear) begin
+      proc_valid_q <= 4'd0;
+    end else begin
+      proc_valid_q <= {proc_valid_q[2:0], last_q};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (group = 0; group < 4; group = group + 1) begin
+      group_max_q[group] <= group_max[group];
+    end
+    group_any_q <= group_any;
+    diag_max_q <= all_max;
+    diag_any_q <= all_any;
+    peak_q <= (!diag_any_q || peak_sum < 50'sd0) ? 49'd0 : peak_sum[48:0];
+    shift_q <= {1'b0, peak_bitlen} - 7'sd24;
+    block_exp_q <= (block_exp_full > 9'sd127) ? 8'sd127 :
+        (block_exp_full < -9'sd128) ? -8'sd128 : block_exp_full[7:0];
+    peak_norm_q <= peak_shifted[24:0];
+    floor_low_q <= proc_floor_q * peak_norm_q[12:0];
+    floor_high_q <= proc_floor_q * peak_norm_q[24:13];
+    floor_product_q <= {12'd0, floor_low_q} + {floor_high_q, 13'd0};
+    floor_int_q <= (floor_product_q[48:24] == 25'd0) ? 25'd1 : floor_product_q[48:24];
+  end
+
+  // Read the raw words back once the shift is known
+  wire read_begin = proc_valid_q[3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_active_q <= 1'b0;
+      read_part_q   <= 5'd0;
+    end else if (reg_dp_clear) begin
+      read_active_q <= 1'b0;
+      read_part_q   <= 5'd0;
+    end else if (read_begin) begin
+      read_active_q <= 1'b1;
+      read_part_q   <= 5'd0;
+    end else if (read_active_q) begin
+      if (read_part_q == LAST_PART) read_active_q <= 1'b0;
+      read_part_q <= read_part_q + 5'd1;
+    end
+  end
+
+  // Normalize every lane
+  wire [PARTS*LANES*8-1:0] position_table;
+  genvar part;
+  genvar lane;
+  generate
+    for (part = 0; part < PARTS; part = part + 1) begin : g_part
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        assign position_table[(part*LANES+lane)*8+:8] = entry_position(part * LANES + lane);
+      end
+    end
+  endgenerate
+
+  reg norm_valid_s0;
+  reg norm_valid_s1;
+  reg norm_valid_s2;
+  reg [4:0] norm_part_s1;
+  reg [4:0] norm_part_s2;
+  reg [415:0] norm_data_s2;
+  reg [LANES-1:0] lane_diag_s1;
+  reg [LANES-1:0] lane_active_s1;
+  reg signed [57:0] lane_re_s1[0:LANES-1];
+  reg signed [57:0] lane_im_s1[0:LANES-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_valid_s0 <= 1'b0;
+      norm_valid_s1 <= 1'b0;
+      norm_valid_s2 <= 1'b0;
+    end else if (reg_dp_clear) begin
+      norm_valid_s0 <= 1'b0;
+      norm_valid_s1 <= 1'b0;
+      norm_valid_s2 <= 1'b0;
+    end else begin
+      norm_valid_s0 <= read_active_q;
+      norm_valid_s1 <= norm_valid_s0;
+      norm_valid_s2 <= norm_valid_s1;
+    end
+  end
+
+  reg [4:0] read_part_s1;
+
+  always @(posedge clk) begin
+    read_part_s1 <= read_part_q;
+  end
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_norm
+      wire [7:0] position = position_table[(read_part_s1*LANES+lane)*8+:8];
+      wire [3:0] row = position[7:4];
+      wire [3:0] column = position[3:0];
+      wire signed [23:0] raw_re = raw_rdata[lane*48+:24];
+      wire signed [23:0] raw_im = raw_rdata[lane*48+24+:24];
+      wire signed [57:0] wide_re = {{26{raw_re[23]}}, raw_re, 8'd0};
+      wire signed [57:0] wide_im = {{26{raw_im[23]}}, raw_im, 8'd0};
+      wire signed [57:0] diag_sum = wide_re + {10'd0, proc_rho8_q};
+      wire signed [57:0] diag_value = (diag_sum < 58'sd0) ? 58'sd0 : diag_sum;
+      wire signed [57:0] value_re = (row == column) ? diag_value : wide_re;
+      wire signed [57:0] bias = (shift_q > 7'sd0) ? (58'sd1 <<< (shift_q - 7'sd1)) : 58'sd0;
+      wire signed [57:0] shifted_re = (shift_q > 7'sd0) ? ((value_re + bias) >>> shift_q) :
+          (value_re <<< (7'sd0 - shift_q));
+      wire signed [57:0] shifted_im = (shift_q > 7'sd0) ? ((wide_im + bias) >>> shift_q) :
+          (wide_im <<< (7'sd0 - shift_q));
+
+      always @(posedge clk) begin
+        lane_diag_s1[lane]   <= (row == column);
+        lane_active_s1[lane] <= proc_mask_q[row] && proc_mask_q[column];
+        lane_re_s1[lane]     <= shifted_re;
+        lane_im_s1[lane]     <= 58'sd0 - shifted_im;
+      end
+
+      wire signed [57:0] re_s1 = lane_re_s1[lane];
+      wire signed [57:0] im_s1 = lane_im_s1[lane];
+      wire [25:0] sat_re = (re_s1 > ENTRY_MAX) ? ENTRY_MAX[25:0] :
+          (re_s1 < ENTRY_MIN) ? ENTRY_MIN[25:0] : re_s1[25:0];
+      wire [25:0] sat_im = (im_s1 > ENTRY_MAX) ? ENTRY_MAX[25:0] :
+          (im_s1 < ENTRY_MIN) ? ENTRY_MIN[25:0] : im_s1[25:0];
+
+      always @(posedge clk) begin
+        if (lane_diag_s1[lane]) begin
+          norm_data_s2[lane*52+:52] <= {26'd0, lane_active_s1[lane] ? sat_re : IDENTITY};
+        end else begin
+          norm_data_s2[lane*52+:52] <= lane_active_s1[lane] ? {sat_im, sat_re} : 52'd0;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    norm_part_s1 <= read_part_s1;
+    norm_part_s2 <= norm_part_s1;
+  end
+
+  // Hand the PRB to the next engine
+  reg [ENGINE_W-1:0] engine_q;
+  reg start_q;
+  reg [8:0] start_prb_q;
+  reg start_hbank_q;
+  reg [15:0] start_mask_q;
+  reg start_incomplete_q;
+  reg [7:0] start_exp_q;
+  reg [24:0] start_floor_q;
+  wire load_last = norm_valid_s2 && (norm_part_s2 == LAST_PART);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_q <= {ENGINE_W{1'b0}};
+      start_q  <= 1'b0;
+    end else if (reg_dp_clear) begin
+      engine_q <= {ENGINE_W{1'b0}};
+      start_q  <= 1'b0;
+    end else begin
+      start_q <= load_last;
+      if (start_q) engine_q <= (engine_q == LAST_ENGINE) ? {ENGINE_W{1'b0}} : engine_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_last) begin
+      start_prb_q        <= proc_prb_q;
+      start_hbank_q      <= proc_hbank_q;
+      start_mask_q       <= proc_mask_q;
+      start_incomplete_q <= proc_incomplete_q;
+      start_exp_q        <= block_exp_q;
+      start_floor_q      <= floor_int_q;
+    end
+  end
+
+  assign load_valid       = norm_valid_s2;
+  assign load_engine      = engine_q;
+  assign load_addr        = norm_part_s2;
+  assign load_data        = norm_data_s2;
+  assign start_valid      = start_q;
+  assign start_engine     = engine_q;
+  assign start_floor      = start_floor_q;
+  assign start_exp        = start_exp_q;
+  assign start_mask       = start_mask_q;
+  assign start_incomplete = start_incomplete_q;
+  assign start_prb        = start_prb_q;
+  assign start_hbank      = start_hbank_q;
+
+endmodule
