@@ -1,0 +1,176 @@
+#!/usr/bin/env python3
+"""Generate a case's stimulus, register list, expected beats and accuracy report."""
+
+import argparse
+import json
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import channel  # noqa: E402
+import esm_model  # noqa: E402
+import float_ref  # noqa: E402
+from hdl import P, ROOT  # noqa: E402
+
+HEADER = ROOT / "sw" / "esm_regs.h"
+
+
+def write_lines(path, lines):
+    Path(path).write_text("".join(line + "\n" for line in lines))
+
+
+def accuracy(model, reference, truth):
+    """Error of the bit-true output against the float reference, per layer, in dB."""
+    error = np.zeros(16)
+    signal = np.zeros(16)
+    error_truth = np.zeros(16)
+    signal_truth = np.zeros(16)
+    floored_skipped = 0
+    for readout in model.readouts:
+        key = (readout["slot"], readout["sym"])
+        if key not in reference:
+            continue
+        x_float = reference[key]
+        for prb, beats in readout.get("packets", []):
+            if any((beat["tuser"] >> P.LTU_FLOORED_BIT) & 1 for beat in beats):
+                floored_skipped += 1
+                continue
+            for sc, beat in enumerate(beats):
+                out_re, out_im, exponent = beat["values"]
+                k = 12 * prb + sc
+                value = (out_re + 1j * out_im) * 2.0 ** exponent
+                active = ~np.isnan(x_float[:, k])
+                error[active] += np.abs(value[active] - x_float[active, k]) ** 2
+                signal[active] += np.abs(x_float[active, k]) ** 2
+                if key in truth:
+                    error_truth[active] += np.abs(value[active] - truth[key][active, k]) ** 2
+                    signal_truth[active] += np.abs(truth[key][active, k]) ** 2
+    with np.errstate(divide="ignore", invalid="ignore"):
+        per_layer = 10 * np.log10(error / signal)
+        per_layer_truth = 10 * np.log10(error_truth / signal_truth)
+    overall = 10 * np.log10(error.sum() / signal.sum()) if signal.sum() > 0 else float("nan")
+    overall_truth = (10 * np.log10(error_truth.sum() / signal_truth.sum())
+                     if signal_truth.sum() > 0 else float("nan"))
+    return {"per_layer_db": per_layer, "overall_db": overall, "per_layer_truth_db": per_layer_truth,
+            "overall_truth_db": overall_truth, "floored_prbs_skipped": floored_skipped,
+            "layers_measured": [l for l in range(16) if signal[l] > 0]}
+
+
+def slot_layout(case, stimulus):
+    """Slot layout of the stimulus files, as written to stimulus.json."""
+    slot_lines = 4 * case.slot_samples()
+    return {
+        "case": case.name, "fft_size": case.fft_size, "cadence": case.cadence,
+        "slot_start_delay": P.SLOT_START_DELAY,
+        "lines_per_port": slot_lines * len(case.slot_numbers),
+        "slots": [{"number": number, "first_line": i * slot_lines,
+                   "strobe_cycle": case.cadence * i * slot_lines}
+                  for i, number in enumerate(case.slot_numbers)],
+        "port_skew": {str(k): v for k, v in case.port_skew.items()},
+        "clipped_samples": stimulus.clipped,
+        "symbol_last_sample_cycle": [
+            [case.cadence * (i * slot_lines + 4 * (case.symbol_start(s) + case.symbol_samples(s)))
+             - case.cadence for s in range(P.SYM_PER_SLOT)] for i in range(len(case.slot_numbers))],
+    }
+
+
+def model_inputs(case, stimulus, layout, ports=None):
+    """Model inputs from the port files (or the same samples in memory)."""
+    if ports is None:
+        ports = [stimulus.port_arrays(port) for port in range(P.NUM_SLICES)]
+    return esm_model.Inputs(case.descriptor(), case.prb_table, stimulus.pilots[0],
+                            stimulus.pilots[1], ports, layout["slots"], case.port_skew)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", help="case configuration (JSON)")
+    parser.add_argument("outdir", help="output folder")
+    parser.add_argument("--no-float", action="store_true", help="skip the float reference")
+    arguments = parser.parse_args()
+
+    started = time.monotonic()
+    case = channel.load_case(arguments.case)
+    outdir = Path(arguments.outdir)
+    outdir.mkdir(parents=True, exist_ok=True)
+    print(f"run_case: {case.name}, {case.fft_size} points, {case.n_prb} PRBs, "
+          f"{len(case.slot_numbers)} slot(s), seed {case.seed}", flush=True)
+
+    # Stimulus
+    stimulus = channel.Stimulus(case)
+    stimulus.write_ports(outdir)
+    layout = slot_layout(case, stimulus)
+    print(f"run_case: wrote 16 port files of {layout['lines_per_port']} lines, "
+          f"{stimulus.clipped} clipped samples", flush=True)
+
+    # Register programming list
+    if not HEADER.exists():
+        sys.exit(f"run_case: {HEADER} is missing")
+    writes = channel.register_writes(case, stimulus.pilots, HEADER)
+    write_lines(outdir / "regs.txt", [f"{address:05x} {data:08x}" for address, data in writes])
+    print(f"run_case: wrote {len(writes)} register writes", flush=True)
+
+    # Bit-true model from the files just written
+    ports = [channel.read_port_file(outdir / f"port{port:02d}.hex") for port in range(P.NUM_SLICES)]
+    inputs = model_inputs(case, stimulus, layout, ports)
+    model_started = time.monotonic()
+    model = esm_model.Model(inputs)
+    beats = model.run()
+    model_seconds = time.monotonic() - model_started
+    write_lines(outdir / "expected_beats.txt",
+                [f"{b['tuser']:010x} {b['tkeep']:016x} {b['tlast']:x} {b['tdata']:0128x}" for b in beats])
+    addresses = channel.counter_addresses(HEADER)
+    counter_lines = []
+    for name, value in model.counters.items():
+        if isinstance(value, list):
+            for index, item in enumerate(value):
+                counter_lines.append(f"{addresses[name][index]:05x} {item:08x} {name}_{index}")
+        else:
+            counter_lines.append(f"{addresses[name]:05x} {value:08x} {name}")
+    write_lines(outdir / "expected_counters.txt", counter_lines)
+    print(f"run_case: model predicts {len(beats)} beats in {model_seconds:.1f} s, "
+          f"interleaving {'exact' if model.order_exact else 'depends on the LDL^H grid phase'}",
+          flush=True)
+
+    # Float reference and accuracy
+    summary = dict(layout)
+    summary.update({"beats": len(beats), "model_seconds": round(model_seconds, 2),
+                    "order_exact": model.order_exact,
+                    "counters": {k: v for k, v in model.counters.items()}})
+    if not arguments.no_float:
+        reference, _ = float_ref.reference(case, stimulus.pilots, stimulus.re, stimulus.im,
+                                           stimulus.valid)
+        truth = stimulus.true_symbols()
+        np.savez_compressed(outdir / "float_ref.npz",
+                            **{f"slot{k[0]}_sym{k[1]}": v for k, v in reference.items()})
+        np.savez_compressed(outdir / "truth.npz",
+                            **{f"slot{k[0]}_sym{k[1]}": v for k, v in truth.items()})
+        result = accuracy(model, reference, truth)
+        lines = [f"case {case.name}: error of the bit-true model against the float64 reference",
+                 f"overall {result['overall_db']:.2f} dB below signal"
+                 if np.isfinite(result["overall_db"]) else "overall: no data REs measured"]
+        for layer in result["layers_measured"]:
+            lines.append(f"layer {layer:2d}  model-float {result['per_layer_db'][layer]:8.2f} dB"
+                         f"  model-transmitted {result['per_layer_truth_db'][layer]:8.2f} dB")
+        lines.append(f"overall model-transmitted {result['overall_truth_db']:.2f} dB")
+        lines.append(f"PRBs with a floored pivot, not measured: {result['floored_prbs_skipped']}")
+        write_lines(outdir / "accuracy.txt", lines)
+        for line in lines[:2]:
+            print("run_case: " + line, flush=True)
+        summary["accuracy_db"] = result["overall_db"]
+        summary["accuracy_per_layer_db"] = [float(result["per_layer_db"][l]) for l in result["layers_measured"]]
+        summary["accuracy_truth_db"] = result["overall_truth_db"]
+        summary["floored_prbs_skipped"] = result["floored_prbs_skipped"]
+    (outdir / "stimulus.json").write_text(json.dumps(layout, indent=1) + "\n")
+    summary["seconds"] = round(time.monotonic() - started, 2)
+    (outdir / "summary.json").write_text(json.dumps(summary, indent=1, default=float) + "\n")
+    print(f"run_case: done in {summary['seconds']:.1f} s, outputs in {outdir}", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
