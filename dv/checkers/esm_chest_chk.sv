@@ -1,0 +1,67 @@
+// Estimator checker
+
+module esm_chest_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic dmp_pilot_valid,
+    input logic che_h_valid,
+    input logic [2:0] che_h_idx,
+    input logic mf_h_rd_en,
+    input logic che_hrd_valid,
+    input logic [2:0] che_hrd_idx,
+    input logic hram_read,
+    input logic despread_arm,
+    input logic despread_run,
+    input logic [3:0] despread_layer
+);
+
+  // Pilot REs come at most every second cycle
+  a_pilot_rate :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      dmp_pilot_valid |=> !dmp_pilot_valid);
+
+  // H words leave in order on consecutive cycles
+  a_h_word_order :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      che_h_valid && che_h_idx != 3'd7 |=> che_h_valid && che_h_idx == $past(che_h_idx) + 3'd1);
+
+  a_h_word_start :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      che_h_valid && !$past(che_h_valid) |-> che_h_idx == 3'd0);
+
+  // The scheduler keeps H RAM writes and matched-filter reads apart
+  a_hram_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear) !(che_h_valid && hram_read));
+
+  a_hram_request_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      mf_h_rd_en |-> !hram_read || $past(mf_h_rd_en) == 1'b0 && che_hrd_idx == 3'd7);
+
+  // Read words follow the request by the port latency
+  a_hram_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      mf_h_rd_en |-> ##2 che_hrd_valid && che_hrd_idx == 3'd0);
+
+  // PRBs are at least a PRB period apart, so the despreader never restarts mid-run
+  a_despread_free :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      despread_arm |-> !despread_run || despread_layer == 4'd15);
+
+endmodule
+
+bind esm_chest esm_chest_chk u_esm_chest_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .dmp_pilot_valid(dmp_pilot_valid),
+    .che_h_valid(che_h_valid),
+    .che_h_idx(che_h_idx),
+    .mf_h_rd_en(mf_h_rd_en),
+    .che_hrd_valid(che_hrd_valid),
+    .che_hrd_idx(che_hrd_idx),
+    .hram_read(rd_run_q),
+    .despread_arm(despread_arm),
+    .despread_run(dsp_run_q),
+    .despread_layer(dsp_layer_q)
+);

@@ -1,0 +1,3 @@
++incdir+rtl/include
++incdir+rtl/build/full
+dv/unit/chest/tb_esm_chest.sv
