@@ -44,3 +44,9 @@ rtl/core/esm_ldl_engine.v
 rtl/core/esm_ldl_norm.v
 rtl/core/esm_ldl_fram.v
 rtl/core/esm_ldl.v
+rtl/tables/esm_chest_noise_k.v
+rtl/slice/esm_chest_smooth.v
+rtl/slice/esm_chest.v
+rtl/slice/esm_mf.v
+rtl/slice/esm_slice.v
+rtl/top/esm_top.v

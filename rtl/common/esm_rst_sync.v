@@ -6,7 +6,10 @@ module esm_rst_sync (
     output sync_rst_n
 );
 
+  // The last stage drives the block's asynchronous resets, which is the job of this module
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Assert at once, release after two clock edges
   always @(posedge clk or negedge rst_n) begin

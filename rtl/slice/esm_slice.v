@@ -1,0 +1,279 @@
+// Antenna slice
+
+module esm_slice #(
+    parameter integer SLICE_INDEX = 0
+) (
+    clk,
+    rst_n,
+    reg_dp_clear,
+    reg_intake_stop,
+    s_tdata,
+    s_tuser,
+    s_tvalid,
+    reg_desc0,
+    reg_desc1,
+    sch_sym_valid,
+    sch_sym_num,
+    sch_sym_slot,
+    sch_sym_cp,
+    sch_sym_size,
+    sch_sym_cadence,
+    sch_sym_dbank,
+    sch_sym_type,
+    sch_re_valid,
+    sch_re_tag,
+    sch_re_ctl,
+    sch_pf_valid,
+    sch_pf_tag,
+    mf_link,
+    evt_misalign,
+    evt_sat,
+    evt_reset_discard
+);
+
+  // Shared include files declare more than this module uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_tag.vh"
+  `include "esm_link.vh"
+  `include "esm_desc.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire reg_dp_clear;
+  input wire reg_intake_stop;
+
+  // Antenna port
+  input wire [CPLX_W-1:0] s_tdata;
+  input wire [4:0] s_tuser;
+  input wire s_tvalid;
+
+  // Descriptor banks
+  input wire [DESC_W-1:0] reg_desc0;
+  input wire [DESC_W-1:0] reg_desc1;
+
+  // Symbol windows
+  input wire sch_sym_valid;
+  input wire [SYM_W-1:0] sch_sym_num;
+  input wire [SLOT_W-1:0] sch_sym_slot;
+  input wire [CP_W-1:0] sch_sym_cp;
+  input wire [FFT_SIZE_W-1:0] sch_sym_size;
+  input wire [CADENCE_W-1:0] sch_sym_cadence;
+  input wire sch_sym_dbank;
+  input wire [SYMT_W-1:0] sch_sym_type;
+
+  // RE issue and prefetch
+  input wire sch_re_valid;
+  input wire [TAG_W-1:0] sch_re_tag;
+  input wire [RECTL_W-1:0] sch_re_ctl;
+  input wire sch_pf_valid;
+  input wire [TAG_W-1:0] sch_pf_tag;
+
+  // Link to the combining network
+  output wire [LINK_W-1:0] mf_link;
+
+  // Events
+  output wire evt_misalign;
+  output wire [ANT_PER_SLICE-1:0] evt_sat;
+  output wire evt_reset_discard;
+
+  // Ingest to FFT
+  wire                           ing_valid;
+  wire [             CPLX_W-1:0] ing_data;
+  wire                           ing_first;
+  wire                           ing_last;
+  wire                           ing_abort;
+  wire [         FFT_SIZE_W-1:0] ing_size;
+  wire [              SYM_W-1:0] ing_sym;
+  wire [             SLOT_W-1:0] ing_slot;
+
+  // Reorder RAM port
+  wire                           dmp_rd_en;
+  wire [              BIN_W-1:0] dmp_rd_bin;
+  wire [4*2*FFT_STORE_W-1:0]     fft_rd_data;
+  wire [4*FFT_EXP_W-1:0]         fft_rd_exp;
+  wire [              SYM_W-1:0] fft_rd_sym;
+  wire [             SLOT_W-1:0] fft_rd_slot;
+  wire                           fft_rd_ok;
+
+  // Demapper outputs
+  wire                           dmp_pilot_valid;
+  wire [         4*CPLX_W-1:0]   dmp_pilot_y;
+  wire [      4*FFT_EXP_W-1:0]   dmp_pilot_exp;
+  wire                           dmp_pilot_ok;
+  wire [              TAG_W-1:0] dmp_pilot_tag;
+  wire [            RECTL_W-1:0] dmp_pilot_ctl;
+  wire                           dmp_data_valid;
+  wire [         4*CPLX_W-1:0]   dmp_data_y;
+  wire [      4*FFT_EXP_W-1:0]   dmp_data_exp;
+  wire                           dmp_data_ok;
+  wire [              TAG_W-1:0] dmp_data_tag;
+  wire [            RECTL_W-1:0] dmp_data_ctl;
+
+  // Estimator to matched filter
+  wire                           che_h_valid;
+  wire [                    2:0] che_h_idx;
+  wire [         8*CPLX_W-1:0]   che_h_word;
+  wire [              EXP_W-1:0] che_h_exp;
+  wire [              TAG_W-1:0] che_h_tag;
+  wire [             MANT_W-1:0] che_h_noise_mant;
+  wire [              EXP_W-1:0] che_h_noise_exp;
+  wire [        NOISE_CNT_W-1:0] che_h_noise_cnt;
+  wire                           mf_h_rd_en;
+  wire                           mf_h_rd_bank;
+  wire [              PRB_W-1:0] mf_h_rd_prb;
+  wire                           che_hrd_valid;
+  wire [                    2:0] che_hrd_idx;
+  wire [         8*CPLX_W-1:0]   che_hrd_word;
+  wire [              EXP_W-1:0] che_hrd_exp;
+
+  // Ingest
+  esm_ingest #(
+      .SLICE_INDEX(SLICE_INDEX)
+  ) u_ingest (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .reg_dp_clear     (reg_dp_clear),
+      .reg_intake_stop  (reg_intake_stop),
+      .reg_desc0        (reg_desc0),
+      .reg_desc1        (reg_desc1),
+      .s_tdata          (s_tdata),
+      .s_tuser          (s_tuser),
+      .s_tvalid         (s_tvalid),
+      .sch_sym_valid    (sch_sym_valid),
+      .sch_sym_num      (sch_sym_num),
+      .sch_sym_slot     (sch_sym_slot),
+      .sch_sym_cp       (sch_sym_cp),
+      .sch_sym_size     (sch_sym_size),
+      .sch_sym_cadence  (sch_sym_cadence),
+      .sch_sym_dbank    (sch_sym_dbank),
+      .sch_sym_type     (sch_sym_type),
+      .ing_valid        (ing_valid),
+      .ing_data         (ing_data),
+      .ing_first        (ing_first),
+      .ing_last         (ing_last),
+      .ing_abort        (ing_abort),
+      .ing_size         (ing_size),
+      .ing_sym          (ing_sym),
+      .ing_slot         (ing_slot),
+      .evt_misalign     (evt_misalign),
+      .evt_sat          (evt_sat),
+      .evt_reset_discard(evt_reset_discard)
+  );
+
+  // FFT
+  esm_fft u_fft (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .reg_dp_clear(reg_dp_clear),
+      .ing_valid   (ing_valid),
+      .ing_data    (ing_data),
+      .ing_first   (ing_first),
+      .ing_last    (ing_last),
+      .ing_abort   (ing_abort),
+      .ing_size    (ing_size),
+      .ing_sym     (ing_sym),
+      .ing_slot    (ing_slot),
+      .dmp_rd_en   (dmp_rd_en),
+      .dmp_rd_bin  (dmp_rd_bin),
+      .fft_rd_data (fft_rd_data),
+      .fft_rd_exp  (fft_rd_exp),
+      .fft_rd_sym  (fft_rd_sym),
+      .fft_rd_slot (fft_rd_slot),
+      .fft_rd_ok   (fft_rd_ok)
+  );
+
+  // RE demapper
+  esm_demap u_demap (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_dp_clear   (reg_dp_clear),
+      .sch_re_valid   (sch_re_valid),
+      .sch_re_tag     (sch_re_tag),
+      .sch_re_ctl     (sch_re_ctl),
+      .dmp_rd_en      (dmp_rd_en),
+      .dmp_rd_bin     (dmp_rd_bin),
+      .fft_rd_data    (fft_rd_data),
+      .fft_rd_exp     (fft_rd_exp),
+      .fft_rd_sym     (fft_rd_sym),
+      .fft_rd_slot    (fft_rd_slot),
+      .fft_rd_ok      (fft_rd_ok),
+      .dmp_pilot_valid(dmp_pilot_valid),
+      .dmp_pilot_y    (dmp_pilot_y),
+      .dmp_pilot_exp  (dmp_pilot_exp),
+      .dmp_pilot_ok   (dmp_pilot_ok),
+      .dmp_pilot_tag  (dmp_pilot_tag),
+      .dmp_pilot_ctl  (dmp_pilot_ctl),
+      .dmp_data_valid (dmp_data_valid),
+      .dmp_data_y     (dmp_data_y),
+      .dmp_data_exp   (dmp_data_exp),
+      .dmp_data_ok    (dmp_data_ok),
+      .dmp_data_tag   (dmp_data_tag),
+      .dmp_data_ctl   (dmp_data_ctl)
+  );
+
+  // Channel estimator
+  esm_chest #(
+      .SLICE_INDEX(SLICE_INDEX)
+  ) u_chest (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_dp_clear    (reg_dp_clear),
+      .reg_desc0       (reg_desc0),
+      .reg_desc1       (reg_desc1),
+      .dmp_pilot_valid (dmp_pilot_valid),
+      .dmp_pilot_y     (dmp_pilot_y),
+      .dmp_pilot_exp   (dmp_pilot_exp),
+      .dmp_pilot_ok    (dmp_pilot_ok),
+      .dmp_pilot_tag   (dmp_pilot_tag),
+      .dmp_pilot_ctl   (dmp_pilot_ctl),
+      .che_h_valid     (che_h_valid),
+      .che_h_idx       (che_h_idx),
+      .che_h_word      (che_h_word),
+      .che_h_exp       (che_h_exp),
+      .che_h_tag       (che_h_tag),
+      .che_h_noise_mant(che_h_noise_mant),
+      .che_h_noise_exp (che_h_noise_exp),
+      .che_h_noise_cnt (che_h_noise_cnt),
+      .mf_h_rd_en      (mf_h_rd_en),
+      .mf_h_rd_bank    (mf_h_rd_bank),
+      .mf_h_rd_prb     (mf_h_rd_prb),
+      .che_hrd_valid   (che_hrd_valid),
+      .che_hrd_idx     (che_hrd_idx),
+      .che_hrd_word    (che_hrd_word),
+      .che_hrd_exp     (che_hrd_exp)
+  );
+
+  // Matched filter
+  esm_mf u_mf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_dp_clear    (reg_dp_clear),
+      .dmp_data_valid  (dmp_data_valid),
+      .dmp_data_y      (dmp_data_y),
+      .dmp_data_exp    (dmp_data_exp),
+      .dmp_data_ok     (dmp_data_ok),
+      .dmp_data_tag    (dmp_data_tag),
+      .dmp_data_ctl    (dmp_data_ctl),
+      .che_h_valid     (che_h_valid),
+      .che_h_idx       (che_h_idx),
+      .che_h_word      (che_h_word),
+      .che_h_exp       (che_h_exp),
+      .che_h_tag       (che_h_tag),
+      .che_h_noise_mant(che_h_noise_mant),
+      .che_h_noise_exp (che_h_noise_exp),
+      .che_h_noise_cnt (che_h_noise_cnt),
+      .sch_pf_valid    (sch_pf_valid),
+      .sch_pf_tag      (sch_pf_tag),
+      .mf_h_rd_en      (mf_h_rd_en),
+      .mf_h_rd_bank    (mf_h_rd_bank),
+      .mf_h_rd_prb     (mf_h_rd_prb),
+      .che_hrd_valid   (che_hrd_valid),
+      .che_hrd_idx     (che_hrd_idx),
+      .che_hrd_word    (che_hrd_word),
+      .che_hrd_exp     (che_hrd_exp),
+      .mf_link         (mf_link)
+  );
+
+endmodule
