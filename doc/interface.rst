@@ -419,15 +419,18 @@ shadow bank only, and only while it is writable.
      - 0
    * - ``0x008``
      - ``D_NOISE_SCALE``
-     - 15:0 noise scale
+     - 15:0 noise scale, uint16 with 14 fraction bits (``0x4000`` is 1.0),
+       multiplies the estimated noise before it is added to the Gram diagonal
      - 0
    * - ``0x00C``
      - ``D_NOISE_OVR``
-     - 15:0 override mantissa, 23:16 override exponent
+     - 15:0 override mantissa (uint16), 23:16 override exponent (int8). The
+       override is ``mantissa * 2^exponent`` in store units squared.
      - 0
    * - ``0x010``
      - ``D_FLOOR``
-     - 23:0 pivot floor
+     - 23:0 pivot floor, uint24. A pivot below ``FLOOR * 2^-24`` times the
+       largest regularized diagonal element of the PRB is clamped.
      - 0
    * - ``0x014``
      - ``D_CAL``

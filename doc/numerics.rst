@@ -88,9 +88,13 @@ Formats at the boundaries
      - uint24 mantissa, int8 exponent, uint3 count
      - sum of the noise estimates of the slice's valid unmasked antennas in
        store units squared, and their number
-   * - Link and combined lane
+   * - Link lane
      - int24 I and Q, int8 exponent per word
      - one exponent for the eight lanes of a cycle
+   * - Combined lane
+     - int28 I and Q, int8 exponent per word
+     - the sum of sixteen link lanes, one exponent for the eight lanes of a
+       cycle
    * - Empty exponent
      - -128
      - exponent of an absent contribution, never the larger one in an
@@ -113,7 +117,14 @@ matched filter, the nodes of the combining tree), the result exponent is the
 largest input exponent plus the growth allowance given in the unit document,
 each input mantissa is brought to it with ``floor_shift`` by the exponent
 difference, and a shift of the mantissa width or more gives 0 or -1 as
-``floor_shift`` defines. An input with the empty exponent and a zero mantissa
+``floor_shift`` defines.
+
+The combining tree is the exception, because its bias would reach the Gram
+matrix of every PRB. Each node widens its mantissa by one bit instead of
+raising the exponent, and brings the smaller input to the larger exponent with
+``round_shift``. The tree therefore turns sixteen int24 lanes into one int28
+lane whose exponent is the largest slice exponent, and the slice with that
+exponent loses nothing. An input with the empty exponent and a zero mantissa
 contributes nothing and is never the largest exponent unless all inputs are
 empty, in which case the result is zero with the empty exponent plus the
 allowance, limited to -128.
@@ -126,7 +137,8 @@ Output exponent
 
 The detection engine computes the 16 layers of each of the 12 REs of a PRB in
 its internal format, finds the PRB peak ``mag`` over the active layers of
-those REs, and chooses the smallest output exponent at which every value fits
-16 bits after ``round_shift``. Values are then ``sat(round_shift(...), 16)``,
-and a saturation (possible only from rounding) is counted. Inactive layers are
+those REs before rounding, and chooses the output exponent from it as the
+detection engine's document states. Values are then
+``sat(round_shift(...), 16)``, and a saturation (possible only from rounding
+at the peak) is counted. Inactive layers are
 output as zero with TKEEP clear.

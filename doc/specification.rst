@@ -338,7 +338,8 @@ The pilot REs of offset ``o`` are the active subcarriers ``k`` with
 first active subcarrier, and the frequency cover code of layer ``l`` has sign
 ``(-1)^(f_l i)``. The time cover code has sign ``(-1)^(t_l u)`` in pilot
 symbol ``u`` (0 or 1) of a two-symbol occasion. With ``tcode_en`` clear, the
-two symbols of an occasion are averaged and ``t_l`` is ignored. Pilot values
+transmitters send no time code, the two symbols of an occasion are averaged
+and ``t_l`` is ignored. Pilot values
 come from the pilot RAM page that the descriptor gives the symbol, entry
 ``k``. Every layer of the mask must have a distinct (offset, frequency code,
 time code) triple, which the commit checks.
@@ -440,6 +441,11 @@ slot needs its RE buffer region is discarded and counted.
 Each PRB's output exponent comes from the peak of its 12 detected REs, so the
 detection engine holds one PRB before rounding to 16 bits.
 
+The order between live and backlog packets is free. It depends on when
+factors become ready and on backpressure, and a consumer must sort by the
+symbol, PRB and backlog fields of TUSER. Within a symbol, packets leave in PRB
+order.
+
 Memories and banks
 ------------------
 
@@ -499,6 +505,10 @@ bank stays in use until the scheduler reports that its last symbol has left
 every unit that reads it (readout, estimator pipeline and backlog), or until a
 datapath reset, and is then released to software as the new shadow. Every
 symbol carries its descriptor bank bit through the pipeline.
+
+The factor bank of an occasion is valid PRB by PRB once written. Valid bits
+are cleared by the hard reset and by the datapath reset, so a data symbol that
+refers to a bank never written since is dropped and counted.
 
 A commit is checked before it is accepted. A failing commit returns SLVERR and
 leaves a status code (the interface document lists the codes). The checks are:
@@ -617,6 +627,11 @@ Budgets
    * - Detection
      - 240 complex multiplies per RE in two cycles
      - about 120 multipliers
+   * - Accuracy, at least 40 dB
+     - error vector of every layer against the float64 reference over the
+       REs of PRBs without a floored pivot, 10 to 35 dB SNR, condition
+       numbers up to 1,000
+     - int28 combined lanes, 24-bit mantissas elsewhere
 
 Error cases
 -----------

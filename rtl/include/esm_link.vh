@@ -20,3 +20,9 @@ localparam integer LINK_W = 466;
 
 // Empty exponent of an absent contribution
 localparam signed [EXP_W-1:0] EXP_EMPTY = -8'sd128;
+
+// Combined lanes, grown by one bit per tree level
+localparam integer CMB_MANT_W = 28;
+localparam integer CMB_LANE_RE_LSB = 0;
+localparam integer CMB_LANE_IM_LSB = 28;
+localparam integer CMB_LANES_W = 448;
