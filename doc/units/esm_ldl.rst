@@ -12,7 +12,7 @@ The factoring is done by 42 identical engines. Each engine
 holds one PRB and works through it alone with one three-stage complex
 multiplier, so 42 PRBs are interleaved and the pivot recurrence of one PRB is
 hidden behind the work of the others. PRBs are handed to the engines in
-round-robin order. Every engine runs the same fixed schedule of 976 cycles
+round-robin order. Every engine runs the same fixed schedule of 935 cycles
 and starts only on a 24-cycle grid, so engines never compete for the shared
 reciprocal unit or the record bus and PRBs complete in arrival order. An
 engine is free again before its next PRB arrives, because 42 PRB periods
@@ -145,21 +145,21 @@ PRB index.
    * - Event (cycle of part 0 is ``t``)
      - Cycle
    * - normalized matrix written into the engine
-     - ``t + 25`` to ``t + 41``
+     - ``t + 27`` to ``t + 43``
    * - engine waits for the grid
-     - from ``t + 43`` to the first cycle ``Y`` with grid phase 0
+     - from ``t + 45`` to the first cycle ``Y`` with grid phase 0
    * - schedule time 0 (first multiply slot)
      - ``Y + 1``
    * - record words leave the engine
-     - schedule times 962 to 975
+     - schedule times 921 to 934
    * - PRB counted in ``ldl_ready_count``
      - 5 cycles after word 13 left the engine, 6 if a factor read holds the
        array
 
 The grid is a free-running count of cycles modulo 24, cleared by reset and
-``reg_dp_clear``. The factor of a PRB is therefore counted 1,024 to 1,048
-cycles after its first Gram word (``Y - t - 43`` is 0 to 23). The unit test
-(``make test TESTS=ldl``) measured 1,024 to 1,047 cycles, against the
+``reg_dp_clear``. The factor of a PRB is therefore counted 985 to 1,009
+cycles after its first Gram word (``Y - t - 45`` is 0 to 23). The unit test
+(``make test TESTS=ldl``) measured 985 to 1,007 cycles, against the
 specification's factor readiness budget of 2,500 cycles from the last pilot
 leaving the FFT.
 
@@ -296,20 +296,32 @@ accumulation (the single slot of column 0 multiplies by zero):
 
 #. the pivot accumulation, ``q`` slots;
 #. the W accumulations of rows ``j+1`` to 15, ``(15 - j) q`` slots;
-#. a wait until the reciprocal of ``D_j`` is back and the last W entry has
-   been written;
+#. a wait until the reciprocal of ``D_j`` is back and the W entries are
+   written far enough ahead of their L products;
 #. the L products of rows ``j+1`` to 15, one slot each.
 
+A slot is registered with its RAM addresses before the RAMs are read. Its
+product is rounded in two stages (a shift by one bit less than the rounding
+shift, then an increment and a halving, which gives exactly ``round_shift``),
+and the matrix entry is folded into the first term of an accumulation one
+stage before the accumulator. An accumulation therefore ends 9 cycles after
+its last slot was issued, and its W entry is written in that cycle.
+
 With the last pivot slot of column ``j`` at schedule time ``P`` and the last W
-slot at ``X``, the pivot leaves the floor stage at ``P + 7``. The reciprocal
-request is made at the first cycle ``R >= P + 8`` whose grid phase equals
-``RES[j]``, with ``RES = 9, 0, 14, 16, 4, 1, 2, 8, 17, 3, 6, 10, 5, 18, 19,
-11`` for ``j = 0`` to 15. The reciprocal answers at ``R + 13`` and the L
-products start at ``max(R + 15, X + 9)``. The next column starts in the cycle
-after the last L product of this one. After column 15 the engine sends its 14
-record words on consecutive cycles from ``R + 16``. The phases are distinct and
-every engine starts on the grid, so no two engines ever request in the same
-cycle, and the schedule is 976 cycles long whatever the data.
+slot at ``X``, the pivot leaves the floor stage at ``P + 10``. The reciprocal
+request is made at the first cycle ``R >= P + 11`` whose grid phase equals
+``RES[j]``, with ``RES = 12, 6, 0, 19, 1, 13, 8, 7, 9, 10, 11, 14, 2, 15, 16,
+17`` for ``j = 0`` to 15. The engine registers the request before it leaves
+for the reciprocal unit, which answers at ``R + 14``. The L products start at
+``max(R + 16, X + 2 + K_j)``, with ``K_j = max(0, j - 7)`` for ``j < 15`` and
+``K_15 = 0``. ``K_j`` is the shortest wait for which the W entry of row 15,
+written at ``X + 9``, is read no earlier than the next cycle (its L product is
+issued ``14 - j`` cycles after the first one and reads W one cycle after
+issue). The next column starts in the cycle after the last L product of this
+one. After column 15 the engine sends its 14 record words on consecutive
+cycles from ``R + 17``. The phases are distinct and every engine starts on the
+grid, so no two engines ever request in the same cycle, and the schedule is
+935 cycles long whatever the data.
 
 Reciprocal unit
 ~~~~~~~~~~~~~~~
@@ -331,7 +343,7 @@ A read request in cycle ``t`` reads the even array in cycles ``t+1``,
 ``t+3``, ..., ``t+13`` and the odd array in cycles ``t+2``, ..., ``t+14``,
 and word ``w`` leaves in cycle ``t + 2 + w``. Each array is read at most every
 second cycle. Record words from the engines enter one write queue per array
-(depth 8) and are written in the first cycle in which that array is not read.
+(depth 4) and are written in the first cycle in which that array is not read.
 Because requests are at least 24 cycles apart and one record is produced per
 24 cycles at most, a queue holds at most two words and a word waits at most
 one cycle, so reads never stall.
@@ -339,6 +351,12 @@ one cycle, so reads never stall.
 A PRB is counted in ``ldl_ready_count`` when both its word 12 and its word 13
 are written. Part 0 of PRB 0 sets ``ldl_ready_bank`` to the tag's hbank and
 clears the count. Records of the other bank are written but not counted.
+
+While ``reg_dp_clear`` is high, the engines, the normalizer, the reciprocal
+unit and the read port stop, the grid count restarts, the ready count and
+bank go to 0, and the write queues drop one queued word per cycle until they
+are empty. Records already in the factor RAM stay there but are no longer
+counted, so a clean occasion after the clear starts from count 0.
 
 Verification
 ------------
@@ -365,6 +383,29 @@ with ``|dA_ij| <= g = 2^-18 * max_l A_ll`` (16 terms of at most two LSBs at
 Mask, floored flags, valid and incomplete bits, the zero entries of masked
 layers, the ready count (order, single steps, final value), the latency and the
 read port timing are checked exactly, and the block exponent is checked
-against the largest diagonal to within one. Matrices are chosen with every
+against the largest diagonal to within one. A PRB with an empty mask must
+carry the exponent ``sat(eG - 32, 8)``, no floored flag and zeros in every L
+and ``D^-1`` entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus
+   * - ``ldl_band_s1``
+     - 273 PRBs back to back in bank 0, then 60 PRBs with gaps in bank 1
+   * - ``ldl_gaps_s2``
+     - 120 PRBs in bank 0, then 150 PRBs with gaps in bank 1
+   * - ``ldl_clear_s3``
+     - 60 PRBs back to back, cut by a 16-cycle ``reg_dp_clear`` 3 cycles
+       after the last Gram word, while the engines still hold them; then a
+       clean occasion of 150 PRBs in the same bank and 30 in the other.
+       Every ninth PRB has an empty mask. The testbench checks that the
+       clear leaves count and bank at 0, and only the records of the clean
+       occasions are compared.
+   * - ``ldl_floor0_s4``
+     - pivot floor code 0 (``F = 1``) in both descriptors, no PRB with two
+       identical users, every seventh PRB with an empty mask Matrices are chosen with every
 pivot at least four times above the floor, except for PRBs with two identical
 users, whose second pivot is at least four times below it.

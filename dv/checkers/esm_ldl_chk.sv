@@ -95,6 +95,11 @@ module esm_ldl_chk #(
                    ldl_ready_count == $past(ldl_ready_count) + 10'd1)
   else $error("esm_ldl_chk: ready count stepped by more than one");
 
+  // A datapath clear leaves every engine idle and nothing counted
+  assert_clear_idle :
+  assert property ($fell(reg_dp_clear) |-> engine_busy == '0 && ldl_ready_count == 10'd0 && !ldl_fac_valid)
+  else $error("esm_ldl_chk: state left over after a datapath clear");
+
 endmodule
 
 bind esm_ldl esm_ldl_chk #(

@@ -42,7 +42,6 @@ module esm_ldl_engine #(
   localparam [1:0] PH_WAIT = 2'd1;
   localparam [1:0] PH_LMUL = 2'd2;
   localparam [1:0] PH_OUT = 2'd3;
-  localparam [2:0] DRAIN_CYCLES = 3'd7;
   localparam [ENGINE_W-1:0] ENGINE_ID = ENGINE_INDEX;
   localparam integer ENTRY_W = 48;
   localparam integer W_ENTRY_W = 52;
@@ -50,10 +49,11 @@ module esm_ldl_engine #(
   localparam signed [31:0] TERM_MIN = -32'sd134217728;
   localparam signed [31:0] W_MAX = 32'sd33554431;
   localparam signed [31:0] W_MIN = -32'sd33554432;
-  localparam signed [51:0] L_MAX = 52'sd8388607;
-  localparam signed [51:0] L_MIN = -52'sd8388608;
-  localparam signed [51:0] TERM_MAX_WIDE = 52'sd134217727;
-  localparam signed [51:0] TERM_MIN_WIDE = -52'sd134217728;
+  localparam integer HALF_W = 43;
+  localparam signed [HALF_W-1:0] L_MAX = 43'sd8388607;
+  localparam signed [HALF_W-1:0] L_MIN = -43'sd8388608;
+  localparam signed [HALF_W-1:0] TERM_MAX_WIDE = 43'sd134217727;
+  localparam signed [HALF_W-1:0] TERM_MIN_WIDE = -43'sd134217728;
 
   // Column-major index of a strictly lower entry
   function [6:0] lower_base;
@@ -109,22 +109,51 @@ module esm_ldl_engine #(
     input [3:0] column;
     begin
       case (column)
-        4'd0: request_slot = 5'd9;
-        4'd1: request_slot = 5'd0;
-        4'd2: request_slot = 5'd14;
-        4'd3: request_slot = 5'd16;
-        4'd4: request_slot = 5'd4;
-        4'd5: request_slot = 5'd1;
-        4'd6: request_slot = 5'd2;
-        4'd7: request_slot = 5'd8;
-        4'd8: request_slot = 5'd17;
-        4'd9: request_slot = 5'd3;
-        4'd10: request_slot = 5'd6;
-        4'd11: request_slot = 5'd10;
-        4'd12: request_slot = 5'd5;
-        4'd13: request_slot = 5'd18;
-        4'd14: request_slot = 5'd19;
-        default: request_slot = 5'd11;
+        4'd0: request_slot = 5'd12;
+        4'd1: request_slot = 5'd6;
+        4'd2: request_slot = 5'd0;
+        4'd3: request_slot = 5'd19;
+        4'd4: request_slot = 5'd1;
+        4'd5: request_slot = 5'd13;
+        4'd6: request_slot = 5'd8;
+        4'd7: request_slot = 5'd7;
+        4'd8: request_slot = 5'd9;
+        4'd9: request_slot = 5'd10;
+        4'd10: request_slot = 5'd11;
+        4'd11: request_slot = 5'd14;
+        4'd12: request_slot = 5'd2;
+        4'd13: request_slot = 5'd15;
+        4'd14: request_slot = 5'd16;
+        default: request_slot = 5'd17;
+      endcase
+    end
+  endfunction
+
+  // Cycles the W rows of a column still need before its L products read them
+  function [2:0] drain_cycles;
+    input [3:0] column;
+    begin
+      if (column >= 4'd8 && column <= 4'd14) drain_cycles = column[2:0] + 3'd1;
+      else drain_cycles = 3'd0;
+    end
+  endfunction
+
+  // Entry of a record word, slots 0 to 9
+  function [47:0] word_entry;
+    input [479:0] word;
+    input [3:0] slot;
+    begin
+      case (slot)
+        4'd0: word_entry = word[0+:48];
+        4'd1: word_entry = word[48+:48];
+        4'd2: word_entry = word[96+:48];
+        4'd3: word_entry = word[144+:48];
+        4'd4: word_entry = word[192+:48];
+        4'd5: word_entry = word[240+:48];
+        4'd6: word_entry = word[288+:48];
+        4'd7: word_entry = word[336+:48];
+        4'd8: word_entry = word[384+:48];
+        default: word_entry = word[432+:48];
       endcase
     end
   endfunction
@@ -140,6 +169,8 @@ module esm_ldl_engine #(
   reg recip_have_q;
   reg request_pending_q;
   reg [24:0] request_pivot_q;
+  reg req_valid_q;
+  reg [24:0] req_pivot_q;
   reg [3:0] out_count_q;
   reg out_read_q;
   reg [3:0] out_idx_q;
@@ -160,14 +191,29 @@ module esm_ldl_engine #(
   reg [511:0] dinv_word_q;
   reg [479:0] part_word_data_q;
 
+  // Registered issue, which addresses the RAMs
+  reg read_valid_a;
+  reg read_dot_a;
+  reg read_lmul_a;
+  reg read_first_a;
+  reg read_zero_a;
+  reg read_last_a;
+  reg [3:0] read_row_a;
+  reg [3:0] read_inner_a;
+  reg [4:0] matrix_addr_a;
+  reg [2:0] lane_a;
+  reg [6:0] w_raddr_a;
+  reg [3:0] l_word_a;
+  reg [3:0] l_slot_a;
+
   // Issue pipeline tags
-  reg [4:0] slot_valid_q;
-  reg [4:0] slot_lmul_q;
-  reg [4:0] slot_first_q;
-  reg [3:0] slot_zero_q;
-  reg [4:0] slot_last_q;
-  reg [3:0] slot_row_q[1:5];
-  reg [3:0] slot_inner_q[1:5];
+  reg [6:0] slot_valid_q;
+  reg [6:0] slot_lmul_q;
+  reg [6:0] slot_first_q;
+  reg [4:0] slot_zero_q;
+  reg [6:0] slot_last_q;
+  reg [3:0] slot_row_q[1:7];
+  reg [3:0] slot_inner_q[1:3];
   reg bypass_s1;
   reg [ENTRY_W-1:0] bypass_entry_s1;
   reg [3:0] entry_slot_s1;
@@ -176,10 +222,16 @@ module esm_ldl_engine #(
   reg [W_ENTRY_W-1:0] matrix_s3;
   reg [W_ENTRY_W-1:0] matrix_s4;
   reg [W_ENTRY_W-1:0] matrix_s5;
-  reg signed [27:0] term_re_s5;
-  reg signed [27:0] term_im_s5;
-  reg signed [23:0] lval_re_s5;
-  reg signed [23:0] lval_im_s5;
+  reg [W_ENTRY_W-1:0] matrix_s6;
+  reg [4:0] product_shift_s4;
+  reg signed [HALF_W-1:0] half_re_s5;
+  reg signed [HALF_W-1:0] half_im_s5;
+  reg signed [27:0] term_re_s6;
+  reg signed [27:0] term_im_s6;
+  reg signed [23:0] lval_re_s6;
+  reg signed [23:0] lval_im_s6;
+  reg signed [31:0] addend_re_s7;
+  reg signed [31:0] addend_im_s7;
   reg signed [31:0] acc_re_q;
   reg signed [31:0] acc_im_q;
   reg acc_done_q;
@@ -212,15 +264,16 @@ module esm_ldl_engine #(
   wire w_wen;
   wire [6:0] w_waddr;
   wire [W_ENTRY_W-1:0] w_wdata;
-  wire [3:0] l_raddr = (phase_q == PH_OUT) ? out_count_q : l_word;
+  wire out_phase = running_q && (phase_q == PH_OUT);
+  wire [3:0] l_raddr = out_phase ? out_count_q : l_word_a;
 
   esm_ram_1r1w #(
       .DEPTH(17),
       .WIDTH(416)
   ) u_matrix_ram (
       .clk  (clk),
-      .ren  (issue),
-      .raddr(g_index[7:3]),
+      .ren  (read_valid_a),
+      .raddr(matrix_addr_a),
       .rdata(matrix_rdata),
       .wen  (load_wen),
       .waddr(load_addr),
@@ -232,8 +285,8 @@ module esm_ldl_engine #(
       .WIDTH(W_ENTRY_W)
   ) u_w_ram (
       .clk  (clk),
-      .ren  (issue),
-      .raddr(w_raddr),
+      .ren  (read_valid_a),
+      .raddr(w_raddr_a),
       .rdata(w_rdata),
       .wen  (w_wen),
       .waddr(w_waddr),
@@ -245,7 +298,7 @@ module esm_ldl_engine #(
       .WIDTH(480)
   ) u_l_ram (
       .clk  (clk),
-      .ren  (issue_dot || (running_q && phase_q == PH_OUT)),
+      .ren  (read_dot_a || out_phase),
       .raddr(l_raddr),
       .rdata(l_rdata),
       .wen  (part_write_q),
@@ -291,7 +344,7 @@ module esm_ldl_engine #(
               inner_q <= 4'd0;
               if (row_q == 4'd15) begin
                 phase_q <= PH_WAIT;
-                drain_q <= DRAIN_CYCLES;
+                drain_q <= drain_cycles(column_q);
               end else begin
                 row_q <= row_q + 4'd1;
               end
@@ -344,42 +397,72 @@ module esm_ldl_engine #(
     end
   end
 
+  // Register the issue and its RAM addresses
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_a <= 1'b0;
+      read_dot_a   <= 1'b0;
+    end else if (reg_dp_clear) begin
+      read_valid_a <= 1'b0;
+      read_dot_a   <= 1'b0;
+    end else begin
+      read_valid_a <= issue;
+      read_dot_a   <= issue_dot;
+    end
+  end
+
+  always @(posedge clk) begin
+    read_lmul_a   <= issue_lmul;
+    read_first_a  <= issue_first;
+    read_zero_a   <= issue_dot && (column_q == 4'd0);
+    read_last_a   <= issue_last;
+    read_row_a    <= row_q;
+    read_inner_a  <= w_column;
+    matrix_addr_a <= g_index[7:3];
+    lane_a        <= g_index[2:0];
+    w_raddr_a     <= w_raddr;
+    l_word_a      <= l_word;
+    l_slot_a      <= l_slot;
+  end
+
   // Move the slot tags down the pipeline
   integer stage;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid_q <= 5'd0;
+      slot_valid_q <= 7'd0;
     end else if (reg_dp_clear) begin
-      slot_valid_q <= 5'd0;
+      slot_valid_q <= 7'd0;
     end else begin
-      slot_valid_q <= {slot_valid_q[3:0], issue};
+      slot_valid_q <= {slot_valid_q[5:0], read_valid_a};
     end
   end
 
   always @(posedge clk) begin
-    slot_lmul_q <= {slot_lmul_q[3:0], issue_lmul};
-    slot_first_q <= {slot_first_q[3:0], issue_first};
-    slot_zero_q <= {slot_zero_q[2:0], issue_dot && (column_q == 4'd0)};
-    slot_last_q <= {slot_last_q[3:0], issue_last};
-    slot_row_q[1] <= row_q;
-    slot_inner_q[1] <= w_column;
-    for (stage = 2; stage <= 5; stage = stage + 1) begin
-      slot_row_q[stage]   <= slot_row_q[stage-1];
+    slot_lmul_q <= {slot_lmul_q[5:0], read_lmul_a};
+    slot_first_q <= {slot_first_q[5:0], read_first_a};
+    slot_zero_q <= {slot_zero_q[3:0], read_zero_a};
+    slot_last_q <= {slot_last_q[5:0], read_last_a};
+    slot_row_q[1] <= read_row_a;
+    slot_inner_q[1] <= read_inner_a;
+    for (stage = 2; stage <= 7; stage = stage + 1) begin
+      slot_row_q[stage] <= slot_row_q[stage-1];
+    end
+    for (stage = 2; stage <= 3; stage = stage + 1) begin
       slot_inner_q[stage] <= slot_inner_q[stage-1];
     end
   end
 
   // Read the L operand from the open record word when it is not written yet
   always @(posedge clk) begin
-    bypass_s1       <= (l_word == part_word_q);
-    bypass_entry_s1 <= part_word_data_q[l_slot*ENTRY_W+:ENTRY_W];
-    entry_slot_s1   <= l_slot;
-    lane_s1         <= g_index[2:0];
+    bypass_s1       <= (l_word_a == part_word_q);
+    bypass_entry_s1 <= word_entry(part_word_data_q, l_slot_a);
+    entry_slot_s1   <= l_slot_a;
+    lane_s1         <= lane_a;
   end
 
   // Multiply
-  wire [ENTRY_W-1:0] l_entry_s1 = bypass_s1 ? bypass_entry_s1 : l_rdata[entry_slot_s1*ENTRY_W+:ENTRY_W];
+  wire [ENTRY_W-1:0] l_entry_s1 = bypass_s1 ? bypass_entry_s1 : word_entry(l_rdata, entry_slot_s1);
   wire column_zero_s1 = slot_zero_q[0];
   wire signed [24:0] b_re_s1 = slot_lmul_q[0] ? {1'b0, recip_q} :
       (column_zero_s1 ? 25'sd0 : {l_entry_s1[23], l_entry_s1[23:0]});
@@ -415,64 +498,84 @@ module esm_ldl_engine #(
     matrix_s3 <= matrix_s2;
     matrix_s4 <= matrix_s3;
     matrix_s5 <= matrix_s4;
+    matrix_s6 <= matrix_s5;
   end
 
-  // Round the product to the accumulator or L format
-  // Only floor(p / 2) is needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [4:0] term_bitlen = bitlen_q[slot_inner_q[4]];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [4:0] term_shift = 5'd10 + {1'b0, term_bitlen[4:1]};
-  wire [4:0] lmul_bitlen = bitlen_q[slot_inner_q[4]];
-  wire [4:0] lmul_shift = 5'd13 + {1'b0, lmul_bitlen[4:1]} + {4'd0, lmul_bitlen[0]};
-  wire [4:0] product_shift = slot_lmul_q[3] ? lmul_shift : term_shift;
-  wire signed [52:0] round_bias = 53'sd1 <<< (product_shift - 5'd1);
-  // The shift is at least 10, so the top bit is a copy of the sign
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [52:0] rounded_re = ($signed(
-      {product_re_s4[51], product_re_s4}
-  ) + round_bias) >>> product_shift;
-  wire signed [52:0] rounded_im = ($signed(
-      {product_im_s4[51], product_im_s4}
-  ) + round_bias) >>> product_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [51:0] rounded_re_n = rounded_re[51:0];
-  wire signed [51:0] rounded_im_n = rounded_im[51:0];
+  // Pick the rounding shift of the product a cycle ahead
+  // Only floor(p / 2) is needed for a term
+  wire [4:0] shift_bitlen = bitlen_q[slot_inner_q[3]];
+  wire [4:0] term_shift = 5'd10 + {1'b0, shift_bitlen[4:1]};
+  wire [4:0] lmul_shift = 5'd13 + {1'b0, shift_bitlen[4:1]} + {4'd0, shift_bitlen[0]};
 
   always @(posedge clk) begin
-    term_re_s5 <= slot_zero_q[3] ? 28'sd0 : (rounded_re_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
+    product_shift_s4 <= slot_lmul_q[2] ? lmul_shift : term_shift;
+  end
+
+  // Round in two steps: shift by one bit less, then add one and halve.
+  // The shift is at least 10, so the halved product fits HALF_W bits.
+  wire [4:0] half_shift_s4 = product_shift_s4 - 5'd1;
+  // Bits below the shift are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [51:0] half_re_full = product_re_s4 >>> half_shift_s4;
+  wire signed [51:0] half_im_full = product_im_s4 >>> half_shift_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    half_re_s5 <= half_re_full[HALF_W-1:0];
+    half_im_s5 <= half_im_full[HALF_W-1:0];
+  end
+
+  // Only the halved sum is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [  HALF_W:0] sum_re_s5 = {half_re_s5[HALF_W-1], half_re_s5} + {{HALF_W{1'b0}}, 1'b1};
+  wire signed [  HALF_W:0] sum_im_s5 = {half_im_s5[HALF_W-1], half_im_s5} + {{HALF_W{1'b0}}, 1'b1};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [HALF_W-1:0] rounded_re_n = sum_re_s5[HALF_W:1];
+  wire signed [HALF_W-1:0] rounded_im_n = sum_im_s5[HALF_W:1];
+
+  always @(posedge clk) begin
+    term_re_s6 <= slot_zero_q[4] ? 28'sd0 : (rounded_re_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
         (rounded_re_n < TERM_MIN_WIDE) ? TERM_MIN[27:0] : rounded_re_n[27:0];
-    term_im_s5 <= slot_zero_q[3] ? 28'sd0 : (rounded_im_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
+    term_im_s6 <= slot_zero_q[4] ? 28'sd0 : (rounded_im_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
         (rounded_im_n < TERM_MIN_WIDE) ? TERM_MIN[27:0] : rounded_im_n[27:0];
-    lval_re_s5 <= (rounded_re_n > L_MAX) ? L_MAX[23:0] :
+    lval_re_s6 <= (rounded_re_n > L_MAX) ? L_MAX[23:0] :
         (rounded_re_n < L_MIN) ? L_MIN[23:0] : rounded_re_n[23:0];
-    lval_im_s5 <= (rounded_im_n > L_MAX) ? L_MAX[23:0] :
+    lval_im_s6 <= (rounded_im_n > L_MAX) ? L_MAX[23:0] :
         (rounded_im_n < L_MIN) ? L_MIN[23:0] : rounded_im_n[23:0];
   end
 
+  // Fold the matrix entry into the first term of an accumulation
+  wire signed [31:0] matrix_re_s6 = slot_first_q[5] ? {{6{matrix_s6[25]}}, matrix_s6[25:0]} : 32'sd0;
+  wire signed [31:0] matrix_im_s6 = slot_first_q[5] ? {{6{matrix_s6[51]}}, matrix_s6[51:26]} : 32'sd0;
+  wire signed [31:0] term_re_wide = {{4{term_re_s6[27]}}, term_re_s6};
+  wire signed [31:0] term_im_wide = {{4{term_im_s6[27]}}, term_im_s6};
+
+  always @(posedge clk) begin
+    addend_re_s7 <= matrix_re_s6 - term_re_wide;
+    addend_im_s7 <= matrix_im_s6 - term_im_wide;
+  end
+
   // Accumulate
-  wire signed [31:0] matrix_re_s5 = {{6{matrix_s5[25]}}, matrix_s5[25:0]};
-  wire signed [31:0] matrix_im_s5 = {{6{matrix_s5[51]}}, matrix_s5[51:26]};
-  wire signed [31:0] term_re_wide = {{4{term_re_s5[27]}}, term_re_s5};
-  wire signed [31:0] term_im_wide = {{4{term_im_s5[27]}}, term_im_s5};
-  wire dot_s5 = slot_valid_q[4] && !slot_lmul_q[4];
-  wire lmul_s5 = slot_valid_q[4] && slot_lmul_q[4];
+  wire dot_s7 = slot_valid_q[6] && !slot_lmul_q[6];
+  wire lmul_s6 = slot_valid_q[5] && slot_lmul_q[5];
+  wire signed [31:0] acc_re_kept = slot_first_q[6] ? 32'sd0 : acc_re_q;
+  wire signed [31:0] acc_im_kept = slot_first_q[6] ? 32'sd0 : acc_im_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_done_q <= 1'b0;
     end else begin
-      acc_done_q <= dot_s5 && slot_last_q[4] && !reg_dp_clear;
+      acc_done_q <= dot_s7 && slot_last_q[6] && !reg_dp_clear;
     end
   end
 
   always @(posedge clk) begin
-    if (dot_s5) begin
-      acc_re_q <= (slot_first_q[4] ? matrix_re_s5 : acc_re_q) - term_re_wide;
-      acc_im_q <= (slot_first_q[4] ? matrix_im_s5 : acc_im_q) - term_im_wide;
+    if (dot_s7) begin
+      acc_re_q <= acc_re_kept + addend_re_s7;
+      acc_im_q <= acc_im_kept + addend_im_s7;
     end
-    acc_pivot_q <= (slot_row_q[5] == column_q);
-    acc_row_q   <= slot_row_q[5];
+    acc_pivot_q <= (slot_row_q[7] == column_q);
+    acc_row_q   <= slot_row_q[7];
   end
 
   // Write W entries
@@ -528,6 +631,20 @@ module esm_ldl_engine #(
     if (floor_valid) request_pivot_q <= floor_pivot;
   end
 
+  // Register the request, which crosses the engine array to the reciprocal
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+      req_pivot_q <= 25'd0;
+    end else if (reg_dp_clear) begin
+      req_valid_q <= 1'b0;
+      req_pivot_q <= 25'd0;
+    end else begin
+      req_valid_q <= request_now;
+      req_pivot_q <= request_now ? request_pivot_q : 25'd0;
+    end
+  end
+
   // Keep the reciprocal, the bit length and the record entry
   wire signed [9:0] dinv_exp_full = -10'sd23 - {5'd0, resp_bitlen} - {{2{exp_q[7]}}, exp_q};
   wire [7:0] dinv_exp = (dinv_exp_full > 10'sd127) ? 8'd127 :
@@ -561,15 +678,26 @@ module esm_ldl_engine #(
       part_word_q  <= 4'd0;
       part_write_q <= 1'b0;
     end else begin
-      part_write_q <= lmul_s5 && (part_count_q == 4'd9);
+      part_write_q <= lmul_s6 && (part_count_q == 4'd9);
       if (part_write_q) part_word_q <= part_word_q + 4'd1;
-      if (lmul_s5) part_count_q <= (part_count_q == 4'd9) ? 4'd0 : part_count_q + 4'd1;
+      if (lmul_s6) part_count_q <= (part_count_q == 4'd9) ? 4'd0 : part_count_q + 4'd1;
     end
   end
 
   always @(posedge clk) begin
-    if (lmul_s5) begin
-      part_word_data_q[part_count_q*ENTRY_W+:ENTRY_W] <= {lval_im_s5, lval_re_s5};
+    if (lmul_s6) begin
+      case (part_count_q)
+        4'd0: part_word_data_q[0+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
+        4'd1: part_word_data_q[48+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
+        4'd2: part_word_data_q[96+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
+        4'd3: part_word_data_q[144+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
+        4'd4: part_word_data_q[192+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
+        4'd5: part_word_data_q[240+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
+        4'd6: part_word_data_q[288+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
+        4'd7: part_word_data_q[336+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
+        4'd8: part_word_data_q[384+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
+        default: part_word_data_q[432+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
+      endcase
     end
   end
 
@@ -604,8 +732,8 @@ module esm_ldl_engine #(
       (out_idx_q == FAC_META_WORD[3:0]) ? meta_word : {32'd0, l_rdata};
 
   assign busy        = pending_q || running_q;
-  assign req_valid   = request_now;
-  assign req_pivot   = request_now ? request_pivot_q : 25'd0;
+  assign req_valid   = req_valid_q;
+  assign req_pivot   = req_pivot_q;
   assign out_valid   = out_read_q;
   assign out_idx     = out_read_q ? out_idx_q : 4'd0;
   assign out_word    = out_read_q ? record_word : 512'd0;

@@ -115,7 +115,7 @@ module esm_ldl_fram (
   wire even_write = !even_empty && !read_even && !reg_dp_clear;
   wire odd_write = !odd_empty && !read_odd && !reg_dp_clear;
 
-  // Drop queued words during a datapath clear
+  // Drop queued words during a datapath clear, one a cycle while any is left
   esm_fifo #(
       .DEPTH(4),
       .WIDTH(QUEUE_W)
@@ -125,7 +125,7 @@ module esm_ldl_fram (
       .push(push_valid_q && !push_odd_q && !reg_dp_clear),
       .wr_data(push_data_q),
       .full(even_queue_full),
-      .pop(even_write || reg_dp_clear),
+      .pop(even_write || (reg_dp_clear && !even_empty)),
       .rd_data(even_head),
       .empty(even_empty),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -143,7 +143,7 @@ module esm_ldl_fram (
       .push(push_valid_q && push_odd_q && !reg_dp_clear),
       .wr_data(push_data_q),
       .full(odd_queue_full),
-      .pop(odd_write || reg_dp_clear),
+      .pop(odd_write || (reg_dp_clear && !odd_empty)),
       .rd_data(odd_head),
       .empty(odd_empty),
       /* verilator lint_off PINCONNECTEMPTY */

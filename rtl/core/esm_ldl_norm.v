@@ -40,6 +40,7 @@ module esm_ldl_norm #(
   localparam [4:0] LAST_PART = 5'd16;
   localparam integer PARTS = 17;
   localparam integer LANES = 8;
+  localparam integer TABLE_PARTS = 32;
   localparam [47:0] RHO_MAX = {48{1'b1}};
   localparam [25:0] IDENTITY = 26'd8388608;
   localparam signed [57:0] ENTRY_MAX = 58'sd33554431;
@@ -131,8 +132,25 @@ module esm_ldl_norm #(
     end
   endgenerate
 
-  // Buffer the raw words, two PRBs
-  wire [5:0] raw_waddr = (slot_q ? 6'd17 : 6'd0) + {1'b0, in_part};
+  // Buffer the raw words, two PRBs, with the write registered off the ports
+  reg raw_wen_q;
+  reg [5:0] raw_waddr_q;
+  reg [383:0] raw_wdata_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raw_wen_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      raw_wen_q <= 1'b0;
+    end else begin
+      raw_wen_q <= in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    raw_waddr_q <= (slot_q ? 6'd17 : 6'd0) + {1'b0, in_part};
+    raw_wdata_q <= in_lanes;
+  end
   wire [383:0] raw_rdata;
   reg proc_slot_q;
   reg [4:0] read_part_q;
@@ -147,9 +165,9 @@ module esm_ldl_norm #(
       .ren  (read_active_q),
       .raddr(raw_raddr),
       .rdata(raw_rdata),
-      .wen  (in_valid),
-      .waddr(raw_waddr),
-      .wdata(in_lanes)
+      .wen  (raw_wen_q),
+      .waddr(raw_waddr_q),
+      .wdata(raw_wdata_q)
   );
 
   // Form the regularization in Gram units
@@ -234,7 +252,7 @@ module esm_ldl_norm #(
   end
 
   // Find the largest active diagonal
-  reg [3:0] proc_valid_q;
+  reg [8:0] proc_valid_q;
   reg signed [23:0] group_max_q[0:3];
   reg [3:0] group_any_q;
   reg signed [23:0] diag_max_q;
@@ -302,11 +320,11 @@ module esm_ldl_norm #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      proc_valid_q <= 4'd0;
+      proc_valid_q <= 9'd0;
     end else if (reg_dp_clear) begin
-      proc_valid_q <= 4'd0;
+      proc_valid_q <= 9'd0;
     end else begin
-      proc_valid_q <= {proc_valid_q[2:0], last_q};
+      proc_valid_q <= {proc_valid_q[7:0], last_q};
     end
   end
 
@@ -348,13 +366,18 @@ module esm_ldl_norm #(
   end
 
   // Normalize every lane
-  wire [PARTS*LANES*8-1:0] position_table;
+  // The table covers every value of the 5-bit part index, zero past part 16
+  wire [TABLE_PARTS*LANES*8-1:0] position_table;
   genvar part;
   genvar lane;
   generate
-    for (part = 0; part < PARTS; part = part + 1) begin : g_part
+    for (part = 0; part < TABLE_PARTS; part = part + 1) begin : g_part
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-        assign position_table[(part*LANES+lane)*8+:8] = entry_position(part * LANES + lane);
+        if (part < PARTS) begin : g_entry
+          assign position_table[(part*LANES+lane)*8+:8] = entry_position(part * LANES + lane);
+        end else begin : g_pad
+          assign position_table[(part*LANES+lane)*8+:8] = 8'd0;
+        end
       end
     end
   endgenerate
@@ -362,35 +385,51 @@ module esm_ldl_norm #(
   reg norm_valid_s0;
   reg norm_valid_s1;
   reg norm_valid_s2;
+  reg norm_valid_s3;
+  reg norm_valid_s4;
+  reg [4:0] read_part_s1;
   reg [4:0] norm_part_s1;
   reg [4:0] norm_part_s2;
-  reg [415:0] norm_data_s2;
-  reg [LANES-1:0] lane_diag_s1;
-  reg [LANES-1:0] lane_active_s1;
-  reg signed [57:0] lane_re_s1[0:LANES-1];
-  reg signed [57:0] lane_im_s1[0:LANES-1];
+  reg [4:0] norm_part_s3;
+  reg [4:0] norm_part_s4;
+  reg [415:0] norm_data_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       norm_valid_s0 <= 1'b0;
       norm_valid_s1 <= 1'b0;
       norm_valid_s2 <= 1'b0;
+      norm_valid_s3 <= 1'b0;
+      norm_valid_s4 <= 1'b0;
     end else if (reg_dp_clear) begin
       norm_valid_s0 <= 1'b0;
       norm_valid_s1 <= 1'b0;
       norm_valid_s2 <= 1'b0;
+      norm_valid_s3 <= 1'b0;
+      norm_valid_s4 <= 1'b0;
     end else begin
       norm_valid_s0 <= read_active_q;
       norm_valid_s1 <= norm_valid_s0;
       norm_valid_s2 <= norm_valid_s1;
+      norm_valid_s3 <= norm_valid_s2;
+      norm_valid_s4 <= norm_valid_s3;
     end
   end
 
-  reg [4:0] read_part_s1;
-
   always @(posedge clk) begin
     read_part_s1 <= read_part_q;
+    norm_part_s1 <= read_part_s1;
+    norm_part_s2 <= norm_part_s1;
+    norm_part_s3 <= norm_part_s2;
+    norm_part_s4 <= norm_part_s3;
   end
+
+  // Round in two steps as in the engine: shift by one bit less (or one bit
+  // more to the left), then add one and halve. The imaginary part is negated
+  // on the way, because -floor((h + 1) / 2) equals floor((~h + 1) / 2).
+  wire shift_right = (shift_q > 7'sd0);
+  wire [5:0] right_count = shift_q[5:0] - 6'd1;
+  wire [5:0] left_count_norm = 6'd1 - shift_q[5:0];
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_norm
@@ -403,41 +442,65 @@ module esm_ldl_norm #(
       wire signed [57:0] wide_im = {{26{raw_im[23]}}, raw_im, 8'd0};
       wire signed [57:0] diag_sum = wide_re + {10'd0, proc_rho8_q};
       wire signed [57:0] diag_value = (diag_sum < 58'sd0) ? 58'sd0 : diag_sum;
-      wire signed [57:0] value_re = (row == column) ? diag_value : wide_re;
-      wire signed [57:0] bias = (shift_q > 7'sd0) ? (58'sd1 <<< (shift_q - 7'sd1)) : 58'sd0;
-      wire signed [57:0] shifted_re = (shift_q > 7'sd0) ? ((value_re + bias) >>> shift_q) :
-          (value_re <<< (7'sd0 - shift_q));
-      wire signed [57:0] shifted_im = (shift_q > 7'sd0) ? ((wide_im + bias) >>> shift_q) :
-          (wide_im <<< (7'sd0 - shift_q));
 
+      reg lane_diag_s1;
+      reg lane_active_s1;
+      reg signed [57:0] value_re_s1;
+      reg signed [57:0] value_im_s1;
+      reg lane_diag_s2;
+      reg lane_active_s2;
+      reg signed [57:0] half_re_s2;
+      reg signed [57:0] half_im_s2;
+      reg lane_diag_s3;
+      reg lane_active_s3;
+      reg signed [57:0] round_re_s3;
+      reg signed [57:0] round_im_s3;
+
+      // Add the regularization to the diagonal
       always @(posedge clk) begin
-        lane_diag_s1[lane]   <= (row == column);
-        lane_active_s1[lane] <= proc_mask_q[row] && proc_mask_q[column];
-        lane_re_s1[lane]     <= shifted_re;
-        lane_im_s1[lane]     <= 58'sd0 - shifted_im;
+        lane_diag_s1   <= (row == column);
+        lane_active_s1 <= proc_mask_q[row] && proc_mask_q[column];
+        value_re_s1    <= (row == column) ? diag_value : wide_re;
+        value_im_s1    <= wide_im;
       end
 
-      wire signed [57:0] re_s1 = lane_re_s1[lane];
-      wire signed [57:0] im_s1 = lane_im_s1[lane];
-      wire [25:0] sat_re = (re_s1 > ENTRY_MAX) ? ENTRY_MAX[25:0] :
-          (re_s1 < ENTRY_MIN) ? ENTRY_MIN[25:0] : re_s1[25:0];
-      wire [25:0] sat_im = (im_s1 > ENTRY_MAX) ? ENTRY_MAX[25:0] :
-          (im_s1 < ENTRY_MIN) ? ENTRY_MIN[25:0] : im_s1[25:0];
+      // Shift to the block exponent
+      always @(posedge clk) begin
+        lane_diag_s2 <= lane_diag_s1;
+        lane_active_s2 <= lane_active_s1;
+        half_re_s2     <= shift_right ? (value_re_s1 >>> right_count) : (value_re_s1 <<< left_count_norm);
+        half_im_s2     <= shift_right ? (value_im_s1 >>> right_count) : (value_im_s1 <<< left_count_norm);
+      end
+
+      // Add one and halve
+      // The low bit of each sum is dropped
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [57:0] sum_re = half_re_s2 + 58'sd1;
+      wire signed [57:0] sum_im = ~half_im_s2 + 58'sd1;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
-        if (lane_diag_s1[lane]) begin
-          norm_data_s2[lane*52+:52] <= {26'd0, lane_active_s1[lane] ? sat_re : IDENTITY};
+        lane_diag_s3   <= lane_diag_s2;
+        lane_active_s3 <= lane_active_s2;
+        round_re_s3    <= {sum_re[57], sum_re[57:1]};
+        round_im_s3    <= {sum_im[57], sum_im[57:1]};
+      end
+
+      // Saturate and place the entry
+      wire [25:0] sat_re = (round_re_s3 > ENTRY_MAX) ? ENTRY_MAX[25:0] :
+          (round_re_s3 < ENTRY_MIN) ? ENTRY_MIN[25:0] : round_re_s3[25:0];
+      wire [25:0] sat_im = (round_im_s3 > ENTRY_MAX) ? ENTRY_MAX[25:0] :
+          (round_im_s3 < ENTRY_MIN) ? ENTRY_MIN[25:0] : round_im_s3[25:0];
+
+      always @(posedge clk) begin
+        if (lane_diag_s3) begin
+          norm_data_s4[lane*52+:52] <= {26'd0, lane_active_s3 ? sat_re : IDENTITY};
         end else begin
-          norm_data_s2[lane*52+:52] <= lane_active_s1[lane] ? {sat_im, sat_re} : 52'd0;
+          norm_data_s4[lane*52+:52] <= lane_active_s3 ? {sat_im, sat_re} : 52'd0;
         end
       end
     end
   endgenerate
-
-  always @(posedge clk) begin
-    norm_part_s1 <= read_part_s1;
-    norm_part_s2 <= norm_part_s1;
-  end
 
   // Hand the PRB to the next engine
   reg [ENGINE_W-1:0] engine_q;
@@ -448,7 +511,8 @@ module esm_ldl_norm #(
   reg start_incomplete_q;
   reg [7:0] start_exp_q;
   reg [24:0] start_floor_q;
-  wire load_last = norm_valid_s2 && (norm_part_s2 == LAST_PART);
+  wire load_last = norm_valid_s4 && (norm_part_s4 == LAST_PART);
+  wire start_capture = proc_valid_q[8];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -463,8 +527,10 @@ module esm_ldl_norm #(
     end
   end
 
+  // Capture the start fields once the floor is known, before the next PRB
+  // replaces the held context
   always @(posedge clk) begin
-    if (load_last) begin
+    if (start_capture) begin
       start_prb_q        <= proc_prb_q;
       start_hbank_q      <= proc_hbank_q;
       start_mask_q       <= proc_mask_q;
@@ -474,10 +540,10 @@ module esm_ldl_norm #(
     end
   end
 
-  assign load_valid       = norm_valid_s2;
+  assign load_valid       = norm_valid_s4;
   assign load_engine      = engine_q;
-  assign load_addr        = norm_part_s2;
-  assign load_data        = norm_data_s2;
+  assign load_addr        = norm_part_s4;
+  assign load_data        = norm_data_s4;
   assign start_valid      = start_q;
   assign start_engine     = engine_q;
   assign start_floor      = start_floor_q;

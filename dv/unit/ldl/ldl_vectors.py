@@ -12,10 +12,10 @@ LAYERS = 16
 ANTENNAS = 64
 PARTS = 17
 FLOOR_CODE = 1 << 8  # pivot floor 2^-16 of the largest diagonal
-# Factor counted 43 + grid wait (0 to 23) + 976 + 5 cycles after part 0, plus one
+# Factor counted 45 + grid wait (0 to 23) + 935 + 5 cycles after part 0, plus one
 # cycle while a read holds the array (unit document, Input and timing)
-LATENCY_MIN = 1024
-LATENCY_MAX = 1048
+LATENCY_MIN = 985
+LATENCY_MAX = 1009
 LATENCY_BUDGET = 1500
 
 
@@ -46,11 +46,13 @@ def random_channel(rng, kind, active):
     return h * gains
 
 
-def make_prb(rng, index, kind, desc):
+def make_prb(rng, index, kind, desc, empty=False):
     count_layers = int(rng.integers(1, LAYERS + 1))
     if kind in ("correlated", "identical"):
         count_layers = max(count_layers, 2)
     active = sorted(rng.choice(LAYERS, count_layers, replace=False).tolist())
+    if empty:
+        active = []
     mask = sum(1 << layer for layer in active)
     h = random_channel(rng, kind, active)
     gram = h.conj().T @ h
@@ -76,7 +78,7 @@ def make_prb(rng, index, kind, desc):
         snr_db = 80.0
     else:
         snr_db = rng.uniform(10, 35)
-    mean_diag = np.mean([gram[l, l].real for l in active])
+    mean_diag = np.mean([gram[l, l].real for l in active]) if active else 1.0
     noise_target = mean_diag / 10 ** (snr_db / 10) * count / (desc[dbank]["scale"] / 2 ** 14) if count else 0.0
     if noise_target > 0:
         noise_exp = int(np.floor(np.log2(noise_target))) - 22
@@ -134,21 +136,30 @@ def cmd_gen(args):
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
     desc = [
-        {"ovr_en": 0, "scale": int(rng.integers(0x3000, 0x6000)), "ovr_mant": 0, "ovr_exp": 0, "floor": FLOOR_CODE},
-        {"ovr_en": 1, "scale": 0x4000, "ovr_mant": int(rng.integers(2 ** 12, 2 ** 16)), "ovr_exp": -16, "floor": FLOOR_CODE},
+        {"ovr_en": 0, "scale": int(rng.integers(0x3000, 0x6000)), "ovr_mant": 0, "ovr_exp": 0, "floor": args.floor},
+        {"ovr_en": 1, "scale": 0x4000, "ovr_mant": int(rng.integers(2 ** 12, 2 ** 16)), "ovr_exp": -16,
+         "floor": args.floor},
     ]
     prbs = []
     times = []
     time = 20
-    plan = [(0, args.prbs, "back")]
+    clear_cycle = -1
+    plan = []
+    if args.cut:
+        # An occasion cut by a datapath clear, then a clean one in the same bank
+        plan.append((0, args.cut, "back", True))
+    plan.append((0, args.prbs, "back", False))
     if args.second:
-        plan.append((1, args.second, "gaps"))
-    for hbank, count, spacing in plan:
+        plan.append((1, args.second, "gaps", False))
+    for hbank, count, spacing, cut in plan:
         for index in range(count):
             roll = rng.random()
             kind = "random" if roll < 0.6 else ("correlated" if roll < 0.9 else "identical")
+            if args.no_identical and kind == "identical":
+                kind = "correlated"
+            empty = args.empty_every > 0 and index % args.empty_every == args.empty_every - 1
             while True:
-                prb = make_prb(rng, index, kind, desc)
+                prb = make_prb(rng, index, kind, desc, empty)
                 if prb["dbank"] == 1:
                     # Override near the noise level of this PRB
                     pass
@@ -166,10 +177,18 @@ def cmd_gen(args):
                     break
             prb["hbank"] = hbank
             prb["prb"] = index
+            prb["cut"] = cut
             prbs.append(prb)
             times.append(time)
             time += 24 if spacing == "back" else int(rng.integers(24, 70))
-        time += 1400
+        if cut:
+            # Clear while the engines still hold the occasion, after its last Gram word
+            clear_cycle = time - 24 + PARTS + 3
+            time = clear_cycle + 16 + 40
+        else:
+            time += 1400
+    with open(os.path.join(args.out, "clear.txt"), "w") as handle:
+        handle.write(f"{clear_cycle}\n")
     with open(os.path.join(args.out, "desc.txt"), "w") as handle:
         for d in desc:
             handle.write(f"{d['ovr_en']} {d['scale']} {d['ovr_mant']} {d['ovr_exp'] & 0xff} {d['floor']}\n")
@@ -186,7 +205,11 @@ def cmd_gen(args):
                     word |= ((re & 0xffffff) | ((im & 0xffffff) << 24)) << (48 * lane)
                 handle.write(f"{prb['incomplete'][part]} {word:096x}\n")
     kinds = {k: sum(1 for p in prbs if p["kind"] == k) for k in ("random", "correlated", "identical")}
-    print(f"ldl_vectors: {len(prbs)} PRBs ({kinds}), run of {time} cycles, written to {args.out}")
+    empties = sum(1 for p in prbs if not p["mask"])
+    print(f"ldl_vectors: {len(prbs)} PRBs ({kinds}, {empties} with an empty mask), pivot floor code {args.floor}, "
+          f"run of {time} cycles, written to {args.out}")
+    if clear_cycle >= 0:
+        print(f"ldl_vectors: datapath clear at cycle {clear_cycle} cuts the first {args.cut} PRBs")
     np.save(os.path.join(args.out, "plan.npy"), np.array([prbs, times, desc], dtype=object), allow_pickle=True)
 
 
@@ -203,19 +226,30 @@ def cmd_check(args):
         for line in handle:
             bank, prb, idx, word = line.split()
             records.setdefault((int(bank), int(prb)), {})[int(idx)] = int(word, 16)
+    with open(os.path.join(args.out, "clear.txt")) as handle:
+        clear_cycle = int(handle.read().split()[0])
+    # Ready events after the last datapath clear, which the testbench marks with bank -1
     ready = {}
+    clears = 0
     with open(os.path.join(args.out, "ready.txt")) as handle:
         for line in handle:
             cycle, bank, count = (int(x) for x in line.split())
+            if bank < 0:
+                ready = {}
+                clears += 1
+                continue
             ready.setdefault(bank, []).append((cycle, count))
+    if clears != (1 if clear_cycle >= 0 else 0):
+        failures.append(f"{clears} datapath clears seen by the testbench")
     floor_events = 0
     with open(os.path.join(args.out, "floor.txt")) as handle:
-        floor_events = sum(1 for _ in handle)
+        floor_events = sum(1 for line in handle if int(line) > clear_cycle)
     worst = {"dinv": 0.0, "l": 0.0}
     floored_prbs = 0
     condition = []
     latencies = []
-    for prb, start in zip(prbs, times):
+    kept = [(p, t) for p, t in zip(prbs, times) if not p["cut"]]
+    for prb, start in kept:
         key = (prb["hbank"], prb["prb"])
         name = f"bank {key[0]} PRB {key[1]}"
         if key not in records or len(records[key]) != 14:
@@ -252,6 +286,11 @@ def cmd_check(args):
             if not mask >> layer & 1 and dinv[layer] != (0, 0):
                 failures.append(f"{name}: D^-1 of masked layer {layer} is not zero")
         if not active:
+            # Empty mask: m = 0, so E = sat(eG - 32, 8), and nothing is floored
+            expected_exp = max(-128, min(127, signed(prb["exp"], 8) - 32))
+            if block_exp != expected_exp or floored:
+                failures.append(f"{name}: empty mask gives exponent {block_exp} (expected {expected_exp}), "
+                                f"floored {floored:04x}")
             continue
         maxdiag = max(np.real(np.diag(a)))
         floor = desc[prb["dbank"]]["floor"] * 2.0 ** -24 * maxdiag
@@ -304,20 +343,20 @@ def cmd_check(args):
             if count == 0:
                 continue
             prb_index = count - 1
-            match = [t for p, t in zip(prbs, times) if p["hbank"] == bank and p["prb"] == prb_index]
+            match = [t for p, t in kept if p["hbank"] == bank and p["prb"] == prb_index]
             if match:
                 latency = cycle - match[0]
                 latencies.append(latency)
                 if not LATENCY_MIN <= latency <= LATENCY_MAX or latency > LATENCY_BUDGET:
                     failures.append(f"bank {bank} PRB {prb_index}: ready after {latency} cycles")
-        total = sum(1 for p in prbs if p["hbank"] == bank)
+        total = sum(1 for p, _ in kept if p["hbank"] == bank)
         final = counts[-1] if counts else 0
         if final != total:
             failures.append(f"bank {bank}: final ready count {final}, expected {total}")
-    expected_floor_events = sum(1 for prb in prbs if prb["kind"] == "identical" and prb["mask"])
+    expected_floor_events = sum(1 for prb, _ in kept if prb["kind"] == "identical" and prb["mask"])
     if floor_events != floored_prbs:
         failures.append(f"{floor_events} floor events for {floored_prbs} floored records")
-    print(f"ldl_check: {len(prbs)} PRBs, {floored_prbs} floored ({expected_floor_events} with identical users), "
+    print(f"ldl_check: {len(kept)} PRBs checked ({len(prbs) - len(kept)} cut by a clear), {floored_prbs} floored ({expected_floor_events} with identical users), "
           f"worst error over tolerance: D^-1 {worst['dinv']:.3f}, L {worst['l']:.3f}")
     if condition:
         print(f"ldl_check: condition numbers up to {max(condition):.3g}, "
@@ -341,6 +380,10 @@ def main():
     parser.add_argument("--prbs", type=int, default=273)
     parser.add_argument("--second", type=int, default=40)
     parser.add_argument("--show", type=int, default=40)
+    parser.add_argument("--floor", type=int, default=FLOOR_CODE, help="pivot floor code of both descriptors")
+    parser.add_argument("--empty-every", type=int, default=0, help="every Nth PRB has an empty mask")
+    parser.add_argument("--no-identical", action="store_true", help="no PRB with two identical users")
+    parser.add_argument("--cut", type=int, default=0, help="PRBs of an occasion cut by a datapath clear")
     args = parser.parse_args()
     if args.command == "gen":
         cmd_gen(args)

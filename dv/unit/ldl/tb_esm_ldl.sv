@@ -13,6 +13,7 @@ module tb_esm_ldl;
 
   localparam integer PARTS_TOTAL = 17;
   localparam integer WATCHDOG_SLACK = 20000;
+  localparam integer CLEAR_CYCLES = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -87,6 +88,9 @@ module tb_esm_ldl;
   gram_prb prbs[$];
   string dir;
   int run_cycles;
+  int clear_cycle = -1;
+  int records_read = 0;
+  int reads_expected = 0;
   int cycle = 0;
   int errors = 0;
   int record_file;
@@ -117,6 +121,10 @@ module tb_esm_ldl;
       else reg_desc1 = desc;
     end
     $fclose(handle);
+    handle = $fopen({dir, "/clear.txt"}, "r");
+    if (handle == 0) $fatal(1, "tb_esm_ldl: cannot open %s/clear.txt", dir);
+    void'($fscanf(handle, "%d", clear_cycle));
+    $fclose(handle);
     handle = $fopen({dir, "/gram.txt"}, "r");
     if (handle == 0) $fatal(1, "tb_esm_ldl: cannot open %s/gram.txt", dir);
     void'($fscanf(handle, "%d %d", count, run_cycles));
@@ -141,7 +149,10 @@ module tb_esm_ldl;
       prbs.push_back(item);
     end
     $fclose(handle);
-    $display("tb_esm_ldl: %0d PRBs over %0d cycles from %s", prbs.size(), run_cycles, dir);
+    foreach (prbs[index]) if (prbs[index].start > clear_cycle) reads_expected++;
+    $display("tb_esm_ldl: %0d PRBs over %0d cycles from %s, %0d to read back", prbs.size(), run_cycles, dir,
+             reads_expected);
+    if (clear_cycle >= 0) $display("tb_esm_ldl: datapath clear at cycle %0d", clear_cycle);
   endtask
 
   // Drive the Gram words at their cycles; there is no ready
@@ -178,9 +189,7 @@ module tb_esm_ldl;
   int ready_queue_prb[$];
   int last_count[2] = '{0, 0};
   int last_bank = 0;
-  int records_read = 0;
   int next_read = 0;
-  int reads_expected = 0;
 
   always @(posedge clk) begin
     if (rst_n) cycle <= cycle + 1;
@@ -188,7 +197,21 @@ module tb_esm_ldl;
 
   // Sample outputs in the middle of the cycle
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (rst_n && reg_dp_clear) begin
+      // Forget the cut occasion and mark the clear for the checker
+      if (last_bank >= 0) begin
+        $fdisplay(ready_file, "%0d -1 -1", cycle);
+        ready_queue_bank.delete();
+        ready_queue_prb.delete();
+      end
+      last_bank = -1;
+      last_count = '{0, 0};
+    end else if (rst_n) begin
+      if (last_bank < 0) begin
+        // The clear leaves bank 0 with nothing ready
+        if (ldl_ready_count !== '0 || ldl_ready_bank !== 1'b0) fail("ready count or bank not cleared");
+        last_bank = 0;
+      end
       if (^{ldl_ready_count, ldl_ready_bank, ldl_fac_valid, evt_floor} === 1'bx) fail("unknown value on a control output");
       if (evt_floor) $fdisplay(floor_file, "%0d", cycle);
       if (int'(ldl_ready_bank) != last_bank || int'(ldl_ready_count) != last_count[ldl_ready_bank]) begin
@@ -213,7 +236,7 @@ module tb_esm_ldl;
     forever begin
       int bank;
       int prb;
-      while (ready_queue_prb.size() == 0 || cycle < next_read) @(posedge clk);
+      while (ready_queue_prb.size() == 0 || cycle < next_read || near_clear()) @(posedge clk);
       next_read = cycle + PRB_PERIOD + $urandom_range(0, 3) * $urandom_range(0, 4);
       bank = ready_queue_bank.pop_front();
       prb = ready_queue_prb.pop_front();
@@ -241,8 +264,24 @@ module tb_esm_ldl;
       @(negedge clk);
       if (ldl_fac_valid) fail("factor word after the record");
       @(posedge clk);
-      records_read++;
+      if (cycle > clear_cycle + CLEAR_CYCLES) records_read++;
     end
+  endtask
+
+  // A read burst must not overlap the datapath clear
+  function automatic bit near_clear();
+    return clear_cycle >= 0 && cycle + FAC_RD_LAT + FAC_WORDS + 4 >= clear_cycle &&
+        cycle <= clear_cycle + CLEAR_CYCLES;
+  endfunction
+
+  // Pulse the datapath clear
+  task automatic clear_pulse();
+    if (clear_cycle < 0) return;
+    while (cycle < clear_cycle) @(posedge clk);
+    $display("tb_esm_ldl: cycle %0d, datapath clear for %0d cycles", cycle, CLEAR_CYCLES);
+    reg_dp_clear <= 1'b1;
+    repeat (CLEAR_CYCLES) @(posedge clk);
+    reg_dp_clear <= 1'b0;
   endtask
 
   initial begin
@@ -256,11 +295,12 @@ module tb_esm_ldl;
     fork
       drive();
       reader();
+      clear_pulse();
     join_none
-    while (cycle < run_cycles || ready_queue_prb.size() != 0 || records_read < prbs.size()) begin
+    while (cycle < run_cycles || ready_queue_prb.size() != 0 || records_read < reads_expected) begin
       @(posedge clk);
       if (cycle > run_cycles + WATCHDOG_SLACK) begin
-        fail($sformatf("watchdog: %0d of %0d records read", records_read, prbs.size()));
+        fail($sformatf("watchdog: %0d of %0d records read", records_read, reads_expected));
         break;
       end
     end
