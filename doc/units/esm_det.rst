@@ -13,11 +13,11 @@ The solver is a pipeline that takes one RE every two cycles, the rate of the
 combined RE words (part 0 and part 1 on consecutive cycles). Every
 substitution step is one pipeline stage with its own multipliers, so live and
 backlog REs never wait inside the engine. Backpressure acts only at the
-queues. Each stage has one three-stage complex multiplier (int32 by int25) per
-updated element: 120 for the forward pass, 120 for the back pass and 16 for
-the scaling. A stage is busy only every second cycle, so sharing each
-multiplier between two elements would halve the count, which this version
-does not do.
+queues. A stage updates half of its elements in the first cycle of an RE and
+the other half in the second, so each three-stage complex multiplier (int32 by
+int24, int25 in the scaling) serves two elements. A stage that updates ``n`` elements has
+``ceil(n / 2)`` multipliers: 64 for the forward pass, 64 for the back pass and
+8 for the scaling, 136 in all.
 
 Ports
 -----
@@ -85,15 +85,23 @@ Factor prefetch
 ---------------
 
 Every ``sch_pf_valid`` pulse starts a factor read one cycle later, for the
-PRB and the ``hbank`` bit of ``sch_pf_tag``. The 14 words are written into
-one slot of a ring of 10 factor slots in registers, the slot that follows the
-previous prefetch's. While the words arrive, the engine derives the per-PRB
-constants listed under Numerics. The slot of a PRB is rewritten ten prefetches
-later, at least 240 cycles after its own prefetch, and the PRB's last RE has
-left the solver 228 cycles after its prefetch, so the ring needs no
-handshake. The ring holds several PRBs because the solver pipeline is deeper
-than a PRB period and every stage reads its coefficients from the slot of the
-RE it holds.
+PRB and the ``hbank`` bit of ``sch_pf_tag``. The PRB takes the next of 16
+factor slots, in ring order. The L and ``D^-1`` words are collected in a
+record register, and once the meta word is in, the engine derives the per-PRB
+constants listed under Numerics and writes the slot: the mask, flags and
+``d_max`` into small slot registers, and every stage's coefficients into that
+stage's own coefficient RAM. A stage's RAM has 32 words, one per slot and
+half, each holding the coefficients and shifts of the elements that the stage
+updates in that half. The slot is written 20 and 21 cycles after the
+prefetch, well before the first RE arrives 48 cycles after it.
+
+The slot of a PRB is rewritten 16 prefetches later. Prefetches are at least
+24 cycles apart (one PRB period, a checker assertion watches it), so this is
+at least 403 cycles after the PRB's own prefetch, and the PRB's last RE has
+left the solver 293 cycles after its prefetch. The slots need no handshake.
+The ring holds several PRBs because the solver pipeline is deeper than a PRB
+period and every stage reads the coefficients of the slot of the RE it
+holds.
 
 The prefetch tags also wait in a four-entry queue. When part 0 of an RE with
 subcarrier 0 arrives, the engine takes the next prefetch tag from the queue,
@@ -138,10 +146,24 @@ Input
 ~~~~~
 
 The two RE words carry ``(m_l, e_0)`` for layers 0 to 7 and ``(m_l, e_1)`` for
-layers 8 to 15. With ``e_b = max(e_0, e_1)`` every component is aligned with
-``b_l = floor_shift(m_l, e_b - e_p)`` (0 or -1 for a shift of 24 or more), and
-the solver starts with ``z_l = 32 b_l`` as int32 (five fraction bits and
-three bits of headroom) and the vector exponent ``e_z = e_b - 5``.
+layers 8 to 15. Components of layers outside the factor mask are taken as 0.
+The engine gives each RE its own block exponent from its peak, so that the
+largest active component fills 28 of the 31 magnitude bits of int32 and three
+bits of headroom remain for the growth in the substitution.
+
+For word ``p`` let ``P_p`` be the bitwise OR of ``c`` for every active
+component ``c`` of the word that is at least 0 and of ``-1 - c`` (the bitwise
+complement) for every one that is negative, and let ``n_p = e_p +
+bitlen(P_p)``. The vector exponent is ``e_z = max(n_0, n_1) - 28``, and every
+component becomes
+
+``z_l = floor_shift(m_l, e_z - e_p)`` as int32.
+
+Because ``bitlen(P_p) + e_p - e_z <= 28``, the shift is at least -28, no
+component exceeds 28 magnitude bits and no left shift loses a bit. A word
+with a much smaller exponent loses bits below the LSB ``2^e_z``, as
+``floor_shift`` defines. An RE whose active components are all 0 gives
+``z = 0``.
 
 Substitution stages
 ~~~~~~~~~~~~~~~~~~~
@@ -173,7 +195,7 @@ mask, each element is scaled by its reciprocal pivot (uint24 mantissa
 ``w_k = sat(round_shift(z_k * r_k, t_k), 32)``
 
 Back substitution starts from ``w`` and produces ``x`` with the vector
-exponent ``e_x = e_z + d_max + 23 = e_b + d_max + 18``.
+exponent ``e_x = e_z + d_max + 23``.
 
 Output exponent and rounding
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -202,12 +224,19 @@ solution ``x = A^-1 b`` of the reconstructed factor (``A = L D L^H`` from the
 record's quantized entries and ``b`` from the RE words). Every active
 component is within
 
-``2^E + 8 (||A^-1||_inf 2^(e_b - 5) + ||L^-H||_inf 2^e_x)``
+``2^E + 8 (||A^-1||_inf 2^e_z + ||L^-H||_inf 2^e_x)``
 
 of ``x``, the first term for the output rounding and the other two for the
-forward and the back pass carried to ``x``. With a Gram condition number of
-1,000 and ``b`` near full scale this is a few output LSBs, far below the
-accuracy target.
+forward and the back pass carried to ``x``. The bound is a first-order
+estimate (it takes every rounding at its largest and carries it through the
+norm of the whole inverse), not a proof. Because the input block exponent
+puts the peak of ``z`` at 28 bits, the internal terms stay below one output
+LSB up to a Gram condition number of about 1,000, so every active component
+must be within 2 output LSBs of ``x`` for a PRB whose reconstructed Gram has a
+condition number of 1,000 or less. The unit test checks both limits. ``make
+test TESTS=det`` measured a worst error of 0.63 LSB up to condition number
+1,000 and 1.32 LSB above it (condition numbers up to 7,000), output rounding
+included.
 
 Output
 ------
@@ -279,16 +308,18 @@ Pipeline and memories
      - Cycles
      - Content
    * - input
-     - 3
-     - pair the two RE words, align, slot look-up
-   * - forward stages 0 to 14
-     - 5 each
-     - three-stage complex multiplier, shift, subtract and saturate
-   * - scaling
      - 5
+     - pair the two RE words and look up the slot, word peaks, ``bitlen``,
+       vector exponent, shift into int32
+   * - forward stages 0 to 14
+     - 7 each
+     - coefficient RAM read, three-stage complex multiplier, shift,
+       subtract and saturate, the two halves one cycle apart
+   * - scaling
+     - 7
      - as a substitution stage, with the reciprocal pivots
    * - back stages 15 to 1
-     - 5 each
+     - 7 each
      - as forward
    * - peak
      - 4
@@ -297,14 +328,29 @@ Pipeline and memories
      - 24 + 3
      - the PRB's 12 REs in a double-buffered RAM, then one beat per cycle
 
-From part 1 of an RE to the end of back substitution the solver takes 158
-cycles. The factor ring is 10 slots of registers (about 72 kbit), because
-every stage reads its own coefficients from the slot in parallel, which no
-RAM macro can serve. The hold RAM (2 x 16 entries of the vector, exponent, tag and flags),
+From part 1 of an RE to the end of back substitution the solver takes 222
+cycles. Each of the 31 stages reads its coefficients from its own
+coefficient RAM (32 words of 54 bits per multiplier) through the RAM
+wrapper, so no register array holds the factor. The record register (the 12 L
+words and the ``D^-1`` word, 6,272 bits) is a plain register, written once per
+prefetch and copied to the stage RAMs before the next record arrives. The
+hold RAM (2 x 16 entries of the vector, exponent, tag and flags),
 the live queue (129 beats) and the backlog queue (160 beats) use the RAM
 wrappers. A queue entry holds TDATA, the layer mask, TUSER and TLAST, and
 the queue keeps its next beats in a three-entry register FIFO so it can give
 one beat per cycle.
+
+Timing
+------
+
+``make synth UNIT=esm_det`` misses the clock by 60 ps in the estimate of the
+layout. The latest paths are the port-to-port path from ``reg_dp_clear``
+(and ``reg_flush_req``) to ``m_layer_tvalid``, which the even split of the
+cycle between two units leaves no time for, the phase select of stage 0
+(``valid_q[6]``), which drives the base multiplexers and the enables of the
+rows that pass, and the product and sum stages of some complex multipliers
+(about -50 ps). The same multiplier met the clock by 12 ps when it was
+synthesized alone.
 
 Unit test
 ---------
@@ -316,10 +362,11 @@ prefetches and RE words, with random sink backpressure. ``tb_esm_det`` plays
 the script, serves the factor reads as the LDL^H read port does and logs every
 accepted beat and event. ``check_det.py`` then checks, against
 ``scipy.linalg.solve_triangular`` in float64, every active component within
-the bound above, the exponent within one of the float64 PRB peak, and exactly
+the bound above and, for condition numbers up to 1,000, within 2 LSBs, the exponent within one of the float64 PRB peak, and exactly
 the TKEEP, TUSER fields, TLAST, packet order per symbol, empty and invalid
 PRBs (no beats, one ``evt_no_factor``), the live queue overflow (one
 ``evt_live_drop``, the symbol cut to a prefix with a dropped null beat), the
 backlog credits (one per backlog beat) and the flush (flush null beat on an
 open packet, ``det_quiet``). The checker ``dv/checkers/esm_det_chk.sv`` holds
-the AXI4-Stream rules, the queue limits and the arbiter rule.
+the AXI4-Stream rules, the queue limits, the arbiter rule, the prefetch
+spacing that the slot reuse needs and the pairing of part 0 and part 1.

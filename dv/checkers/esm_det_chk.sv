@@ -12,6 +12,10 @@ module esm_det_chk (
     input logic m_layer_tready,
     input logic det_quiet,
     input logic det_fac_rd_en,
+    input logic sch_pf_valid,
+    input logic cmb_re_valid,
+    input logic [4:0] cmb_re_part,
+    input logic [31:0] cmb_re_tag,
     input logic live_push,
     input logic backlog_push,
     input logic [568:0] push_data,
@@ -66,6 +70,25 @@ module esm_det_chk (
   a_read_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) det_fac_rd_en |=> !det_fac_rd_en [* 23]);
 
+  // Factor slots are reused 16 prefetches later, which needs prefetches 24 cycles apart
+  a_prefetch_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      sch_pf_valid |=> !sch_pf_valid [* 23]);
+
+  // Part 1 of an RE follows its part 0 in the next cycle with the same tag
+  a_part1_follows :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      cmb_re_valid && cmb_re_part == 5'd0 |=> cmb_re_valid && cmb_re_part == 5'd1
+      && cmb_re_tag == $past(cmb_re_tag));
+
+  a_part0_precedes :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      cmb_re_valid && cmb_re_part == 5'd1 |-> $past(cmb_re_valid && cmb_re_part == 5'd0));
+
+  a_part_range :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      cmb_re_valid |-> cmb_re_part <= 5'd1);
+
 endmodule
 
 bind esm_det esm_det_chk u_esm_det_chk (
@@ -80,6 +103,10 @@ bind esm_det esm_det_chk u_esm_det_chk (
     .m_layer_tready(m_layer_tready),
     .det_quiet(det_quiet),
     .det_fac_rd_en(det_fac_rd_en),
+    .sch_pf_valid(sch_pf_valid),
+    .cmb_re_valid(cmb_re_valid),
+    .cmb_re_part(cmb_re_part),
+    .cmb_re_tag(cmb_re_tag),
     .live_push(live_push),
     .backlog_push(backlog_push),
     .push_data(push_data),

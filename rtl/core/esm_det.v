@@ -273,7 +273,8 @@ module esm_det (
 
   // Drive the stream
   wire [LAYER_TUSER_W-1:0] null_user = last_user_q | ({{(LAYER_TUSER_W - 1) {1'b0}}, 1'b1} << LTU_FLUSH_BIT);
-  wire [NUM_LAYERS-1:0] keep_mask = present_null ? {NUM_LAYERS{1'b0}} : head[MASK_LSB+:NUM_LAYERS];
+  // Select the beat by the registered null flag alone, so that no input reaches the beat fields
+  wire [NUM_LAYERS-1:0] keep_mask = null_q ? {NUM_LAYERS{1'b0}} : head[MASK_LSB+:NUM_LAYERS];
   genvar layer;
   generate
     for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin : g_keep
@@ -282,9 +283,9 @@ module esm_det (
   endgenerate
 
   assign m_layer_tvalid = present_beat || present_null;
-  assign m_layer_tdata = present_null ? {LAYER_TDATA_W{1'b0}} : head[DATA_LSB+:LAYER_TDATA_W];
-  assign m_layer_tuser = present_null ? null_user : head[USER_LSB+:LAYER_TUSER_W];
-  assign m_layer_tlast = present_null ? 1'b1 : head[LAST_BIT];
+  assign m_layer_tdata = null_q ? {LAYER_TDATA_W{1'b0}} : head[DATA_LSB+:LAYER_TDATA_W];
+  assign m_layer_tuser = null_q ? null_user : head[USER_LSB+:LAYER_TUSER_W];
+  assign m_layer_tlast = null_q ? 1'b1 : head[LAST_BIT];
   assign det_bl_credit = credit_q;
   assign det_quiet = quiet_q;
 

@@ -47,12 +47,23 @@ module esm_det_regfifo #(
     end
   end
 
-  // Store the entries
+  // Store the entries, selecting each by a constant index so no pointer value reads past the end
+  reg [WIDTH-1:0] head_q;
+  integer entry;
   always @(posedge clk) begin
-    if (push_accepted) entry_q[write_q] <= push_data;
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (push_accepted && (write_q == entry[POINTER_W-1:0])) entry_q[entry] <= push_data;
+    end
   end
 
-  assign head_data = entry_q[read_q];
+  always @(*) begin
+    head_q = entry_q[0];
+    for (entry = 1; entry < DEPTH; entry = entry + 1) begin
+      if (read_q == entry[POINTER_W-1:0]) head_q = entry_q[entry];
+    end
+  end
+
+  assign head_data = head_q;
   assign empty = (count_q == {COUNT_W{1'b0}});
   assign full = (count_q == FULL_COUNT);
   assign count = count_q;

@@ -38,8 +38,8 @@ module esm_det_solve (
   `include "esm_factor.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer SLOTS = 10;
   localparam integer SLOT_IDX_W = 4;
+  localparam integer SLOTS = 1 << SLOT_IDX_W;
   localparam integer ELEMENTS = NUM_LAYERS;
   localparam integer VAL_W = 32;
   localparam integer ELEM_W = 2 * VAL_W;
@@ -47,12 +47,14 @@ module esm_det_solve (
   localparam integer L_ENTRY_W = 2 * MANT_W;
   localparam integer L_WORD_W = FAC_L_PER_WORD * L_ENTRY_W;
   localparam integer L_W = FAC_L_WORDS * L_WORD_W;
-  localparam integer STAGE_HALF_W = 25;
-  localparam integer STAGE_COEF_W = 2 * STAGE_HALF_W;
+  localparam integer DINV_W = NUM_LAYERS * FAC_DINV_ENTRY_W;
   localparam integer SHIFT_W = 6;
+  localparam integer ENTRY_W = L_ENTRY_W + SHIFT_W;
   localparam integer COLUMNS = NUM_LAYERS - 1;
   localparam integer VEXP_W = 10;
   localparam integer XEXP_W = 11;
+  localparam integer ZSHIFT_W = 7;
+  localparam integer BITLEN_W = 5;
   localparam integer SIDE_W = SLOT_IDX_W + VEXP_W + TAG_W + 1;
   localparam integer SIDE_SLOT_LSB = 0;
   localparam integer SIDE_EXP_LSB = SLOT_IDX_W;
@@ -60,13 +62,13 @@ module esm_det_solve (
   localparam integer SIDE_INCOMPLETE_BIT = SLOT_IDX_W + VEXP_W + TAG_W;
   localparam integer STAGES = 2 * COLUMNS + 1;
   localparam integer PF_W = TAG_W + SLOT_IDX_W;
-  localparam [SLOT_IDX_W-1:0] LAST_SLOT = SLOTS[SLOT_IDX_W-1:0] - 1'b1;
+  localparam integer GROUPS = 4;
   localparam integer SCALE_BIAS = 23;
-  localparam integer INPUT_FRACTION_BITS = 5;
-  localparam signed [9:0] INPUT_FRACTION = INPUT_FRACTION_BITS[9:0];
+  localparam integer PEAK_BITS = 28;
   localparam signed [9:0] SCALE_BIAS_10 = SCALE_BIAS[9:0];
   localparam signed [10:0] SCALE_BIAS_11 = SCALE_BIAS[10:0];
-  localparam [FAC_WORD_IDX_W-1:0] L_WORDS_IDX = FAC_L_WORDS[FAC_WORD_IDX_W-1:0];
+  localparam signed [VEXP_W-1:0] PEAK_BITS_10 = PEAK_BITS[VEXP_W-1:0];
+  localparam signed [VEXP_W-1:0] ZSHIFT_LOW = -10'sd31;
   localparam [FAC_WORD_IDX_W-1:0] DINV_IDX = FAC_DINV_WORD[FAC_WORD_IDX_W-1:0];
   localparam [FAC_WORD_IDX_W-1:0] META_IDX = FAC_META_WORD[FAC_WORD_IDX_W-1:0];
   localparam integer SYMBOL_ID_W = KIND_W + SLOT_W + SYM_W;
@@ -111,27 +113,19 @@ module esm_det_solve (
     end
   endfunction
 
-  // Factor ring
-  reg [L_W-1:0] ring_l[0:SLOTS-1];
-  reg [NUM_LAYERS*FAC_DINV_ENTRY_W-1:0] ring_dinv[0:SLOTS-1];
-  reg [COLUMNS*SHIFT_W-1:0] ring_cshift[0:SLOTS-1];
-  reg [NUM_LAYERS*SHIFT_W-1:0] ring_dshift[0:SLOTS-1];
-  reg signed [EXP_W-1:0] ring_dmax[0:SLOTS-1];
-  reg [NUM_LAYERS-1:0] ring_mask[0:SLOTS-1];
-  reg ring_floored[0:SLOTS-1];
-  reg ring_valid[0:SLOTS-1];
-  reg ring_incomplete[0:SLOTS-1];
+  // Slot constants, the coefficients sit in the stages
+  reg slot_valid_q[0:SLOTS-1];
+  reg [NUM_LAYERS-1:0] slot_mask_q[0:SLOTS-1];
+  reg slot_floored_q[0:SLOTS-1];
+  reg slot_incomplete_q[0:SLOTS-1];
+  reg signed [EXP_W-1:0] slot_dmax_q[0:SLOTS-1];
 
   // Prefetch requests
-  reg signed [EXP_W-1:0] dmax_value;
-  reg signed [EXP_W-1:0] dinv_exp;
   reg rd_en_q;
   reg rd_bank_q;
   reg [PRB_W-1:0] rd_prb_q;
   reg [SLOT_IDX_W-1:0] next_slot_q;
   reg [SLOT_IDX_W-1:0] load_slot_q;
-  reg finalize_s1;
-  reg finalize_s2;
 
   wire pf_accept = sch_pf_valid && !flush;
   wire pf_full;
@@ -158,7 +152,7 @@ module esm_det_solve (
         rd_bank_q <= sch_pf_tag[TAG_HBANK_BIT];
         rd_prb_q <= sch_pf_tag[TAG_PRB_LSB+:PRB_W];
         load_slot_q <= next_slot_q;
-        next_slot_q <= (next_slot_q == LAST_SLOT) ? {SLOT_IDX_W{1'b0}} : next_slot_q + 1'b1;
+        next_slot_q <= next_slot_q + 1'b1;
       end
     end
   end
@@ -184,38 +178,24 @@ module esm_det_solve (
       .count(pf_count)
   );
 
+  // Collect the L and D^-1 words of the record
+  reg [L_W-1:0] gather_l_q;
+  reg [DINV_W-1:0] gather_dinv_q;
 
-  // Store the factor words in the load slot
-  integer layer;
-  integer column;
-  always @(posedge clk) begin
-    if (ldl_fac_valid) begin
-      if (ldl_fac_idx < L_WORDS_IDX) begin
-        ring_l[load_slot_q][ldl_fac_idx*L_WORD_W+:L_WORD_W] <= ldl_fac_word[L_WORD_W-1:0];
-      end
-      if (ldl_fac_idx == DINV_IDX) begin
-        ring_dinv[load_slot_q] <= ldl_fac_word[NUM_LAYERS*FAC_DINV_ENTRY_W-1:0];
-      end
-      if (ldl_fac_idx == META_IDX) begin
-        ring_mask[load_slot_q] <= ldl_fac_word[FAC_MASK_LSB+:NUM_LAYERS];
-        ring_floored[load_slot_q] <= |ldl_fac_word[FAC_FLOORED_LSB+:NUM_LAYERS];
-        ring_valid[load_slot_q] <= ldl_fac_word[FAC_VALID_BIT];
-        ring_incomplete[load_slot_q] <= ldl_fac_word[FAC_INCOMPLETE_BIT];
-        for (column = 0; column < COLUMNS; column = column + 1) begin
-          ring_cshift[load_slot_q][column*SHIFT_W+:SHIFT_W] <=
-              column_shift(ldl_fac_word[FAC_COLEXP_LSB+column*EXP_W+:EXP_W]);
+  genvar word;
+  generate
+    for (word = 0; word < FAC_L_WORDS; word = word + 1) begin : g_gather
+      localparam [FAC_WORD_IDX_W-1:0] WORD_IDX = word;
+      always @(posedge clk) begin
+        if (ldl_fac_valid && (ldl_fac_idx == WORD_IDX)) begin
+          gather_l_q[word*L_WORD_W+:L_WORD_W] <= ldl_fac_word[L_WORD_W-1:0];
         end
       end
     end
-    if (finalize_s1) ring_dmax[load_slot_q] <= dmax_value;
-    if (finalize_s2) begin
-      for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
-        ring_dshift[load_slot_q][layer*SHIFT_W+:SHIFT_W] <= scale_shift(
-            ring_dmax[load_slot_q],
-            ring_dinv[load_slot_q][layer*FAC_DINV_ENTRY_W+FAC_DINV_MANT_W+:EXP_W]
-        );
-      end
-    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (ldl_fac_valid && (ldl_fac_idx == DINV_IDX)) gather_dinv_q <= ldl_fac_word[DINV_W-1:0];
   end
 
   // Limit a column shift to 0..63
@@ -253,24 +233,130 @@ module esm_det_solve (
     end
   endfunction
 
-  // Find the largest reciprocal exponent over the mask
-  always @(*) begin
-    dmax_value = EXP_EMPTY;
-    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
-      dinv_exp = ring_dinv[load_slot_q][layer*FAC_DINV_ENTRY_W+FAC_DINV_MANT_W+:EXP_W];
-      if (ring_mask[load_slot_q][layer] && (dinv_exp > dmax_value)) dmax_value = dinv_exp;
+  // Take the meta word and the first half of the exponent maximum
+  reg meta_s1;
+  reg meta_s2;
+  reg meta_s3;
+  reg write_s4;
+  reg [NUM_LAYERS-1:0] meta_mask_q;
+  reg meta_floored_q;
+  reg meta_valid_q;
+  reg meta_incomplete_q;
+  reg [COLUMNS*SHIFT_W-1:0] cshift_q;
+  reg signed [EXP_W-1:0] group_dmax_s1[0:GROUPS-1];
+  reg signed [EXP_W-1:0] dmax_s2;
+  reg [NUM_LAYERS*SHIFT_W-1:0] dshift_s3;
+  reg signed [EXP_W-1:0] group_dmax[0:GROUPS-1];
+  reg signed [EXP_W-1:0] total_dmax;
+  reg signed [EXP_W-1:0] dinv_exp;
+
+  wire meta_arrives = ldl_fac_valid && (ldl_fac_idx == META_IDX);
+  wire [NUM_LAYERS-1:0] meta_mask = ldl_fac_word[FAC_MASK_LSB+:NUM_LAYERS];
+
+  integer layer;
+  integer group;
+  integer column;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_s1  <= 1'b0;
+      meta_s2  <= 1'b0;
+      meta_s3  <= 1'b0;
+      write_s4 <= 1'b0;
+    end else if (reg_dp_clear) begin
+      meta_s1  <= 1'b0;
+      meta_s2  <= 1'b0;
+      meta_s3  <= 1'b0;
+      write_s4 <= 1'b0;
+    end else begin
+      meta_s1  <= meta_arrives;
+      meta_s2  <= meta_s1;
+      meta_s3  <= meta_s2;
+      write_s4 <= meta_s3;
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      finalize_s1 <= 1'b0;
-      finalize_s2 <= 1'b0;
-    end else begin
-      finalize_s1 <= ldl_fac_valid && (ldl_fac_idx == META_IDX);
-      finalize_s2 <= finalize_s1;
+  always @(posedge clk) begin
+    if (meta_arrives) begin
+      meta_mask_q <= meta_mask;
+      meta_floored_q <= |ldl_fac_word[FAC_FLOORED_LSB+:NUM_LAYERS];
+      meta_valid_q <= ldl_fac_word[FAC_VALID_BIT];
+      meta_incomplete_q <= ldl_fac_word[FAC_INCOMPLETE_BIT];
+      for (column = 0; column < COLUMNS; column = column + 1) begin
+        cshift_q[column*SHIFT_W+:SHIFT_W] <=
+            column_shift(ldl_fac_word[FAC_COLEXP_LSB+column*EXP_W+:EXP_W]);
+      end
+      for (group = 0; group < GROUPS; group = group + 1) group_dmax_s1[group] <= group_dmax[group];
     end
   end
+
+  // Find the largest reciprocal exponent of each group of four layers
+  always @(*) begin
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      group_dmax[group] = EXP_EMPTY;
+      for (layer = 4 * group; layer < 4 * group + 4; layer = layer + 1) begin
+        dinv_exp = gather_dinv_q[layer*FAC_DINV_ENTRY_W+FAC_DINV_MANT_W+:EXP_W];
+        if (meta_mask[layer] && (dinv_exp > group_dmax[group])) group_dmax[group] = dinv_exp;
+      end
+    end
+  end
+
+  // Finish the maximum, then the scaling shifts
+  always @(*) begin
+    total_dmax = group_dmax_s1[0];
+    for (group = 1; group < GROUPS; group = group + 1) begin
+      if (group_dmax_s1[group] > total_dmax) total_dmax = group_dmax_s1[group];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (meta_s1) dmax_s2 <= total_dmax;
+    if (meta_s2) begin
+      for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
+        dshift_s3[layer*SHIFT_W+:SHIFT_W] <=
+            scale_shift(dmax_s2, gather_dinv_q[layer*FAC_DINV_ENTRY_W+FAC_DINV_MANT_W+:EXP_W]);
+      end
+    end
+  end
+
+  // Write the slot constants and both halves of every stage's coefficients
+  reg wr_en_q;
+  reg [SLOT_IDX_W:0] wr_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_en_q   <= 1'b0;
+      wr_addr_q <= {(SLOT_IDX_W + 1) {1'b0}};
+    end else if (reg_dp_clear) begin
+      wr_en_q   <= 1'b0;
+      wr_addr_q <= {(SLOT_IDX_W + 1) {1'b0}};
+    end else begin
+      wr_en_q <= meta_s3 || write_s4;
+      if (meta_s3) wr_addr_q <= {load_slot_q, 1'b0};
+      else if (write_s4) wr_addr_q <= {load_slot_q, 1'b1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (meta_s3) begin
+      slot_valid_q[load_slot_q] <= meta_valid_q;
+      slot_mask_q[load_slot_q] <= meta_mask_q;
+      slot_floored_q[load_slot_q] <= meta_floored_q;
+      slot_incomplete_q[load_slot_q] <= meta_incomplete_q;
+      slot_dmax_q[load_slot_q] <= dmax_s2;
+    end
+  end
+
+  // Bit length of a 24-bit magnitude
+  function [BITLEN_W-1:0] bit_length;
+    input [MANT_W-1:0] value;
+    integer bit_index;
+    begin
+      bit_length = {BITLEN_W{1'b0}};
+      for (bit_index = 0; bit_index < MANT_W; bit_index = bit_index + 1) begin
+        if (value[bit_index]) bit_length = bit_index[BITLEN_W-1:0] + 1'b1;
+      end
+    end
+  endfunction
 
   // Pair the two words of an RE and find its slot
   reg part0_valid_q;
@@ -326,6 +412,7 @@ module esm_det_solve (
   reg [2*LANES_W-1:0] lanes_s1;
   reg signed [EXP_W-1:0] exp0_s1;
   reg signed [EXP_W-1:0] exp1_s1;
+  reg [NUM_LAYERS-1:0] mask_s1;
   reg [TAG_W-1:0] tag_s1;
   reg incomplete_s1;
   reg [SLOT_IDX_W-1:0] slot_s1;
@@ -335,8 +422,8 @@ module esm_det_solve (
   reg [SYMBOL_ID_W-1:0] counted_symbol_q;
 
   wire pair_valid = part0_valid_q && re_accept && (cmb_re_part == 5'd1);
-  wire slot_usable = found_q && ring_valid[slot_q];
-  wire slot_active = (ring_mask[slot_q] != {NUM_LAYERS{1'b0}});
+  wire slot_usable = found_q && slot_valid_q[slot_q];
+  wire slot_active = (slot_mask_q[slot_q] != {NUM_LAYERS{1'b0}});
   wire [SYMBOL_ID_W-1:0] pair_symbol = {
     cmb_re_tag[TAG_KIND_LSB+:KIND_W],
     cmb_re_tag[TAG_SLOT_LSB+:SLOT_W],
@@ -373,78 +460,153 @@ module esm_det_solve (
     lanes_s1 <= {cmb_re_lanes, part0_lanes_q};
     exp0_s1 <= part0_exp_q;
     exp1_s1 <= cmb_re_exp;
+    mask_s1 <= slot_mask_q[slot_q];
     tag_s1 <= cmb_re_tag;
     incomplete_s1 <= part0_incomplete_q || cmb_re_incomplete;
     slot_s1 <= slot_q;
   end
 
-  // Find the common exponent of the two words
+  // Clear the lanes outside the mask and find the peak bits of each word
   reg valid_s2;
+  reg valid_s3;
+  reg valid_s4;
+  reg valid_s5;
   reg [2*LANES_W-1:0] lanes_s2;
-  reg [4:0] shift0_s2;
-  reg [4:0] shift1_s2;
-  reg signed [VEXP_W-1:0] exp_s2;
-  reg [TAG_W-1:0] tag_s2;
+  reg [2*LANES_W-1:0] lanes_s3;
+  reg [2*LANES_W-1:0] lanes_s4;
+  reg [MANT_W-1:0] peak0_s2;
+  reg [MANT_W-1:0] peak1_s2;
+  reg signed [EXP_W-1:0] exp0_s2;
+  reg signed [EXP_W-1:0] exp1_s2;
+  reg signed [VEXP_W-1:0] top0_s3;
+  reg signed [VEXP_W-1:0] top1_s3;
+  reg signed [EXP_W-1:0] exp0_s3;
+  reg signed [EXP_W-1:0] exp1_s3;
+  reg signed [ZSHIFT_W-1:0] zshift0_s4;
+  reg signed [ZSHIFT_W-1:0] zshift1_s4;
+  reg signed [VEXP_W-1:0] exp_s4;
   reg incomplete_s2;
+  reg incomplete_s3;
   reg [SLOT_IDX_W-1:0] slot_s2;
+  reg [SLOT_IDX_W-1:0] slot_s3;
+  reg [TAG_W-1:0] tag_s2;
+  reg [TAG_W-1:0] tag_s3;
+  reg [TAG_W-1:0] tag_s4;
+  reg incomplete_s4;
+  reg [SLOT_IDX_W-1:0] slot_s4;
+  reg [VEC_W-1:0] vec_s5;
+  reg [SIDE_W-1:0] side_s5;
+  reg [2*LANES_W-1:0] masked_s1;
+  reg [MANT_W-1:0] peak0;
+  reg [MANT_W-1:0] peak1;
+  reg [MANT_W-1:0] component;
 
-  wire signed [EXP_W-1:0] max_exp_s1 = (exp0_s1 > exp1_s1) ? exp0_s1 : exp1_s1;
-  wire signed [EXP_W:0] diff0_s1 = {max_exp_s1[EXP_W-1], max_exp_s1} - {exp0_s1[EXP_W-1], exp0_s1};
-  wire signed [EXP_W:0] diff1_s1 = {max_exp_s1[EXP_W-1], max_exp_s1} - {exp1_s1[EXP_W-1], exp1_s1};
+  integer lane;
+  always @(*) begin
+    peak0 = {MANT_W{1'b0}};
+    peak1 = {MANT_W{1'b0}};
+    for (lane = 0; lane < 2 * ELEMENTS; lane = lane + 1) begin
+      component = lanes_s1[lane*MANT_W+:MANT_W];
+      masked_s1[lane*MANT_W+:MANT_W] = mask_s1[lane/2] ? component : {MANT_W{1'b0}};
+      if (mask_s1[lane/2]) begin
+        if (lane < 2 * LINK_LANES) peak0 = peak0 | (component ^ {MANT_W{component[MANT_W-1]}});
+        else peak1 = peak1 | (component ^ {MANT_W{component[MANT_W-1]}});
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_s2 <= 1'b0;
-    else if (reg_dp_clear) valid_s2 <= 1'b0;
-    else valid_s2 <= valid_s1;
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+    end else if (reg_dp_clear) begin
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+      valid_s5 <= valid_s4;
+    end
   end
 
   always @(posedge clk) begin
-    lanes_s2 <= lanes_s1;
-    shift0_s2 <= (diff0_s1 >= 9'sd24) ? 5'd24 : diff0_s1[4:0];
-    shift1_s2 <= (diff1_s1 >= 9'sd24) ? 5'd24 : diff1_s1[4:0];
-    exp_s2 <= {{(VEXP_W - EXP_W) {max_exp_s1[EXP_W-1]}}, max_exp_s1} - INPUT_FRACTION;
-    tag_s2 <= tag_s1;
+    lanes_s2 <= masked_s1;
+    peak0_s2 <= peak0;
+    peak1_s2 <= peak1;
+    exp0_s2 <= exp0_s1;
+    exp1_s2 <= exp1_s1;
     incomplete_s2 <= incomplete_s1;
     slot_s2 <= slot_s1;
+    tag_s2 <= tag_s1;
   end
 
-  // Align and widen into the solver format
-  reg valid_s3;
-  reg [VEC_W-1:0] vec_s3;
-  reg [SIDE_W-1:0] side_s3;
+  // Exponent of each word's peak bit
+  always @(posedge clk) begin
+    lanes_s3 <= lanes_s2;
+    top0_s3 <= {{(VEXP_W - EXP_W) {exp0_s2[EXP_W-1]}}, exp0_s2}
+        + {{(VEXP_W - BITLEN_W) {1'b0}}, bit_length(
+        peak0_s2
+    )};
+    top1_s3 <= {{(VEXP_W - EXP_W) {exp1_s2[EXP_W-1]}}, exp1_s2}
+        + {{(VEXP_W - BITLEN_W) {1'b0}}, bit_length(
+        peak1_s2
+    )};
+    exp0_s3 <= exp0_s2;
+    exp1_s3 <= exp1_s2;
+    incomplete_s3 <= incomplete_s2;
+    slot_s3 <= slot_s2;
+    tag_s3 <= tag_s2;
+  end
+
+  // Choose the vector exponent and the shift of each word
+  wire signed [VEXP_W-1:0] top_s3 = (top0_s3 > top1_s3) ? top0_s3 : top1_s3;
+  wire signed [VEXP_W-1:0] word0_shift = {{(VEXP_W - EXP_W) {exp0_s3[EXP_W-1]}}, exp0_s3}
+      + PEAK_BITS_10 - top_s3;
+  wire signed [VEXP_W-1:0] word1_shift = {{(VEXP_W - EXP_W) {exp1_s3[EXP_W-1]}}, exp1_s3}
+      + PEAK_BITS_10 - top_s3;
+
+  always @(posedge clk) begin
+    lanes_s4 <= lanes_s3;
+    zshift0_s4 <= (word0_shift < ZSHIFT_LOW) ? ZSHIFT_LOW[ZSHIFT_W-1:0] : word0_shift[ZSHIFT_W-1:0];
+    zshift1_s4 <= (word1_shift < ZSHIFT_LOW) ? ZSHIFT_LOW[ZSHIFT_W-1:0] : word1_shift[ZSHIFT_W-1:0];
+    exp_s4 <= top_s3 - PEAK_BITS_10;
+    tag_s4 <= tag_s3;
+    incomplete_s4 <= incomplete_s3;
+    slot_s4 <= slot_s3;
+  end
+
+  // Shift every component into the solver format
   genvar element;
   generate
     for (element = 0; element < 2 * ELEMENTS; element = element + 1) begin : g_align
       localparam integer PART = element / (2 * LINK_LANES);
-      wire signed [MANT_W-1:0] mant = lanes_s2[element*MANT_W+:MANT_W];
-      wire signed [MANT_W-1:0] aligned = mant >>> ((PART == 0) ? shift0_s2 : shift1_s2);
+      wire signed [ZSHIFT_W-1:0] amount = (PART == 0) ? zshift0_s4 : zshift1_s4;
+      wire signed [MANT_W-1:0] mant = lanes_s4[element*MANT_W+:MANT_W];
+      wire signed [VAL_W-1:0] wide = {{(VAL_W - MANT_W) {mant[MANT_W-1]}}, mant};
+      wire [ZSHIFT_W-1:0] right_amount = -amount;
       always @(posedge clk) begin
-        vec_s3[element*VAL_W+:VAL_W] <= {
-          {(VAL_W - MANT_W - INPUT_FRACTION_BITS) {aligned[MANT_W-1]}},
-          aligned,
-          {INPUT_FRACTION_BITS{1'b0}}
-        };
+        if (amount < 0) vec_s5[element*VAL_W+:VAL_W] <= wide >>> right_amount;
+        else vec_s5[element*VAL_W+:VAL_W] <= wide <<< amount;
       end
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_s3 <= 1'b0;
-    else if (reg_dp_clear) valid_s3 <= 1'b0;
-    else valid_s3 <= valid_s2;
-  end
-
   always @(posedge clk) begin
-    side_s3 <= {incomplete_s2, tag_s2, exp_s2, slot_s2};
+    side_s5 <= {incomplete_s4, tag_s4, exp_s4, slot_s4};
   end
 
   // Chain the forward, scaling and back stages
   wire stage_valid[0:STAGES];
   wire [SIDE_W-1:0] stage_side[0:STAGES];
   wire [VEC_W-1:0] stage_vec[0:STAGES];
-  assign stage_valid[0] = valid_s3;
-  assign stage_side[0]  = side_s3;
-  assign stage_vec[0]   = vec_s3;
+  assign stage_valid[0] = valid_s5;
+  assign stage_side[0]  = side_s5;
+  assign stage_vec[0]   = vec_s5;
 
   genvar stage;
   genvar row;
@@ -453,47 +615,36 @@ module esm_det_solve (
       localparam integer MODE = (stage < COLUMNS) ? 0 : (stage == COLUMNS) ? 2 : 1;
       localparam integer PIVOT = (stage < COLUMNS) ? stage : (stage == COLUMNS) ? 0 :
           (2 * COLUMNS + 1 - stage);
-      wire [SLOT_IDX_W-1:0] slot = stage_side[stage][SIDE_SLOT_LSB+:SLOT_IDX_W];
-      // Each stage takes only its own column or row of the slot
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [L_W-1:0] factor_l = ring_l[slot];
-      wire [COLUMNS*SHIFT_W-1:0] cshift = ring_cshift[slot];
-      wire [NUM_LAYERS*FAC_DINV_ENTRY_W-1:0] dinv = ring_dinv[slot];
-      wire [NUM_LAYERS*SHIFT_W-1:0] dshift = ring_dshift[slot];
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [ELEMENTS*STAGE_COEF_W-1:0] coef;
-      wire [ELEMENTS*SHIFT_W-1:0] shift;
+      wire [ELEMENTS*ENTRY_W-1:0] entries;
 
-      for (row = 0; row < ELEMENTS; row = row + 1) begin : g_coef
+      // Each stage takes only its own column or row of the record
+      for (row = 0; row < ELEMENTS; row = row + 1) begin : g_entry
         if (MODE == 2) begin : g_scale
-          assign coef[row*STAGE_COEF_W+:STAGE_COEF_W] = {
-            {STAGE_HALF_W{1'b0}}, 1'b0, dinv[row*FAC_DINV_ENTRY_W+:FAC_DINV_MANT_W]
+          assign entries[row*ENTRY_W+:ENTRY_W] = {
+            dshift_s3[row*SHIFT_W+:SHIFT_W],
+            {MANT_W{1'b0}},
+            gather_dinv_q[row*FAC_DINV_ENTRY_W+:FAC_DINV_MANT_W]
           };
-          assign shift[row*SHIFT_W+:SHIFT_W] = dshift[row*SHIFT_W+:SHIFT_W];
         end else if ((MODE == 0) && (row > PIVOT)) begin : g_forward
           localparam integer ENTRY = entry_index(row, PIVOT);
-          wire [L_ENTRY_W-1:0] value = factor_l[ENTRY*L_ENTRY_W+:L_ENTRY_W];
-          assign coef[row*STAGE_COEF_W+:STAGE_COEF_W] = {
-            value[L_ENTRY_W-1], value[L_ENTRY_W-1:MANT_W], value[MANT_W-1], value[MANT_W-1:0]
+          assign entries[row*ENTRY_W+:ENTRY_W] = {
+            cshift_q[PIVOT*SHIFT_W+:SHIFT_W], gather_l_q[ENTRY*L_ENTRY_W+:L_ENTRY_W]
           };
-          assign shift[row*SHIFT_W+:SHIFT_W] = cshift[PIVOT*SHIFT_W+:SHIFT_W];
         end else if ((MODE == 1) && (row < PIVOT)) begin : g_back
           localparam integer ENTRY = entry_index(PIVOT, row);
-          wire [L_ENTRY_W-1:0] value = factor_l[ENTRY*L_ENTRY_W+:L_ENTRY_W];
-          assign coef[row*STAGE_COEF_W+:STAGE_COEF_W] = {
-            value[L_ENTRY_W-1], value[L_ENTRY_W-1:MANT_W], value[MANT_W-1], value[MANT_W-1:0]
+          assign entries[row*ENTRY_W+:ENTRY_W] = {
+            cshift_q[row*SHIFT_W+:SHIFT_W], gather_l_q[ENTRY*L_ENTRY_W+:L_ENTRY_W]
           };
-          assign shift[row*SHIFT_W+:SHIFT_W] = cshift[row*SHIFT_W+:SHIFT_W];
         end else begin : g_none
-          assign coef[row*STAGE_COEF_W+:STAGE_COEF_W] = {STAGE_COEF_W{1'b0}};
-          assign shift[row*SHIFT_W+:SHIFT_W] = {SHIFT_W{1'b0}};
+          assign entries[row*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
         end
       end
 
       esm_det_stage #(
-          .PIVOT (PIVOT),
-          .MODE  (MODE),
-          .SIDE_W(SIDE_W)
+          .PIVOT(PIVOT),
+          .MODE(MODE),
+          .SIDE_W(SIDE_W),
+          .SLOT_IDX_W(SLOT_IDX_W)
       ) u_stage (
           .clk(clk),
           .rst_n(rst_n),
@@ -501,8 +652,9 @@ module esm_det_solve (
           .in_valid(stage_valid[stage]),
           .in_side(stage_side[stage]),
           .in_vec(stage_vec[stage]),
-          .coef(coef),
-          .shift(shift),
+          .wr_en(wr_en_q),
+          .wr_addr(wr_addr_q),
+          .wr_entries(entries),
           .out_valid(stage_valid[stage+1]),
           .out_side(stage_side[stage+1]),
           .out_vec(stage_vec[stage+1])
@@ -522,7 +674,7 @@ module esm_det_solve (
   wire [SIDE_W-1:0] last_side = stage_side[STAGES];
   wire [SLOT_IDX_W-1:0] last_slot = last_side[SIDE_SLOT_LSB+:SLOT_IDX_W];
   wire signed [VEXP_W-1:0] last_exp = last_side[SIDE_EXP_LSB+:VEXP_W];
-  wire signed [EXP_W-1:0] last_dmax = ring_dmax[last_slot];
+  wire signed [EXP_W-1:0] last_dmax = slot_dmax_q[last_slot];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) sol_valid_q <= 1'b0;
@@ -535,9 +687,9 @@ module esm_det_solve (
     sol_exp_q <= {last_exp[VEXP_W-1], last_exp} + {{(XEXP_W - EXP_W) {last_dmax[EXP_W-1]}}, last_dmax}
         + SCALE_BIAS_11;
     sol_tag_q <= last_side[SIDE_TAG_LSB+:TAG_W];
-    sol_incomplete_q <= last_side[SIDE_INCOMPLETE_BIT] || ring_incomplete[last_slot];
-    sol_mask_q <= ring_mask[last_slot];
-    sol_floored_q <= ring_floored[last_slot];
+    sol_incomplete_q <= last_side[SIDE_INCOMPLETE_BIT] || slot_incomplete_q[last_slot];
+    sol_mask_q <= slot_mask_q[last_slot];
+    sol_floored_q <= slot_floored_q[last_slot];
   end
 
   assign det_fac_rd_en = rd_en_q;

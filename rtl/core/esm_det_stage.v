@@ -1,9 +1,10 @@
 // Detection solver stage
 
 module esm_det_stage #(
-    parameter integer PIVOT  = 0,
-    parameter integer MODE   = 0,
-    parameter integer SIDE_W = 8
+    parameter integer PIVOT      = 0,
+    parameter integer MODE       = 0,
+    parameter integer SIDE_W     = 8,
+    parameter integer SLOT_IDX_W = 4
 ) (
     clk,
     rst_n,
@@ -11,8 +12,9 @@ module esm_det_stage #(
     in_valid,
     in_side,
     in_vec,
-    coef,
-    shift,
+    wr_en,
+    wr_addr,
+    wr_entries,
     out_valid,
     out_side,
     out_vec
@@ -22,17 +24,27 @@ module esm_det_stage #(
   localparam integer VAL_W = 32;
   localparam integer ELEM_W = 2 * VAL_W;
   localparam integer VEC_W = ELEMENTS * ELEM_W;
-  localparam integer COEF_HALF_W = 25;
-  localparam integer COEF_W = 2 * COEF_HALF_W;
+  localparam integer MANT_W = 24;
   localparam integer SHIFT_W = 6;
+  localparam integer ENTRY_W = 2 * MANT_W + SHIFT_W;
+  localparam integer COEF_HALF_W = (MODE == 2) ? (MANT_W + 1) : MANT_W;
   localparam integer PRODUCT_W = VAL_W + COEF_HALF_W + 1;
   localparam integer QUOTIENT_W = 35;
-  localparam integer DELAY = 4;
+  localparam integer ADDR_W = SLOT_IDX_W + 1;
+  localparam integer DELAY = 7;
+  localparam integer SLOT_DEPTH = 1 << ADDR_W;
 
   // Modes
   localparam integer MODE_FORWARD = 0;
   localparam integer MODE_BACK = 1;
   localparam integer MODE_SCALE = 2;
+
+  // Rows of the stage, split over the two cycles of an RE
+  localparam integer ROWS = (MODE == MODE_FORWARD) ? (ELEMENTS - 1 - PIVOT) :
+      (MODE == MODE_BACK) ? PIVOT : ELEMENTS;
+  localparam integer FIRST_ROW = (MODE == MODE_FORWARD) ? (PIVOT + 1) : 0;
+  localparam integer MULTS = (ROWS + 1) / 2;
+  localparam integer WORD_W = MULTS * ENTRY_W;
 
   input clk;
   input rst_n;
@@ -40,17 +52,22 @@ module esm_det_stage #(
   input in_valid;
   input [SIDE_W-1:0] in_side;
   input [VEC_W-1:0] in_vec;
-  input [ELEMENTS*COEF_W-1:0] coef;
-  input [ELEMENTS*SHIFT_W-1:0] shift;
+  input wr_en;
+  input [ADDR_W-1:0] wr_addr;
+  input [ELEMENTS*ENTRY_W-1:0] wr_entries;
   output out_valid;
   output [SIDE_W-1:0] out_side;
   output [VEC_W-1:0] out_vec;
 
-  reg valid_q[1:DELAY+1];
-  reg [SIDE_W-1:0] side_q[1:DELAY+1];
-  reg [VEC_W-1:0] vec_q[1:DELAY];
-  reg [ELEMENTS*SHIFT_W-1:0] shift_q[1:DELAY-1];
+  reg valid_q[1:DELAY];
+  reg [SIDE_W-1:0] side_q[1:DELAY];
+  reg [VEC_W-1:0] vec_a_q;
+  reg [VEC_W-1:0] vec_b_q;
+  reg [VEC_W-1:0] vec_c_q;
   reg [VEC_W-1:0] result_q;
+  reg [MULTS*SHIFT_W-1:0] shift_s1;
+  reg [MULTS*SHIFT_W-1:0] shift_s2;
+  reg [MULTS*SHIFT_W-1:0] shift_s3;
 
   // Saturation limits
   localparam [PRODUCT_W:0] QUOTIENT_MAX = {
@@ -90,118 +107,209 @@ module esm_det_stage #(
     end
   endfunction
 
-  // Delay the control, the vector and the shifts
+  // Delay the control
   integer stage;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (stage = 1; stage <= DELAY + 1; stage = stage + 1) valid_q[stage] <= 1'b0;
+      for (stage = 1; stage <= DELAY; stage = stage + 1) valid_q[stage] <= 1'b0;
     end else if (clear) begin
-      for (stage = 1; stage <= DELAY + 1; stage = stage + 1) valid_q[stage] <= 1'b0;
+      for (stage = 1; stage <= DELAY; stage = stage + 1) valid_q[stage] <= 1'b0;
     end else begin
       valid_q[1] <= in_valid;
-      for (stage = 2; stage <= DELAY + 1; stage = stage + 1) valid_q[stage] <= valid_q[stage-1];
+      for (stage = 2; stage <= DELAY; stage = stage + 1) valid_q[stage] <= valid_q[stage-1];
     end
   end
 
   always @(posedge clk) begin
-    side_q[1]  <= in_side;
-    vec_q[1]   <= in_vec;
-    shift_q[1] <= shift;
-    for (stage = 2; stage <= DELAY + 1; stage = stage + 1) side_q[stage] <= side_q[stage-1];
-    for (stage = 2; stage <= DELAY; stage = stage + 1) vec_q[stage] <= vec_q[stage-1];
-    for (stage = 2; stage <= DELAY - 1; stage = stage + 1) shift_q[stage] <= shift_q[stage-1];
+    side_q[1] <= in_side;
+    for (stage = 2; stage <= DELAY; stage = stage + 1) side_q[stage] <= side_q[stage-1];
   end
 
-  // Update every row of the stage
+  // Hold the vector two cycles per step, since REs are at least two cycles apart
+  always @(posedge clk) begin
+    if (in_valid) vec_a_q <= in_vec;
+    if (valid_q[2]) vec_b_q <= vec_a_q;
+    if (valid_q[4]) vec_c_q <= vec_b_q;
+  end
+
+  // Read the coefficients of the RE's slot, first half then second half
+  wire [SLOT_IDX_W-1:0] in_slot = in_side[SLOT_IDX_W-1:0];
+  wire [SLOT_IDX_W-1:0] held_slot = side_q[1][SLOT_IDX_W-1:0];
+  wire coef_ren = in_valid || valid_q[1];
+  wire [ADDR_W-1:0] coef_raddr = in_valid ? {in_slot, 1'b0} : {held_slot, 1'b1};
+  wire [WORD_W-1:0] coef_word;
+  wire [WORD_W-1:0] word_first;
+  wire [WORD_W-1:0] word_second;
+  wire second_s1 = valid_q[2];
+  wire second_s5 = valid_q[6];
+
+  esm_ram_1r1w #(
+      .DEPTH(SLOT_DEPTH),
+      .WIDTH(WORD_W)
+  ) u_coef (
+      .clk  (clk),
+      .ren  (coef_ren),
+      .raddr(coef_raddr),
+      .rdata(coef_word),
+      .wen  (wr_en),
+      .waddr(wr_addr),
+      .wdata(wr_addr[0] ? word_second : word_first)
+  );
+
+  // Delay the shifts to the product
+  always @(posedge clk) begin
+    shift_s2 <= shift_s1;
+    shift_s3 <= shift_s2;
+  end
+
+  genvar mult;
   genvar row;
   generate
-    for (row = 0; row < ELEMENTS; row = row + 1) begin : g_row
-      localparam integer ACTIVE = (MODE == MODE_FORWARD) ? ((row > PIVOT) ? 1 : 0) :
-          (MODE == MODE_BACK) ? ((row < PIVOT) ? 1 : 0) : 1;
-      localparam integer SOURCE = (MODE == MODE_SCALE) ? row : PIVOT;
+    for (mult = 0; mult < MULTS; mult = mult + 1) begin : g_mult
+      localparam integer ROW_FIRST = FIRST_ROW + mult;
+      localparam integer HAS_SECOND = (MULTS + mult < ROWS) ? 1 : 0;
+      localparam integer ROW_SECOND = (HAS_SECOND != 0) ? (FIRST_ROW + MULTS + mult) : ROW_FIRST;
+      localparam integer SOURCE_FIRST = (MODE == MODE_SCALE) ? ROW_FIRST : PIVOT;
+      localparam integer SOURCE_SECOND = (MODE == MODE_SCALE) ? ROW_SECOND : PIVOT;
 
-      if (ACTIVE != 0) begin : g_update
-        wire product_valid;
-        wire signed [PRODUCT_W-1:0] product_re;
-        wire signed [PRODUCT_W-1:0] product_im;
-        reg signed [QUOTIENT_W-1:0] quotient_re_s4;
-        reg signed [QUOTIENT_W-1:0] quotient_im_s4;
-        wire [SHIFT_W-1:0] row_shift = shift_q[DELAY-1][row*SHIFT_W+:SHIFT_W];
-        wire signed [QUOTIENT_W:0] half_re = {
-          {2{quotient_re_s4[QUOTIENT_W-1]}}, quotient_re_s4[QUOTIENT_W-1:1]
-        };
-        wire signed [QUOTIENT_W:0] half_im = {
-          {2{quotient_im_s4[QUOTIENT_W-1]}}, quotient_im_s4[QUOTIENT_W-1:1]
-        };
-        wire signed [QUOTIENT_W:0] next_re;
-        wire signed [QUOTIENT_W:0] next_im;
+      // Pack the write word of both halves
+      assign word_first[mult*ENTRY_W+:ENTRY_W] = wr_entries[ROW_FIRST*ENTRY_W+:ENTRY_W];
+      if (HAS_SECOND != 0) begin : g_second_word
+        assign word_second[mult*ENTRY_W+:ENTRY_W] = wr_entries[ROW_SECOND*ENTRY_W+:ENTRY_W];
+      end else begin : g_no_second_word
+        assign word_second[mult*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
+      end
 
-        esm_cmul3 #(
-            .A_WIDTH(VAL_W),
-            .B_WIDTH(COEF_HALF_W)
-        ) u_cmul (
-            .clk(clk),
-            .rst_n(rst_n),
-            .in_valid(in_valid),
-            .in_conj(MODE == MODE_BACK),
-            .in_a_re(in_vec[SOURCE*ELEM_W+:VAL_W]),
-            .in_a_im(in_vec[SOURCE*ELEM_W+VAL_W+:VAL_W]),
-            .in_b_re(coef[row*COEF_W+:COEF_HALF_W]),
-            .in_b_im(coef[row*COEF_W+COEF_HALF_W+:COEF_HALF_W]),
-            .out_valid(product_valid),
-            .out_re(product_re),
-            .out_im(product_im)
-        );
-
-        // Shift the product towards the element LSB
-        always @(posedge clk) begin
-          quotient_re_s4 <= pre_shift(product_re, row_shift);
-          quotient_im_s4 <= pre_shift(product_im, row_shift);
-        end
-
-        // Round in the carry of the final adder
-        if (MODE == MODE_SCALE) begin : g_scale
-          assign next_re = half_re + {{QUOTIENT_W{1'b0}}, quotient_re_s4[0]};
-          assign next_im = half_im + {{QUOTIENT_W{1'b0}}, quotient_im_s4[0]};
-        end else begin : g_subtract
-          wire signed [VAL_W-1:0] base_re = vec_q[DELAY][row*ELEM_W+:VAL_W];
-          wire signed [VAL_W-1:0] base_im = vec_q[DELAY][row*ELEM_W+VAL_W+:VAL_W];
-          wire signed [QUOTIENT_W:0] base_re_wide = {
-            {(QUOTIENT_W - VAL_W + 1) {base_re[VAL_W-1]}}, base_re
-          };
-          wire signed [QUOTIENT_W:0] base_im_wide = {
-            {(QUOTIENT_W - VAL_W + 1) {base_im[VAL_W-1]}}, base_im
-          };
-          assign next_re = base_re_wide + ~half_re + {{QUOTIENT_W{1'b0}}, !quotient_re_s4[0]};
-          assign next_im = base_im_wide + ~half_im + {{QUOTIENT_W{1'b0}}, !quotient_im_s4[0]};
-        end
-
-        always @(posedge clk) begin
-          result_q[row*ELEM_W+:VAL_W] <= sat_value(next_re);
-          result_q[row*ELEM_W+VAL_W+:VAL_W] <= sat_value(next_im);
-        end
-
+      // Pick the operands of this cycle
+      wire [ENTRY_W-1:0] entry = coef_word[mult*ENTRY_W+:ENTRY_W];
+      wire [MANT_W-1:0] entry_re = entry[MANT_W-1:0];
+      wire [MANT_W-1:0] entry_im = entry[2*MANT_W-1:MANT_W];
+      wire [COEF_HALF_W-1:0] coef_re;
+      wire [COEF_HALF_W-1:0] coef_im;
+      // The reciprocal pivots are unsigned, so only the scaling needs a 25-bit operand
+      if (MODE == MODE_SCALE) begin : g_unsigned
+        assign coef_re = {1'b0, entry_re};
+        assign coef_im = {COEF_HALF_W{1'b0}};
         /* verilator lint_off UNUSEDSIGNAL */
-        // The stage keeps its own valid pipeline beside the multiplier's
-        wire unused_valid = product_valid;
+        wire [MANT_W-1:0] unused_im = entry_im;
         /* verilator lint_on UNUSEDSIGNAL */
-      end else begin : g_pass
+      end else begin : g_signed
+        assign coef_re = entry_re;
+        assign coef_im = entry_im;
+      end
+
+      wire [ELEM_W-1:0] source = second_s1 ? vec_a_q[SOURCE_SECOND*ELEM_W+:ELEM_W] :
+          vec_a_q[SOURCE_FIRST*ELEM_W+:ELEM_W];
+
+      always @(posedge clk) begin
+        shift_s1[mult*SHIFT_W+:SHIFT_W] <= entry[2*MANT_W+:SHIFT_W];
+      end
+
+      wire product_valid;
+      wire signed [PRODUCT_W-1:0] product_re;
+      wire signed [PRODUCT_W-1:0] product_im;
+      reg signed [QUOTIENT_W-1:0] quotient_re_s5;
+      reg signed [QUOTIENT_W-1:0] quotient_im_s5;
+      wire [SHIFT_W-1:0] mult_shift = shift_s3[mult*SHIFT_W+:SHIFT_W];
+
+      esm_cmul3 #(
+          .A_WIDTH(VAL_W),
+          .B_WIDTH(COEF_HALF_W)
+      ) u_cmul (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(valid_q[1] || valid_q[2]),
+          .in_conj(MODE == MODE_BACK),
+          .in_a_re(source[VAL_W-1:0]),
+          .in_a_im(source[ELEM_W-1:VAL_W]),
+          .in_b_re(coef_re),
+          .in_b_im(coef_im),
+          .out_valid(product_valid),
+          .out_re(product_re),
+          .out_im(product_im)
+      );
+
+      // Shift the product towards the element LSB
+      always @(posedge clk) begin
+        quotient_re_s5 <= pre_shift(product_re, mult_shift);
+        quotient_im_s5 <= pre_shift(product_im, mult_shift);
+      end
+
+      wire signed [QUOTIENT_W:0] half_re = {
+        {2{quotient_re_s5[QUOTIENT_W-1]}}, quotient_re_s5[QUOTIENT_W-1:1]
+      };
+      wire signed [QUOTIENT_W:0] half_im = {
+        {2{quotient_im_s5[QUOTIENT_W-1]}}, quotient_im_s5[QUOTIENT_W-1:1]
+      };
+      wire signed [QUOTIENT_W:0] next_re;
+      wire signed [QUOTIENT_W:0] next_im;
+
+      // Round in the carry of the final adder
+      if (MODE == MODE_SCALE) begin : g_scale
+        assign next_re = half_re + {{QUOTIENT_W{1'b0}}, quotient_re_s5[0]};
+        assign next_im = half_im + {{QUOTIENT_W{1'b0}}, quotient_im_s5[0]};
+      end else begin : g_subtract
+        wire [ELEM_W-1:0] base = second_s5 ? vec_c_q[ROW_SECOND*ELEM_W+:ELEM_W] :
+            vec_c_q[ROW_FIRST*ELEM_W+:ELEM_W];
+        wire signed [VAL_W-1:0] base_re = base[VAL_W-1:0];
+        wire signed [VAL_W-1:0] base_im = base[ELEM_W-1:VAL_W];
+        wire signed [QUOTIENT_W:0] base_re_wide = {
+          {(QUOTIENT_W - VAL_W + 1) {base_re[VAL_W-1]}}, base_re
+        };
+        wire signed [QUOTIENT_W:0] base_im_wide = {
+          {(QUOTIENT_W - VAL_W + 1) {base_im[VAL_W-1]}}, base_im
+        };
+        assign next_re = base_re_wide + ~half_re + {{QUOTIENT_W{1'b0}}, !quotient_re_s5[0]};
+        assign next_im = base_im_wide + ~half_im + {{QUOTIENT_W{1'b0}}, !quotient_im_s5[0]};
+      end
+
+      // Write the first row in the first cycle and the second row in the next
+      always @(posedge clk) begin
+        if (valid_q[5]) begin
+          result_q[ROW_FIRST*ELEM_W+:VAL_W] <= sat_value(next_re);
+          result_q[ROW_FIRST*ELEM_W+VAL_W+:VAL_W] <= sat_value(next_im);
+        end
+      end
+
+      if (HAS_SECOND != 0) begin : g_second_row
         always @(posedge clk) begin
-          result_q[row*ELEM_W+:ELEM_W] <= vec_q[DELAY][row*ELEM_W+:ELEM_W];
+          if (second_s5) begin
+            result_q[ROW_SECOND*ELEM_W+:VAL_W] <= sat_value(next_re);
+            result_q[ROW_SECOND*ELEM_W+VAL_W+:VAL_W] <= sat_value(next_im);
+          end
+        end
+      end
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The stage keeps its own valid pipeline beside the multiplier's
+      wire unused_valid = product_valid;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+
+    // The scaling stage updates every row from the first register
+    if (MODE == MODE_SCALE) begin : g_no_base
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [VEC_W-1:0] unused_vec = vec_c_q;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+
+    // Pass the rows that the stage does not update
+    for (row = 0; row < ELEMENTS; row = row + 1) begin : g_row
+      if ((row < FIRST_ROW) || (row >= FIRST_ROW + ROWS)) begin : g_pass
+        always @(posedge clk) begin
+          if (second_s5) result_q[row*ELEM_W+:ELEM_W] <= vec_c_q[row*ELEM_W+:ELEM_W];
         end
 
         /* verilator lint_off UNUSEDSIGNAL */
-        // Rows outside the stage need no coefficient
-        wire [COEF_W+SHIFT_W-1:0] unused_coef = {
-          coef[row*COEF_W+:COEF_W], shift_q[DELAY-1][row*SHIFT_W+:SHIFT_W]
-        };
+        // Rows outside the stage have no coefficient
+        wire [ENTRY_W-1:0] unused_entry = wr_entries[row*ENTRY_W+:ENTRY_W];
         /* verilator lint_on UNUSEDSIGNAL */
       end
     end
   endgenerate
 
-  assign out_valid = valid_q[DELAY+1];
-  assign out_side  = side_q[DELAY+1];
+  assign out_valid = valid_q[DELAY];
+  assign out_side  = side_q[DELAY];
   assign out_vec   = result_q;
 
 endmodule

@@ -8,7 +8,8 @@ import os
 import sys
 
 KIND_BACKLOG = 1
-FRACTION_BITS = 5
+TARGET_COND = 1000.0
+TARGET_LSB = 2.0
 
 
 def field(value, lsb, width):
@@ -46,9 +47,10 @@ def tolerance(prb, res, exp):
     Every element of z takes at most 15 updates and x at most 15, each rounded
     by half an LSB, and the scaling adds one more rounding. Rounding errors of
     the forward pass reach x through A^-1 = L^-H D^-1 L^-1 and those of the
-    back pass through L^-H (infinity norms)."""
-    lsb_z = 2.0 ** (res["exp_b"] - FRACTION_BITS)
-    lsb_x = 2.0 ** (res["exp_b"] - FRACTION_BITS + prb["dmax"] + 23)
+    back pass through L^-H (infinity norms). The LSB of z follows from the
+    input block exponent e_z of the unit document."""
+    lsb_z = 2.0 ** res["exp_z"]
+    lsb_x = 2.0 ** (res["exp_z"] + prb["dmax"] + 23)
     internal = 8.0 * (prb["norm_z"] * lsb_z + prb["norm_x"] * lsb_x)
     return 1.0 + internal / 2.0**exp
 
@@ -61,6 +63,9 @@ def main():
     beats, events, marks = parse_log(os.path.join(args.dir, "det_beats.log"))
     errors = []
     worst = 0.0
+    worst_low = 0.0
+    worst_high = 0.0
+    high_cond = 0.0
     exp_exact = 0
     exp_total = 0
 
@@ -163,6 +168,13 @@ def main():
                         err = abs(out - ref)
                         ok = err <= tolerance(prb, res, exp)
                     worst = max(worst, err)
+                    if prb["cond"] <= TARGET_COND:
+                        worst_low = max(worst_low, err)
+                        if err > TARGET_LSB:
+                            ok = False
+                    else:
+                        worst_high = max(worst_high, err)
+                        high_cond = max(high_cond, prb["cond"])
                     if not ok:
                         errors.append(f"symbol {sym} PRB {prb_index} sc {sc} layer {l}: {out}, "
                                       f"float64 {ref:.3f} LSB (cond {prb['cond']:.0f})")
@@ -187,6 +199,8 @@ def main():
     if "QUIET" not in marks:
         errors.append("no quiet mark in the log")
 
+    print(f"check_det: worst error {worst_low:.3f} LSB at condition numbers up to {TARGET_COND:.0f} "
+          f"(limit {TARGET_LSB:.0f}), {worst_high:.3f} LSB above (largest {high_cond:.0f})")
     for message in errors[:40]:
         print("check_det: " + message)
     print(f"check_det: {len(packets)} packets, {len(beats)} beats, {backlog_beats} backlog beats, "

@@ -13,8 +13,24 @@ KIND_LIVE, KIND_BACKLOG = 0, 1
 RE_LEAD = 48
 
 
+PEAK_BITS = 28
+
+
 def bitlen(value):
     return int(value).bit_length()
+
+
+def vector_exponent(words, mask):
+    """Exponent of the solver's input vector: the peak bit over the active lanes sits at PEAK_BITS."""
+    tops = []
+    for part, (re, im, exp) in enumerate(words):
+        peak = 0
+        for j in range(8):
+            if mask >> (8 * part + j) & 1:
+                for value in (int(re[j]), int(im[j])):
+                    peak |= ~value if value < 0 else value
+        tops.append(exp + bitlen(peak))
+    return max(tops) - PEAK_BITS
 
 
 def make_factor(rng, mask, correlated):
@@ -160,6 +176,7 @@ def main():
                 b += 0.01 * (rng.standard_normal(LAYERS) + 1j * rng.standard_normal(LAYERS))
                 words = []
                 part_exp = []
+                part_mant = []
                 b_q = np.zeros(LAYERS, dtype=complex)
                 inc = [0, 0]
                 for part in range(2):
@@ -175,6 +192,7 @@ def main():
                     b_q[8 * part:8 * part + 8] = (re + 1j * im) * 2.0**exp
                     inc[part] = 1 if rng.random() < 0.03 else 0
                     part_exp.append(exp)
+                    part_mant.append((re, im, exp))
                     words.append((lanes, exp, inc[part]))
                 for part in range(2):
                     cyc = pf_cycle + RE_LEAD + 2 * sc + part
@@ -186,7 +204,8 @@ def main():
                 x = scipy.linalg.solve_triangular(factor["l_q"].conj().T, w, lower=False,
                                                   unit_diagonal=True)
                 res.append(dict(x=[[float(v.real), float(v.imag)] for v in x],
-                                incomplete=int(inc[0] or inc[1]), exp_b=max(part_exp)))
+                                incomplete=int(inc[0] or inc[1]), exp_b=max(part_exp),
+                                exp_z=vector_exponent(part_mant, mask) if mask else 0))
             # Error propagation norms for the checker's bound
             upper_inv = np.linalg.inv(factor["l_q"].conj().T)
             active = [l for l in range(LAYERS) if mask >> l & 1]
