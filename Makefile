@@ -35,7 +35,7 @@ SYN_OUT ?= build/synth/$(BUILD)/$(SYN_TAG)
 include tools/tools.mk
 include tools/synth.mk
 
-.PHONY: lint elab sim vsim test synth
+.PHONY: lint elab sim vsim test synth mutants
 
 # Lint each build with Verilator and slang
 lint: $(addprefix lint-,$(BUILDS))
@@ -92,3 +92,7 @@ synth:
 	@set -o pipefail; $(SYN_RUN) 2>&1 | tee $(SYN_OUT)/synth.log >/dev/null || \
 	  { tail -n 20 $(SYN_OUT)/synth.log; echo "synth: $(UNIT) did not complete"; exit 1; }
 	@$(SYN_SUMMARY)
+
+# Run the planted faults of dv/mutants/mutants.tsv for the units listed in dv/mutants/enabled_units
+mutants:
+	@python3 dv/mutants/run.py -j $(JOBS)

@@ -1,0 +1,95 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its catching test."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+ENABLED = ROOT / "dv" / "mutants" / "enabled_units"
+WORK = ROOT / "build" / "mutants"
+COPIED = ["rtl", "dv", "tools", "Makefile", "sw", "doc"]
+
+
+def test_command(name):
+    for line in (ROOT / "dv" / "tests.list").read_text().splitlines():
+        fields = line.split(None, 1)
+        if len(fields) == 2 and fields[0] == name:
+            return fields[1]
+    return None
+
+
+def prepare(row):
+    tree = WORK / row["id"]
+    shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True)
+    for item in COPIED:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, tree / item, ignore=shutil.ignore_patterns("build"))
+        elif source.exists():
+            shutil.copy2(source, tree / item)
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return None, "line gone"
+    lines[number] = lines[number].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    return tree, None
+
+
+def run(row, timeout):
+    tree, problem = prepare(row)
+    if problem:
+        return row, "error", problem
+    build = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-MULTITOP", "-f", "rtl/esm_full.f",
+                            "-f", "rtl/macros_sim.f"], cwd=tree, capture_output=True, text=True)
+    if build.returncode != 0:
+        return row, "error", "does not build"
+    command = test_command(row["test"])
+    if command is None:
+        return row, "error", f"test {row['test']} is not in dv/tests.list"
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    try:
+        result = subprocess.run(["bash", "-c", command], cwd=tree, env=environment,
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "error", f"no verdict within {timeout} s"
+    (tree / "test.log").write_text(result.stdout + result.stderr)
+    return row, ("killed" if result.returncode != 0 else "survived"), ""
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=float, default=1200.0)
+    arguments = parser.parse_args()
+
+    lines = TABLE.read_text().splitlines()
+    names = lines[0].split("\t")
+    rows = [dict(zip(names, line.split("\t"))) for line in lines[1:] if line.strip()]
+    enabled = set(ENABLED.read_text().split()) if ENABLED.exists() else set()
+    selected = [row for row in rows if row["unit"] in enabled and row["status"] != "waived"]
+    skipped = len(rows) - len(selected)
+    print(f"mutants: {len(selected)} to run, {skipped} rows of units whose tests are not in CI yet or waived")
+
+    failures = 0
+    with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        for row, verdict, note in pool.map(lambda row: run(row, arguments.timeout), selected):
+            print(f"mutants: {row['id']} {row['unit']:6} {row['file']}:{row['line']} {verdict} {note}", flush=True)
+            if verdict != "killed":
+                failures += 1
+    print(f"mutants: {len(selected) - failures} killed, {failures} survived or without a verdict")
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()
