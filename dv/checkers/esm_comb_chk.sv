@@ -14,9 +14,13 @@ module esm_comb_chk #(
     input logic cmb_re_valid,
     input logic [4:0] cmb_re_part,
     input logic [31:0] cmb_re_tag,
+    input logic [447:0] cmb_re_lanes,
+    input logic signed [7:0] cmb_re_exp,
     input logic cmb_gram_valid,
     input logic [4:0] cmb_gram_part,
     input logic [31:0] cmb_gram_tag,
+    input logic [447:0] cmb_gram_lanes,
+    input logic signed [7:0] cmb_gram_exp,
     input logic [15:0] cmb_gram_mask,
     input logic evt_tag_err
 );
@@ -26,6 +30,7 @@ module esm_comb_chk #(
   localparam int TAG_LSB = 392;
   localparam int VALID_BIT = 424;
   localparam int PART_LSB = 461;
+  localparam int EXP_LSB = 384;
 
   // Count cycles since the last reset or clear
   logic [4:0] clean_q;
@@ -35,16 +40,25 @@ module esm_comb_chk #(
     else if (clean_q < 5'd20) clean_q <= clean_q + 5'd1;
   end
 
-  // Recompute the slice check
+  // Recompute the slice check and the largest contributing exponent
   logic disagree;
+  logic any_contrib;
+  logic signed [7:0] max_exp;
   always_comb begin
     disagree = 1'b0;
+    any_contrib = 1'b0;
+    max_exp = -8'sd128;
     for (int s = 0; s < SLICE_COUNT; s++) begin
       if (sch_cmb_valid) begin
         if (!mf_link_all[s*LINK_W+VALID_BIT]
             || mf_link_all[s*LINK_W+TAG_LSB+:32] != sch_cmb_tag
-            || mf_link_all[s*LINK_W+PART_LSB+:5] != sch_cmb_part)
+            || mf_link_all[s*LINK_W+PART_LSB+:5] != sch_cmb_part) begin
           disagree = 1'b1;
+        end else begin
+          any_contrib = 1'b1;
+          if ($signed(mf_link_all[s*LINK_W+EXP_LSB+:8]) > max_exp)
+            max_exp = $signed(mf_link_all[s*LINK_W+EXP_LSB+:8]);
+        end
       end else if (mf_link_all[s*LINK_W+VALID_BIT]) begin
         disagree = 1'b1;
       end
@@ -85,6 +99,23 @@ module esm_comb_chk #(
       disagree, LAT
   ));
 
+  // The tree keeps the largest contributing exponent and adds nothing to an empty word
+  a_re_exp :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && cmb_re_valid |->
+      cmb_re_exp == $past(max_exp, LAT));
+
+  a_gram_exp :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && cmb_gram_valid |->
+      cmb_gram_exp == $past(max_exp, LAT));
+
+  a_re_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && cmb_re_valid
+      && !$past(any_contrib, LAT) |-> cmb_re_lanes == '0);
+
+  a_gram_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && cmb_gram_valid
+      && !$past(any_contrib, LAT) |-> cmb_gram_lanes == '0);
+
   a_one_output :
   assert property (@(posedge clk) disable iff (!rst_n) !(cmb_re_valid && cmb_gram_valid));
 
@@ -104,9 +135,13 @@ bind esm_comb esm_comb_chk #(
     .cmb_re_valid(cmb_re_valid),
     .cmb_re_part(cmb_re_part),
     .cmb_re_tag(cmb_re_tag),
+    .cmb_re_lanes(cmb_re_lanes),
+    .cmb_re_exp(cmb_re_exp),
     .cmb_gram_valid(cmb_gram_valid),
     .cmb_gram_part(cmb_gram_part),
     .cmb_gram_tag(cmb_gram_tag),
+    .cmb_gram_lanes(cmb_gram_lanes),
+    .cmb_gram_exp(cmb_gram_exp),
     .cmb_gram_mask(cmb_gram_mask),
     .evt_tag_err(evt_tag_err)
 );

@@ -55,13 +55,13 @@ module esm_comb #(
   output cmb_re_valid;
   output [LINK_PART_W-1:0] cmb_re_part;
   output [TAG_W-1:0] cmb_re_tag;
-  output [LANES_W-1:0] cmb_re_lanes;
+  output [CMB_LANES_W-1:0] cmb_re_lanes;
   output [EXP_W-1:0] cmb_re_exp;
   output cmb_re_incomplete;
   output cmb_gram_valid;
   output [LINK_PART_W-1:0] cmb_gram_part;
   output [TAG_W-1:0] cmb_gram_tag;
-  output [LANES_W-1:0] cmb_gram_lanes;
+  output [CMB_LANES_W-1:0] cmb_gram_lanes;
   output [EXP_W-1:0] cmb_gram_exp;
   output cmb_gram_incomplete;
   output [NUM_LAYERS-1:0] cmb_gram_mask;
@@ -81,9 +81,9 @@ module esm_comb #(
 
   // Leaves after the slice check
   reg [LEAVES*LANES_W-1:0] leaf_lanes_s2;
-  reg [LEAVES*EXP_W-1:0] leaf_exp_s2;
+  wire [LEAVES*EXP_W-1:0] leaf_exp_s1;
   reg [LEAVES*MANT_W-1:0] leaf_noise_mant_s2;
-  reg [LEAVES*EXP_W-1:0] leaf_noise_exp_s2;
+  wire [LEAVES*EXP_W-1:0] leaf_noise_exp_s1;
   reg [LEAVES*NOISE_CNT_W-1:0] leaf_noise_cnt_s2;
 
   // Control pipeline, index = stage
@@ -99,6 +99,8 @@ module esm_comb #(
   reg backlog_seen_q;
   reg [SYMBOL_ID_W-1:0] backlog_symbol_q;
   reg evt_incomplete_s10;
+  reg [EXP_W-1:0] exp_s10;
+  reg [EXP_W-1:0] noise_exp_s10;
 
   wire [SLICE_COUNT-1:0] slice_match;
   wire [SLICE_COUNT-1:0] slice_valid;
@@ -138,27 +140,29 @@ module esm_comb #(
             && (link[LINK_TAG_LSB+:TAG_W] == expect_tag_s1)
             && (link[LINK_PART_LSB+:LINK_PART_W] == expect_part_s1);
         assign contributes = expect_valid_s1 && slice_match[s];
+
+        // Give the exponents to the tree one cycle ahead of the mantissas
+        assign leaf_exp_s1[s*EXP_W+:EXP_W] = contributes ? link[LINK_EXP_LSB+:EXP_W] : EXP_EMPTY;
+        assign leaf_noise_exp_s1[s*EXP_W+:EXP_W] =
+            contributes ? link[LINK_NOISE_EXP_LSB+:EXP_W] : EXP_EMPTY;
+
         always @(posedge clk) begin
           if (contributes) begin
             leaf_lanes_s2[s*LANES_W+:LANES_W] <= link[LINK_DATA_LSB+:LANES_W];
-            leaf_exp_s2[s*EXP_W+:EXP_W] <= link[LINK_EXP_LSB+:EXP_W];
             leaf_noise_mant_s2[s*MANT_W+:MANT_W] <= link[LINK_NOISE_MANT_LSB+:MANT_W];
-            leaf_noise_exp_s2[s*EXP_W+:EXP_W] <= link[LINK_NOISE_EXP_LSB+:EXP_W];
             leaf_noise_cnt_s2[s*NOISE_CNT_W+:NOISE_CNT_W] <= link[LINK_NOISE_CNT_LSB+:NOISE_CNT_W];
           end else begin
             leaf_lanes_s2[s*LANES_W+:LANES_W] <= {LANES_W{1'b0}};
-            leaf_exp_s2[s*EXP_W+:EXP_W] <= EXP_EMPTY;
             leaf_noise_mant_s2[s*MANT_W+:MANT_W] <= {MANT_W{1'b0}};
-            leaf_noise_exp_s2[s*EXP_W+:EXP_W] <= EXP_EMPTY;
             leaf_noise_cnt_s2[s*NOISE_CNT_W+:NOISE_CNT_W] <= {NOISE_CNT_W{1'b0}};
           end
         end
       end else begin : g_absent
+        assign leaf_exp_s1[s*EXP_W+:EXP_W] = EXP_EMPTY;
+        assign leaf_noise_exp_s1[s*EXP_W+:EXP_W] = EXP_EMPTY;
         always @(posedge clk) begin
           leaf_lanes_s2[s*LANES_W+:LANES_W] <= {LANES_W{1'b0}};
-          leaf_exp_s2[s*EXP_W+:EXP_W] <= EXP_EMPTY;
           leaf_noise_mant_s2[s*MANT_W+:MANT_W] <= {MANT_W{1'b0}};
-          leaf_noise_exp_s2[s*EXP_W+:EXP_W] <= EXP_EMPTY;
           leaf_noise_cnt_s2[s*NOISE_CNT_W+:NOISE_CNT_W] <= {NOISE_CNT_W{1'b0}};
         end
       end
@@ -201,22 +205,24 @@ module esm_comb #(
     end
   end
 
-  // Reduce in four levels of two-stage nodes
+  // Reduce in four levels of two-stage nodes, the lanes one bit wider per level
   genvar level;
   genvar node;
   generate
     for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
       localparam integer NODES = LEAVES >> level;
-      wire [NODES*LANES_W-1:0] lanes;
+      localparam integer WORD_W = LANE_COMPONENTS * (MANT_W + level);
+      localparam integer CHILD_W = LANE_COMPONENTS * (MANT_W + level - 1);
+      wire [NODES*WORD_W-1:0] lanes;
       wire [NODES*EXP_W-1:0] exps;
       wire [NODES*MANT_W-1:0] noise_mant;
       wire [NODES*EXP_W-1:0] noise_exp;
       wire [NODES*ANT_CNT_W-1:0] noise_cnt;
       if (level == 0) begin : g_leaves
         assign lanes = leaf_lanes_s2;
-        assign exps = leaf_exp_s2;
+        assign exps = leaf_exp_s1;
         assign noise_mant = leaf_noise_mant_s2;
-        assign noise_exp = leaf_noise_exp_s2;
+        assign noise_exp = leaf_noise_exp_s1;
         for (node = 0; node < NODES; node = node + 1) begin : g_count
           assign noise_cnt[node*ANT_CNT_W+:ANT_CNT_W] = {
             {(ANT_CNT_W - NOISE_CNT_W) {1'b0}}, leaf_noise_cnt_s2[node*NOISE_CNT_W+:NOISE_CNT_W]
@@ -230,17 +236,18 @@ module esm_comb #(
 
           esm_comb_node #(
               .COMPONENTS(LANE_COMPONENTS),
-              .MANT_WIDTH(MANT_W),
+              .MANT_WIDTH(MANT_W + level - 1),
               .IS_SIGNED (1),
+              .WIDEN     (1),
               .EXP_W     (EXP_W)
           ) u_lanes (
               .clk(clk),
               .rst_n(rst_n),
-              .a_mant(g_level[level-1].lanes[(2*node)*LANES_W+:LANES_W]),
+              .a_mant(g_level[level-1].lanes[(2*node)*CHILD_W+:CHILD_W]),
               .a_exp(g_level[level-1].exps[(2*node)*EXP_W+:EXP_W]),
-              .b_mant(g_level[level-1].lanes[(2*node+1)*LANES_W+:LANES_W]),
+              .b_mant(g_level[level-1].lanes[(2*node+1)*CHILD_W+:CHILD_W]),
               .b_exp(g_level[level-1].exps[(2*node+1)*EXP_W+:EXP_W]),
-              .sum_mant(lanes[node*LANES_W+:LANES_W]),
+              .sum_mant(lanes[node*WORD_W+:WORD_W]),
               .sum_exp(exps[node*EXP_W+:EXP_W])
           );
 
@@ -248,6 +255,7 @@ module esm_comb #(
               .COMPONENTS(1),
               .MANT_WIDTH(MANT_W),
               .IS_SIGNED (0),
+              .WIDEN     (0),
               .EXP_W     (EXP_W)
           ) u_noise (
               .clk(clk),
@@ -307,6 +315,17 @@ module esm_comb #(
     end
   end
 
+  // Bring the root exponents back in step with the sums
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exp_s10 <= EXP_EMPTY;
+      noise_exp_s10 <= EXP_EMPTY;
+    end else begin
+      exp_s10 <= g_level[LEVELS].exps;
+      noise_exp_s10 <= g_level[LEVELS].noise_exp;
+    end
+  end
+
   // Route the sum by kind
   wire [KIND_W-1:0] kind_s10 = tag_q[CTRL_STAGES][TAG_KIND_LSB+:KIND_W];
   wire is_gram_s10 = (kind_s10 == KIND_GRAM);
@@ -316,18 +335,18 @@ module esm_comb #(
   assign cmb_re_part = part_q[CTRL_STAGES];
   assign cmb_re_tag = tag_q[CTRL_STAGES];
   assign cmb_re_lanes = g_level[LEVELS].lanes;
-  assign cmb_re_exp = g_level[LEVELS].exps;
+  assign cmb_re_exp = exp_s10;
   assign cmb_re_incomplete = tag_err_q[CTRL_STAGES] || not_ok_q[CTRL_STAGES];
 
   assign cmb_gram_valid = valid_q[CTRL_STAGES] && is_gram_s10;
   assign cmb_gram_part = part_q[CTRL_STAGES];
   assign cmb_gram_tag = tag_q[CTRL_STAGES];
   assign cmb_gram_lanes = g_level[LEVELS].lanes;
-  assign cmb_gram_exp = g_level[LEVELS].exps;
+  assign cmb_gram_exp = exp_s10;
   assign cmb_gram_incomplete = tag_err_q[CTRL_STAGES];
   assign cmb_gram_mask = mask_q[CTRL_STAGES];
   assign cmb_noise_mant = g_level[LEVELS].noise_mant;
-  assign cmb_noise_exp = g_level[LEVELS].noise_exp;
+  assign cmb_noise_exp = noise_exp_s10;
   assign cmb_noise_cnt = g_level[LEVELS].noise_cnt;
 
   assign evt_tag_err = tag_err_q[CTRL_STAGES];

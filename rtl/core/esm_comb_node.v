@@ -4,6 +4,7 @@ module esm_comb_node #(
     parameter integer COMPONENTS = 16,
     parameter integer MANT_WIDTH = 24,
     parameter integer IS_SIGNED = 1,
+    parameter integer WIDEN = 1,
     parameter integer EXP_W = 8
 ) (
     clk,
@@ -16,93 +17,111 @@ module esm_comb_node #(
     sum_exp
 );
 
-  localparam integer BUS_W = COMPONENTS * MANT_WIDTH;
-  localparam integer SHIFT_W = 6;
-  localparam [SHIFT_W-1:0] SHIFT_LIMIT = MANT_WIDTH[SHIFT_W-1:0];
+  // WIDEN = 1: the sum grows by one bit, the smaller input is rounded to the
+  // larger exponent. WIDEN = 0: the exponent grows by one, both inputs are
+  // truncated to it. The exponents lead their mantissas by one cycle, at the
+  // inputs and at the outputs, so the shift counts come from registers.
+  localparam integer SUM_WIDTH = MANT_WIDTH + WIDEN;
+  localparam integer EXT_WIDTH = MANT_WIDTH + 1;
+  localparam integer IN_BUS_W = COMPONENTS * MANT_WIDTH;
+  localparam integer SUM_BUS_W = COMPONENTS * SUM_WIDTH;
+  localparam integer SHIFT_W = 5;
+  localparam integer SHIFT_SPAN = 1 << SHIFT_W;
+  localparam [SHIFT_W-1:0] SHIFT_LIMIT = EXT_WIDTH[SHIFT_W-1:0];
+  localparam integer GROWTH = (WIDEN != 0) ? 0 : 1;
   localparam signed [EXP_W-1:0] EXP_LOW = -8'sd128;
   localparam signed [EXP_W-1:0] EXP_HIGH = 8'sd127;
 
   input clk;
   input rst_n;
-  input [BUS_W-1:0] a_mant;
+  input [IN_BUS_W-1:0] a_mant;
   input signed [EXP_W-1:0] a_exp;
-  input [BUS_W-1:0] b_mant;
+  input [IN_BUS_W-1:0] b_mant;
   input signed [EXP_W-1:0] b_exp;
-  output [BUS_W-1:0] sum_mant;
+  output [SUM_BUS_W-1:0] sum_mant;
   output signed [EXP_W-1:0] sum_exp;
 
-  reg [BUS_W-1:0] a_mant_s1;
-  reg [BUS_W-1:0] b_mant_s1;
-  reg [SHIFT_W-1:0] a_shift_s1;
-  reg [SHIFT_W-1:0] b_shift_s1;
+  reg [SHIFT_W-1:0] a_shift_s0;
+  reg [SHIFT_W-1:0] b_shift_s0;
+  reg signed [EXP_W-1:0] exp_s0;
   reg signed [EXP_W-1:0] exp_s1;
-  reg signed [EXP_W-1:0] exp_s2;
-  reg [BUS_W-1:0] mant_s2;
+  reg [SUM_BUS_W-1:0] a_term_s1;
+  reg [SUM_BUS_W-1:0] b_term_s1;
+  reg [COMPONENTS-1:0] round_s1;
+  reg [SUM_BUS_W-1:0] mant_s2;
 
-  wire signed [EXP_W-1:0] max_exp = (a_exp > b_exp) ? a_exp : b_exp;
-  wire signed [EXP_W+1:0] grown_exp = {{2{max_exp[EXP_W-1]}}, max_exp} + 10'sd1;
-  wire signed [EXP_W+1:0] a_diff = grown_exp - {{2{a_exp[EXP_W-1]}}, a_exp};
-  wire signed [EXP_W+1:0] b_diff = grown_exp - {{2{b_exp[EXP_W-1]}}, b_exp};
+  wire signed [EXP_W:0] a_minus_b = {a_exp[EXP_W-1], a_exp} - {b_exp[EXP_W-1], b_exp};
+  wire signed [EXP_W:0] b_minus_a = {b_exp[EXP_W-1], b_exp} - {a_exp[EXP_W-1], a_exp};
+  wire signed [EXP_W-1:0] max_exp = a_minus_b[EXP_W] ? b_exp : a_exp;
   wire both_empty = (a_exp == EXP_LOW) && (b_exp == EXP_LOW);
 
-  // Limit shift counts at the mantissa width
+  // Clamp a shift count at zero and one past the mantissa width
   function [SHIFT_W-1:0] limit_shift;
-    input signed [EXP_W+1:0] diff;
+    input signed [EXP_W:0] diff;
     begin
-      if (diff >= $signed({4'd0, SHIFT_LIMIT})) limit_shift = SHIFT_LIMIT;
+      if (diff[EXP_W]) limit_shift = {SHIFT_W{1'b0}};
+      else if (diff >= $signed({{(EXP_W + 1 - SHIFT_W) {1'b0}}, SHIFT_LIMIT}))
+        limit_shift = SHIFT_LIMIT;
       else limit_shift = diff[SHIFT_W-1:0];
     end
   endfunction
 
-  // Find the exponent and shift counts
+  // Register shift counts and exponent while the mantissas are still one cycle away.
+  // Only the input with the smaller exponent moves beyond the growth.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      a_shift_s0 <= {SHIFT_W{1'b0}};
+      b_shift_s0 <= {SHIFT_W{1'b0}};
+      exp_s0 <= EXP_LOW;
       exp_s1 <= EXP_LOW;
-      a_shift_s1 <= {SHIFT_W{1'b0}};
-      b_shift_s1 <= {SHIFT_W{1'b0}};
     end else begin
-      if (both_empty) exp_s1 <= EXP_LOW;
-      else if (max_exp == EXP_HIGH) exp_s1 <= EXP_HIGH;
-      else exp_s1 <= grown_exp[EXP_W-1:0];
-      a_shift_s1 <= limit_shift(a_diff);
-      b_shift_s1 <= limit_shift(b_diff);
+      a_shift_s0 <= limit_shift(b_minus_a);
+      b_shift_s0 <= limit_shift(a_minus_b);
+      if (WIDEN != 0) exp_s0 <= max_exp;
+      else if (both_empty) exp_s0 <= EXP_LOW;
+      else if (max_exp == EXP_HIGH) exp_s0 <= EXP_HIGH;
+      else exp_s0 <= max_exp + 8'sd1;
+      exp_s1 <= exp_s0;
     end
   end
 
-  // Hold the mantissas
-  always @(posedge clk) begin
-    a_mant_s1 <= a_mant;
-    b_mant_s1 <= b_mant;
-  end
-
-  // Align and add every component
+  // Align every component
   genvar c;
   generate
     for (c = 0; c < COMPONENTS; c = c + 1) begin : g_component
-      wire [MANT_WIDTH-1:0] a_part = a_mant_s1[c*MANT_WIDTH+:MANT_WIDTH];
-      wire [MANT_WIDTH-1:0] b_part = b_mant_s1[c*MANT_WIDTH+:MANT_WIDTH];
-      wire [MANT_WIDTH-1:0] a_aligned;
-      wire [MANT_WIDTH-1:0] b_aligned;
-      if (IS_SIGNED != 0) begin : g_signed
-        assign a_aligned = $signed(a_part) >>> a_shift_s1;
-        assign b_aligned = $signed(b_part) >>> b_shift_s1;
-      end else begin : g_unsigned
-        assign a_aligned = a_part >> a_shift_s1;
-        assign b_aligned = b_part >> b_shift_s1;
-      end
+      wire [MANT_WIDTH-1:0] a_part = a_mant[c*MANT_WIDTH+:MANT_WIDTH];
+      wire [MANT_WIDTH-1:0] b_part = b_mant[c*MANT_WIDTH+:MANT_WIDTH];
+      wire a_fill = (IS_SIGNED != 0) && a_part[MANT_WIDTH-1];
+      wire b_fill = (IS_SIGNED != 0) && b_part[MANT_WIDTH-1];
+      wire [EXT_WIDTH-1:0] a_ext = $signed({a_fill, a_part}) >>> GROWTH;
+      wire [EXT_WIDTH-1:0] b_ext = $signed({b_fill, b_part}) >>> GROWTH;
+
+      // The top bit is a sign copy when the exponent grows
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [EXT_WIDTH-1:0] a_aligned = $signed(a_ext) >>> a_shift_s0;
+      wire [EXT_WIDTH-1:0] b_aligned = $signed(b_ext) >>> b_shift_s0;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // Take the last bit shifted out, zero for no shift
+      wire [SHIFT_SPAN-1:0] a_below = {{(SHIFT_SPAN - EXT_WIDTH - 1) {a_fill}}, a_ext, 1'b0};
+      wire [SHIFT_SPAN-1:0] b_below = {{(SHIFT_SPAN - EXT_WIDTH - 1) {b_fill}}, b_ext, 1'b0};
+
+      // At most one input is shifted, so one carry takes its round bit
       always @(posedge clk) begin
-        mant_s2[c*MANT_WIDTH+:MANT_WIDTH] <= a_aligned + b_aligned;
+        a_term_s1[c*SUM_WIDTH+:SUM_WIDTH] <= a_aligned[SUM_WIDTH-1:0];
+        b_term_s1[c*SUM_WIDTH+:SUM_WIDTH] <= b_aligned[SUM_WIDTH-1:0];
+        round_s1[c] <= (WIDEN != 0) && (a_below[a_shift_s0] || b_below[b_shift_s0]);
+      end
+
+      // Add with the round bit as carry
+      always @(posedge clk) begin
+        mant_s2[c*SUM_WIDTH+:SUM_WIDTH] <= a_term_s1[c*SUM_WIDTH+:SUM_WIDTH]
+            + b_term_s1[c*SUM_WIDTH+:SUM_WIDTH] + {{(SUM_WIDTH - 1) {1'b0}}, round_s1[c]};
       end
     end
   endgenerate
 
-  // Pass the exponent on
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) exp_s2 <= EXP_LOW;
-    else exp_s2 <= exp_s1;
-  end
-
   assign sum_mant = mant_s2;
-  assign sum_exp  = exp_s2;
+  assign sum_exp  = exp_s1;
 
 endmodule

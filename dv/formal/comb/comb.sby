@@ -1,4 +1,4 @@
-# Combining network: no tag lost, duplicated or reordered, 4 slices, k-induction depth 24
+# Combining network: no tag lost, duplicated or reordered, exponent kept, 4 slices, k-induction depth 24
 [options]
 mode prove
 depth 24

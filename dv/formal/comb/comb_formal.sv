@@ -18,13 +18,13 @@ module comb_formal (
   logic cmb_re_valid;
   logic [4:0] cmb_re_part;
   logic [31:0] cmb_re_tag;
-  logic [383:0] cmb_re_lanes;
+  logic [447:0] cmb_re_lanes;
   logic [7:0] cmb_re_exp;
   logic cmb_re_incomplete;
   logic cmb_gram_valid;
   logic [4:0] cmb_gram_part;
   logic [31:0] cmb_gram_tag;
-  logic [383:0] cmb_gram_lanes;
+  logic [447:0] cmb_gram_lanes;
   logic [7:0] cmb_gram_exp;
   logic cmb_gram_incomplete;
   logic [15:0] cmb_gram_mask;
@@ -70,15 +70,20 @@ module comb_formal (
   always_ff @(posedge clk) first_q <= 1'b0;
   always_comb if (first_q) assume (!rst_n);
 
-  // Recompute the slice check
+  // Recompute the slice check and the largest contributing exponent
   logic disagree;
+  logic signed [7:0] max_exp;
   always_comb begin
     disagree = 1'b0;
+    max_exp = -8'sd128;
     for (int s = 0; s < SLICES; s++) begin
       if (sch_cmb_valid) begin
         if (!mf_link_all[s*LINK_W+424] || mf_link_all[s*LINK_W+392+:32] != sch_cmb_tag
-            || mf_link_all[s*LINK_W+461+:5] != sch_cmb_part)
+            || mf_link_all[s*LINK_W+461+:5] != sch_cmb_part) begin
           disagree = 1'b1;
+        end else if ($signed(mf_link_all[s*LINK_W+384+:8]) > max_exp) begin
+          max_exp = $signed(mf_link_all[s*LINK_W+384+:8]);
+        end
       end else if (mf_link_all[s*LINK_W+424]) begin
         disagree = 1'b1;
       end
@@ -96,6 +101,7 @@ module comb_formal (
   logic [31:0] hist_tag[LAT];
   logic [4:0] hist_part[LAT];
   logic [15:0] hist_mask[LAT];
+  logic [7:0] hist_exp[LAT];
   logic [4:0] clean_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -111,10 +117,12 @@ module comb_formal (
     hist_tag[0] <= sch_cmb_tag;
     hist_part[0] <= sch_cmb_part;
     hist_mask[0] <= sch_cmb_mask;
+    hist_exp[0] <= max_exp;
     for (int i = 1; i < LAT; i++) begin
       hist_tag[i] <= hist_tag[i-1];
       hist_part[i] <= hist_part[i-1];
       hist_mask[i] <= hist_mask[i-1];
+      hist_exp[i] <= hist_exp[i-1];
     end
   end
 
@@ -126,10 +134,12 @@ module comb_formal (
       assert (cmb_re_valid == hist_re[LAT-1]);
       assert (cmb_gram_valid == hist_gram[LAT-1]);
       assert (evt_tag_err == hist_disagree[LAT-1]);
-      if (cmb_re_valid) assert (cmb_re_tag == hist_tag[LAT-1] && cmb_re_part == hist_part[LAT-1]);
+      if (cmb_re_valid)
+        assert (cmb_re_tag == hist_tag[LAT-1] && cmb_re_part == hist_part[LAT-1]
+                && cmb_re_exp == hist_exp[LAT-1]);
       if (cmb_gram_valid)
         assert (cmb_gram_tag == hist_tag[LAT-1] && cmb_gram_part == hist_part[LAT-1]
-                && cmb_gram_mask == hist_mask[LAT-1]);
+                && cmb_gram_mask == hist_mask[LAT-1] && cmb_gram_exp == hist_exp[LAT-1]);
     end
     if (rst_n && !first_q && !settled) begin
       assert (!cmb_re_valid && !cmb_gram_valid && !evt_tag_err);

@@ -38,6 +38,66 @@ def pack_link(word):
     return bits
 
 
+def round_shift(x, shift):
+    """round_shift of the numerics document on Python integers, exact for any shift."""
+    if shift <= 0:
+        return x
+    return (x + (1 << (shift - 1))) >> shift
+
+
+def lane_node(a, b):
+    """Lane node: exponent max, smaller input rounded to it, mantissa one bit wider."""
+    (a_mant, a_exp), (b_mant, b_exp) = a, b
+    exp = max(a_exp, b_exp)
+    mant = [round_shift(x, exp - a_exp) + round_shift(y, exp - b_exp)
+            for x, y in zip(a_mant, b_mant)]
+    return mant, exp
+
+
+def noise_node(a, b):
+    """Noise node: exponent max plus one, both inputs truncated to it."""
+    (a_mant, a_exp), (b_mant, b_exp) = a, b
+    exp = max(a_exp, b_exp) + 1
+    mant = (a_mant >> (exp - a_exp)) + (b_mant >> (exp - b_exp))
+    if a_exp == EMPTY and b_exp == EMPTY:
+        exp = EMPTY
+    return mant, min(exp, 127)
+
+
+def tree(leaves, node):
+    level = list(leaves)
+    while len(level) > 1:
+        level = [node(level[2 * i], level[2 * i + 1]) for i in range(len(level) // 2)]
+    return level[0]
+
+
+def lane_words(rng, mode, base_exp):
+    """Mantissas and exponents of the 16 slices for one link cycle."""
+    words = []
+    if mode == "staircase":
+        # Exponent steps of one with odd mantissas line up the rounding ties
+        steps = [0, 1, 1, 2] * 4
+        for s in range(SLICES):
+            odd = [int(v) | 1 for v in rng.integers(-2**23, 2**23, 2 * LANES)]
+            words.append((odd, base_exp - steps[s]))
+    elif mode == "close":
+        for s in range(SLICES):
+            mant = [int(v) for v in rng.integers(-2**23, 2**23, 2 * LANES)]
+            words.append((mant, base_exp - int(rng.integers(0, 4))))
+    elif mode == "fullscale":
+        # Equal exponents and extreme values reach both ends of the int28 range
+        signs = rng.integers(0, 2, 2 * LANES)
+        mant = [-2**23 if sign else 2**23 - 1 for sign in signs]
+        for s in range(SLICES):
+            words.append((list(mant), base_exp))
+    else:
+        for s in range(SLICES):
+            spread = 30 if rng.random() < 0.1 else 6
+            mant = [int(v) for v in rng.integers(-2**23, 2**23, 2 * LANES)]
+            words.append((mant, base_exp + int(rng.integers(-spread, spread + 1))))
+    return words
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -79,6 +139,9 @@ def main():
 
     stim_lines = []
     records = []
+    stats = dict(re=0, gram=0, tag_err=0, evt_inc=0, staircase=0, close=0, fullscale=0,
+                 random=0)
+    worst = 0.0
     for t, cyc in enumerate(cycles):
         clear = 1 if clear_start <= t < clear_start + clear_len else 0
         kind = (cyc["tag"] >> 17) & 7
@@ -86,12 +149,19 @@ def main():
         base_exp = int(rng.integers(-60, 60))
         words = []
         mode = rng.random()
-        for s in range(SLICES):
-            spread = 30 if rng.random() < 0.1 else 6
-            exp = base_exp + int(rng.integers(-spread, spread + 1))
+        pattern = rng.random()
+        if pattern < 0.1:
+            data_mode = "staircase"
+        elif pattern < 0.2:
+            data_mode = "close"
+        elif pattern < 0.25:
+            data_mode = "fullscale"
+        else:
+            data_mode = "random"
+        stats[data_mode] += 1
+        for s, (mant, exp) in enumerate(lane_words(rng, data_mode, base_exp)):
             word = dict(
-                re=[int(v) for v in rng.integers(-2**23, 2**23, LANES)],
-                im=[int(v) for v in rng.integers(-2**23, 2**23, LANES)],
+                re=mant[0::2], im=mant[1::2],
                 exp=exp, tag=cyc["tag"], part=cyc["part"], valid=cyc["valid"], ok=1,
                 noise_mant=0, noise_exp=EMPTY, noise_cnt=0)
             if kind == KIND_GRAM and cyc["part"] == 0:
@@ -143,7 +213,7 @@ def main():
             tag_err = any(w["valid"] for w in words)
         not_ok = any(contrib[s] and words[s]["ok"] == 0 for s in range(SLICES))
         exps = [words[s]["exp"] for s in range(SLICES) if contrib[s] and words[s]["exp"] != EMPTY]
-        out_exp = max(exps) + 4 if exps else EMPTY
+        out_exp = max(exps) if exps else EMPTY
         sums = []
         for lane in range(LANES):
             for part_name in ("re", "im"):
@@ -160,16 +230,34 @@ def main():
             if contrib[s]:
                 noise_sum += words[s]["noise_mant"] * 2.0 ** (words[s]["noise_exp"] - noise_exp)
         noise_cnt = sum(words[s]["noise_cnt"] for s in range(SLICES) if contrib[s])
+
+        # Integer lanes and noise of the node rules
+        lane_leaves = []
+        noise_leaves = []
+        for s in range(SLICES):
+            if contrib[s]:
+                mant = [v for pair in zip(words[s]["re"], words[s]["im"]) for v in pair]
+                lane_leaves.append((mant, words[s]["exp"]))
+                noise_leaves.append((words[s]["noise_mant"], words[s]["noise_exp"]))
+            else:
+                lane_leaves.append(([0] * 2 * LANES, EMPTY))
+                noise_leaves.append((0, EMPTY))
+        exact, exact_exp = tree(lane_leaves, lane_node)
+        exact_noise, exact_noise_exp = tree(noise_leaves, noise_node)
+        assert exact_exp == out_exp and exact_noise_exp == noise_exp
+        assert all(-2**27 <= v < 2**27 for v in exact) and 0 <= exact_noise < 2**24
+        if cyc["valid"] and kind in (KIND_LIVE, KIND_BACKLOG, KIND_GRAM):
+            worst = max(worst, max(abs(v - r) for v, r in zip(exact, sums)))
         records.append(dict(valid=cyc["valid"], kind=kind, tag=cyc["tag"], part=cyc["part"],
                             mask=mask, tag_err=tag_err, not_ok=not_ok, exp=out_exp,
                             sums=sums, noise_exp=noise_exp, noise_sum=noise_sum,
-                            noise_cnt=noise_cnt, clear=clear))
+                            noise_cnt=noise_cnt, clear=clear, exact=exact,
+                            exact_noise=exact_noise))
 
     # Outputs by cycle, with the clear and the incomplete event state
     expect_lines = []
     seen = {KIND_LIVE: None, KIND_BACKLOG: None}
     total = n + LAT + 2
-    stats = dict(re=0, gram=0, tag_err=0, evt_inc=0)
     for u in range(total):
         t = u - LAT
         rec = records[t] if 0 <= t < n else None
@@ -202,10 +290,10 @@ def main():
         stats["evt_inc"] += evt_inc
         if rec is None:
             rec = dict(tag=0, part=0, mask=0, exp=0, sums=[0.0] * 16, noise_exp=0,
-                       noise_sum=0.0, noise_cnt=0, kind=0)
+                       noise_sum=0.0, noise_cnt=0, kind=0, exact=[0] * 16, exact_noise=0)
         fields = [re_valid, gram_valid, rec["tag"], rec["part"], rec["mask"], incomplete,
                   tag_err, evt_inc, rec["exp"], rec["noise_exp"], rec["noise_cnt"],
-                  int(gram_valid and rec["part"] == 0)]
+                  int(gram_valid and rec["part"] == 0)] + rec["exact"] + [rec["exact_noise"]]
         values = " ".join(f"{v:.6f}" for v in rec["sums"] + [rec["noise_sum"]])
         expect_lines.append(" ".join(str(f) for f in fields) + " " + values)
 
@@ -216,6 +304,11 @@ def main():
     print(f"gen_comb: {n} link cycles, {total} output cycles, {stats['re']} RE words, "
           f"{stats['gram']} Gram words, {stats['tag_err']} tag errors, "
           f"{stats['evt_inc']} incomplete events, written to {args.out}")
+    print(f"gen_comb: data patterns {stats['random']} random, {stats['close']} close, "
+          f"{stats['staircase']} staircase, {stats['fullscale']} full scale; largest "
+          f"|integer rule - float64| {worst:.4f} LSB (bound 5)")
+    if worst > 5.0:
+        raise SystemExit("gen_comb: the integer rule exceeds the documented bound")
 
 
 if __name__ == "__main__":

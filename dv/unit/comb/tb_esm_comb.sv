@@ -10,6 +10,8 @@ module tb_esm_comb;
   localparam int STIM_W = SLICES * LINK_W + 55;
   localparam int MAX_CYCLES = 4096;
   localparam int WATCHDOG = 20000;
+  localparam int CMB_W = 28;
+  localparam real BOUND = 5.0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -23,13 +25,13 @@ module tb_esm_comb;
   logic cmb_re_valid;
   logic [4:0] cmb_re_part;
   logic [TAG_W-1:0] cmb_re_tag;
-  logic [383:0] cmb_re_lanes;
+  logic [16*CMB_W-1:0] cmb_re_lanes;
   logic signed [7:0] cmb_re_exp;
   logic cmb_re_incomplete;
   logic cmb_gram_valid;
   logic [4:0] cmb_gram_part;
   logic [TAG_W-1:0] cmb_gram_tag;
-  logic [383:0] cmb_gram_lanes;
+  logic [16*CMB_W-1:0] cmb_gram_lanes;
   logic signed [7:0] cmb_gram_exp;
   logic cmb_gram_incomplete;
   logic [15:0] cmb_gram_mask;
@@ -81,15 +83,19 @@ module tb_esm_comb;
     int re_valid, gram_valid, part, mask, incomplete, tag_err, evt_inc, exp, noise_exp;
     int noise_cnt, noise_check, count;
     longint unsigned tag;
+    int exact[16];
+    int exact_noise;
     real sums[16];
     real noise_sum;
-    logic [383:0] lanes;
+    logic [16*CMB_W-1:0] lanes;
     int out_exp;
     count = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d", re_valid, gram_valid, tag, part,
                     mask, incomplete, tag_err, evt_inc, exp, noise_exp, noise_cnt, noise_check);
+    for (int i = 0; i < 16; i++) count += $fscanf(fd, "%d", exact[i]);
+    count += $fscanf(fd, "%d", exact_noise);
     for (int i = 0; i < 16; i++) count += $fscanf(fd, "%f", sums[i]);
     count += $fscanf(fd, "%f", noise_sum);
-    if (count != 29) begin
+    if (count != 46) begin
       $error("cycle %0d: expectation line unreadable (%0d fields)", u, count);
       errors++;
       return;
@@ -123,13 +129,18 @@ module tb_esm_comb;
       $error("cycle %0d: exponent %0d, expected %0d", u, out_exp, exp);
       errors++;
     end
-    // Every component lies in (S - 8, S] LSBs of the output exponent
+    // Every component lies within 5 LSBs of the float64 sum and equals the integer rule
     for (int i = 0; i < 16; i++) begin
       real value;
-      value = real'($signed(lanes[i*24+:24]));
-      if (!(value <= sums[i] + 1e-6 && value > sums[i] - 8.0 - 1e-6)) begin
-        $error("cycle %0d: component %0d is %0d, float64 sum %f", u, i, $signed(lanes[i*24+:24]),
-               sums[i]);
+      int component;
+      component = int'($signed(lanes[i*CMB_W+:CMB_W]));
+      value = real'(component);
+      if (!(value <= sums[i] + BOUND + 1e-3 && value >= sums[i] - BOUND - 1e-3)) begin
+        $error("cycle %0d: component %0d is %0d, float64 sum %f", u, i, component, sums[i]);
+        errors++;
+      end
+      if (component != exact[i]) begin
+        $error("cycle %0d: component %0d is %0d, integer rule %0d", u, i, component, exact[i]);
         errors++;
       end
     end
@@ -137,9 +148,11 @@ module tb_esm_comb;
       real value;
       value = real'(cmb_noise_mant);
       if (int'(cmb_noise_exp) != noise_exp || int'(cmb_noise_cnt) != noise_cnt
-          || !(value <= noise_sum + 1e-6 && value > noise_sum - 8.0 - 1e-6)) begin
-        $error("cycle %0d: noise %0d exp %0d cnt %0d, expected sum %f exp %0d cnt %0d", u,
-               cmb_noise_mant, cmb_noise_exp, cmb_noise_cnt, noise_sum, noise_exp, noise_cnt);
+          || !(value <= noise_sum + 1e-3 && value > noise_sum - 8.0 - 1e-3)
+          || int'(cmb_noise_mant) != exact_noise) begin
+        $error("cycle %0d: noise %0d exp %0d cnt %0d, expected sum %f (rule %0d) exp %0d cnt %0d",
+               u, cmb_noise_mant, cmb_noise_exp, cmb_noise_cnt, noise_sum, exact_noise, noise_exp,
+               noise_cnt);
         errors++;
       end
     end
