@@ -87,6 +87,9 @@ module esm_sched_backlog (
 
   // Region state
   reg [REGIONS-1:0] valid_q;
+
+  // Pad the region flags so a 2-bit region index stays in range
+  wire [(1<<REGION_W)-1:0] valid_pad = {{((1 << REGION_W) - REGIONS) {1'b0}}, valid_q};
   reg [REGIONS-1:0] armed_q;
   reg [REGIONS*REGIONS-1:0] older_q;
   reg [SYM_W-1:0] sym_q[0:REGIONS-1];
@@ -161,7 +164,7 @@ module esm_sched_backlog (
   reg [1:0] discard_now;
   always @(*) begin
     discard_now = 2'd0;
-    if (fill_valid && valid_q[fill_region]) begin
+    if (fill_valid && valid_pad[fill_region]) begin
       discard_now = 2'd1;
     end
     if (occ_valid) begin

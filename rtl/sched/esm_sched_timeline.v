@@ -111,6 +111,13 @@ module esm_sched_timeline #(
   reg [SYMT_TABLE_W-1:0] symt_table_q;
   reg [PAGE_TABLE_W-1:0] page_table_q;
 
+  // Pad the tables to sixteen entries so a 4-bit symbol index stays in range
+  wire [16*CP_W-1:0] cp_table_pad = {{((16 - SYM_PER_SLOT) * CP_W) {1'b0}}, cp_table_q};
+  wire [16*SYMT_W-1:0] symt_table_pad = {{((16 - SYM_PER_SLOT) * SYMT_W) {1'b0}}, symt_table_q};
+  wire [16*DESC_PAGE_W-1:0] page_table_pad = {
+    {((16 - SYM_PER_SLOT) * DESC_PAGE_W) {1'b0}}, page_table_q
+  };
+
   // Classification state
   reg occ_hbank_q;
   reg occ_seen_q;
@@ -172,7 +179,7 @@ module esm_sched_timeline #(
       len_q <= {LEN_W{1'b0}};
       rel_q <= {TIME_W{1'b0}};
     end else begin
-      cp_sel_q <= cp_table_q[sym_q*CP_W+:CP_W];
+      cp_sel_q <= cp_table_pad[sym_q*CP_W+:CP_W];
       len_q <= body_samples << len_shift;
       rel_q <= {{(TIME_W - LEN_W) {1'b0}}, rel_sum};
     end
@@ -249,9 +256,9 @@ module esm_sched_timeline #(
   end
 
   // Look up the symbol types
-  wire [SYMT_W-1:0] sym_type = symt_table_q[sym_q*SYMT_W+:SYMT_W];
+  wire [SYMT_W-1:0] sym_type = symt_table_pad[sym_q*SYMT_W+:SYMT_W];
   wire [SYM_W-1:0] next_sym = sym_q + 1'b1;
-  wire next_is_pilot = (sym_q != LAST_SYM) && (symt_table_q[next_sym*SYMT_W+:SYMT_W] == SYMT_PILOT);
+  wire next_is_pilot = (sym_q != LAST_SYM) && (symt_table_pad[next_sym*SYMT_W+:SYMT_W] == SYMT_PILOT);
 
   reg slot_has_occ;
   integer s;
@@ -380,7 +387,7 @@ module esm_sched_timeline #(
       rec_nprb <= nprb_q;
       rec_first_bin <= first_bin_q;
       rec_comb4 <= comb4_q;
-      rec_page <= page_table_q[sym_q*DESC_PAGE_W+:DESC_PAGE_W];
+      rec_page <= page_table_pad[sym_q*DESC_PAGE_W+:DESC_PAGE_W];
     end
   end
 
