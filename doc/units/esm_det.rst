@@ -53,8 +53,9 @@ Ports
    * - ``cmb_re_valid``, ``cmb_re_part``, ``cmb_re_tag``, ``cmb_re_lanes``,
        ``cmb_re_exp``, ``cmb_re_incomplete``
      - in
-     - 1, 5, 32, 384, 8, 1
-     - combined RE words (esm_comb)
+     - 1, 5, 32, 448, 8, 1
+     - combined RE words (esm_comb), lane ``j`` at ``[56j +: 56]``, I in the
+       low 28 bits
    * - ``m_layer_tdata``, ``m_layer_tkeep``, ``m_layer_tuser``,
        ``m_layer_tlast``, ``m_layer_tvalid``
      - out
@@ -98,7 +99,7 @@ prefetch, well before the first RE arrives 48 cycles after it.
 The slot of a PRB is rewritten 16 prefetches later. Prefetches are at least
 24 cycles apart (one PRB period, a checker assertion watches it), so this is
 at least 403 cycles after the PRB's own prefetch, and the PRB's last RE has
-left the solver 293 cycles after its prefetch. The slots need no handshake.
+left the solver 294 cycles after its prefetch. The slots need no handshake.
 The ring holds several PRBs because the solver pipeline is deeper than a PRB
 period and every stage reads the coefficients of the slot of the RE it
 holds.
@@ -145,11 +146,12 @@ whole vector.
 Input
 ~~~~~
 
-The two RE words carry ``(m_l, e_0)`` for layers 0 to 7 and ``(m_l, e_1)`` for
-layers 8 to 15. Components of layers outside the factor mask are taken as 0.
-The engine gives each RE its own block exponent from its peak, so that the
-largest active component fills 28 of the 31 magnitude bits of int32 and three
-bits of headroom remain for the growth in the substitution.
+The two RE words carry int28 components ``m_l`` with the exponent ``e_0``
+for layers 0 to 7 and ``e_1`` for layers 8 to 15 (the combined lane format of
+the numerics document). Components of layers outside the factor mask are taken
+as 0. The engine gives each RE its own block exponent from its peak, so that
+the largest active component fills 28 of the 31 magnitude bits of int32 and
+three bits of headroom remain for the growth in the substitution.
 
 For word ``p`` let ``P_p`` be the bitwise OR of ``c`` for every active
 component ``c`` of the word that is at least 0 and of ``-1 - c`` (the bitwise
@@ -157,13 +159,16 @@ complement) for every one that is negative, and let ``n_p = e_p +
 bitlen(P_p)``. The vector exponent is ``e_z = max(n_0, n_1) - 28``, and every
 component becomes
 
-``z_l = floor_shift(m_l, e_z - e_p)`` as int32.
+``z_l = round_shift(m_l, e_z - e_p)`` for ``e_z - e_p > 0``, and
+``m_l * 2^(e_p - e_z)`` otherwise, as int32.
 
-Because ``bitlen(P_p) + e_p - e_z <= 28``, the shift is at least -28, no
-component exceeds 28 magnitude bits and no left shift loses a bit. A word
-with a much smaller exponent loses bits below the LSB ``2^e_z``, as
-``floor_shift`` defines. An RE whose active components are all 0 gives
-``z = 0``.
+Because ``bitlen(P_p) <= 27`` and ``bitlen(P_p) + e_p - e_z <= 28``, the word
+with the larger ``n_p`` is shifted left by at least one bit and keeps all 28
+bits, no component exceeds 28 magnitude bits, and no left shift loses a bit.
+The other word is shifted right only where ``e_p < e_z``, and then loses the
+bits below the LSB ``2^e_z`` with one rounding. A right shift of 31 or more is taken as 31, which leaves the result unchanged
+(it is 0 for every int28 value from a shift of 28 on). An RE whose active
+components are all 0 gives ``z = 0``.
 
 Substitution stages
 ~~~~~~~~~~~~~~~~~~~
@@ -217,9 +222,10 @@ once. Layers outside the mask are zero.
 Accuracy
 ~~~~~~~~
 
-Inside the solver every element takes at most 15 rounded updates in each
-pass, plus one rounding in the scaling, so each pass adds less than 8 LSBs of
-its own format per element. You can check the output against the float64
+Inside the solver every element takes one rounding at the input and at most
+15 rounded updates in the forward pass, and at most 15 rounded updates and the
+rounding of the scaling in the back pass. Each rounding is at most half an
+LSB, so each pass adds at most 8 LSBs of its own format per element. You can check the output against the float64
 solution ``x = A^-1 b`` of the reconstructed factor (``A = L D L^H`` from the
 record's quantized entries and ``b`` from the RE words). Every active
 component is within
@@ -234,9 +240,9 @@ puts the peak of ``z`` at 28 bits, the internal terms stay below one output
 LSB up to a Gram condition number of about 1,000, so every active component
 must be within 2 output LSBs of ``x`` for a PRB whose reconstructed Gram has a
 condition number of 1,000 or less. The unit test checks both limits. ``make
-test TESTS=det`` measured a worst error of 0.63 LSB up to condition number
-1,000 and 1.32 LSB above it (condition numbers up to 7,000), output rounding
-included.
+test TESTS=^det`` (seeds 1 and 2) measured a worst error of 0.80 LSB up to
+condition number 1,000 and 1.43 LSB above it (condition numbers up to 7,000),
+output rounding included.
 
 Output
 ------
@@ -291,11 +297,19 @@ Flush
 ~~~~~
 
 While ``reg_flush_req`` is high the engine takes no new REs or prefetches and
-writes no beats into the queues. A beat already presented stays valid until it
-is accepted. If a packet is open after that, the engine sends one null beat
-(TKEEP zero, TLAST, flush flag, TUSER fields of the last beat sent). Then
-``det_quiet`` is set and the stream stays idle until ``reg_dp_clear``, which
-empties both queues and clears every control register.
+writes no beats into the queues. The stream takes the flush from a register,
+one cycle after ``reg_flush_req`` rises, so it can still present a queued beat
+in that cycle. A beat already presented stays valid until it is accepted. If a
+packet is open after that, the engine sends one null beat (TKEEP zero, TLAST,
+flush flag, TUSER fields of the last beat sent). Then ``det_quiet`` is set and
+the stream stays idle until ``reg_dp_clear``, which empties both queues and
+clears every control register.
+
+No stream output depends on ``reg_flush_req`` or ``reg_dp_clear`` in the same
+cycle. The stream is idle while ``reg_dp_clear`` is high only because the
+datapath reset sequence raises the clear after ``det_quiet``, and the checker
+asserts that order. A clear that arrives while the stream is busy can still
+present a beat in its first cycle.
 
 Pipeline and memories
 ---------------------
@@ -308,9 +322,9 @@ Pipeline and memories
      - Cycles
      - Content
    * - input
-     - 5
+     - 6
      - pair the two RE words and look up the slot, word peaks, ``bitlen``,
-       vector exponent, shift into int32
+       vector exponent, shift into int32 with one extra fraction bit, round
    * - forward stages 0 to 14
      - 7 each
      - coefficient RAM read, three-stage complex multiplier, shift,
@@ -328,7 +342,7 @@ Pipeline and memories
      - 24 + 3
      - the PRB's 12 REs in a double-buffered RAM, then one beat per cycle
 
-From part 1 of an RE to the end of back substitution the solver takes 222
+From part 1 of an RE to the end of back substitution the solver takes 223
 cycles. Each of the 31 stages reads its coefficients from its own
 coefficient RAM (32 words of 54 bits per multiplier) through the RAM
 wrapper, so no register array holds the factor. The record register (the 12 L
@@ -343,14 +357,18 @@ one beat per cycle.
 Timing
 ------
 
-``make synth UNIT=esm_det`` misses the clock by 60 ps in the estimate of the
-layout. The latest paths are the port-to-port path from ``reg_dp_clear``
-(and ``reg_flush_req``) to ``m_layer_tvalid``, which the even split of the
-cycle between two units leaves no time for, the phase select of stage 0
-(``valid_q[6]``), which drives the base multiplexers and the enables of the
-rows that pass, and the product and sum stages of some complex multipliers
-(about -50 ps). The same multiplier met the clock by 12 ps when it was
-synthesized alone.
+``make synth UNIT=esm_det`` misses the clock by 155 ps in the estimate of the
+layout. Every stream output starts at a register, and the latest output
+path (``hold_q`` to ``m_layer_tuser``) has 27 ps to spare. Each multiplier and
+each passed row of a stage has its own copy of the second-half select
+(``valid_q[6]``), which drives the base multiplexers and the row enables.
+Synthesis joins equal registers, though, and kept 62 of the 376 copies.
+
+The latest path is the subtract and rounding carry of one multiplier in
+forward stage 12 (``quotient_re_s5[0]`` to ``result_q``), which synthesis
+built as a ripple chain of full adders. The product stages of the complex
+multipliers miss by up to 366 ps at an ideal clock. The same multiplier met
+the clock by 12 ps when it was synthesized alone.
 
 Unit test
 ---------
@@ -358,7 +376,8 @@ Unit test
 ``dv/unit/det/gen_det.py`` builds random regularized Gram matrices (some with
 two correlated users, condition numbers up to several thousand), factors them
 with SciPy, quantizes the factor into the record format and drives a script of
-prefetches and RE words, with random sink backpressure. ``tb_esm_det`` plays
+prefetches and RE words (int28 components whose word peak fills 22 to 27
+magnitude bits), with random sink backpressure. ``tb_esm_det`` plays
 the script, serves the factor reads as the LDL^H read port does and logs every
 accepted beat and event. ``check_det.py`` then checks, against
 ``scipy.linalg.solve_triangular`` in float64, every active component within
@@ -369,4 +388,6 @@ PRBs (no beats, one ``evt_no_factor``), the live queue overflow (one
 backlog credits (one per backlog beat) and the flush (flush null beat on an
 open packet, ``det_quiet``). The checker ``dv/checkers/esm_det_chk.sv`` holds
 the AXI4-Stream rules, the queue limits, the arbiter rule, the prefetch
-spacing that the slot reuse needs and the pairing of part 0 and part 1.
+spacing that the slot reuse needs, the pairing of part 0 and part 1, and the
+reset order that the registered flush and clear rely on (``det_quiet`` high
+when ``reg_dp_clear`` rises, no beat during the clear).

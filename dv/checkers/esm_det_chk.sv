@@ -37,6 +37,11 @@ module esm_det_chk (
       m_layer_tvalid && !m_layer_tready |=> $stable(m_layer_tdata) && $stable(m_layer_tkeep)
       && $stable(m_layer_tuser) && $stable(m_layer_tlast));
 
+  // The stream sees neither the flush nor the clear before its registers do. It is idle in the
+  // first clear cycle only because the reset sequence waits for det_quiet.
+  a_clear_after_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(reg_dp_clear) |-> det_quiet);
+
   a_no_beat_in_clear :
   assert property (@(posedge clk) disable iff (!rst_n) reg_dp_clear |-> !m_layer_tvalid);
 

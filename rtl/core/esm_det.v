@@ -67,7 +67,7 @@ module esm_det (
   input cmb_re_valid;
   input [LINK_PART_W-1:0] cmb_re_part;
   input [TAG_W-1:0] cmb_re_tag;
-  input [LANES_W-1:0] cmb_re_lanes;
+  input [CMB_LANES_W-1:0] cmb_re_lanes;
   input [EXP_W-1:0] cmb_re_exp;
   input cmb_re_incomplete;
   output [LAYER_TDATA_W-1:0] m_layer_tdata;
@@ -154,6 +154,9 @@ module esm_det (
   );
 
   // Arbitrate at packet boundaries, live first
+  // The stream sees the flush one cycle late, so that no input reaches TVALID. The clear needs no
+  // gate, because the stream is quiet before it rises and the clear empties every source of a beat.
+  reg flush_q;
   reg select_backlog_q;
   reg open_q;
   reg hold_q;
@@ -167,13 +170,14 @@ module esm_det (
   wire select_backlog = locked ? select_backlog_q : (!live_valid && backlog_valid);
   wire head_valid = select_backlog ? backlog_valid : live_valid;
   wire [QUEUE_W-1:0] head = select_backlog ? backlog_head : live_head;
-  wire present_beat = !reg_dp_clear && head_valid && (!reg_flush_req || hold_q) && !null_q;
-  wire present_null = !reg_dp_clear && null_q;
+  wire present_beat = head_valid && (!flush_q || hold_q) && !null_q;
+  wire present_null = null_q;
   wire beat_taken = present_beat && m_layer_tready;
   wire null_taken = present_null && m_layer_tready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      flush_q <= 1'b0;
       select_backlog_q <= 1'b0;
       open_q <= 1'b0;
       hold_q <= 1'b0;
@@ -181,6 +185,7 @@ module esm_det (
       quiet_q <= 1'b0;
       last_user_q <= {LAYER_TUSER_W{1'b0}};
     end else if (reg_dp_clear) begin
+      flush_q <= 1'b0;
       select_backlog_q <= 1'b0;
       open_q <= 1'b0;
       hold_q <= 1'b0;
@@ -188,6 +193,7 @@ module esm_det (
       quiet_q <= 1'b0;
       last_user_q <= {LAYER_TUSER_W{1'b0}};
     end else begin
+      flush_q <= reg_flush_req;
       select_backlog_q <= select_backlog;
       hold_q <= present_beat && !m_layer_tready;
       if (beat_taken) begin
@@ -196,7 +202,7 @@ module esm_det (
       end
 
       // Close an open packet once the pending beat is gone
-      if (reg_flush_req && !quiet_q) begin
+      if (flush_q && !quiet_q) begin
         if (null_taken) begin
           null_q  <= 1'b0;
           open_q  <= 1'b0;

@@ -65,10 +65,12 @@ module esm_det_solve (
   localparam integer GROUPS = 4;
   localparam integer SCALE_BIAS = 23;
   localparam integer PEAK_BITS = 28;
+  localparam integer PRE_W = VAL_W + 1;
   localparam signed [9:0] SCALE_BIAS_10 = SCALE_BIAS[9:0];
   localparam signed [10:0] SCALE_BIAS_11 = SCALE_BIAS[10:0];
   localparam signed [VEXP_W-1:0] PEAK_BITS_10 = PEAK_BITS[VEXP_W-1:0];
-  localparam signed [VEXP_W-1:0] ZSHIFT_LOW = -10'sd31;
+  localparam signed [VEXP_W-1:0] PRE_BITS_10 = PEAK_BITS_10 + 10'sd1;
+  localparam signed [VEXP_W-1:0] ZSHIFT_LOW = -10'sd30;
   localparam [FAC_WORD_IDX_W-1:0] DINV_IDX = FAC_DINV_WORD[FAC_WORD_IDX_W-1:0];
   localparam [FAC_WORD_IDX_W-1:0] META_IDX = FAC_META_WORD[FAC_WORD_IDX_W-1:0];
   localparam integer SYMBOL_ID_W = KIND_W + SLOT_W + SYM_W;
@@ -88,7 +90,7 @@ module esm_det_solve (
   input cmb_re_valid;
   input [LINK_PART_W-1:0] cmb_re_part;
   input [TAG_W-1:0] cmb_re_tag;
-  input [LANES_W-1:0] cmb_re_lanes;
+  input [CMB_LANES_W-1:0] cmb_re_lanes;
   input [EXP_W-1:0] cmb_re_exp;
   input cmb_re_incomplete;
   output sol_valid;
@@ -346,13 +348,13 @@ module esm_det_solve (
     end
   end
 
-  // Bit length of a 24-bit magnitude
+  // Bit length of a combined lane magnitude
   function [BITLEN_W-1:0] bit_length;
-    input [MANT_W-1:0] value;
+    input [CMB_MANT_W-1:0] value;
     integer bit_index;
     begin
       bit_length = {BITLEN_W{1'b0}};
-      for (bit_index = 0; bit_index < MANT_W; bit_index = bit_index + 1) begin
+      for (bit_index = 0; bit_index < CMB_MANT_W; bit_index = bit_index + 1) begin
         if (value[bit_index]) bit_length = bit_index[BITLEN_W-1:0] + 1'b1;
       end
     end
@@ -360,7 +362,7 @@ module esm_det_solve (
 
   // Pair the two words of an RE and find its slot
   reg part0_valid_q;
-  reg [LANES_W-1:0] part0_lanes_q;
+  reg [CMB_LANES_W-1:0] part0_lanes_q;
   reg signed [EXP_W-1:0] part0_exp_q;
   reg part0_incomplete_q;
   reg [SLOT_IDX_W-1:0] prb_slot_q;
@@ -409,7 +411,7 @@ module esm_det_solve (
 
   // Register both words with the drop decision
   reg valid_s1;
-  reg [2*LANES_W-1:0] lanes_s1;
+  reg [2*CMB_LANES_W-1:0] lanes_s1;
   reg signed [EXP_W-1:0] exp0_s1;
   reg signed [EXP_W-1:0] exp1_s1;
   reg [NUM_LAYERS-1:0] mask_s1;
@@ -471,11 +473,12 @@ module esm_det_solve (
   reg valid_s3;
   reg valid_s4;
   reg valid_s5;
-  reg [2*LANES_W-1:0] lanes_s2;
-  reg [2*LANES_W-1:0] lanes_s3;
-  reg [2*LANES_W-1:0] lanes_s4;
-  reg [MANT_W-1:0] peak0_s2;
-  reg [MANT_W-1:0] peak1_s2;
+  reg valid_s6;
+  reg [2*CMB_LANES_W-1:0] lanes_s2;
+  reg [2*CMB_LANES_W-1:0] lanes_s3;
+  reg [2*CMB_LANES_W-1:0] lanes_s4;
+  reg [CMB_MANT_W-1:0] peak0_s2;
+  reg [CMB_MANT_W-1:0] peak1_s2;
   reg signed [EXP_W-1:0] exp0_s2;
   reg signed [EXP_W-1:0] exp1_s2;
   reg signed [VEXP_W-1:0] top0_s3;
@@ -494,23 +497,26 @@ module esm_det_solve (
   reg [TAG_W-1:0] tag_s4;
   reg incomplete_s4;
   reg [SLOT_IDX_W-1:0] slot_s4;
-  reg [VEC_W-1:0] vec_s5;
+  reg [2*ELEMENTS*PRE_W-1:0] pre_s5;
   reg [SIDE_W-1:0] side_s5;
-  reg [2*LANES_W-1:0] masked_s1;
-  reg [MANT_W-1:0] peak0;
-  reg [MANT_W-1:0] peak1;
-  reg [MANT_W-1:0] component;
+  reg [VEC_W-1:0] vec_s6;
+  reg [SIDE_W-1:0] side_s6;
+  reg [2*CMB_LANES_W-1:0] masked_s1;
+  reg [CMB_MANT_W-1:0] peak0;
+  reg [CMB_MANT_W-1:0] peak1;
+  reg [CMB_MANT_W-1:0] component;
 
   integer lane;
   always @(*) begin
-    peak0 = {MANT_W{1'b0}};
-    peak1 = {MANT_W{1'b0}};
+    peak0 = {CMB_MANT_W{1'b0}};
+    peak1 = {CMB_MANT_W{1'b0}};
     for (lane = 0; lane < 2 * ELEMENTS; lane = lane + 1) begin
-      component = lanes_s1[lane*MANT_W+:MANT_W];
-      masked_s1[lane*MANT_W+:MANT_W] = mask_s1[lane/2] ? component : {MANT_W{1'b0}};
+      component = lanes_s1[lane*CMB_MANT_W+:CMB_MANT_W];
+      masked_s1[lane*CMB_MANT_W+:CMB_MANT_W] = mask_s1[lane/2] ? component : {CMB_MANT_W{1'b0}};
       if (mask_s1[lane/2]) begin
-        if (lane < 2 * LINK_LANES) peak0 = peak0 | (component ^ {MANT_W{component[MANT_W-1]}});
-        else peak1 = peak1 | (component ^ {MANT_W{component[MANT_W-1]}});
+        if (lane < 2 * LINK_LANES)
+          peak0 = peak0 | (component ^ {CMB_MANT_W{component[CMB_MANT_W-1]}});
+        else peak1 = peak1 | (component ^ {CMB_MANT_W{component[CMB_MANT_W-1]}});
       end
     end
   end
@@ -521,16 +527,19 @@ module esm_det_solve (
       valid_s3 <= 1'b0;
       valid_s4 <= 1'b0;
       valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
     end else if (reg_dp_clear) begin
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;
       valid_s4 <= 1'b0;
       valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
     end else begin
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
       valid_s4 <= valid_s3;
       valid_s5 <= valid_s4;
+      valid_s6 <= valid_s5;
     end
   end
 
@@ -563,12 +572,12 @@ module esm_det_solve (
     tag_s3 <= tag_s2;
   end
 
-  // Choose the vector exponent and the shift of each word
+  // Choose the vector exponent and the shift of each word, one bit short of the final one
   wire signed [VEXP_W-1:0] top_s3 = (top0_s3 > top1_s3) ? top0_s3 : top1_s3;
   wire signed [VEXP_W-1:0] word0_shift = {{(VEXP_W - EXP_W) {exp0_s3[EXP_W-1]}}, exp0_s3}
-      + PEAK_BITS_10 - top_s3;
+      + PRE_BITS_10 - top_s3;
   wire signed [VEXP_W-1:0] word1_shift = {{(VEXP_W - EXP_W) {exp1_s3[EXP_W-1]}}, exp1_s3}
-      + PEAK_BITS_10 - top_s3;
+      + PRE_BITS_10 - top_s3;
 
   always @(posedge clk) begin
     lanes_s4 <= lanes_s3;
@@ -580,33 +589,36 @@ module esm_det_solve (
     slot_s4 <= slot_s3;
   end
 
-  // Shift every component into the solver format
+  // Shift every component to twice the solver format, then round off the extra bit
   genvar element;
   generate
     for (element = 0; element < 2 * ELEMENTS; element = element + 1) begin : g_align
       localparam integer PART = element / (2 * LINK_LANES);
       wire signed [ZSHIFT_W-1:0] amount = (PART == 0) ? zshift0_s4 : zshift1_s4;
-      wire signed [MANT_W-1:0] mant = lanes_s4[element*MANT_W+:MANT_W];
-      wire signed [VAL_W-1:0] wide = {{(VAL_W - MANT_W) {mant[MANT_W-1]}}, mant};
+      wire signed [CMB_MANT_W-1:0] mant = lanes_s4[element*CMB_MANT_W+:CMB_MANT_W];
+      wire signed [PRE_W-1:0] wide = {{(PRE_W - CMB_MANT_W) {mant[CMB_MANT_W-1]}}, mant};
       wire [ZSHIFT_W-1:0] right_amount = -amount;
+      wire signed [PRE_W-1:0] pre = pre_s5[element*PRE_W+:PRE_W];
       always @(posedge clk) begin
-        if (amount < 0) vec_s5[element*VAL_W+:VAL_W] <= wide >>> right_amount;
-        else vec_s5[element*VAL_W+:VAL_W] <= wide <<< amount;
+        if (amount < 0) pre_s5[element*PRE_W+:PRE_W] <= wide >>> right_amount;
+        else pre_s5[element*PRE_W+:PRE_W] <= wide <<< amount;
+        vec_s6[element*VAL_W+:VAL_W] <= pre[PRE_W-1:1] + {{(VAL_W - 1) {1'b0}}, pre[0]};
       end
     end
   endgenerate
 
   always @(posedge clk) begin
     side_s5 <= {incomplete_s4, tag_s4, exp_s4, slot_s4};
+    side_s6 <= side_s5;
   end
 
   // Chain the forward, scaling and back stages
   wire stage_valid[0:STAGES];
   wire [SIDE_W-1:0] stage_side[0:STAGES];
   wire [VEC_W-1:0] stage_vec[0:STAGES];
-  assign stage_valid[0] = valid_s5;
-  assign stage_side[0]  = side_s5;
-  assign stage_vec[0]   = vec_s5;
+  assign stage_valid[0] = valid_s6;
+  assign stage_side[0]  = side_s6;
+  assign stage_vec[0]   = vec_s6;
 
   genvar stage;
   genvar row;

@@ -141,7 +141,6 @@ module esm_det_stage #(
   wire [WORD_W-1:0] word_first;
   wire [WORD_W-1:0] word_second;
   wire second_s1 = valid_q[2];
-  wire second_s5 = valid_q[6];
 
   esm_ram_1r1w #(
       .DEPTH(SLOT_DEPTH),
@@ -196,6 +195,15 @@ module esm_det_stage #(
       end else begin : g_signed
         assign coef_re = entry_re;
         assign coef_im = entry_im;
+      end
+
+      // Copy the second-half select for this multiplier's rows, since one register cannot drive
+      // the selects and enables of every row in time
+      reg second_s5;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) second_s5 <= 1'b0;
+        else if (clear) second_s5 <= 1'b0;
+        else second_s5 <= valid_q[5];
       end
 
       wire [ELEM_W-1:0] source = second_s1 ? vec_a_q[SOURCE_SECOND*ELEM_W+:ELEM_W] :
@@ -296,6 +304,14 @@ module esm_det_stage #(
     // Pass the rows that the stage does not update
     for (row = 0; row < ELEMENTS; row = row + 1) begin : g_row
       if ((row < FIRST_ROW) || (row >= FIRST_ROW + ROWS)) begin : g_pass
+        // Copy the second-half select for each passed row too
+        reg second_s5;
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) second_s5 <= 1'b0;
+          else if (clear) second_s5 <= 1'b0;
+          else second_s5 <= valid_q[5];
+        end
+
         always @(posedge clk) begin
           if (second_s5) result_q[row*ELEM_W+:ELEM_W] <= vec_c_q[row*ELEM_W+:ELEM_W];
         end

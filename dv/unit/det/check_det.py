@@ -44,8 +44,8 @@ def expected_beats(prb):
 def tolerance(prb, res, exp):
     """Output rounding plus the solver's internal rounding, carried to the output LSB.
 
-    Every element of z takes at most 15 updates and x at most 15, each rounded
-    by half an LSB, and the scaling adds one more rounding. Rounding errors of
+    Every element of z takes one input rounding and at most 15 updates, and x
+    at most 15 updates and the scaling, each rounded by half an LSB. Rounding errors of
     the forward pass reach x through A^-1 = L^-H D^-1 L^-1 and those of the
     back pass through L^-H (infinity norms). The LSB of z follows from the
     input block exponent e_z of the unit document."""

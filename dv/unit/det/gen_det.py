@@ -14,6 +14,8 @@ RE_LEAD = 48
 
 
 PEAK_BITS = 28
+CMB_MANT_W = 28
+CMB_MAX = 2**(CMB_MANT_W - 1) - 1
 
 
 def bitlen(value):
@@ -182,13 +184,15 @@ def main():
                 for part in range(2):
                     seg = b[8 * part:8 * part + 8]
                     peak = np.max(np.maximum(np.abs(seg.real), np.abs(seg.imag)))
-                    exp = int(np.floor(np.log2(peak))) + 1 - 23 + int(rng.integers(0, 4))
-                    re = np.clip(np.round(seg.real / 2.0**exp), -2**23, 2**23 - 1).astype(int)
-                    im = np.clip(np.round(seg.imag / 2.0**exp), -2**23, 2**23 - 1).astype(int)
+                    # The combined word fills up to 27 magnitude bits, less where the slices are weak
+                    exp = int(np.floor(np.log2(peak))) + 1 - (CMB_MANT_W - 1) + int(rng.integers(0, 6))
+                    re = np.clip(np.round(seg.real / 2.0**exp), -CMB_MAX - 1, CMB_MAX).astype(int)
+                    im = np.clip(np.round(seg.imag / 2.0**exp), -CMB_MAX - 1, CMB_MAX).astype(int)
                     lanes = 0
+                    lane_mask = (1 << CMB_MANT_W) - 1
                     for j in range(8):
-                        lanes |= (int(re[j]) & 0xFFFFFF) << (48 * j)
-                        lanes |= (int(im[j]) & 0xFFFFFF) << (48 * j + 24)
+                        lanes |= (int(re[j]) & lane_mask) << (2 * CMB_MANT_W * j)
+                        lanes |= (int(im[j]) & lane_mask) << (2 * CMB_MANT_W * j + CMB_MANT_W)
                     b_q[8 * part:8 * part + 8] = (re + 1j * im) * 2.0**exp
                     inc[part] = 1 if rng.random() < 0.03 else 0
                     part_exp.append(exp)
