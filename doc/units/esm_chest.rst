@@ -37,7 +37,9 @@ Ports
    * - ``reg_desc0``, ``reg_desc1``
      - in
      - ``DESC_W``
-     - descriptor banks. A PRB uses the bank of its tag's ``dbank`` bit.
+     - descriptor banks. A PRB uses the bank of its tag's ``dbank`` bit,
+       which must hold its fields from the first pilot RE of the occasion
+       until the last H word of its last PRB.
    * - ``dmp_pilot_valid``
      - in
      - 1
@@ -96,21 +98,33 @@ least 24 cycles apart.
    * - Cycle
      - Step
    * - ``t_P + 2s``
-     - RE of subcarrier ``s``: conjugate multiply, pilot hold RAM read
-       (two-symbol occasions), exponent alignment and time despreading into
-       the PRB's pilot buffer (two buffers, alternating by PRB)
+     - RE of subcarrier ``s``: input register, conjugate multiply, pilot
+       hold RAM read (two-symbol occasions), rounding, exponent alignment
+       and time despreading. The T values are written into the PRB's pilot
+       buffer (two buffers, alternating by PRB) in cycle ``t_P + 2s + 5``.
    * - ``t_P + 27 + l``
-     - layer ``l`` (0 to 15): frequency despreading, pair values to the pair
-       store, raw estimate to the raw store (8 PRB slots, slot ``P mod 8``)
-   * - ``t_P + 106 + l``
-     - layer ``l``: smoothing FIR over the raw estimates of PRBs ``P-3`` to
-       ``P+3``, the smoothed value, the PRB peak and the residual energy
+     - layer ``l`` (0 to 15): pilot selection, then the pilot values, signs,
+       pair values and raw sum on the following cycles. The pair values go to
+       the pair store in cycle ``t_P + 31 + l`` and the raw estimate to the
+       raw store (8 PRB slots, slot ``P mod 8``) in cycle ``t_P + 33 + l``.
+   * - ``t_P + 105``
+     - the PRB's allocation window is looked up and its ok flag taken
+   * - ``t_P + 107 + l``
+     - layer ``l``: raw store read, smoothing FIR over the raw estimates of
+       PRBs ``P-3`` to ``P+3``, the smoothed value, the PRB peak and the
+       residual energy
    * - ``t_P + 144 + w``
      - word ``w`` (0 to 7) on ``che_h_*`` and written to the H RAM
 
 For a PILOT_FIRST symbol only the first row runs, and the products go to the
 pilot hold RAM at entry ``k``. CAL REs are accepted and ignored: the
 calibration accumulation is not part of this unit yet.
+
+The raw estimates of PRB ``P + 3`` are in the raw store one cycle before the
+smoothing of PRB ``P`` reads them, when the pilot REs arrive every two cycles.
+The estimator therefore needs the pilot REs of a PILOT_LAST symbol at the
+full rate of one every two cycles. Slower REs would let the smoothing read
+the previous contents of a raw store slot.
 
 Memories
 --------
@@ -131,6 +145,12 @@ Memories
    * - Raw store
      - 8 x (16 x 176 bits), ``esm_ram_1r1w``
      - raw estimates of 8 PRBs, one RAM per PRB slot
+   * - Pilot buffers
+     - 2 x (12 x 304 bits), registers
+     - T0 and T1 of the 12 subcarriers of a PRB, by PRB parity
+   * - Smoothed values
+     - 2 x (16 x 224 bits), registers
+     - the smoothed values of a PRB until its words are sent, by PRB parity
    * - H RAM
      - 4,368 x 264 bits, ``esm_ram_sp``
      - entry ``2184 b + 8 P + w`` holds word ``w`` of PRB ``P`` in bank
@@ -262,7 +282,7 @@ Missed pilot symbols
 ~~~~~~~~~~~~~~~~~~~~
 
 The occasion is ok for PRB ``P`` when every RE of the PILOT_FIRST symbol
-(two-symbol occasions) and every RE of the PILOT_LAST symbol received up to
+(two-symbol occasions) and every RE of the PILOT_LAST symbol received before
 cycle ``t_P + 105`` (which includes all of PRB ``P + 3``) had ``ok`` set. The demapper's ok is constant over a symbol, so this is the ok of
 the whole occasion. When it is clear, PRB ``P`` gets zero H with exponent
 ``EXP_EMPTY``, noise mantissa 0, noise exponent ``EXP_EMPTY`` and count 0, in

@@ -115,6 +115,13 @@ In every other cycle the link valid bit is 0 and the other fields are 0.
      - mantissa 0, exponent ``EXP_EMPTY``, count 0
      - part 0: ``che_h_noise_*``. Other parts as for RE words.
 
+An RE part or a Gram part is issued to the multipliers in one cycle: RE part
+0 in the cycle after ``dmp_data_valid`` and Gram part 0 two cycles after
+``che_h`` word 7. The operands are registered in the next cycle, so the
+multipliers start from flip-flops, and the products follow two cycles later.
+The alignment shift, the sums of antenna pairs, the final sum with the
+rounding half and the saturation in the link register take one cycle each.
+
 Numerics
 --------
 

@@ -13,7 +13,14 @@ module esm_chest_chk (
     input logic hram_read,
     input logic despread_arm,
     input logic despread_run,
-    input logic [3:0] despread_layer
+    input logic [3:0] despread_layer,
+    input logic [71:0] despread_pick,
+    input logic buffer_write,
+    input logic [3:0] buffer_sc,
+    input logic smooth_write,
+    input logic smooth_write_half,
+    input logic output_read,
+    input logic output_read_half
 );
 
   // Pilot REs come at most every second cycle
@@ -48,6 +55,23 @@ module esm_chest_chk (
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
       despread_arm |-> !despread_run || despread_layer == 4'd15);
 
+  // Every pilot takes at most one subcarrier of the PRB
+  for (genvar pilot = 0; pilot < 6; pilot++) begin : g_pick
+    a_pick_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+        $onehot0(despread_pick[pilot*12+:12]));
+  end
+
+  // Pilot buffer writes name one of the twelve subcarriers
+  a_buffer_sc :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      buffer_write |-> buffer_sc < 4'd12);
+
+  // The smoothed values of a PRB stay in place until its eight words are read
+  a_smooth_buffer_free :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      !(smooth_write && output_read && smooth_write_half == output_read_half));
+
 endmodule
 
 bind esm_chest esm_chest_chk u_esm_chest_chk (
@@ -63,5 +87,12 @@ bind esm_chest esm_chest_chk u_esm_chest_chk (
     .hram_read(rd_run_q),
     .despread_arm(despread_arm),
     .despread_run(dsp_run_q),
-    .despread_layer(dsp_layer_q)
+    .despread_layer(dsp_layer_q),
+    .despread_pick(pick_s1),
+    .buffer_write(u_valid_s4),
+    .buffer_sc(u_sc_s4),
+    .smooth_write(u_smooth.valid_at7),
+    .smooth_write_half(u_smooth.half_at7),
+    .output_read(u_smooth.out_run_q),
+    .output_read_half(u_smooth.out_buf_q)
 );

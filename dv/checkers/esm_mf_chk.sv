@@ -12,7 +12,8 @@ module esm_mf_chk (
     input logic [2:0] che_hrd_idx,
     input logic re_pending,
     input logic gram_busy,
-    input logic link_valid
+    input logic link_valid,
+    input logic [4:0] gram_part
 );
 
   // Data REs come at most every second cycle
@@ -43,6 +44,11 @@ module esm_mf_chk (
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
       dmp_data_valid |-> ##8 link_valid ##1 link_valid);
 
+  // The Gram row and column tables are read only at parts 0 to 16
+  a_gram_part_range :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      gram_busy |-> gram_part < 5'd17);
+
 endmodule
 
 bind esm_mf esm_mf_chk u_esm_mf_chk (
@@ -57,5 +63,6 @@ bind esm_mf esm_mf_chk u_esm_mf_chk (
     .che_hrd_idx(che_hrd_idx),
     .re_pending(re_valid_s1),
     .gram_busy(gram_busy_q),
-    .link_valid(mf_link[424])
+    .link_valid(mf_link[424]),
+    .gram_part(gram_part_q)
 );

@@ -104,6 +104,7 @@ module esm_chest #(
   genvar ant;
   genvar pilot;
   genvar pair;
+  genvar sub;
 
 
   // ---------------------------------------------------------------------------
@@ -170,11 +171,24 @@ module esm_chest #(
 
   // Descriptor of the occasion
   wire [DESC_W-1:0] desc = occ_bank_q ? reg_desc1 : reg_desc0;
-  wire occ_comb4 = desc[DESC_COMB4_BIT];
-  wire occ_tcode_en = desc[DESC_TCODE_EN_BIT];
   wire [ANT_PER_SLICE-1:0] occ_ant_mask = desc[DESC_ANT_MASK_LSB+ANT_PER_SLICE*SLICE_INDEX+:ANT_PER_SLICE];
   wire [COEF_BITS-1:0] occ_coef = desc[DESC_SMOOTH_LSB+:COEF_BITS];
   wire occ_ok = last_ok_q && (!occ_two_q || hold_ok_q);
+
+  // Copy the despreading fields, which are read at least 26 cycles after the occasion starts
+  reg occ_comb4;
+  reg occ_tcode_en;
+  reg [NUM_LAYERS*DESC_COMB_OFF_W-1:0] occ_offsets;
+  reg [NUM_LAYERS-1:0] occ_fcodes;
+  reg [NUM_LAYERS-1:0] occ_tcodes;
+
+  always @(posedge clk) begin
+    occ_comb4 <= desc[DESC_COMB4_BIT];
+    occ_tcode_en <= desc[DESC_TCODE_EN_BIT];
+    occ_offsets <= desc[DESC_COMB_OFF_LSB+:NUM_LAYERS*DESC_COMB_OFF_W];
+    occ_fcodes <= desc[DESC_FCODE_LSB+:NUM_LAYERS];
+    occ_tcodes <= desc[DESC_TCODE_LSB+:NUM_LAYERS];
+  end
 
   // Antenna exponents of the occasion
   wire [ANT_PER_SLICE*X_W-1:0] occ_exp;
@@ -195,46 +209,55 @@ module esm_chest #(
   // ---------------------------------------------------------------------------
   // Conjugate multiply and pilot hold RAM
   // ---------------------------------------------------------------------------
-  reg [2:0] re_valid_q;
-  reg [2:0] re_first_q;
-  reg [3*RE_W-1:0] re_index_q;
+  reg [3:0] re_valid_q;
+  reg [3:0] re_first_q;
+  reg [4*RE_W-1:0] re_index_q;
   reg [3*4-1:0] re_sc_q;
   reg [2:0] re_half_q;
+  reg [ANT_PER_SLICE*CPLX_W-1:0] sample_s1;
+  reg [CPLX_W-1:0] pilot_s1;
+  reg hold_read_s1;
   wire [HOLD_W-1:0] hold_rdata;
-  reg [HOLD_W-1:0] hold_s2;
   reg [HOLD_W-1:0] hold_s3;
-  reg [HOLD_W-1:0] z_s3;
+  reg [HOLD_W-1:0] z_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      re_valid_q <= 3'b000;
+      re_valid_q   <= 4'b0000;
+      hold_read_s1 <= 1'b0;
     end else if (reg_dp_clear) begin
-      re_valid_q <= 3'b000;
+      re_valid_q   <= 4'b0000;
+      hold_read_s1 <= 1'b0;
     end else begin
-      re_valid_q <= {re_valid_q[1:0], in_first || in_last};
+      re_valid_q   <= {re_valid_q[2:0], in_first || in_last};
+      hold_read_s1 <= in_last;
     end
   end
 
+  // Register the RE ahead of the multipliers and the hold RAM
   always @(posedge clk) begin
-    re_first_q <= {re_first_q[1:0], in_first};
-    re_index_q <= {re_index_q[2*RE_W-1:0], in_re};
+    re_first_q <= {re_first_q[2:0], in_first};
+    re_index_q <= {re_index_q[3*RE_W-1:0], in_re};
     re_sc_q <= {re_sc_q[7:0], in_sc};
     re_half_q <= {re_half_q[1:0], in_prb[0]};
-    hold_s2 <= hold_rdata;
-    hold_s3 <= hold_s2;
+    sample_s1 <= dmp_pilot_y;
+    pilot_s1 <= in_pilot;
+    hold_s3 <= hold_rdata;
   end
 
   generate
     for (ant = 0; ant < ANT_PER_SLICE; ant = ant + 1) begin : g_cmul
-      wire [CPLX_W-1:0] sample = dmp_pilot_y[ant*CPLX_W+:CPLX_W];
+      wire [CPLX_W-1:0] sample = sample_s1[ant*CPLX_W+:CPLX_W];
       wire signed [PROD_W-1:0] prod_re;
       wire signed [PROD_W-1:0] prod_im;
-      wire signed [PROD_W-1:0] half = {{(PROD_W - 15) {1'b0}}, 15'h4000};
       /* verilator lint_off UNUSEDSIGNAL */
       // The rounding drops the 15 fraction bits
-      wire signed [PROD_W-1:0] biased_re = prod_re + half;
-      wire signed [PROD_W-1:0] biased_im = prod_im + half;
+      wire signed [PROD_W-1:0] prod_re_wide = prod_re;
+      wire signed [PROD_W-1:0] prod_im_wide = prod_im;
       /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [Z_W-1:0] round_re = prod_re_wide[PROD_W-1:15] + {{(Z_W - 1) {1'b0}}, prod_re_wide[14]};
+      wire signed [Z_W-1:0] round_im = prod_im_wide[PROD_W-1:15] + {{(Z_W - 1) {1'b0}}, prod_im_wide[14]};
+      wire [FFT_EXP_W-1:0] shift = re_first_q[2] ? {FFT_EXP_W{1'b0}} : shift_last[ant*FFT_EXP_W+:FFT_EXP_W];
 
       // Form y * conj(p)
       esm_cmul2 #(
@@ -243,12 +266,12 @@ module esm_chest #(
       ) u_cmul (
           .clk(clk),
           .rst_n(rst_n),
-          .in_valid(in_first || in_last),
+          .in_valid(re_valid_q[0]),
           .in_conj(1'b1),
           .in_a_re(sample[IQ_W-1:0]),
           .in_a_im(sample[CPLX_W-1:IQ_W]),
-          .in_b_re(in_pilot[IQ_W-1:0]),
-          .in_b_im(in_pilot[CPLX_W-1:IQ_W]),
+          .in_b_re(pilot_s1[IQ_W-1:0]),
+          .in_b_im(pilot_s1[CPLX_W-1:IQ_W]),
           /* verilator lint_off PINCONNECTEMPTY */
           // The RE valid pipeline runs beside the multiplier
           .out_valid(),
@@ -257,27 +280,27 @@ module esm_chest #(
           .out_im(prod_im)
       );
 
-      // Round to 18 bits, which holds every product of a pilot of magnitude one or less
+      // Round to 18 bits, which holds every product of a pilot of magnitude one or less, and align
       always @(posedge clk) begin
-        z_s3[ant*2*Z_W+:Z_W] <= biased_re[PROD_W-1:15];
-        z_s3[ant*2*Z_W+Z_W+:Z_W] <= biased_im[PROD_W-1:15];
+        z_s4[ant*2*Z_W+:Z_W] <= round_re >>> shift;
+        z_s4[ant*2*Z_W+Z_W+:Z_W] <= round_im >>> shift;
       end
 
     end
   endgenerate
 
   // Read the held products beside the last symbol, write them in the first
-  wire hold_write = re_valid_q[2] && re_first_q[2];
+  wire hold_write = re_valid_q[3] && re_first_q[3];
 
   esm_ram_sp #(
       .DEPTH(MAX_SC),
       .WIDTH(HOLD_W)
   ) u_hold (
       .clk  (clk),
-      .ce   (in_last || hold_write),
+      .ce   (hold_read_s1 || hold_write),
       .we   (hold_write),
-      .addr (hold_write ? re_index_q[2*RE_W+:RE_W] : in_re),
-      .wdata(z_s3),
+      .addr (hold_write ? re_index_q[3*RE_W+:RE_W] : re_index_q[0+:RE_W]),
+      .wdata(z_s4),
       .rdata(hold_rdata)
   );
 
@@ -288,8 +311,8 @@ module esm_chest #(
   reg [3:0] u_sc_s4;
   reg u_half_s4;
   reg [HOLD_W-1:0] u_first_s4;
-  reg [HOLD_W-1:0] u_last_s4;
-  reg [12*T_ENTRY_W-1:0] pilot_buf_q[0:1];
+  reg [12*T_ENTRY_W-1:0] pilot_buf0_q;
+  reg [12*T_ENTRY_W-1:0] pilot_buf1_q;
   integer comp;
 
   always @(posedge clk or negedge rst_n) begin
@@ -306,22 +329,20 @@ module esm_chest #(
     u_sc_s4   <= re_sc_q[11:8];
     u_half_s4 <= re_half_q[2];
     for (comp = 0; comp < 2 * ANT_PER_SLICE; comp = comp + 1) begin
-      u_first_s4[comp*Z_W+:Z_W] <= $signed(
-          hold_s3[comp*Z_W+:Z_W]
-      ) >>> shift_first[(comp/2)*FFT_EXP_W+:FFT_EXP_W];
-      u_last_s4[comp*Z_W+:Z_W] <= $signed(
-          z_s3[comp*Z_W+:Z_W]
-      ) >>> shift_last[(comp/2)*FFT_EXP_W+:FFT_EXP_W];
+      u_first_s4[comp*Z_W+:Z_W] <= $signed(hold_s3[comp*Z_W+:Z_W]) >>>
+          shift_first[(comp/2)*FFT_EXP_W+:FFT_EXP_W];
     end
   end
 
-  // Store T0 and T1 of the RE in the PRB's pilot buffer
+  // Form T0 and T1 of the RE and the buffer entry it goes to
   wire [T_ENTRY_W-1:0] t_entry;
+  reg [T_ENTRY_W-1:0] t_entry_s5;
+  reg [2*12-1:0] t_write_s5;
 
   generate
     for (pilot = 0; pilot < 2 * ANT_PER_SLICE; pilot = pilot + 1) begin : g_time
       wire signed [Z_W-1:0] first_value = u_first_s4[pilot*Z_W+:Z_W];
-      wire signed [Z_W-1:0] last_value = u_last_s4[pilot*Z_W+:Z_W];
+      wire signed [Z_W-1:0] last_value = z_s4[pilot*Z_W+:Z_W];
       wire signed [T_W-1:0] first_wide = {first_value[Z_W-1], first_value};
       wire signed [T_W-1:0] last_wide = {last_value[Z_W-1], last_value};
       wire signed [T_W-1:0] sum = occ_two_q ? first_wide + last_wide : last_wide;
@@ -329,11 +350,32 @@ module esm_chest #(
       assign t_entry[pilot*T_W+:T_W] = sum;
       assign t_entry[(2*ANT_PER_SLICE+pilot)*T_W+:T_W] = difference;
     end
+
+    // Store the entry in the PRB's pilot buffer a cycle later
+    for (pilot = 0; pilot < 12; pilot = pilot + 1) begin : g_buf
+      localparam [3:0] SC_INDEX = pilot;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          t_write_s5[pilot] <= 1'b0;
+          t_write_s5[12+pilot] <= 1'b0;
+        end else if (reg_dp_clear) begin
+          t_write_s5[pilot] <= 1'b0;
+          t_write_s5[12+pilot] <= 1'b0;
+        end else begin
+          t_write_s5[pilot] <= u_valid_s4 && u_sc_s4 == SC_INDEX && !u_half_s4;
+          t_write_s5[12+pilot] <= u_valid_s4 && u_sc_s4 == SC_INDEX && u_half_s4;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (t_write_s5[pilot]) pilot_buf0_q[pilot*T_ENTRY_W+:T_ENTRY_W] <= t_entry_s5;
+        if (t_write_s5[12+pilot]) pilot_buf1_q[pilot*T_ENTRY_W+:T_ENTRY_W] <= t_entry_s5;
+      end
+    end
   endgenerate
 
-  always @(posedge clk) begin
-    if (u_valid_s4) pilot_buf_q[u_half_s4][u_sc_s4*T_ENTRY_W+:T_ENTRY_W] <= t_entry;
-  end
+  always @(posedge clk) t_entry_s5 <= t_entry;
 
   // ---------------------------------------------------------------------------
   // PRB records and start pipeline
@@ -402,102 +444,163 @@ module esm_chest #(
   end
 
   // Code of the layer
-  wire [DESC_COMB_OFF_W-1:0] layer_offset = desc[DESC_COMB_OFF_LSB+{27'd0, dsp_layer_q, 1'b0}+:DESC_COMB_OFF_W];
-  wire layer_fcode = desc[DESC_FCODE_LSB+{28'd0, dsp_layer_q}];
-  wire layer_tsel = occ_two_q && occ_tcode_en && desc[DESC_TCODE_LSB+{28'd0, dsp_layer_q}];
+  wire [DESC_COMB_OFF_W-1:0] layer_offset = occ_offsets[dsp_layer_q*DESC_COMB_OFF_W+:DESC_COMB_OFF_W];
+  wire layer_fcode = occ_fcodes[dsp_layer_q];
+  wire layer_tsel = occ_two_q && occ_tcode_en && occ_tcodes[dsp_layer_q];
   wire layer_parity = occ_comb4 && dsp_slot_q[0];
-  wire [T_ENTRY_W*12-1:0] layer_buf = pilot_buf_q[dsp_slot_q[0]];
 
-  // Signed T values of the layer's pilots
-  reg [ANT_PER_SLICE*2*PILOTS*S_W-1:0] signed_s1;
-  reg [4:0] dsp_valid_q;
-  reg [5*LAYER_W-1:0] dsp_layer_pipe_q;
-  reg [5*3-1:0] dsp_slot_pipe_q;
+  // Subcarrier select and sign of every pilot of the layer
+  reg [PILOTS*12-1:0] pick_s1;
+  reg [PILOTS-1:0] negative_s1;
+  reg tsel_s1;
+  reg half_s1;
+
+  always @(posedge clk) begin
+    tsel_s1 <= layer_tsel;
+    half_s1 <= dsp_slot_q[0];
+  end
 
   generate
-    for (pilot = 0; pilot < PILOTS; pilot = pilot + 1) begin : g_pilot
+    for (pilot = 0; pilot < PILOTS; pilot = pilot + 1) begin : g_pick
       localparam [3:0] PILOT_INDEX = pilot;
       wire [3:0] pilot_sc = occ_comb4 ? {2'b00, layer_offset} + {PILOT_INDEX[1:0], 2'b00} :
           {3'b000, layer_offset[0]} + {PILOT_INDEX[2:0], 1'b0};
       wire pilot_used = !occ_comb4 || pilot < 3;
-      wire pilot_negative = layer_fcode && (layer_parity ^ PILOT_INDEX[0]);
-      wire [T_ENTRY_W-1:0] pilot_entry = layer_buf[pilot_sc*T_ENTRY_W+:T_ENTRY_W];
+
+      // Only subcarriers 4n to 4n+3 (comb 4) and 2n, 2n+1 (comb 2) can hold pilot n
+      for (sub = 0; sub < 12; sub = sub + 1) begin : g_sc
+        localparam [3:0] SC_INDEX = sub;
+        if ((sub / 4 == pilot && pilot < 3) || sub / 2 == pilot) begin : g_reach
+          always @(posedge clk) pick_s1[pilot*12+sub] <= pilot_used && pilot_sc == SC_INDEX;
+        end else begin : g_out
+          always @(posedge clk) pick_s1[pilot*12+sub] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        negative_s1[pilot] <= layer_fcode && (layer_parity ^ PILOT_INDEX[0]);
+      end
+    end
+  endgenerate
+
+  // Pick the T values of every pilot
+  reg [ANT_PER_SLICE*2*PILOTS*T_W-1:0] value_s2;
+  reg [PILOTS-1:0] negative_s2;
+  wire [12*2*ANT_PER_SLICE*T_W-1:0] sc_values;
+
+  always @(posedge clk) negative_s2 <= negative_s1;
+
+  generate
+    for (pilot = 0; pilot < 12; pilot = pilot + 1) begin : g_sc_value
+      wire [T_ENTRY_W-1:0] entry = half_s1 ? pilot_buf1_q[pilot*T_ENTRY_W+:T_ENTRY_W] :
+          pilot_buf0_q[pilot*T_ENTRY_W+:T_ENTRY_W];
+      assign sc_values[pilot*2*ANT_PER_SLICE*T_W+:2*ANT_PER_SLICE*T_W] = tsel_s1 ?
+          entry[2*ANT_PER_SLICE*T_W+:2*ANT_PER_SLICE*T_W] : entry[0+:2*ANT_PER_SLICE*T_W];
+    end
+
+    for (pilot = 0; pilot < PILOTS; pilot = pilot + 1) begin : g_value
+      integer sc;
+      reg [2*ANT_PER_SLICE*T_W-1:0] picked;
+
+      always @(*) begin
+        picked = {2 * ANT_PER_SLICE * T_W{1'b0}};
+        for (sc = 0; sc < 12; sc = sc + 1) begin
+          picked = picked | ({2 * ANT_PER_SLICE * T_W{pick_s1[pilot*12+sc]}} &
+              sc_values[sc*2*ANT_PER_SLICE*T_W+:2*ANT_PER_SLICE*T_W]);
+        end
+      end
 
       for (ant = 0; ant < 2 * ANT_PER_SLICE; ant = ant + 1) begin : g_comp
-        wire signed [T_W-1:0] value = layer_tsel ?
-            pilot_entry[(2*ANT_PER_SLICE+ant)*T_W+:T_W] : pilot_entry[ant*T_W+:T_W];
-        wire signed [S_W-1:0] value_wide = {value[T_W-1], value};
-
         always @(posedge clk) begin
-          signed_s1[(ant*PILOTS+pilot)*S_W+:S_W] <= !pilot_used ? {S_W{1'b0}} :
-              pilot_negative ? -value_wide : value_wide;
+          value_s2[(ant*PILOTS+pilot)*T_W+:T_W] <= picked[ant*T_W+:T_W];
         end
       end
     end
   endgenerate
 
+  // Apply the frequency code signs
+  reg [ANT_PER_SLICE*2*PILOTS*S_W-1:0] signed_s3;
+
+  generate
+    for (pilot = 0; pilot < PILOTS; pilot = pilot + 1) begin : g_sign
+      for (ant = 0; ant < 2 * ANT_PER_SLICE; ant = ant + 1) begin : g_comp
+        wire signed [T_W-1:0] value = value_s2[(ant*PILOTS+pilot)*T_W+:T_W];
+        wire signed [S_W-1:0] value_wide = {value[T_W-1], value};
+
+        always @(posedge clk) begin
+          signed_s3[(ant*PILOTS+pilot)*S_W+:S_W] <= negative_s2[pilot] ? -value_wide : value_wide;
+        end
+      end
+    end
+  endgenerate
+
+  // Despreading control pipeline
+  reg [5:0] dsp_valid_q;
+  reg [6*LAYER_W-1:0] dsp_layer_pipe_q;
+  reg [6*3-1:0] dsp_slot_pipe_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dsp_valid_q <= 5'd0;
+      dsp_valid_q <= 6'd0;
     end else if (reg_dp_clear) begin
-      dsp_valid_q <= 5'd0;
+      dsp_valid_q <= 6'd0;
     end else begin
-      dsp_valid_q <= {dsp_valid_q[3:0], dsp_run_q};
+      dsp_valid_q <= {dsp_valid_q[4:0], dsp_run_q};
     end
   end
 
   always @(posedge clk) begin
-    dsp_layer_pipe_q <= {dsp_layer_pipe_q[4*LAYER_W-1:0], dsp_layer_q};
-    dsp_slot_pipe_q  <= {dsp_slot_pipe_q[11:0], dsp_slot_q};
+    dsp_layer_pipe_q <= {dsp_layer_pipe_q[5*LAYER_W-1:0], dsp_layer_q};
+    dsp_slot_pipe_q  <= {dsp_slot_pipe_q[14:0], dsp_slot_q};
   end
 
   // Pair values, raw sum and raw estimate
-  reg [PAIR_ENTRY_W-1:0] pair_s2;
-  reg [ANT_PER_SLICE*2*SUM_W-1:0] sum_s3;
-  reg [ANT_PER_SLICE*2*(SUM_W+17)-1:0] scaled_s4;
+  reg [PAIR_ENTRY_W-1:0] pair_s4;
   reg [ANT_PER_SLICE*2*SUM_W-1:0] sum_s4;
-  reg [RAW_ENTRY_W-1:0] raw_s5;
+  reg [ANT_PER_SLICE*2*(SUM_W+17)-1:0] scaled_s5;
+  reg [ANT_PER_SLICE*2*SUM_W-1:0] sum_s5;
+  reg [RAW_ENTRY_W-1:0] raw_s6;
 
   generate
     for (ant = 0; ant < 2 * ANT_PER_SLICE; ant = ant + 1) begin : g_pair
       wire signed [S_W-1:0] pilot_value[0:PILOTS-1];
+      wire signed [SUM_W-1:0] pilot_wide[0:PILOTS-1];
       wire signed [PAIR_W-1:0] pair_value[0:PAIRS-1];
-      wire signed [SUM_W-1:0] pair_wide[0:PAIRS-1];
-      wire signed [SUM_W-1:0] sum_value = sum_s3[ant*SUM_W+:SUM_W];
+      wire signed [SUM_W-1:0] sum_value = sum_s4[ant*SUM_W+:SUM_W];
       wire signed [SUM_W+16:0] scaled = sum_value * $signed({1'b0, TWO_THIRDS});
-      wire signed [SUM_W+16:0] scaled_value = scaled_s4[ant*(SUM_W+17)+:SUM_W+17];
+      wire signed [SUM_W+16:0] scaled_value = scaled_s5[ant*(SUM_W+17)+:SUM_W+17];
       /* verilator lint_off UNUSEDSIGNAL */
       // round_shift(.., 16) drops the fraction, and both raw forms fit 22 bits
       wire signed [SUM_W+16:0] scaled_biased = scaled_value + (1 <<< 15);
-      wire signed [SUM_W-1:0] direct_value = sum_s4[ant*SUM_W+:SUM_W];
+      wire signed [SUM_W-1:0] direct_value = sum_s5[ant*SUM_W+:SUM_W];
       /* verilator lint_on UNUSEDSIGNAL */
 
       for (pilot = 0; pilot < PILOTS; pilot = pilot + 1) begin : g_value
-        assign pilot_value[pilot] = signed_s1[(ant*PILOTS+pilot)*S_W+:S_W];
+        assign pilot_value[pilot] = signed_s3[(ant*PILOTS+pilot)*S_W+:S_W];
+        assign pilot_wide[pilot] = {
+          {(SUM_W - S_W) {pilot_value[pilot][S_W-1]}}, pilot_value[pilot]
+        };
       end
 
-      // Comb 4 pairs overlap, comb 2 pairs do not
+      // Comb 4 pairs overlap, comb 2 pairs do not. Unused comb 4 pilots are zero.
       assign pair_value[0] = pilot_value[0] + pilot_value[1];
       assign pair_value[1] = occ_comb4 ? pilot_value[1] + pilot_value[2] :
           pilot_value[2] + pilot_value[3];
-      assign pair_value[2] = occ_comb4 ? $signed({PAIR_W{1'b0}}) : pilot_value[4] + pilot_value[5];
+      assign pair_value[2] = pilot_value[4] + pilot_value[5];
 
       for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_store
-        assign pair_wide[pair] = {
-          {(SUM_W - PAIR_W) {pair_s2[((ant/2*PAIRS+pair)*2+ant%2)*PAIR_W+PAIR_W-1]}},
-          pair_s2[((ant/2*PAIRS+pair)*2+ant%2)*PAIR_W+:PAIR_W]
-        };
-
         always @(posedge clk) begin
-          pair_s2[((ant/2*PAIRS+pair)*2+ant%2)*PAIR_W+:PAIR_W] <= pair_value[pair];
+          pair_s4[((ant/2*PAIRS+pair)*2+ant%2)*PAIR_W+:PAIR_W] <= pair_value[pair];
         end
       end
 
+      // Sum the pairs straight from the pilots, the overlapping comb 4 pilot twice
       always @(posedge clk) begin
-        sum_s3[ant*SUM_W+:SUM_W] <= pair_wide[0] + pair_wide[1] + pair_wide[2];
-        scaled_s4[ant*(SUM_W+17)+:SUM_W+17] <= scaled;
-        sum_s4[ant*SUM_W+:SUM_W] <= sum_value;
-        raw_s5[ant*RAW_W+:RAW_W] <= occ_comb4 ? direct_value[RAW_W-1:0] : scaled_biased[RAW_W+15:16];
+        sum_s4[ant*SUM_W+:SUM_W] <= pilot_wide[0] + pilot_wide[1] + pilot_wide[2] + pilot_wide[3] +
+            pilot_wide[4] + pilot_wide[5] + (occ_comb4 ? pilot_wide[1] : {SUM_W{1'b0}});
+        scaled_s5[ant*(SUM_W+17)+:SUM_W+17] <= scaled;
+        sum_s5[ant*SUM_W+:SUM_W] <= sum_value;
+        raw_s6[ant*RAW_W+:RAW_W] <= occ_comb4 ? direct_value[RAW_W-1:0] : scaled_biased[RAW_W+15:16];
       end
     end
   endgenerate
@@ -517,13 +620,13 @@ module esm_chest #(
       .clk           (clk),
       .rst_n         (rst_n),
       .reg_dp_clear  (reg_dp_clear),
-      .raw_wen       (dsp_valid_q[4]),
-      .raw_slot      (dsp_slot_pipe_q[12+:3]),
-      .raw_layer     (dsp_layer_pipe_q[4*LAYER_W+:LAYER_W]),
-      .raw_wdata     (raw_s5),
-      .pair_wen      (dsp_valid_q[1]),
-      .pair_waddr    ({dsp_slot_pipe_q[3+:3], dsp_layer_pipe_q[LAYER_W+:LAYER_W]}),
-      .pair_wdata    (pair_s2),
+      .raw_wen       (dsp_valid_q[5]),
+      .raw_slot      (dsp_slot_pipe_q[15+:3]),
+      .raw_layer     (dsp_layer_pipe_q[5*LAYER_W+:LAYER_W]),
+      .raw_wdata     (raw_s6),
+      .pair_wen      (dsp_valid_q[3]),
+      .pair_waddr    ({dsp_slot_pipe_q[9+:3], dsp_layer_pipe_q[3*LAYER_W+:LAYER_W]}),
+      .pair_wdata    (pair_s4),
       .prb_start     (smooth_start),
       .prb_slot      (smooth_slot),
       .prb_ok        (occ_ok),

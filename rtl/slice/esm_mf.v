@@ -89,6 +89,7 @@ module esm_mf (
   localparam integer POST_STAGES = 6;
   localparam integer PART_LAST_GRAM = GRAM_CYCLES - 1;
   localparam integer ENTRY_W = 4;
+  localparam integer PART_SLOTS = 1 << LINK_PART_W;
 
   // Row and column of entry n of the upper triangle, row-major
   function integer gram_row;
@@ -378,15 +379,15 @@ module esm_mf (
     {TAG_PRB_LSB{1'b0}}
   };
 
-  // Row and column tables of the Gram lanes
-  wire [GRAM_CYCLES*ENTRY_W-1:0] gram_rows[0:LINK_LANES-1];
-  wire [GRAM_CYCLES*ENTRY_W-1:0] gram_cols[0:LINK_LANES-1];
+  // Row and column tables of the Gram lanes, one entry for every part code
+  wire [PART_SLOTS*ENTRY_W-1:0] gram_rows[0:LINK_LANES-1];
+  wire [PART_SLOTS*ENTRY_W-1:0] gram_cols[0:LINK_LANES-1];
 
   generate
     for (lane = 0; lane < LINK_LANES; lane = lane + 1) begin : g_table
-      for (part = 0; part < GRAM_CYCLES; part = part + 1) begin : g_part
-        localparam integer ROW = gram_row(part * LINK_LANES + lane);
-        localparam integer COL = gram_col(part * LINK_LANES + lane);
+      for (part = 0; part < PART_SLOTS; part = part + 1) begin : g_part
+        localparam integer ROW = (part < GRAM_CYCLES) ? gram_row(part * LINK_LANES + lane) : 0;
+        localparam integer COL = (part < GRAM_CYCLES) ? gram_col(part * LINK_LANES + lane) : 0;
         assign gram_rows[lane][part*ENTRY_W+:ENTRY_W] = ROW[ENTRY_W-1:0];
         assign gram_cols[lane][part*ENTRY_W+:ENTRY_W] = COL[ENTRY_W-1:0];
       end
@@ -401,7 +402,7 @@ module esm_mf (
   reg [POST_STAGES*LINK_PART_W-1:0] post_part_q;
   reg [POST_STAGES*TAG_W-1:0] post_tag_q;
   reg [POST_STAGES*EXP_W-1:0] post_exp_q;
-  reg [2*ANT_PER_SLICE*FFT_EXP_W-1:0] post_shift_q;
+  reg [3*ANT_PER_SLICE*FFT_EXP_W-1:0] post_shift_q;
 
   wire [LINK_PART_W-1:0] issue_part = gram_issue ? gram_part_q : {{(LINK_PART_W - 1) {1'b0}}, re_part_s1};
   wire [TAG_W-1:0] issue_tag = gram_issue ? gram_link_tag : re_tag_s1;
@@ -426,11 +427,11 @@ module esm_mf (
     post_part_q <= {post_part_q[(POST_STAGES-1)*LINK_PART_W-1:0], issue_part};
     post_tag_q <= {post_tag_q[(POST_STAGES-1)*TAG_W-1:0], issue_tag};
     post_exp_q <= {post_exp_q[(POST_STAGES-1)*EXP_W-1:0], issue_exp};
-    post_shift_q <= {post_shift_q[ANT_PER_SLICE*FFT_EXP_W-1:0], issue_shift};
+    post_shift_q <= {post_shift_q[2*ANT_PER_SLICE*FFT_EXP_W-1:0], issue_shift};
   end
 
   // Alignment shifts in the cycle the products leave the multipliers
-  wire [ANT_PER_SLICE*FFT_EXP_W-1:0] align_shift = post_shift_q[2*ANT_PER_SLICE*FFT_EXP_W-1-:ANT_PER_SLICE*FFT_EXP_W];
+  wire [ANT_PER_SLICE*FFT_EXP_W-1:0] align_shift = post_shift_q[3*ANT_PER_SLICE*FFT_EXP_W-1-:ANT_PER_SLICE*FFT_EXP_W];
 
   // ---------------------------------------------------------------------------
   // Multipliers and lane sums
@@ -443,14 +444,12 @@ module esm_mf (
       wire [ENTRY_W-1:0] row = gram_rows[lane][gram_part_q*ENTRY_W+:ENTRY_W];
       wire [ENTRY_W-1:0] col = gram_cols[lane][gram_part_q*ENTRY_W+:ENTRY_W];
       wire [LAYER_W-1:0] layer = {re_part_s1, LANE_INDEX};
-      reg signed [PROD_W-1:0] term_re_s3[0:ANT_PER_SLICE-1];
-      reg signed [PROD_W-1:0] term_im_s3[0:ANT_PER_SLICE-1];
-      reg signed [PROD_W:0] pair_re_s4[0:1];
-      reg signed [PROD_W:0] pair_im_s4[0:1];
-      reg signed [SUM_W-1:0] sum_re_s5;
-      reg signed [SUM_W-1:0] sum_im_s5;
-      reg signed [LANE_W-1:0] lane_re_s6;
-      reg signed [LANE_W-1:0] lane_im_s6;
+      reg signed [PROD_W-1:0] term_re_s5[0:ANT_PER_SLICE-1];
+      reg signed [PROD_W-1:0] term_im_s5[0:ANT_PER_SLICE-1];
+      reg signed [PROD_W:0] pair_re_s6[0:1];
+      reg signed [PROD_W:0] pair_im_s6[0:1];
+      reg signed [SUM_W-1:0] biased_re_s7;
+      reg signed [SUM_W-1:0] biased_im_s7;
 
       for (ant = 0; ant < ANT_PER_SLICE; ant = ant + 1) begin : g_ant
         localparam [1:0] ANT_INDEX = ant;
@@ -458,11 +457,17 @@ module esm_mf (
         wire [CPLX_W-1:0] gram_b = gram_h_q[{ANT_INDEX, row}*CPLX_W+:CPLX_W];
         wire [CPLX_W-1:0] re_a = re_y_s1[ant*CPLX_W+:CPLX_W];
         wire [CPLX_W-1:0] re_b = re_h[{ANT_INDEX, layer}*CPLX_W+:CPLX_W];
-        wire [CPLX_W-1:0] op_a = gram_issue ? gram_a : re_a;
-        wire [CPLX_W-1:0] op_b = gram_issue ? gram_b : re_b;
+        reg [CPLX_W-1:0] op_a_s2;
+        reg [CPLX_W-1:0] op_b_s2;
         wire signed [PROD_W-1:0] prod_re;
         wire signed [PROD_W-1:0] prod_im;
         wire [FFT_EXP_W-1:0] shift = align_shift[ant*FFT_EXP_W+:FFT_EXP_W];
+
+        // Register the operands so the multipliers start from flops
+        always @(posedge clk) begin
+          op_a_s2 <= gram_issue ? gram_a : re_a;
+          op_b_s2 <= gram_issue ? gram_b : re_b;
+        end
 
         // Form a * conj(b)
         esm_cmul2 #(
@@ -471,12 +476,12 @@ module esm_mf (
         ) u_cmul (
             .clk(clk),
             .rst_n(rst_n),
-            .in_valid(issue_valid),
+            .in_valid(post_valid_q[0]),
             .in_conj(1'b1),
-            .in_a_re(op_a[IQ_W-1:0]),
-            .in_a_im(op_a[CPLX_W-1:IQ_W]),
-            .in_b_re(op_b[IQ_W-1:0]),
-            .in_b_im(op_b[CPLX_W-1:IQ_W]),
+            .in_a_re(op_a_s2[IQ_W-1:0]),
+            .in_a_im(op_a_s2[CPLX_W-1:IQ_W]),
+            .in_b_re(op_b_s2[IQ_W-1:0]),
+            .in_b_im(op_b_s2[CPLX_W-1:IQ_W]),
             /* verilator lint_off PINCONNECTEMPTY */
             // The link valid comes from the metadata pipeline
             .out_valid(),
@@ -487,38 +492,31 @@ module esm_mf (
 
         // Align to the largest antenna exponent
         always @(posedge clk) begin
-          term_re_s3[ant] <= prod_re >>> shift;
-          term_im_s3[ant] <= prod_im >>> shift;
+          term_re_s5[ant] <= prod_re >>> shift;
+          term_im_s5[ant] <= prod_im >>> shift;
         end
       end
 
-      // Add the four antennas
+      // Add the four antennas and the rounding half
       always @(posedge clk) begin
-        pair_re_s4[0] <= term_re_s3[0] + term_re_s3[1];
-        pair_im_s4[0] <= term_im_s3[0] + term_im_s3[1];
-        pair_re_s4[1] <= term_re_s3[2] + term_re_s3[3];
-        pair_im_s4[1] <= term_im_s3[2] + term_im_s3[3];
-        sum_re_s5 <= pair_re_s4[0] + pair_re_s4[1];
-        sum_im_s5 <= pair_im_s4[0] + pair_im_s4[1];
+        pair_re_s6[0] <= term_re_s5[0] + term_re_s5[1];
+        pair_im_s6[0] <= term_im_s5[0] + term_im_s5[1];
+        pair_re_s6[1] <= term_re_s5[2] + term_re_s5[3];
+        pair_im_s6[1] <= term_im_s5[2] + term_im_s5[3];
+        biased_re_s7  <= pair_re_s6[0] + pair_re_s6[1] + $signed(ROUND_HALF);
+        biased_im_s7  <= pair_im_s6[0] + pair_im_s6[1] + $signed(ROUND_HALF);
       end
 
-      // Round to the lane width
-      wire signed [SUM_W-1:0] biased_re = sum_re_s5 + $signed(ROUND_HALF);
-      wire signed [SUM_W-1:0] biased_im = sum_im_s5 + $signed(ROUND_HALF);
+      // Round and saturate to the lane width in the link stage
       wire signed [SUM_W-LINK_SHIFT:0] round_re = {
-        biased_re[SUM_W-1], biased_re[SUM_W-1:LINK_SHIFT]
+        biased_re_s7[SUM_W-1], biased_re_s7[SUM_W-1:LINK_SHIFT]
       };
       wire signed [SUM_W-LINK_SHIFT:0] round_im = {
-        biased_im[SUM_W-1], biased_im[SUM_W-1:LINK_SHIFT]
+        biased_im_s7[SUM_W-1], biased_im_s7[SUM_W-1:LINK_SHIFT]
       };
 
-      always @(posedge clk) begin
-        lane_re_s6 <= esm_mf_sat(round_re);
-        lane_im_s6 <= esm_mf_sat(round_im);
-      end
-
-      assign lane_data[lane*2*LANE_W+LANE_RE_LSB+:LANE_W] = lane_re_s6;
-      assign lane_data[lane*2*LANE_W+LANE_IM_LSB+:LANE_W] = lane_im_s6;
+      assign lane_data[lane*2*LANE_W+LANE_RE_LSB+:LANE_W] = esm_mf_sat(round_re);
+      assign lane_data[lane*2*LANE_W+LANE_IM_LSB+:LANE_W] = esm_mf_sat(round_im);
     end
   endgenerate
 
