@@ -79,9 +79,9 @@ Ports
      - PRB, dbank and hbank of the word
    * - ``cmb_gram_lanes``, ``cmb_gram_exp``
      - in
-     - 384, 8
-     - eight int24 complex entries (entry ``j`` I at ``[48j +: 24]``, Q at
-       ``[48j+24 +: 24]``) and their exponent
+     - ``CMB_LANES_W`` (448), 8
+     - eight int28 complex entries (entry ``j`` I at ``[56j +: 28]``, Q at
+       ``[56j+28 +: 28]``) and their exponent, the largest slice exponent
    * - ``cmb_gram_incomplete``
      - in
      - 1
@@ -159,7 +159,7 @@ PRB index.
 The grid is a free-running count of cycles modulo 24, cleared by reset and
 ``reg_dp_clear``. The factor of a PRB is therefore counted 985 to 1,009
 cycles after its first Gram word (``Y - t - 45`` is 0 to 23). The unit test
-(``make test TESTS=ldl``) measured 985 to 1,007 cycles, against the
+(``make test TESTS=^ldl``) measured 985 to 1,008 cycles, against the
 specification's factor readiness budget of 2,500 cycles from the last pilot
 leaving the FFT.
 
@@ -187,8 +187,9 @@ It is brought to Gram units with eight fraction bits:
 Normalization
 ~~~~~~~~~~~~~
 
-Let ``g_i`` be the real part of the diagonal entry ``(i,i)`` and ``a_i = g_i *
-2^8 + rho8``. With ``m = max(0, max a_i)`` over the active layers (``m = 0``
+Gram entries are used at their full int28 width. Let ``g_i`` be the real part
+of the diagonal entry ``(i,i)`` and ``a_i = g_i * 2^8 + rho8``, which is below
+``2^49``. With ``m = max(0, max a_i)`` over the active layers (``m = 0``
 when the mask is empty), ``b = bitlen(m)`` and ``s = b - 24``. The block
 exponent is ``E = sat(eG - 8 + s, 8)``. Every entry of the normalized matrix
 ``Â`` is stored as an int26 complex value, the value in store units squared
@@ -279,7 +280,9 @@ exponent. ``D^-1`` is given in 1 / (store units squared), so that
      - layer mask and floored flags (never set for masked layers)
    * - 13
      - ``FAC_VALID_BIT``, ``FAC_INCOMPLETE_BIT``
-     - 1, and the OR of the incomplete flags of the 17 Gram words
+     - 1 as written (the read port clears it for a record that is not
+       valid, see Factor RAM), and the OR of the incomplete flags of the 17
+       Gram words
 
 Masked rows and columns of ``L`` are zero, so the active sub-block is
 factored exactly as if it were alone. ``evt_floor`` pulses with word 13 of a
@@ -352,19 +355,32 @@ A PRB is counted in ``ldl_ready_count`` when both its word 12 and its word 13
 are written. Part 0 of PRB 0 sets ``ldl_ready_bank`` to the tag's hbank and
 clears the count. Records of the other bank are written but not counted.
 
+The arrays are not reset, so the unit keeps a valid bit for each of the
+2 x 273 records in flops. A record's bit is set when its word 13 is written,
+which is never before its word 12. Part 0 of PRB 0 of an occasion clears all
+bits of the occasion's factor bank (the clear wins over a set in the same
+cycle), and the reset and ``reg_dp_clear`` clear all bits of both banks. The
+bit of the requested record is sampled in cycle ``t + 14``, when word 13 is
+read from the array, and ANDed into ``FAC_VALID_BIT`` of word 13 as it
+leaves in cycle ``t + 15``. A read of a record that was not written since the
+last reset, clear or start of an occasion in its bank therefore returns
+VALID = 0, and so does a read of a PRB index of 273 or more. The other words
+and bits are returned as the array holds them.
+
 While ``reg_dp_clear`` is high, the engines, the normalizer, the reciprocal
 unit and the read port stop, the grid count restarts, the ready count and
 bank go to 0, and the write queues drop one queued word per cycle until they
 are empty. Records already in the factor RAM stay there but are no longer
-counted, so a clean occasion after the clear starts from count 0.
+counted or valid, so a clean occasion after the clear starts from count 0.
 
 Verification
 ------------
 
 The unit testbench (``dv/unit/ldl``) drives Gram PRBs generated in float64
-from random and correlated channels and compares every record with
-``scipy.linalg.cholesky`` of the same regularized matrix, computed from the
-integer inputs (``D = diag(C)^2``, ``L = C / diag(C)``), or with a float64
+from random and correlated channels, quantized to int28 lanes whose peak
+mantissa is chosen per PRB between ``2^19`` and ``2^27``. It compares every
+record with ``scipy.linalg.cholesky`` of the same regularized matrix,
+computed from the integer inputs (``D = diag(C)^2``, ``L = C / diag(C)``), or with a float64
 LDL^H that applies the same floor for PRBs with a floored pivot.
 
 The tolerance follows from the rounding points above. Every stored or
@@ -406,6 +422,23 @@ and ``D^-1`` entry.
        occasions are compared.
    * - ``ldl_floor0_s4``
      - pivot floor code 0 (``F = 1``) in both descriptors, no PRB with two
-       identical users, every seventh PRB with an empty mask Matrices are chosen with every
-pivot at least four times above the floor, except for PRBs with two identical
-users, whose second pivot is at least four times below it.
+       identical users, every seventh PRB with an empty mask
+   * - ``ldl_valid_s5``
+     - 100 PRBs in bank 0, 60 in bank 1, then 40 PRBs of a new occasion in
+       bank 0, every eleventh PRB with an empty mask
+
+Matrices are chosen with every pivot at least four times above the floor,
+except for PRBs with two identical users, whose second pivot is at least four
+times below it.
+
+Every test also makes probe reads whose expected VALID bit the generator
+derives from its own plan of occasions, clears and the latency bounds above,
+and the testbench compares the bit exactly. Every test reads bank 1 before it
+is written and bank 0 after its first occasion started but before any record
+was written (VALID = 0). ``ldl_clear_s3`` reads PRB 0 of the cut occasion
+before the clear (VALID = 1) and after it (VALID = 0). ``ldl_valid_s5`` reads
+PRB 43 of bank 0 before the new occasion in bank 0 starts (VALID = 1), after
+it starts (VALID = 0, the new occasion writes PRBs 0 to 39 only), and PRB 0
+of bank 1 after that (VALID = 1). Probe reads may be delayed by up to 40
+cycles by a read in progress, and the generator accepts only probes whose
+expected bit is the same over that window.

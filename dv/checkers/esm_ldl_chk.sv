@@ -128,3 +128,73 @@ bind esm_ldl esm_ldl_chk #(
     .even_queue_full(even_queue_full),
     .odd_queue_full(odd_queue_full)
 );
+
+// Factor RAM valid bits
+module esm_ldl_fram_chk #(
+    parameter int RECORDS = 273
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic occasion_start,
+    input logic occasion_bank,
+    input logic [RECORDS-1:0] valid0_q,
+    input logic [RECORDS-1:0] valid1_q,
+    input logic set0,
+    input logic set1,
+    input logic even_write,
+    input logic even_empty,
+    input logic even_final,
+    input logic record_written
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || reg_dp_clear);
+
+  // A clear leaves no record valid
+  assert_valid_reset :
+  assert property ($fell(reg_dp_clear) |-> valid0_q == '0 && valid1_q == '0)
+  else $error("esm_ldl_fram_chk: valid bits left over after a datapath clear");
+
+  assert_occasion_clear0 :
+  assert property (occasion_start && !occasion_bank |=> valid0_q == '0)
+  else $error("esm_ldl_fram_chk: bank 0 valid bits not cleared at its occasion start");
+
+  assert_occasion_clear1 :
+  assert property (occasion_start && occasion_bank |=> valid1_q == '0)
+  else $error("esm_ldl_fram_chk: bank 1 valid bits not cleared at its occasion start");
+
+  // A bit rises only for a written record, one at a time
+  assert_valid0_rise :
+  assert property ((valid0_q & ~$past(valid0_q)) != '0 |-> $past(set0) && $onehot(valid0_q & ~$past(valid0_q)))
+  else $error("esm_ldl_fram_chk: bank 0 valid bit set without a record write");
+
+  assert_valid1_rise :
+  assert property ((valid1_q & ~$past(valid1_q)) != '0 |-> $past(set1) && $onehot(valid1_q & ~$past(valid1_q)))
+  else $error("esm_ldl_fram_chk: bank 1 valid bit set without a record write");
+
+  // Word 12 of a record is never written after its word 13
+  assert_word_order :
+  assert property (record_written |-> even_empty || !even_final || even_write)
+  else $error("esm_ldl_fram_chk: word 13 written while word 12 waits");
+
+endmodule
+
+bind esm_ldl_fram esm_ldl_fram_chk #(
+    .RECORDS(MAX_PRB)
+) u_esm_ldl_fram_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .occasion_start(occasion_start),
+    .occasion_bank(occasion_bank),
+    .valid0_q(valid0_q),
+    .valid1_q(valid1_q),
+    .set0(set0),
+    .set1(set1),
+    .even_write(even_write),
+    .even_empty(even_empty),
+    .even_final(even_head[FINAL_BIT]),
+    .record_written(record_written)
+);

@@ -44,7 +44,7 @@ module esm_ldl (
   input wire cmb_gram_valid;
   input wire [LINK_PART_W-1:0] cmb_gram_part;
   input wire [TAG_W-1:0] cmb_gram_tag;
-  input wire [LANES_W-1:0] cmb_gram_lanes;
+  input wire [CMB_LANES_W-1:0] cmb_gram_lanes;
   input wire [EXP_W-1:0] cmb_gram_exp;
   input wire cmb_gram_incomplete;
   input wire [NUM_LAYERS-1:0] cmb_gram_mask;

@@ -493,12 +493,14 @@ module esm_ldl_engine #(
   );
 
   // Carry the matrix entry to the accumulator
+  // The entry is zeroed here, a stage before the subtract, to keep the
+  // first-slot select off the add-in path.
   always @(posedge clk) begin
     matrix_s2 <= matrix_rdata[lane_s1*W_ENTRY_W+:W_ENTRY_W];
     matrix_s3 <= matrix_s2;
     matrix_s4 <= matrix_s3;
     matrix_s5 <= matrix_s4;
-    matrix_s6 <= matrix_s5;
+    matrix_s6 <= slot_first_q[4] ? matrix_s5 : {W_ENTRY_W{1'b0}};
   end
 
   // Pick the rounding shift of the product a cycle ahead
@@ -545,8 +547,8 @@ module esm_ldl_engine #(
   end
 
   // Fold the matrix entry into the first term of an accumulation
-  wire signed [31:0] matrix_re_s6 = slot_first_q[5] ? {{6{matrix_s6[25]}}, matrix_s6[25:0]} : 32'sd0;
-  wire signed [31:0] matrix_im_s6 = slot_first_q[5] ? {{6{matrix_s6[51]}}, matrix_s6[51:26]} : 32'sd0;
+  wire signed [31:0] matrix_re_s6 = {{6{matrix_s6[25]}}, matrix_s6[25:0]};
+  wire signed [31:0] matrix_im_s6 = {{6{matrix_s6[51]}}, matrix_s6[51:26]};
   wire signed [31:0] term_re_wide = {{4{term_re_s6[27]}}, term_re_s6};
   wire signed [31:0] term_im_wide = {{4{term_im_s6[27]}}, term_im_s6};
 

@@ -32,7 +32,10 @@ module esm_ldl_fram (
   localparam integer HALF_WORDS = FAC_WORDS / 2;
   localparam integer DEPTH = 2 * MAX_PRB * HALF_WORDS;
   localparam integer ADDR_W = 12;
-  localparam integer QUEUE_W = ADDR_W + 1 + 1 + 512;
+  localparam integer FINAL_BIT = FAC_WORD_W;
+  localparam integer BANK_BIT = FAC_WORD_W + 1;
+  localparam integer PRB_LSB = FAC_WORD_W + 2;
+  localparam integer QUEUE_W = ADDR_W + PRB_W + 2 + FAC_WORD_W;
   localparam [3:0] LAST_READ = 4'd13;
 
   // Record address of a bank and PRB
@@ -102,6 +105,7 @@ module esm_ldl_fram (
     push_odd_q <= wr_idx[0];
     push_data_q <= {
       record_base(wr_hbank, wr_prb) + {{(ADDR_W - 3) {1'b0}}, wr_idx[3:1]},
+      wr_prb,
       wr_hbank,
       (wr_idx == FAC_DINV_WORD[3:0]) || (wr_idx == FAC_META_WORD[3:0]),
       wr_word
@@ -164,7 +168,7 @@ module esm_ldl_fram (
       .ce(read_even || even_write),
       .we(even_write),
       .addr(read_even ? read_addr : even_head[QUEUE_W-1-:ADDR_W]),
-      .wdata(even_head[511:0]),
+      .wdata(even_head[FAC_WORD_W-1:0]),
       .rdata(even_rdata)
   );
 
@@ -176,20 +180,82 @@ module esm_ldl_fram (
       .ce(read_odd || odd_write),
       .we(odd_write),
       .addr(read_odd ? read_addr : odd_head[QUEUE_W-1-:ADDR_W]),
-      .wdata(odd_head[511:0]),
+      .wdata(odd_head[FAC_WORD_W-1:0]),
       .rdata(odd_rdata)
   );
 
+  // Keep a valid bit per record, because the arrays are not reset.
+  // Word 13 is written no earlier than word 12 of its record, so a set bit
+  // means the whole record is in the arrays.
+  reg [MAX_PRB-1:0] valid0_q;
+  reg [MAX_PRB-1:0] valid1_q;
+  wire record_written = odd_write && odd_head[FINAL_BIT];
+  wire [8:0] written_prb = odd_head[PRB_LSB+:PRB_W];
+  wire clear0 = occasion_start && !occasion_bank;
+  wire clear1 = occasion_start && occasion_bank;
+  wire set0 = record_written && !odd_head[BANK_BIT];
+  wire set1 = record_written && odd_head[BANK_BIT];
+  genvar record;
+
+  generate
+    for (record = 0; record < MAX_PRB; record = record + 1) begin : g_valid
+      localparam [8:0] RECORD_INDEX = record;
+      wire hit = (written_prb == RECORD_INDEX);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid0_q[record] <= 1'b0;
+          valid1_q[record] <= 1'b0;
+        end else if (reg_dp_clear) begin
+          valid0_q[record] <= 1'b0;
+          valid1_q[record] <= 1'b0;
+        end else begin
+          if (clear0) valid0_q[record] <= 1'b0;
+          else if (set0 && hit) valid0_q[record] <= 1'b1;
+          if (clear1) valid1_q[record] <= 1'b0;
+          else if (set1 && hit) valid1_q[record] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // Look the valid bit up in the cycle word 13 is read
+  reg read_bank_q;
+  reg [8:0] read_prb_q;
+  reg keep_valid_q;
+
+  always @(posedge clk) begin
+    if (det_fac_rd_en) begin
+      read_bank_q <= det_fac_rd_bank;
+      read_prb_q  <= det_fac_rd_prb;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_valid_q <= 1'b1;
+    end else if (read_active_q && read_count_q == LAST_READ) begin
+      keep_valid_q <= (read_prb_q < MAX_PRB[8:0]) &&
+          (read_bank_q ? valid1_q[read_prb_q] : valid0_q[read_prb_q]);
+    end else begin
+      keep_valid_q <= 1'b1;
+    end
+  end
+
+  // Clear VALID of word 13 for a record not written since the last clear
+  wire [FAC_WORD_W-1:0] read_word = out_idx_q[0] ? odd_rdata : even_rdata;
+  wire [FAC_WORD_W-1:0] valid_mask = ~({{(FAC_WORD_W - 1) {1'b0}}, !keep_valid_q} << FAC_VALID_BIT);
+
   assign ldl_fac_valid = out_valid_q;
   assign ldl_fac_idx   = out_idx_q;
-  assign ldl_fac_word  = out_idx_q[0] ? odd_rdata : even_rdata;
+  assign ldl_fac_word  = read_word & valid_mask;
 
   // Count completed records of the current bank
   reg ready_bank_q;
   reg [9:0] even_done_q;
   reg [9:0] odd_done_q;
-  wire even_final = even_write && even_head[512] && (even_head[513] == ready_bank_q);
-  wire odd_final = odd_write && odd_head[512] && (odd_head[513] == ready_bank_q);
+  wire even_final = even_write && even_head[FINAL_BIT] && (even_head[BANK_BIT] == ready_bank_q);
+  wire odd_final = odd_write && odd_head[FINAL_BIT] && (odd_head[BANK_BIT] == ready_bank_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -9,7 +9,7 @@ module esm_ldl_norm #(
     input reg_dp_clear,
     input in_valid,
     input [4:0] in_part,
-    input [383:0] in_lanes,
+    input [447:0] in_lanes,
     input [7:0] in_exp,
     input in_incomplete,
     input [15:0] in_mask,
@@ -43,8 +43,13 @@ module esm_ldl_norm #(
   localparam integer TABLE_PARTS = 32;
   localparam [47:0] RHO_MAX = {48{1'b1}};
   localparam [25:0] IDENTITY = 26'd8388608;
-  localparam signed [57:0] ENTRY_MAX = 58'sd33554431;
-  localparam signed [57:0] ENTRY_MIN = -58'sd33554432;
+  localparam integer LANE_W = 56;
+  localparam integer GRAM_W = 28;
+  // An int28 entry scaled by 2^8 and shifted left by up to 25 bits fits 62
+  // bits, so an off-diagonal entry larger than the peak still saturates
+  localparam integer WIDE_W = 62;
+  localparam signed [WIDE_W-1:0] ENTRY_MAX = 62'sd33554431;
+  localparam signed [WIDE_W-1:0] ENTRY_MIN = -62'sd33554432;
   localparam [ENGINE_W-1:0] LAST_ENGINE = ENGINES - 1;
 
   // Row and column of upper-triangle entry n
@@ -82,7 +87,7 @@ module esm_ldl_norm #(
   reg [15:0] ovr_mant_q;
   reg signed [7:0] ovr_exp_q;
   reg [23:0] floor_q;
-  reg [23:0] diag_q[0:15];
+  reg [GRAM_W-1:0] diag_q[0:15];
 
   wire first_part = in_valid && (in_part == 5'd0);
   wire last_part = in_valid && (in_part == LAST_PART);
@@ -127,7 +132,8 @@ module esm_ldl_norm #(
       localparam integer DIAG_PART = DIAG_INDEX / LANES;
       localparam integer DIAG_LANE = DIAG_INDEX % LANES;
       always @(posedge clk) begin
-        if (in_valid && in_part == DIAG_PART[4:0]) diag_q[layer] <= in_lanes[DIAG_LANE*48+:24];
+        if (in_valid && in_part == DIAG_PART[4:0])
+          diag_q[layer] <= in_lanes[DIAG_LANE*LANE_W+:GRAM_W];
       end
     end
   endgenerate
@@ -135,7 +141,7 @@ module esm_ldl_norm #(
   // Buffer the raw words, two PRBs, with the write registered off the ports
   reg raw_wen_q;
   reg [5:0] raw_waddr_q;
-  reg [383:0] raw_wdata_q;
+  reg [LANES*LANE_W-1:0] raw_wdata_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,7 +157,7 @@ module esm_ldl_norm #(
     raw_waddr_q <= (slot_q ? 6'd17 : 6'd0) + {1'b0, in_part};
     raw_wdata_q <= in_lanes;
   end
-  wire [383:0] raw_rdata;
+  wire [LANES*LANE_W-1:0] raw_rdata;
   reg proc_slot_q;
   reg [4:0] read_part_q;
   reg read_active_q;
@@ -159,7 +165,7 @@ module esm_ldl_norm #(
 
   esm_ram_1r1w #(
       .DEPTH(2 * PARTS),
-      .WIDTH(384)
+      .WIDTH(LANES * LANE_W)
   ) u_raw_ram (
       .clk  (clk),
       .ren  (read_active_q),
@@ -225,7 +231,7 @@ module esm_ldl_norm #(
   reg proc_incomplete_q;
   reg [23:0] proc_floor_q;
   reg [47:0] proc_rho8_q;
-  reg signed [23:0] proc_diag_q[0:15];
+  reg signed [GRAM_W-1:0] proc_diag_q[0:15];
   integer index;
 
   always @(posedge clk or negedge rst_n) begin
@@ -253,9 +259,9 @@ module esm_ldl_norm #(
 
   // Find the largest active diagonal
   reg [8:0] proc_valid_q;
-  reg signed [23:0] group_max_q[0:3];
+  reg signed [GRAM_W-1:0] group_max_q[0:3];
   reg [3:0] group_any_q;
-  reg signed [23:0] diag_max_q;
+  reg signed [GRAM_W-1:0] diag_max_q;
   reg diag_any_q;
   reg [48:0] peak_q;
   reg signed [6:0] shift_q;
@@ -269,9 +275,9 @@ module esm_ldl_norm #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg [24:0] floor_int_q;
 
-  reg signed [23:0] group_max[0:3];
+  reg signed [GRAM_W-1:0] group_max[0:3];
   reg [3:0] group_any;
-  reg signed [23:0] all_max;
+  reg signed [GRAM_W-1:0] all_max;
   reg all_any;
   reg signed [49:0] peak_sum;
   reg [5:0] peak_bitlen;
@@ -285,7 +291,7 @@ module esm_ldl_norm #(
 
   always @(*) begin
     for (group = 0; group < 4; group = group + 1) begin
-      group_max[group] = -24'sd8388608;
+      group_max[group] = -28'sd134217728;
       group_any[group] = 1'b0;
       for (member = 0; member < 4; member = member + 1) begin
         if (proc_mask_q[4*group+member] &&
@@ -296,7 +302,7 @@ module esm_ldl_norm #(
       end
     end
 
-    all_max = -24'sd8388608;
+    all_max = -28'sd134217728;
     all_any = 1'b0;
     for (group = 0; group < 4; group = group + 1) begin
       if (group_any_q[group] && (!all_any || group_max_q[group] > all_max)) begin
@@ -305,7 +311,7 @@ module esm_ldl_norm #(
       end
     end
 
-    peak_sum = {{18{diag_max_q[23]}}, diag_max_q, 8'd0} + {2'd0, proc_rho8_q};
+    peak_sum = {{14{diag_max_q[27]}}, diag_max_q, 8'd0} + {2'd0, proc_rho8_q};
     peak_bitlen = 6'd0;
     for (member = 0; member < 49; member = member + 1) begin
       if (peak_q[member]) peak_bitlen = member[5:0] + 6'd1;
@@ -436,25 +442,25 @@ module esm_ldl_norm #(
       wire [7:0] position = position_table[(read_part_s1*LANES+lane)*8+:8];
       wire [3:0] row = position[7:4];
       wire [3:0] column = position[3:0];
-      wire signed [23:0] raw_re = raw_rdata[lane*48+:24];
-      wire signed [23:0] raw_im = raw_rdata[lane*48+24+:24];
-      wire signed [57:0] wide_re = {{26{raw_re[23]}}, raw_re, 8'd0};
-      wire signed [57:0] wide_im = {{26{raw_im[23]}}, raw_im, 8'd0};
-      wire signed [57:0] diag_sum = wide_re + {10'd0, proc_rho8_q};
-      wire signed [57:0] diag_value = (diag_sum < 58'sd0) ? 58'sd0 : diag_sum;
+      wire signed [GRAM_W-1:0] raw_re = raw_rdata[lane*LANE_W+:GRAM_W];
+      wire signed [GRAM_W-1:0] raw_im = raw_rdata[lane*LANE_W+GRAM_W+:GRAM_W];
+      wire signed [WIDE_W-1:0] wide_re = {{26{raw_re[GRAM_W-1]}}, raw_re, 8'd0};
+      wire signed [WIDE_W-1:0] wide_im = {{26{raw_im[GRAM_W-1]}}, raw_im, 8'd0};
+      wire signed [WIDE_W-1:0] diag_sum = wide_re + {14'd0, proc_rho8_q};
+      wire signed [WIDE_W-1:0] diag_value = (diag_sum < 62'sd0) ? 62'sd0 : diag_sum;
 
       reg lane_diag_s1;
       reg lane_active_s1;
-      reg signed [57:0] value_re_s1;
-      reg signed [57:0] value_im_s1;
+      reg signed [WIDE_W-1:0] value_re_s1;
+      reg signed [WIDE_W-1:0] value_im_s1;
       reg lane_diag_s2;
       reg lane_active_s2;
-      reg signed [57:0] half_re_s2;
-      reg signed [57:0] half_im_s2;
+      reg signed [WIDE_W-1:0] half_re_s2;
+      reg signed [WIDE_W-1:0] half_im_s2;
       reg lane_diag_s3;
       reg lane_active_s3;
-      reg signed [57:0] round_re_s3;
-      reg signed [57:0] round_im_s3;
+      reg signed [WIDE_W-1:0] round_re_s3;
+      reg signed [WIDE_W-1:0] round_im_s3;
 
       // Add the regularization to the diagonal
       always @(posedge clk) begin
@@ -475,15 +481,15 @@ module esm_ldl_norm #(
       // Add one and halve
       // The low bit of each sum is dropped
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [57:0] sum_re = half_re_s2 + 58'sd1;
-      wire signed [57:0] sum_im = ~half_im_s2 + 58'sd1;
+      wire signed [WIDE_W-1:0] sum_re = half_re_s2 + 62'sd1;
+      wire signed [WIDE_W-1:0] sum_im = ~half_im_s2 + 62'sd1;
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
         lane_diag_s3   <= lane_diag_s2;
         lane_active_s3 <= lane_active_s2;
-        round_re_s3    <= {sum_re[57], sum_re[57:1]};
-        round_im_s3    <= {sum_im[57], sum_im[57:1]};
+        round_re_s3    <= {sum_re[WIDE_W-1], sum_re[WIDE_W-1:1]};
+        round_im_s3    <= {sum_im[WIDE_W-1], sum_im[WIDE_W-1:1]};
       end
 
       // Saturate and place the entry

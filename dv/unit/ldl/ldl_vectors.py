@@ -11,12 +11,16 @@ import scipy.linalg
 LAYERS = 16
 ANTENNAS = 64
 PARTS = 17
+GRAM_BITS = 28  # combined lane, int28 I and Q
+LANE_BITS = 2 * GRAM_BITS
 FLOOR_CODE = 1 << 8  # pivot floor 2^-16 of the largest diagonal
 # Factor counted 45 + grid wait (0 to 23) + 935 + 5 cycles after part 0, plus one
 # cycle while a read holds the array (unit document, Input and timing)
 LATENCY_MIN = 985
 LATENCY_MAX = 1009
 LATENCY_BUDGET = 1500
+# Cycles a probe read may wait for a read in progress
+PROBE_SLACK = 40
 
 
 def upper_entries():
@@ -62,15 +66,18 @@ def make_prb(rng, index, kind, desc, empty=False):
             gram[layer, :] = 0.3 * gram[layer, :] + 5.0
             gram[:, layer] = np.conj(gram[layer, :])
             gram[layer, layer] = 7.0
-    scale_exp = int(rng.integers(10, 30))
+    # The peak of the combined lanes: mostly in the top bits of int28, where the
+    # sum of sixteen int24 slices lands, sometimes below one slice's range
+    top = int(rng.choice([27, 27, 27, 26, 25, 24, 22, 19]))
     peak = max(np.max(np.abs(gram.real)), np.max(np.abs(gram.imag)))
-    exponent = int(np.ceil(np.log2(peak / (2 ** 23 - 2)))) if peak > 0 else 0
+    exponent = int(np.ceil(np.log2(peak / (2 ** top - 2)))) if peak > 0 else 0
     exponent = max(min(exponent, 100), -100)
+    limit = 2 ** (GRAM_BITS - 1)
     g_int = {}
     for (r, c) in upper_entries():
-        value = gram[r, c] * 2.0 ** (scale_exp - scale_exp)
-        re = int(np.clip(np.round(value.real / 2.0 ** exponent), -2 ** 23, 2 ** 23 - 1))
-        im = int(np.clip(np.round(value.imag / 2.0 ** exponent), -2 ** 23, 2 ** 23 - 1))
+        value = gram[r, c]
+        re = int(np.clip(np.round(value.real / 2.0 ** exponent), -limit, limit - 1))
+        im = int(np.clip(np.round(value.imag / 2.0 ** exponent), -limit, limit - 1))
         g_int[(r, c)] = (re, im)
     dbank = int(rng.integers(0, 2))
     count = int(rng.integers(1, 65)) if rng.random() > 0.05 else 0
@@ -151,7 +158,10 @@ def cmd_gen(args):
     plan.append((0, args.prbs, "back", False))
     if args.second:
         plan.append((1, args.second, "gaps", False))
-    for hbank, count, spacing, cut in plan:
+    if args.again:
+        # A later occasion that writes bank 0 again over fewer PRBs
+        plan.append((0, args.again, "gaps", False))
+    for occasion, (hbank, count, spacing, cut) in enumerate(plan):
         for index in range(count):
             roll = rng.random()
             kind = "random" if roll < 0.6 else ("correlated" if roll < 0.9 else "identical")
@@ -178,6 +188,7 @@ def cmd_gen(args):
             prb["hbank"] = hbank
             prb["prb"] = index
             prb["cut"] = cut
+            prb["occasion"] = occasion
             prbs.append(prb)
             times.append(time)
             time += 24 if spacing == "back" else int(rng.integers(24, 70))
@@ -185,10 +196,18 @@ def cmd_gen(args):
             # Clear while the engines still hold the occasion, after its last Gram word
             clear_cycle = time - 24 + PARTS + 3
             time = clear_cycle + 16 + 40
+        elif any(later[0] == hbank for later in plan[occasion + 1:]):
+            # Leave the reader time to finish the bank before it is written again
+            time += 2500 + 8 * count
         else:
             time += 1400
     with open(os.path.join(args.out, "clear.txt"), "w") as handle:
         handle.write(f"{clear_cycle}\n")
+    probes = plan_probes(prbs, times, clear_cycle)
+    with open(os.path.join(args.out, "probes.txt"), "w") as handle:
+        handle.write(f"{len(probes)}\n")
+        for probe in probes:
+            handle.write("%d %d %d %d\n" % probe)
     with open(os.path.join(args.out, "desc.txt"), "w") as handle:
         for d in desc:
             handle.write(f"{d['ovr_en']} {d['scale']} {d['ovr_mant']} {d['ovr_exp'] & 0xff} {d['floor']}\n")
@@ -202,15 +221,73 @@ def cmd_gen(args):
                 word = 0
                 for lane in range(8):
                     re, im = prb["g"][entries[8 * part + lane]]
-                    word |= ((re & 0xffffff) | ((im & 0xffffff) << 24)) << (48 * lane)
-                handle.write(f"{prb['incomplete'][part]} {word:096x}\n")
+                    mask = (1 << GRAM_BITS) - 1
+                    word |= ((re & mask) | ((im & mask) << GRAM_BITS)) << (LANE_BITS * lane)
+                handle.write(f"{prb['incomplete'][part]} {word:0{8 * LANE_BITS // 4}x}\n")
     kinds = {k: sum(1 for p in prbs if p["kind"] == k) for k in ("random", "correlated", "identical")}
     empties = sum(1 for p in prbs if not p["mask"])
     print(f"ldl_vectors: {len(prbs)} PRBs ({kinds}, {empties} with an empty mask), pivot floor code {args.floor}, "
           f"run of {time} cycles, written to {args.out}")
     if clear_cycle >= 0:
         print(f"ldl_vectors: datapath clear at cycle {clear_cycle} cuts the first {args.cut} PRBs")
+    for cycle, bank, index, expected in probes:
+        print(f"ldl_vectors: probe read at cycle {cycle} of bank {bank} PRB {index} expects VALID {expected}")
     np.save(os.path.join(args.out, "plan.npy"), np.array([prbs, times, desc], dtype=object), allow_pickle=True)
+
+
+def occasion_starts(prbs, times):
+    starts = {}
+    for prb, start in zip(prbs, times):
+        starts.setdefault(prb["occasion"], (prb["hbank"], start))
+    return starts
+
+
+def valid_at(prbs, times, clear_cycle, cycle, bank, index):
+    """VALID of a record read at cycle: written by the latest occasion of the
+    bank, with no datapath clear since that occasion began."""
+    starts = occasion_starts(prbs, times)
+    latest = [o for o, (b, t) in starts.items() if b == bank and t <= cycle]
+    if not latest:
+        return 0, False
+    occasion = max(latest)
+    if 0 <= clear_cycle and starts[occasion][1] <= clear_cycle <= cycle:
+        return 0, False
+    for prb, start in zip(prbs, times):
+        if prb["occasion"] == occasion and prb["prb"] == index:
+            # Unsure while the record may be on its way into the arrays
+            unsure = start + LATENCY_MIN - 10 <= cycle <= start + LATENCY_MAX + 10
+            return int(cycle > start + LATENCY_MAX), unsure
+    return 0, False
+
+
+def plan_probes(prbs, times, clear_cycle):
+    """Reads of records whose VALID bit is known from the plan alone."""
+    candidates = [(1, 1, 5), (30, 0, 0)]
+    if clear_cycle >= 0:
+        # PRB 0 of the cut occasion was written before the clear
+        if times[0] + LATENCY_MAX + 20 >= clear_cycle:
+            raise SystemExit("ldl_vectors: the clear comes before the first record is written")
+        candidates.append((clear_cycle - 100, 0, 0))
+        candidates.append((clear_cycle + 18, 0, 0))
+    starts = occasion_starts(prbs, times)
+    for occasion, (bank, start) in sorted(starts.items()):
+        earlier = [o for o, (b, t) in starts.items() if b == bank and o < occasion]
+        if not earlier:
+            continue
+        # A record of the earlier occasion that the new one does not write
+        count = sum(1 for p in prbs if p["occasion"] == occasion)
+        index = count + 3
+        candidates.append((start - 200, bank, index))
+        candidates.append((start + 30, bank, index))
+        candidates.append((start + 60, 1 - bank, 0))
+    probes = []
+    for cycle, bank, index in candidates:
+        expected, unsure = valid_at(prbs, times, clear_cycle, cycle, bank, index)
+        late, unsure_late = valid_at(prbs, times, clear_cycle, cycle + PROBE_SLACK + 16, bank, index)
+        if unsure or unsure_late or late != expected:
+            raise SystemExit(f"ldl_vectors: probe of bank {bank} PRB {index} at cycle {cycle} is not decided")
+        probes.append((cycle, bank, index, expected))
+    return sorted(probes)
 
 
 def signed(value, bits):
@@ -222,10 +299,13 @@ def cmd_check(args):
     prbs, times, desc = np.load(os.path.join(args.out, "plan.npy"), allow_pickle=True)
     failures = []
     records = {}
+    starts = occasion_starts(prbs, times)
     with open(os.path.join(args.out, "records.txt")) as handle:
         for line in handle:
-            bank, prb, idx, word = line.split()
-            records.setdefault((int(bank), int(prb)), {})[int(idx)] = int(word, 16)
+            cycle, bank, prb, idx, word = line.split()
+            # A read belongs to the latest occasion of its bank
+            occasion = max(o for o, (b, t) in starts.items() if b == int(bank) and t <= int(cycle))
+            records.setdefault((occasion, int(bank), int(prb)), {})[int(idx)] = int(word, 16)
     with open(os.path.join(args.out, "clear.txt")) as handle:
         clear_cycle = int(handle.read().split()[0])
     # Ready events after the last datapath clear, which the testbench marks with bank -1
@@ -241,6 +321,15 @@ def cmd_check(args):
             ready.setdefault(bank, []).append((cycle, count))
     if clears != (1 if clear_cycle >= 0 else 0):
         failures.append(f"{clears} datapath clears seen by the testbench")
+    # Probe reads: the testbench compares VALID, here every probe must have run
+    expected_probes = sum(1 for _ in open(os.path.join(args.out, "probes.txt"))) - 1
+    with open(os.path.join(args.out, "probe_log.txt")) as handle:
+        probe_lines = [line.split() for line in handle]
+    if len(probe_lines) != expected_probes:
+        failures.append(f"{len(probe_lines)} probe reads of {expected_probes}")
+    for cycle, bank, index, expected, seen in probe_lines:
+        if expected != seen:
+            failures.append(f"probe at cycle {cycle} of bank {bank} PRB {index}: VALID {seen}, expected {expected}")
     floor_events = 0
     with open(os.path.join(args.out, "floor.txt")) as handle:
         floor_events = sum(1 for line in handle if int(line) > clear_cycle)
@@ -250,8 +339,8 @@ def cmd_check(args):
     latencies = []
     kept = [(p, t) for p, t in zip(prbs, times) if not p["cut"]]
     for prb, start in kept:
-        key = (prb["hbank"], prb["prb"])
-        name = f"bank {key[0]} PRB {key[1]}"
+        key = (prb["occasion"], prb["hbank"], prb["prb"])
+        name = f"bank {key[1]} PRB {key[2]} of occasion {key[0]}"
         if key not in records or len(records[key]) != 14:
             failures.append(f"{name}: record not read back")
             continue
@@ -333,29 +422,39 @@ def cmd_check(args):
         exp_lo = int(np.floor(np.log2(maxdiag))) - 24
         if not exp_lo - 1 <= block_exp <= exp_lo + 1:
             failures.append(f"{name}: block exponent {block_exp}, largest diagonal 2^{np.log2(maxdiag):.2f}")
-    # Ready count: in order, every PRB once, within the budget
+    # Ready count: in order, every PRB once, within the budget. A count of 0
+    # starts the next occasion of the bank.
     for bank in (0, 1):
-        events = ready.get(bank, [])
-        counts = [c for _, c in events]
-        if counts != sorted(counts):
-            failures.append(f"bank {bank}: ready count not monotonic")
-        for cycle, count in events:
+        segments = [[]]
+        for cycle, count in ready.get(bank, []):
             if count == 0:
-                continue
-            prb_index = count - 1
-            match = [t for p, t in kept if p["hbank"] == bank and p["prb"] == prb_index]
-            if match:
-                latency = cycle - match[0]
-                latencies.append(latency)
-                if not LATENCY_MIN <= latency <= LATENCY_MAX or latency > LATENCY_BUDGET:
-                    failures.append(f"bank {bank} PRB {prb_index}: ready after {latency} cycles")
-        total = sum(1 for p, _ in kept if p["hbank"] == bank)
-        final = counts[-1] if counts else 0
-        if final != total:
-            failures.append(f"bank {bank}: final ready count {final}, expected {total}")
+                segments.append([])
+            else:
+                segments[-1].append((cycle, count))
+        segments = [segment for segment in segments if segment]
+        occasions = sorted({p["occasion"] for p, _ in kept if p["hbank"] == bank})
+        if len(segments) != len(occasions):
+            failures.append(f"bank {bank}: {len(segments)} counted occasions, expected {len(occasions)}")
+            continue
+        for occasion, events in zip(occasions, segments):
+            counts = [c for _, c in events]
+            if counts != sorted(counts):
+                failures.append(f"bank {bank}: ready count not monotonic")
+            for cycle, count in events:
+                prb_index = count - 1
+                match = [t for p, t in kept if p["occasion"] == occasion and p["prb"] == prb_index]
+                if match:
+                    latency = cycle - match[0]
+                    latencies.append(latency)
+                    if not LATENCY_MIN <= latency <= LATENCY_MAX or latency > LATENCY_BUDGET:
+                        failures.append(f"bank {bank} PRB {prb_index}: ready after {latency} cycles")
+            total = sum(1 for p, _ in kept if p["occasion"] == occasion)
+            if counts[-1] != total:
+                failures.append(f"bank {bank}: final ready count {counts[-1]}, expected {total}")
     expected_floor_events = sum(1 for prb, _ in kept if prb["kind"] == "identical" and prb["mask"])
     if floor_events != floored_prbs:
         failures.append(f"{floor_events} floor events for {floored_prbs} floored records")
+    print(f"ldl_check: {len(probe_lines)} probe reads of the VALID bit")
     print(f"ldl_check: {len(kept)} PRBs checked ({len(prbs) - len(kept)} cut by a clear), {floored_prbs} floored ({expected_floor_events} with identical users), "
           f"worst error over tolerance: D^-1 {worst['dinv']:.3f}, L {worst['l']:.3f}")
     if condition:
@@ -384,6 +483,7 @@ def main():
     parser.add_argument("--empty-every", type=int, default=0, help="every Nth PRB has an empty mask")
     parser.add_argument("--no-identical", action="store_true", help="no PRB with two identical users")
     parser.add_argument("--cut", type=int, default=0, help="PRBs of an occasion cut by a datapath clear")
+    parser.add_argument("--again", type=int, default=0, help="PRBs of a last occasion that writes bank 0 again")
     args = parser.parse_args()
     if args.command == "gen":
         cmd_gen(args)

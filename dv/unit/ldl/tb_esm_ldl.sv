@@ -14,6 +14,7 @@ module tb_esm_ldl;
   localparam integer PARTS_TOTAL = 17;
   localparam integer WATCHDOG_SLACK = 20000;
   localparam integer CLEAR_CYCLES = 16;
+  localparam integer PROBE_SLACK = 40;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -23,7 +24,7 @@ module tb_esm_ldl;
   logic cmb_gram_valid = 1'b0;
   logic [LINK_PART_W-1:0] cmb_gram_part = '0;
   logic [TAG_W-1:0] cmb_gram_tag = '0;
-  logic [LANES_W-1:0] cmb_gram_lanes = '0;
+  logic [CMB_LANES_W-1:0] cmb_gram_lanes = '0;
   logic [EXP_W-1:0] cmb_gram_exp = '0;
   logic cmb_gram_incomplete = 1'b0;
   logic [NUM_LAYERS-1:0] cmb_gram_mask = '0;
@@ -81,7 +82,7 @@ module tb_esm_ldl;
     int noise_exp;
     int count;
     bit incomplete[PARTS_TOTAL];
-    bit [LANES_W-1:0] lanes[PARTS_TOTAL];
+    bit [CMB_LANES_W-1:0] lanes[PARTS_TOTAL];
   endclass
 
 
@@ -96,6 +97,13 @@ module tb_esm_ldl;
   int record_file;
   int ready_file;
   int floor_file;
+  int probe_file;
+
+  // Reads of records whose VALID bit the generator knows from its plan
+  int probe_cycle[$];
+  int probe_bank[$];
+  int probe_prb[$];
+  int probe_valid[$];
 
   task automatic fail(input string text);
     errors++;
@@ -105,7 +113,7 @@ module tb_esm_ldl;
   task automatic read_inputs();
     int handle;
     int count;
-    int values[9];
+    int values [9];
     int ovr_en, scale, ovr_mant, ovr_exp, pivot_floor;
     handle = $fopen({dir, "/desc.txt"}, "r");
     if (handle == 0) $fatal(1, "tb_esm_ldl: cannot open %s/desc.txt", dir);
@@ -125,13 +133,35 @@ module tb_esm_ldl;
     if (handle == 0) $fatal(1, "tb_esm_ldl: cannot open %s/clear.txt", dir);
     void'($fscanf(handle, "%d", clear_cycle));
     $fclose(handle);
+    handle = $fopen({dir, "/probes.txt"}, "r");
+    if (handle == 0) $fatal(1, "tb_esm_ldl: cannot open %s/probes.txt", dir);
+    void'($fscanf(handle, "%d", count));
+    for (int index = 0; index < count; index++) begin
+      void'($fscanf(handle, "%d %d %d %d", values[0], values[1], values[2], values[3]));
+      probe_cycle.push_back(values[0]);
+      probe_bank.push_back(values[1]);
+      probe_prb.push_back(values[2]);
+      probe_valid.push_back(values[3]);
+    end
+    $fclose(handle);
     handle = $fopen({dir, "/gram.txt"}, "r");
     if (handle == 0) $fatal(1, "tb_esm_ldl: cannot open %s/gram.txt", dir);
     void'($fscanf(handle, "%d %d", count, run_cycles));
     for (int index = 0; index < count; index++) begin
       gram_prb item = new();
-      void'($fscanf(handle, "%d %d %d %d %d %d %d %d %d", values[0], values[1], values[2], values[3],
-                    values[4], values[5], values[6], values[7], values[8]));
+      void'($fscanf(
+          handle,
+          "%d %d %d %d %d %d %d %d %d",
+          values[0],
+          values[1],
+          values[2],
+          values[3],
+          values[4],
+          values[5],
+          values[6],
+          values[7],
+          values[8]
+      ));
       item.start = values[0];
       item.prb = values[1];
       item.hbank = values[2];
@@ -150,8 +180,8 @@ module tb_esm_ldl;
     end
     $fclose(handle);
     foreach (prbs[index]) if (prbs[index].start > clear_cycle) reads_expected++;
-    $display("tb_esm_ldl: %0d PRBs over %0d cycles from %s, %0d to read back", prbs.size(), run_cycles, dir,
-             reads_expected);
+    $display("tb_esm_ldl: %0d PRBs over %0d cycles from %s, %0d to read back", prbs.size(),
+             run_cycles, dir, reads_expected);
     if (clear_cycle >= 0) $display("tb_esm_ldl: datapath clear at cycle %0d", clear_cycle);
   endtask
 
@@ -178,9 +208,10 @@ module tb_esm_ldl;
         @(posedge clk);
       end
       cmb_gram_valid <= 1'b0;
-      cmb_gram_part <= 'x;
+      cmb_gram_part  <= 'x;
       cmb_gram_lanes <= 'x;
-      if (index % 50 == 0) $display("tb_esm_ldl: cycle %0d, PRB %0d of bank %0d sent", cycle, item.prb, item.hbank);
+      if (index % 50 == 0)
+        $display("tb_esm_ldl: cycle %0d, PRB %0d of bank %0d sent", cycle, item.prb, item.hbank);
     end
   endtask
 
@@ -204,23 +235,27 @@ module tb_esm_ldl;
         ready_queue_bank.delete();
         ready_queue_prb.delete();
       end
-      last_bank = -1;
+      last_bank  = -1;
       last_count = '{0, 0};
     end else if (rst_n) begin
       if (last_bank < 0) begin
         // The clear leaves bank 0 with nothing ready
-        if (ldl_ready_count !== '0 || ldl_ready_bank !== 1'b0) fail("ready count or bank not cleared");
+        if (ldl_ready_count !== '0 || ldl_ready_bank !== 1'b0)
+          fail("ready count or bank not cleared");
         last_bank = 0;
       end
-      if (^{ldl_ready_count, ldl_ready_bank, ldl_fac_valid, evt_floor} === 1'bx) fail("unknown value on a control output");
+      if (^{ldl_ready_count, ldl_ready_bank, ldl_fac_valid, evt_floor} === 1'bx)
+        fail("unknown value on a control output");
       if (evt_floor) $fdisplay(floor_file, "%0d", cycle);
       if (int'(ldl_ready_bank) != last_bank || int'(ldl_ready_count) != last_count[ldl_ready_bank]) begin
         int bank;
         int count;
         bank  = int'(ldl_ready_bank);
         count = int'(ldl_ready_count);
-        if (count > last_count[bank] + 1 && bank == last_bank) fail($sformatf("ready count jumped to %0d", count));
-        if (bank == last_bank && count < last_count[bank]) fail("ready count went down within an occasion");
+        if (count > last_count[bank] + 1 && bank == last_bank)
+          fail($sformatf("ready count jumped to %0d", count));
+        if (bank == last_bank && count < last_count[bank])
+          fail("ready count went down within an occasion");
         $fdisplay(ready_file, "%0d %0d %0d", cycle, bank, count);
         if (count > 0) begin
           ready_queue_bank.push_back(bank);
@@ -232,39 +267,88 @@ module tb_esm_ldl;
     end
   end
 
+  // Read one record and return its words
+  task automatic read_record(input int bank, input int prb,
+                             output logic [FAC_WORD_W-1:0] words[FAC_WORDS]);
+    det_fac_rd_en   <= 1'b1;
+    det_fac_rd_bank <= bank[0];
+    det_fac_rd_prb  <= prb[PRB_W-1:0];
+    @(posedge clk);
+    det_fac_rd_en   <= 1'b0;
+    det_fac_rd_bank <= 1'bx;
+    det_fac_rd_prb  <= 'x;
+    // Words leave on FAC_RD_LAT and the following cycles, exactly
+    for (int wait_cycle = 1; wait_cycle < FAC_RD_LAT; wait_cycle++) begin
+      @(negedge clk);
+      if (ldl_fac_valid) fail("factor word before the read latency");
+    end
+    for (int word = 0; word < FAC_WORDS; word++) begin
+      @(negedge clk);
+      if (!ldl_fac_valid || ldl_fac_idx != word[FAC_WORD_IDX_W-1:0]) begin
+        fail($sformatf(
+             "read of bank %0d PRB %0d: word %0d missing (valid %b idx %0d)",
+             bank,
+             prb,
+             word,
+             ldl_fac_valid,
+             ldl_fac_idx
+             ));
+      end
+      words[word] = ldl_fac_word;
+    end
+    @(negedge clk);
+    if (ldl_fac_valid) fail("factor word after the record");
+    @(posedge clk);
+  endtask
+
   task automatic reader();
+    logic [FAC_WORD_W-1:0] words[FAC_WORDS];
     forever begin
       int bank;
       int prb;
-      while (ready_queue_prb.size() == 0 || cycle < next_read || near_clear()) @(posedge clk);
+      int start;
+      while (cycle < next_read || near_clear() ||
+             (ready_queue_prb.size() == 0 && (probe_cycle.size() == 0 || cycle < probe_cycle[0])))
+      @(posedge clk);
       next_read = cycle + PRB_PERIOD + $urandom_range(0, 3) * $urandom_range(0, 4);
-      bank = ready_queue_bank.pop_front();
-      prb = ready_queue_prb.pop_front();
-      det_fac_rd_en <= 1'b1;
-      det_fac_rd_bank <= bank[0];
-      det_fac_rd_prb <= prb[PRB_W-1:0];
-      @(posedge clk);
-      det_fac_rd_en <= 1'b0;
-      det_fac_rd_bank <= 1'bx;
-      det_fac_rd_prb <= 'x;
-      // Words leave on FAC_RD_LAT and the following cycles, exactly
-      for (int wait_cycle = 1; wait_cycle < FAC_RD_LAT; wait_cycle++) begin
-        @(negedge clk);
-        if (ldl_fac_valid) fail("factor word before the read latency");
-      end
-      for (int word = 0; word < FAC_WORDS; word++) begin
-        @(negedge clk);
-        if (!ldl_fac_valid || ldl_fac_idx != word[FAC_WORD_IDX_W-1:0]) begin
-          fail($sformatf("read of bank %0d PRB %0d: word %0d missing (valid %b idx %0d)", bank, prb, word,
-                         ldl_fac_valid, ldl_fac_idx));
+      start = cycle;
+      if (probe_cycle.size() != 0 && cycle >= probe_cycle[0]) begin
+        // Probe the VALID bit; the record words themselves are not compared
+        int expected;
+        int due;
+        due = probe_cycle.pop_front();
+        bank = probe_bank.pop_front();
+        prb = probe_prb.pop_front();
+        expected = probe_valid.pop_front();
+        if (start > due + PROBE_SLACK)
+          fail($sformatf("probe read due at cycle %0d issued at %0d", due, start));
+        read_record(bank, prb, words);
+        if (^words[FAC_META_WORD][FAC_VALID_BIT] === 1'bx) fail("unknown VALID bit");
+        if (int'(words[FAC_META_WORD][FAC_VALID_BIT]) != expected) begin
+          fail($sformatf(
+               "probe at cycle %0d of bank %0d PRB %0d: VALID %b, expected %0d",
+               start,
+               bank,
+               prb,
+               words[FAC_META_WORD][FAC_VALID_BIT],
+               expected
+               ));
         end
-        if (^ldl_fac_word === 1'bx) fail($sformatf("read of PRB %0d: unknown bits in word %0d", prb, word));
-        $fdisplay(record_file, "%0d %0d %0d %0128h", bank, prb, word, ldl_fac_word);
+        $display("tb_esm_ldl: cycle %0d, probe of bank %0d PRB %0d reads VALID %b (expected %0d)",
+                 start, bank, prb, words[FAC_META_WORD][FAC_VALID_BIT], expected);
+        $fdisplay(probe_file, "%0d %0d %0d %0d %0d", start, bank, prb, expected,
+                  words[FAC_META_WORD][FAC_VALID_BIT]);
+      end else begin
+        bank = ready_queue_bank.pop_front();
+        prb  = ready_queue_prb.pop_front();
+        read_record(bank, prb, words);
+        for (int word = 0; word < FAC_WORDS; word++) begin
+          if (^words[word] === 1'bx)
+            fail($sformatf("read of PRB %0d: unknown bits in word %0d", prb, word));
+          $fdisplay(record_file, "%0d %0d %0d %0d %0128h", start, bank, prb, word, words[word]);
+        end
+        if (cycle > clear_cycle + CLEAR_CYCLES) records_read++;
       end
-      @(negedge clk);
-      if (ldl_fac_valid) fail("factor word after the record");
-      @(posedge clk);
-      if (cycle > clear_cycle + CLEAR_CYCLES) records_read++;
     end
   endtask
 
@@ -288,8 +372,9 @@ module tb_esm_ldl;
     if (!$value$plusargs("DIR=%s", dir)) $fatal(1, "tb_esm_ldl: +DIR is required");
     read_inputs();
     record_file = $fopen({dir, "/records.txt"}, "w");
-    ready_file = $fopen({dir, "/ready.txt"}, "w");
-    floor_file = $fopen({dir, "/floor.txt"}, "w");
+    ready_file  = $fopen({dir, "/ready.txt"}, "w");
+    floor_file  = $fopen({dir, "/floor.txt"}, "w");
+    probe_file  = $fopen({dir, "/probe_log.txt"}, "w");
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     fork
@@ -297,10 +382,16 @@ module tb_esm_ldl;
       reader();
       clear_pulse();
     join_none
-    while (cycle < run_cycles || ready_queue_prb.size() != 0 || records_read < reads_expected) begin
+    while (cycle < run_cycles || ready_queue_prb.size() != 0 || records_read < reads_expected ||
+           probe_cycle.size() != 0) begin
       @(posedge clk);
       if (cycle > run_cycles + WATCHDOG_SLACK) begin
-        fail($sformatf("watchdog: %0d of %0d records read", records_read, reads_expected));
+        fail($sformatf(
+             "watchdog: %0d of %0d records read, %0d probes left",
+             records_read,
+             reads_expected,
+             probe_cycle.size()
+             ));
         break;
       end
     end
@@ -308,6 +399,7 @@ module tb_esm_ldl;
     $fclose(record_file);
     $fclose(ready_file);
     $fclose(floor_file);
+    $fclose(probe_file);
     if (errors == 0) $display("tb_esm_ldl: PASS structural checks, %0d records read", records_read);
     else $display("tb_esm_ldl: FAIL, %0d errors", errors);
     $finish;
