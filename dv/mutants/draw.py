@@ -9,7 +9,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\tstatus\n"
+HEADER = ("# Deliberate test bugs: each row is a one-line fault that make mutants applies to a copy of the tree, "
+          "never to the product, to show that its test fails.\n")
+HEADER += "id\tunit\tfile\tline\tkind\told\tnew\ttest\tstatus\n"
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -44,7 +46,13 @@ UNITS = {
     "det": ("rtl/core/esm_det", "det_random_s1"),
 }
 
-SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|input\b|output\b|wire\b|reg\b|localparam\b|parameter\b|genvar\b|\.|\)|\();?")
+SKIP = re.compile(r"^\s*(//|`|for\b|end\b|module\b|endmodule|input\b|output\b|wire\b|reg\b|localparam\b|parameter\b|genvar\b|\.|\)|\();?")
+
+
+# Constant assignments (reset values, defaults) and reset conditions make faults that say
+# little about the tests, so they are not drawn
+RESET = re.compile(r"^\s*if \(!rst_n\)")
+CONSTANT = re.compile(r"^\s*[\w\[\]:+*.]+\s*<?=\s*(\{+[^,]*\{1'b[01]\}\}+|\d*'[bdh][0-9a-fA-F_]+|1'b[01]);\s*$")
 
 
 def unit_files(prefix):
@@ -59,7 +67,7 @@ def candidates():
     for unit, (prefix, test) in UNITS.items():
         for path in unit_files(prefix):
             for number, text in enumerate(path.read_text().splitlines(), 1):
-                if SKIP.match(text) or not text.strip():
+                if SKIP.match(text) or RESET.match(text) or CONSTANT.match(text) or not text.strip():
                     continue
                 for kind, pattern, replacement in OPERATORS:
                     if re.search(pattern, text):
@@ -68,10 +76,23 @@ def candidates():
     return rows
 
 
+CONTROL_NAME = re.compile(r"valid|ready|state|count|first|last|busy|pending|flag|enable|_en\b|bank|ptr|pointer|"
+                          r"wait|open|active|done|credit|phase|slot|sym|prb|part|region|kind|sel|drop|event|evt_|"
+                          r"status|irq|commit|swap|clear|quiet|flush|tag|mask|window|grant|req")
+
+
+def kind_of(text):
+    # A line is control when it decides (condition) or sets a control register
+    target = text.split("<=")[0] if "<=" in text else text.split("=")[0]
+    if re.search(r"\bif \(|\?|==|!=|&&|\|\|", text) or CONTROL_NAME.search(target):
+        return "control"
+    return "data"
+
+
 def fault(text):
     for kind, pattern, replacement in OPERATORS:
         if re.search(pattern, text):
-            return kind, re.sub(pattern, replacement, text, count=1)
+            return kind_of(text), re.sub(pattern, replacement, text, count=1)
     return None, None
 
 
@@ -81,7 +102,8 @@ def main():
     parser.add_argument("--seed", default="estragon")
     arguments = parser.parse_args()
 
-    existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
+    existing = [line for line in TABLE.read_text().splitlines()[1:] if not line.startswith("#")] \
+        if TABLE.exists() else []
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in existing}
     pool = [row for row in candidates() if tuple(row.split("\t")[1:3]) not in taken]
     seed_file = ROOT / "build" / "mutants" / "seed"

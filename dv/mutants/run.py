@@ -73,7 +73,7 @@ def main():
     parser.add_argument("--timeout", type=float, default=1200.0)
     arguments = parser.parse_args()
 
-    lines = TABLE.read_text().splitlines()
+    lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
     names = lines[0].split("\t")
     rows = [dict(zip(names, line.split("\t"))) for line in lines[1:] if line.strip()]
     enabled = set(ENABLED.read_text().split()) if ENABLED.exists() else set()
