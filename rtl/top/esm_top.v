@@ -303,13 +303,13 @@ module esm_top (
   wire cmb_re_valid;
   wire [LINK_PART_W-1:0] cmb_re_part;
   wire [TAG_W-1:0] cmb_re_tag;
-  wire [LANES_W-1:0] cmb_re_lanes;
+  wire [CMB_LANES_W-1:0] cmb_re_lanes;
   wire [EXP_W-1:0] cmb_re_exp;
   wire cmb_re_incomplete;
   wire cmb_gram_valid;
   wire [LINK_PART_W-1:0] cmb_gram_part;
   wire [TAG_W-1:0] cmb_gram_tag;
-  wire [LANES_W-1:0] cmb_gram_lanes;
+  wire [CMB_LANES_W-1:0] cmb_gram_lanes;
   wire [EXP_W-1:0] cmb_gram_exp;
   wire cmb_gram_incomplete;
   wire [NUM_LAYERS-1:0] cmb_gram_mask;
