@@ -102,8 +102,9 @@ def main():
     parser.add_argument("--seed", default="estragon")
     arguments = parser.parse_args()
 
-    existing = [line for line in TABLE.read_text().splitlines()[1:] if not line.startswith("#")] \
+    table_lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")] \
         if TABLE.exists() else []
+    existing = table_lines[1:]
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in existing}
     pool = [row for row in candidates() if tuple(row.split("\t")[1:3]) not in taken]
     seed_file = ROOT / "build" / "mutants" / "seed"
