@@ -14,12 +14,3 @@ run.
    * - Item
      - Kind
      - Reason
-   * - ``model_accuracy_cond1000_20``
-     - failing test
-     - The bit-true model at condition number 1,000 and 20 dB SNR reaches
-       -39.7 dB on its worst layer against the 40 dB target. The combining
-       tree truncates with ``floor_shift`` and drops one bit per level, which
-       leaves about 19 significant bits in the combined Gram.
-   * - ``model_accuracy_cond1000_35``
-     - failing test
-     - Same cause at 35 dB SNR, -37.8 dB on the worst layer.

@@ -327,30 +327,45 @@ def mf_gram(h_re, h_im, h_exp):
 
 # Combining network
 def comb_node(a, b):
-    """One tree node on (re, im, exp) words. Exponents broadcast against the last axis of the lanes."""
+    """One lane node on (re, im, exp) words. Exponents broadcast against the last axis of the lanes.
+
+    The output takes the larger exponent, and the other input is brought to it with an exact
+    round_shift. The mantissa grows by one bit instead of the exponent.
+    """
     a_re, a_im, a_exp = a
     b_re, b_im, b_exp = b
     a_exp, b_exp = fixed.as_int(a_exp), fixed.as_int(b_exp)
-    e = np.maximum(a_exp, b_exp) + 1
-    m_re = floor_shift(a_re, e - a_exp) + floor_shift(b_re, e - b_exp)
-    m_im = floor_shift(a_im, e - a_exp) + floor_shift(b_im, e - b_exp)
-    both_empty = (a_exp == EXP_EMPTY) & (b_exp == EXP_EMPTY)
-    exp = np.where(both_empty, EXP_EMPTY, np.minimum(e, 127))
-    return m_re, m_im, exp
+    e = np.maximum(a_exp, b_exp)
+    m_re = round_shift(a_re, e - a_exp) + round_shift(b_re, e - b_exp)
+    m_im = round_shift(a_im, e - a_exp) + round_shift(b_im, e - b_exp)
+    return m_re, m_im, e
 
 
 def comb_sum(words):
-    """Sum of 16 slice words [(re, im, exp)] through the four-level tree."""
+    """Sum of 16 slice words [(re, im, exp)] through the four-level tree, int28 lanes."""
     level = list(words)
     while len(level) > 1:
         level = [comb_node(level[2 * i], level[2 * i + 1]) for i in range(len(level) // 2)]
     return level[0]
 
 
+def comb_noise_node(a, b):
+    """One noise node: one bit of exponent growth and floor_shift of both inputs."""
+    a_mant, a_exp = a
+    b_mant, b_exp = b
+    a_exp, b_exp = fixed.as_int(a_exp), fixed.as_int(b_exp)
+    e = np.maximum(a_exp, b_exp) + 1
+    mant = floor_shift(a_mant, e - a_exp) + floor_shift(b_mant, e - b_exp)
+    both_empty = (a_exp == EXP_EMPTY) & (b_exp == EXP_EMPTY)
+    return mant, np.where(both_empty, EXP_EMPTY, np.minimum(e, 127))
+
+
 def comb_noise(partials):
-    """Noise sum of 16 slices [(mant, exp, cnt)] with the node rule, and the count."""
-    words = [(fixed.as_int(m), np.zeros_like(fixed.as_int(m)), e) for m, e, _ in partials]
-    mant, _, exp = comb_sum(words)
+    """Noise sum of 16 slices [(mant, exp, cnt)] with the noise node rule, and the count."""
+    level = [(fixed.as_int(m), fixed.as_int(e)) for m, e, _ in partials]
+    while len(level) > 1:
+        level = [comb_noise_node(level[2 * i], level[2 * i + 1]) for i in range(len(level) // 2)]
+    mant, exp = level[0]
     return mant, exp, sum(fixed.as_int(c) for _, _, c in partials)
 
 
@@ -521,20 +536,45 @@ def stack_records(records):
     }
 
 
+def det_input(mask, part0, part1):
+    """Per-RE block normalization of the two int28 RE words into int32 components.
+
+    mask is [B], part0 and part1 are (re, im, exp) with lanes [8, B, n] and exponents [B, n].
+    Returns z_re, z_im [16, B, n] and the vector exponent e_z [B, n].
+    """
+    mask = fixed.as_int(mask)
+    active = ((mask[None, :] >> np.arange(16)[:, None]) & 1).astype(bool)[:, :, None]   # [16, B, 1]
+    z_re, z_im, n_words = [], [], []
+    for part, (re, im, exp) in enumerate((part0, part1)):
+        rows = active[8 * part:8 * part + 8]
+        re = np.where(rows, fixed.as_int(re), 0)
+        im = np.where(rows, fixed.as_int(im), 0)
+
+        # OR the magnitudes, complementing negative components
+        folded = np.concatenate([np.where(re < 0, ~re, re), np.where(im < 0, ~im, im)])
+        peak = np.bitwise_or.reduce(folded, axis=0)                    # [B, n]
+        n_words.append(fixed.as_int(exp) + bitlen(peak))
+        z_re.append(re)
+        z_im.append(im)
+    e_z = np.maximum(n_words[0], n_words[1]) - 28
+    for part, (_, _, exp) in enumerate((part0, part1)):
+        shift = e_z - fixed.as_int(exp)
+        right = np.clip(shift, 1, 31)
+        left = np.clip(-shift, 0, 31)
+
+        # Limit both shifts, because a word shifted left by more than 28 bits is all zero
+        z_re[part] = np.where(shift > 0, round_shift(z_re[part], right), z_re[part] << left)
+        z_im[part] = np.where(shift > 0, round_shift(z_im[part], right), z_im[part] << left)
+    return np.concatenate(z_re), np.concatenate(z_im), e_z
+
+
 def det_solve(batch, part0, part1):
     """Solve the REs of a batch of PRBs.
 
-    batch comes from stack_records (B PRBs). part0 and part1 are (re, im, exp) with lanes
+    batch comes from stack_records (B PRBs). part0 and part1 are (re, im, exp) with int28 lanes
     [8, B, n] and exponents [B, n]. Returns x_re, x_im [16, B, n] (int32) and e_x [B, n].
     """
-    re0, im0, exp0 = part0
-    re1, im1, exp1 = part1
-    exp0 = fixed.as_int(exp0)
-    exp1 = fixed.as_int(exp1)
-    e_b = np.maximum(exp0, exp1)
-    v_re = 32 * np.concatenate([floor_shift(re0, e_b - exp0), floor_shift(re1, e_b - exp1)])
-    v_im = 32 * np.concatenate([floor_shift(im0, e_b - exp0), floor_shift(im1, e_b - exp1)])
-    e_z = e_b - 5
+    v_re, v_im, e_z = det_input(batch["mask"], part0, part1)
     l_re, l_im = batch["l_re"], batch["l_im"]
     shift = batch["shift"][:, :, None]
 
@@ -978,7 +1018,11 @@ class Model:
                                           readout["sym"], prb))
             order.sort()
             orders.append(([o[1:] for o in order], discards))
-        self.order_exact = all(o == orders[0] for o in orders)
+        self.order_same = all(o == orders[0] for o in orders)
+
+        # The order between live and backlog packets is free, so only one stream is exact
+        streams = {readout["kind"] for readout in readouts if readout.get("packets")}
+        self.order_exact = len(streams) <= 1
         order, discards = orders[-1]
         self.counters["BACKLOG_DISCARD"] = len(discards)
         self.issue_cycles = schedules[-1][0]

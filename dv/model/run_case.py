@@ -133,13 +133,16 @@ def main():
             counter_lines.append(f"{addresses[name]:05x} {value:08x} {name}")
     write_lines(outdir / "expected_counters.txt", counter_lines)
     print(f"run_case: model predicts {len(beats)} beats in {model_seconds:.1f} s, "
-          f"interleaving {'exact' if model.order_exact else 'depends on the LDL^H grid phase'}",
+          f"{'one stream, order exact' if model.order_exact else 'live and backlog interleave freely'}"
+          f", predicted interleaving {'the same' if model.order_same else 'different'} at both "
+          f"LDL^H ready times",
           flush=True)
 
     # Float reference and accuracy
     summary = dict(layout)
     summary.update({"beats": len(beats), "model_seconds": round(model_seconds, 2),
                     "order_exact": model.order_exact,
+                    "order_same_at_both_ready_times": model.order_same,
                     "counters": {k: v for k, v in model.counters.items()}})
     if not arguments.no_float:
         reference, _ = float_ref.reference(case, stimulus.pilots, stimulus.re, stimulus.im,

@@ -49,15 +49,26 @@ def main():
                 if len(layers) > 1:
                     gram = h[:, layers].conj().T @ h[:, layers]
                     conditions.append(float(np.linalg.cond(gram)))
+        used = 0
+        for entry in case.prb_table:
+            used |= entry & 0xFFFF
+        unmeasured = [l for l in range(16) if (used >> l) & 1 and l not in result["layers_measured"]]
         print(f"check_accuracy: {case.name}: overall {overall:.2f} dB, worst layer {worst:.2f} dB, "
               f"limit -{limit} dB, Gram condition up to {max(conditions):.0f}, "
-              f"{stimulus.clipped} clipped samples, {result['floored_prbs_skipped']} floored PRBs skipped")
+              f"{stimulus.clipped} clipped samples, {result['floored_prbs_skipped']} PRB packets with a "
+              f"floored pivot not measured")
+        for layer in result["layers_measured"]:
+            print(f"check_accuracy: {case.name}: layer {layer:2d} {result['per_layer_db'][layer]:8.2f} dB")
         record = {"case": case.name, "overall_db": overall, "worst_layer_db": worst,
-                  "max_condition": max(conditions)}
-        out = ROOT / "build" / "model" / "accuracy"
+                  "per_layer_db": {l: float(result["per_layer_db"][l]) for l in result["layers_measured"]},
+                  "max_condition": max(conditions),
+                  "floored_packets_skipped": result["floored_prbs_skipped"]}
+        out = ROOT / "build" / "test" / "model_accuracy"
         out.mkdir(parents=True, exist_ok=True)
         (out / f"{case.name}.json").write_text(json.dumps(record, indent=1) + "\n")
-        if not (worst <= -limit) or result["floored_prbs_skipped"]:
+        if unmeasured:
+            print(f"check_accuracy: {case.name}: layers {unmeasured} have no REs outside floored PRBs")
+        if not (worst <= -limit) or unmeasured:
             print(f"check_accuracy: {case.name} FAILED")
             failures += 1
         else:

@@ -79,18 +79,30 @@ def main():
                   f"noise sum within {100 * relative.max():.2f} % (limit 2 % per slice plus the "
                   f"combining loss), antenna count {int(count[0])}")
 
-            # Gram and combining against the float sum of the 16-bit H
+            # Compare the combined Gram with the float sum of the slice lanes
             gram_re, gram_im, gram_exp = occasion["gram"]
+            slices = [esm_model.mf_gram(e["h_re"], e["h_im"], e["exp"]) for e in occasion["estimates"]]
+            lane_sum = sum(dequantized(w[0], w[1], w[2][None, :]) for w in slices)
+            lsb = 2.0 ** gram_exp.astype(float)
+            combined = dequantized(gram_re, gram_im, gram_exp[None, :])
+            difference = lane_sum - combined
+            tree_error = np.maximum(np.abs(difference.real), np.abs(difference.imag)) / lsb[None, :]
+            top = np.max([slice_word[2] for slice_word in slices], axis=0)
+            check(f"{name} combining", tree_error.max() <= 5 and np.array_equal(gram_exp, top)
+                  and np.concatenate([gram_re, gram_im]).min() >= -2 ** 27
+                  and np.concatenate([gram_re, gram_im]).max() < 2 ** 27,
+                  f"worst tree error {tree_error.max():.2f} LSB (limit 5), every PRB at its largest "
+                  f"slice exponent, int28 lanes")
+
+            # Compare the Gram with the float sum of the 16-bit H, tree bound plus half an LSB per slice lane
             h = np.concatenate([dequantized(e["h_re"], e["h_im"], e["exp"][None, None, :])
                                 for e in occasion["estimates"]])
             exact = np.einsum("alp,amp->lmp", h.conj(), h)
             rows, cols = esm_model.GRAM_ROWS, esm_model.GRAM_COLS
-            lsb = 2.0 ** gram_exp.astype(float)
-            combined = dequantized(gram_re, gram_im, gram_exp[None, :])
             difference = exact[rows, cols] - combined
-            # Comb bound of 8 LSB plus half an LSB of each of the 16 slice lanes
             lane_error = np.maximum(np.abs(difference.real), np.abs(difference.imag)) / lsb[None, :]
-            check(f"{name} Gram", lane_error.max() < 9, f"worst Gram lane error {lane_error.max():.2f} LSB")
+            check(f"{name} Gram", lane_error.max() <= 13, f"worst Gram lane error {lane_error.max():.2f} LSB "
+                  f"(limit 13)")
 
             # LDL^H: the record reproduces its regularized input
             worst_rel, floored = 0.0, 0
@@ -119,7 +131,7 @@ def main():
                   f"{floored} floored PRBs left out")
 
         # Detection against the float solve of the rebuilt factor
-        worst, checked = 0.0, 0
+        worst, checked, worst_lsb, well_conditioned = 0.0, 0, 0.0, 0
         for readout in model.readouts if detection else []:
             if readout["kind"] not in (P.KIND_LIVE, P.KIND_PRE_PILOT):
                 continue
@@ -146,25 +158,35 @@ def main():
                 d = np.array([record["dinv_mant"][l] * 2.0 ** record["dinv_exp"][l] for l in range(16)])
                 sub = lower[np.ix_(layers, layers)]
                 a = sub @ np.diag(1 / d[layers]) @ sub.conj().T
-                x = np.linalg.solve(a, b[np.ix_(layers, range(12 * prb, 12 * prb + 12))])
+                columns = range(12 * prb, 12 * prb + 12)
+                b_prb = np.where(np.isin(np.arange(16), layers)[:, None], b[:, list(columns)], 0)
+                x = np.linalg.solve(a, b_prb[layers])
                 exponent = beats[0]["values"][2]
                 inverse = np.abs(np.linalg.inv(a)).sum(axis=1).max()
                 back = np.abs(np.linalg.inv(sub.conj().T)).sum(axis=1).max()
                 d_max = max(record["dinv_exp"][l] for l in layers)
+                condition = np.linalg.cond(a)
+                lanes = [tuple(np.asarray(item)[..., 12 * prb:12 * prb + 12][..., None, :]
+                               for item in part) for part in parts]
+                _, _, e_z = esm_model.det_input(np.array([record["mask"]]), lanes[0], lanes[1])
+                well_conditioned += condition <= 1000
                 for sc, beat in enumerate(beats):
-                    k = 12 * prb + sc
-                    e_b = max(int(parts[0][2][k]), int(parts[1][2][k]))
-                    e_x = e_b + d_max + 18
-                    limit = 2.0 ** exponent + 8 * (inverse * 2.0 ** (e_b - 5) + back * 2.0 ** e_x)
+                    e_x = int(e_z[0, sc]) + d_max + 23
+                    limit = 2.0 ** exponent + 8 * (inverse * 2.0 ** int(e_z[0, sc]) + back * 2.0 ** e_x)
                     out_re, out_im, _ = beat["values"]
                     value = (out_re[layers] + 1j * out_im[layers]) * 2.0 ** exponent
                     error = np.maximum(np.abs(value.real - x[:, sc].real), np.abs(value.imag - x[:, sc].imag))
                     worst = max(worst, float((error / limit).max()))
+                    if condition <= 1000:
+                        worst_lsb = max(worst_lsb, float(error.max() / 2.0 ** exponent))
                     checked += 1
         if not detection:
             continue
         check(f"{name} detection", worst <= 1 and checked > 0,
               f"{checked} REs, worst error {worst:.3f} of the det document's limit")
+        check(f"{name} detection LSB", worst_lsb <= 2 and well_conditioned > 0,
+              f"{well_conditioned} PRB solves with condition number up to 1,000, worst error "
+              f"{worst_lsb:.2f} output LSB (limit 2)")
 
     print("check_units: PASS" if failures == 0 else f"check_units: FAIL ({failures})")
     return 1 if failures else 0
