@@ -32,7 +32,7 @@ def prepare(row):
     for item in COPIED:
         source = ROOT / item
         if source.is_dir():
-            shutil.copytree(source, tree / item, ignore=shutil.ignore_patterns("build"))
+            shutil.copytree(source, tree / item)
         elif source.exists():
             shutil.copy2(source, tree / item)
     path = tree / row["file"]
@@ -49,8 +49,8 @@ def run(row, timeout):
     tree, problem = prepare(row)
     if problem:
         return row, "error", problem
-    build = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-MULTITOP", "-f", "rtl/esm_full.f",
-                            "-f", "rtl/macros_sim.f"], cwd=tree, capture_output=True, text=True)
+    build = subprocess.run(["slang", "-q", "--top", "esm_top", "-f", "rtl/esm_full.f", "-f", "rtl/macros_sim.f"],
+                           cwd=tree, capture_output=True, text=True)
     if build.returncode != 0:
         return row, "error", "does not build"
     command = test_command(row["test"])

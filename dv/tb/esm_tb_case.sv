@@ -1,0 +1,123 @@
+// Case layout written by the model
+
+class esm_case;
+  string dir;
+  int fft_size;
+  longint cadence;
+  longint slot_start_delay;
+  longint lines_per_port;
+  longint readout_offset;
+  int slot_number[$];
+  longint first_line[$];
+  longint strobe_cycle[$];
+  longint port_skew[NUM_SLICES];
+  // Indexed by slot * SYM_PER_SLOT + symbol, from the nominal first sample of slot 0
+  longint last_sample[$];
+  bit order_exact;
+
+  // Read stimulus.json and summary.json of the case folder
+  function bit load(string folder);
+    string text;
+    string summary;
+    longint value;
+    longint values[$];
+    int pos;
+    int stop;
+
+    dir = folder;
+    if (!read_text({dir, "/stimulus.json"}, text)) begin
+      $display("case: cannot read %s/stimulus.json", dir);
+      return 0;
+    end
+    if (!json_int(text, "fft_size", value)) return bad_field("fft_size");
+    fft_size = int'(value);
+    if (!json_int(text, "cadence", value)) return bad_field("cadence");
+    cadence = value;
+    if (!json_int(text, "slot_start_delay", value)) return bad_field("slot_start_delay");
+    slot_start_delay = value;
+    if (!json_int(text, "lines_per_port", value)) return bad_field("lines_per_port");
+    lines_per_port = value;
+
+    // Slots, one object each
+    pos = find(text, "\"slots\"");
+    if (pos < 0) return bad_field("slots");
+    pos  = find(text, "[", pos);
+    stop = closing(text, pos);
+    slot_number.delete();
+    first_line.delete();
+    strobe_cycle.delete();
+    forever begin
+      int object = find(text, "{", pos);
+      int object_end;
+      string item;
+      if (object < 0 || object > stop) break;
+      object_end = closing(text, object);
+      item = text.substr(object, object_end);
+      if (!json_int(item, "number", value)) return bad_field("slots.number");
+      slot_number.push_back(int'(value));
+      if (!json_int(item, "first_line", value)) return bad_field("slots.first_line");
+      first_line.push_back(value);
+      if (!json_int(item, "strobe_cycle", value)) return bad_field("slots.strobe_cycle");
+      strobe_cycle.push_back(value);
+      pos = object_end + 1;
+    end
+    if (slot_number.size() == 0) return bad_field("slots");
+
+    // Port skew as key and value pairs
+    foreach (port_skew[p]) port_skew[p] = 0;
+    if (!json_ints(text, "port_skew", values)) return bad_field("port_skew");
+    for (int i = 0; i + 1 < values.size(); i += 2) begin
+      if (values[i] < 0 || values[i] >= longint'(NUM_SLICES)) return bad_field("port_skew");
+      port_skew[int'(values[i])] = values[i+1];
+    end
+
+    if (!json_ints(text, "symbol_last_sample_cycle", last_sample)) begin
+      return bad_field("symbol_last_sample_cycle");
+    end
+    if (last_sample.size() != SYM_PER_SLOT * slot_number.size()) begin
+      return bad_field("symbol_last_sample_cycle");
+    end
+
+    case (fft_size)
+      1024: readout_offset = longint'(READOUT_OFFSET_1024);
+      2048: readout_offset = longint'(READOUT_OFFSET_2048);
+      4096: readout_offset = longint'(READOUT_OFFSET_4096);
+      default: return bad_field("fft_size");
+    endcase
+
+    // Interleaving of live and backlog packets
+    order_exact = 0;
+    if (read_text({dir, "/summary.json"}, summary)) begin
+      pos = find(summary, "\"order_exact\"");
+      order_exact = pos >= 0 && find(summary, "true", pos) == find(summary, ":", pos) + 2;
+    end
+
+    $display("case: %s, %0d points, cadence %0d, %0d slot(s), %0d lines per port", dir, fft_size,
+             cadence, slot_number.size(), lines_per_port);
+    foreach (port_skew[p]) begin
+      if (port_skew[p] != 0) $display("case: port %0d skew %0d cycles", p, port_skew[p]);
+    end
+    return 1;
+  endfunction
+
+  function bit bad_field(string name);
+    $display("case: %s/stimulus.json has no usable field %s", dir, name);
+    return 0;
+  endfunction
+
+  // Slot index of a slot number, or -1
+  function int slot_index(int number);
+    foreach (slot_number[i]) if (slot_number[i] == number) return i;
+    return -1;
+  endfunction
+
+  // Cycles of the longest symbol
+  function longint symbol_cycles();
+    longint longest = 0;
+    for (int s = 0; s < last_sample.size(); s++) begin
+      longint start = (s == 0) ? -cadence : last_sample[s-1];
+      if (last_sample[s] - start > longest) longest = last_sample[s] - start;
+    end
+    return longest;
+  endfunction
+endclass

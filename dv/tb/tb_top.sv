@@ -1,0 +1,588 @@
+// Top-level testbench
+
+module tb_top;
+
+  import esm_tb_pkg::*;
+  import esm_regs_pkg::*;
+
+  `include "esm_build.vh"
+
+  // Clock at 491.52 MHz
+  logic clk = 1'b0;
+  always #1.017ns clk = ~clk;
+
+  esm_sys_if sys (.clk(clk));
+  esm_radio_if radio (.clk(clk));
+  esm_layer_if layer (.clk(clk));
+  esm_sinr_if sinr (.clk(clk));
+  esm_axil_if axil (.clk(clk));
+  esm_axi_if axi (.clk(clk));
+
+  logic irq;
+
+  esm_top dut (
+      .clk(clk),
+      .rst_n(sys.rst_n),
+      .slot_strobe(radio.slot_strobe),
+      .slot_number(radio.slot_number),
+      .s_ant0_tdata(radio.tdata[0]),
+      .s_ant0_tuser(radio.tuser[0]),
+      .s_ant0_tvalid(radio.tvalid[0]),
+      .s_ant1_tdata(radio.tdata[1]),
+      .s_ant1_tuser(radio.tuser[1]),
+      .s_ant1_tvalid(radio.tvalid[1]),
+      .s_ant2_tdata(radio.tdata[2]),
+      .s_ant2_tuser(radio.tuser[2]),
+      .s_ant2_tvalid(radio.tvalid[2]),
+      .s_ant3_tdata(radio.tdata[3]),
+      .s_ant3_tuser(radio.tuser[3]),
+      .s_ant3_tvalid(radio.tvalid[3]),
+      .s_ant4_tdata(radio.tdata[4]),
+      .s_ant4_tuser(radio.tuser[4]),
+      .s_ant4_tvalid(radio.tvalid[4]),
+      .s_ant5_tdata(radio.tdata[5]),
+      .s_ant5_tuser(radio.tuser[5]),
+      .s_ant5_tvalid(radio.tvalid[5]),
+      .s_ant6_tdata(radio.tdata[6]),
+      .s_ant6_tuser(radio.tuser[6]),
+      .s_ant6_tvalid(radio.tvalid[6]),
+      .s_ant7_tdata(radio.tdata[7]),
+      .s_ant7_tuser(radio.tuser[7]),
+      .s_ant7_tvalid(radio.tvalid[7]),
+      .s_ant8_tdata(radio.tdata[8]),
+      .s_ant8_tuser(radio.tuser[8]),
+      .s_ant8_tvalid(radio.tvalid[8]),
+      .s_ant9_tdata(radio.tdata[9]),
+      .s_ant9_tuser(radio.tuser[9]),
+      .s_ant9_tvalid(radio.tvalid[9]),
+      .s_ant10_tdata(radio.tdata[10]),
+      .s_ant10_tuser(radio.tuser[10]),
+      .s_ant10_tvalid(radio.tvalid[10]),
+      .s_ant11_tdata(radio.tdata[11]),
+      .s_ant11_tuser(radio.tuser[11]),
+      .s_ant11_tvalid(radio.tvalid[11]),
+      .s_ant12_tdata(radio.tdata[12]),
+      .s_ant12_tuser(radio.tuser[12]),
+      .s_ant12_tvalid(radio.tvalid[12]),
+      .s_ant13_tdata(radio.tdata[13]),
+      .s_ant13_tuser(radio.tuser[13]),
+      .s_ant13_tvalid(radio.tvalid[13]),
+      .s_ant14_tdata(radio.tdata[14]),
+      .s_ant14_tuser(radio.tuser[14]),
+      .s_ant14_tvalid(radio.tvalid[14]),
+      .s_ant15_tdata(radio.tdata[15]),
+      .s_ant15_tuser(radio.tuser[15]),
+      .s_ant15_tvalid(radio.tvalid[15]),
+      .m_layer_tdata(layer.tdata),
+      .m_layer_tkeep(layer.tkeep),
+      .m_layer_tuser(layer.tuser),
+      .m_layer_tlast(layer.tlast),
+      .m_layer_tvalid(layer.tvalid),
+      .m_layer_tready(layer.tready),
+      .m_sinr_tdata(sinr.tdata),
+      .m_sinr_tkeep(sinr.tkeep),
+      .m_sinr_tuser(sinr.tuser),
+      .m_sinr_tlast(sinr.tlast),
+      .m_sinr_tvalid(sinr.tvalid),
+      .m_sinr_tready(sinr.tready),
+      .s_axil_awaddr(axil.awaddr),
+      .s_axil_awprot(axil.awprot),
+      .s_axil_awvalid(axil.awvalid),
+      .s_axil_awready(axil.awready),
+      .s_axil_wdata(axil.wdata),
+      .s_axil_wstrb(axil.wstrb),
+      .s_axil_wvalid(axil.wvalid),
+      .s_axil_wready(axil.wready),
+      .s_axil_bresp(axil.bresp),
+      .s_axil_bvalid(axil.bvalid),
+      .s_axil_bready(axil.bready),
+      .s_axil_araddr(axil.araddr),
+      .s_axil_arprot(axil.arprot),
+      .s_axil_arvalid(axil.arvalid),
+      .s_axil_arready(axil.arready),
+      .s_axil_rdata(axil.rdata),
+      .s_axil_rresp(axil.rresp),
+      .s_axil_rvalid(axil.rvalid),
+      .s_axil_rready(axil.rready),
+      .m_axi_awaddr(axi.awaddr),
+      .m_axi_awlen(axi.awlen),
+      .m_axi_awsize(axi.awsize),
+      .m_axi_awburst(axi.awburst),
+      .m_axi_awcache(axi.awcache),
+      .m_axi_awprot(axi.awprot),
+      .m_axi_awvalid(axi.awvalid),
+      .m_axi_awready(axi.awready),
+      .m_axi_wdata(axi.wdata),
+      .m_axi_wstrb(axi.wstrb),
+      .m_axi_wlast(axi.wlast),
+      .m_axi_wvalid(axi.wvalid),
+      .m_axi_wready(axi.wready),
+      .m_axi_bresp(axi.bresp),
+      .m_axi_bvalid(axi.bvalid),
+      .m_axi_bready(axi.bready),
+      .irq(irq)
+  );
+
+  // Datapath clear inside the top, for the first access after a datapath reset
+  wire dp_clear = dut.reg_dp_clear;
+
+  // Settings from plusargs
+  string case_dir;
+  string test = "normal";
+  string backpressure = "none";
+  int unsigned seed = 1;
+  longint watchdog_limit;
+  longint reset_beat = -1;
+  longint reset_hold = 300;
+  longint latency_limit;
+  longint spread_limit;
+
+  esm_case cfg;
+  esm_rng rng;
+  esm_radio radio_model;
+  esm_layer_sink sink;
+  esm_sinr_sink sinr_sink;
+  esm_axil_host host;
+  esm_axi_mem memory;
+  esm_scoreboard board;
+  mailbox #(esm_beat) layer_beats;
+
+  int errors;
+  longint strobe0;
+  longint watch_from;
+  int keep_slot;
+
+  function automatic void fail(string text);
+    $display("tb_top: ERROR cycle %0d: %s", sys.cycle, text);
+    errors++;
+  endfunction
+
+  // Wait for the falling edge of a cycle count
+  task automatic wait_cycles(longint count);
+    for (longint i = 0; i < count; i++) @(negedge clk);
+  endtask
+
+  // Register access helpers
+  task automatic read_expect(bit [19:0] address, logic [31:0] mask, logic [31:0] value,
+                             string what);
+    logic [31:0] data;
+    host.read_ok(address, data);
+    if ((data & mask) !== (value & mask)) begin
+      fail($sformatf(
+           "%s: register %05h reads %08h, expected %08h under mask %08h",
+           what,
+           address,
+           data,
+           value,
+           mask
+           ));
+    end
+  endtask
+
+  // ID register: block, version and the options of this build
+  task automatic check_id(logic [31:0] data, string when);
+    logic [31:0] expected = '0;
+    logic [31:0] mask = '0;
+    expected[REG_ID_BLOCK_LSB+:REG_ID_BLOCK_W] = REG_ID_BLOCK_VALUE;
+    expected[REG_ID_VERSION_LSB+:REG_ID_VERSION_W] = REG_ID_VERSION_VALUE;
+    expected[REG_ID_OPT_SINR_BIT] = OPT_SINR != 0;
+    expected[REG_ID_OPT_CAL_BIT] = OPT_CAL != 0;
+    expected[REG_ID_OPT_EXPORT_BIT] = OPT_EXPORT != 0;
+    mask[REG_ID_BLOCK_LSB+:REG_ID_BLOCK_W] = '1;
+    mask[REG_ID_VERSION_LSB+:REG_ID_VERSION_W] = '1;
+    mask[REG_ID_OPT_SINR_BIT] = 1'b1;
+    mask[REG_ID_OPT_CAL_BIT] = 1'b1;
+    mask[REG_ID_OPT_EXPORT_BIT] = 1'b1;
+    if ((data & mask) !== expected) begin
+      fail($sformatf("%s: ID reads %08h, expected %08h under mask %08h", when, data, expected, mask
+           ));
+    end else begin
+      $display("tb_top: %s: ID %08h", when, data);
+    end
+  endtask
+
+  // Program the shadow bank from the case and check the commit
+  task automatic program_case();
+    int count;
+    logic [31:0] status;
+    host.play({case_dir, "/regs.txt"}, count);
+    $display("tb_top: %0d register writes played by cycle %0d", count, sys.cycle);
+    host.read_ok(REG_COMMIT_STATUS, status);
+    if (status[REG_COMMIT_CODE_LSB+:REG_COMMIT_CODE_W] != REG_COMMIT_OK) begin
+      fail($sformatf("commit status code %0d", status[REG_COMMIT_CODE_LSB+:REG_COMMIT_CODE_W]));
+    end
+    host.read_ok(REG_BANK_STATUS, status);
+    if (status[REG_BANK_SHADOW_STATE_LSB+:REG_BANK_SHADOW_STATE_W] != REG_BANK_COMMITTED) begin
+      fail($sformatf("shadow bank not committed, BANK_STATUS %08h", status));
+    end
+  endtask
+
+  // Hard reset at a falling edge for a number of cycles
+  task automatic hard_reset(longint cycles);
+    @(negedge clk);
+    sys.rst_n = 1'b0;
+    host.idle();
+    wait_cycles(cycles);
+  endtask
+
+  // Lines of a text file
+  function automatic int count_lines(string path);
+    int fd = $fopen(path, "r");
+    int count = 0;
+    string line;
+    if (fd == 0) return 0;
+    while ($fgets(line, fd) > 0) count++;
+    $fclose(fd);
+    return count;
+  endfunction
+
+  // First slot whose strobe comes after a cycle
+  function automatic int slot_after(longint cycle);
+    foreach (radio_model.strobe_at[i]) if (radio_model.strobe_at[i] > cycle) return i;
+    return -1;
+  endfunction
+
+  // Give up the expected beats of the slots before keep
+  task automatic reset_marker(int keep);
+    esm_beat marker = new();
+    marker.marker = 1;
+    marker.keep_from_slot = keep;
+    marker.cycle = longint'(sys.cycle);
+    layer_beats.put(marker);
+  endtask
+
+  // Stall the sink in mid-traffic
+  task automatic stall_sink();
+    if (reset_beat < 0) reset_beat = longint'(board.slot_beats(0)) / 24 * 12 + 5;
+    if (reset_beat < 1) begin
+      fail("the first slot has no beat to reset under");
+      reset_beat = 1;
+    end
+    $display("tb_top: waiting for beat %0d to stall the sink", reset_beat);
+    while (sink.accepted < reset_beat) @(negedge clk);
+    sink.force_stall = 1;
+    wait_cycles(20);
+    $display("tb_top: sink stalled in cycle %0d, TVALID %b", sys.cycle, layer.tvalid);
+  endtask
+
+  // Datapath reset with the sink stalled, then an access in the first cycle after it
+  task automatic soft_reset_test();
+    longint played_start[NUM_SLICES];
+    longint after_write[NUM_SLICES];
+    longint at_end[NUM_SLICES];
+    longint after_end[NUM_SLICES];
+    logic [1:0] read_resp;
+    logic [1:0] write_resp;
+    logic [31:0] data;
+    longint high = 0;
+    longint rise = -1;
+    longint waited = 0;
+    bit released = 0;
+
+    stall_sink();
+    played_start = radio_model.played;
+    host.write_ok(REG_DP_CTRL, 32'(1) << REG_DP_REQUEST_BIT);
+    after_write = radio_model.played;
+    $display("tb_top: datapath reset requested, response by cycle %0d", sys.cycle);
+
+    // Release the sink after the hold, and follow the clear of 16 cycles
+    forever begin
+      if (dp_clear === 1'b1) begin
+        if (high == 0) begin
+          rise = longint'(sys.cycle);
+          $display("tb_top: datapath clear from cycle %0d, sink %s", rise,
+                   released ? "released" : "still stalled");
+        end
+        high++;
+      end else if (high > 0) begin
+        break;
+      end
+      if (waited == reset_hold) begin
+        sink.force_stall = 0;
+        released = 1;
+        $display("tb_top: sink released in cycle %0d", sys.cycle);
+      end
+      if (waited > reset_hold + 5000) begin
+        fail("no datapath clear within 5000 cycles of the sink release");
+        sink.force_stall = 0;
+        return;
+      end
+      waited++;
+      @(negedge clk);
+    end
+    at_end = radio_model.played;
+    if (high != 16) fail($sformatf("datapath clear lasted %0d cycles, expected 16", high));
+
+    // Read and write in the first cycle after the clear
+    $display("tb_top: datapath reset ends, access in cycle %0d", sys.cycle);
+    fork
+      host.read_now(REG_DP_CTRL, data, read_resp);
+      host.write_now(REG_IRQ_MASK, 32'h0000_8000, write_resp);
+    join
+    if (read_resp !== 2'b00 || write_resp !== 2'b00) begin
+      fail($sformatf("access after the datapath reset returned %b and %b", read_resp, write_resp));
+    end
+    if (data[REG_DP_DONE_BIT] !== 1'b1) fail($sformatf("DP_CTRL reads %08h without DONE", data));
+    read_expect(REG_IRQ_MASK, 32'hFFFF_FFFF, 32'h0000_8000, "IRQ_MASK after the datapath reset");
+    read_expect(REG_STATUS, 32'(1) << REG_STATUS_DP_DONE_BIT, 32'(1) << REG_STATUS_DP_DONE_BIT,
+                "DP_DONE status");
+    after_end = radio_model.played;
+    if (!released) begin
+      while (waited < reset_hold) begin
+        @(negedge clk);
+        waited++;
+      end
+      sink.force_stall = 0;
+      $display("tb_top: sink released in cycle %0d", sys.cycle);
+    end
+
+    // Every sample from the request to the end of the clear is discarded and counted
+    for (int p = 0; p < NUM_SLICES; p++) begin
+      logic [31:0] count;
+      longint low = at_end[p] - after_write[p] - 2;
+      longint top = after_end[p] - played_start[p];
+      if (low < 0) low = 0;
+      host.read_ok(REG_CNT_RESET_DISCARD_BASE + 20'(4 * p), count);
+      if (longint'(count) < low || longint'(count) > top) begin
+        fail($sformatf(
+             "RESET_DISCARD of port %0d reads %0d, expected %0d to %0d", p, count, low, top));
+      end
+    end
+
+    keep_slot = slot_after(longint'(sys.cycle));
+    if (keep_slot < 0) begin
+      fail("no slot starts after the datapath reset, nothing left to check");
+      keep_slot = cfg.slot_number.size();
+    end else begin
+      watch_from = radio_model.strobe_at[keep_slot];
+    end
+    reset_marker(keep_slot);
+  endtask
+
+  // Hard reset with the sink stalled, then an access in the first cycle after it
+  task automatic hard_reset_test();
+    logic [ 1:0] read_resp;
+    logic [ 1:0] write_resp;
+    logic [31:0] data;
+
+    stall_sink();
+    hard_reset(8);
+    sys.rst_n = 1'b1;
+    $display("tb_top: hard reset released, access in cycle %0d", sys.cycle);
+    fork
+      host.read_now(REG_ID, data, read_resp);
+      host.write_now(REG_IRQ_MASK, 32'h0000_8000, write_resp);
+    join
+    if (read_resp !== 2'b00 || write_resp !== 2'b00) begin
+      fail($sformatf("access after the hard reset returned %b and %b", read_resp, write_resp));
+    end
+    check_id(data, "after the hard reset");
+    read_expect(REG_IRQ_MASK, 32'hFFFF_FFFF, 32'h0000_8000, "IRQ_MASK after the hard reset");
+    read_expect(REG_BANK_STATUS, 32'hFFFF_FFFF, 32'h0, "BANK_STATUS after the hard reset");
+    read_expect(REG_STATUS, 32'hFFFF_FFFF, 32'h0, "STATUS after the hard reset");
+    read_expect(REG_CNT_TAG_ERR, 32'hFFFF_FFFF, 32'h0, "TAG_ERR after the hard reset");
+    read_expect(REG_CNT_MISALIGN_BASE, 32'hFFFF_FFFF, 32'h0, "MISALIGN_0 after the hard reset");
+
+    // Reprogram before the next strobe
+    keep_slot =
+        slot_after(longint'(sys.cycle) + 12 * longint'(count_lines({case_dir, "/regs.txt"})) + 500);
+    if (keep_slot < 0) begin
+      fail("no slot starts after the hard reset, nothing left to check");
+      keep_slot = cfg.slot_number.size();
+    end else begin
+      watch_from = radio_model.strobe_at[keep_slot];
+    end
+    reset_marker(keep_slot);
+    sink.force_stall = 0;
+    program_case();
+    if (keep_slot < cfg.slot_number.size() && sys.cycle >= radio_model.strobe_at[keep_slot]) begin
+      fail("reprogramming ended after the strobe of the next slot");
+    end
+  endtask
+
+  // Watchdog on the layer stream while beats are due
+  task automatic watchdog();
+    longint idle = 0;
+    longint seen = 0;
+    longint due = board.last_live_due();
+    forever begin
+      @(negedge clk);
+      if (sink.accepted != seen) begin
+        seen = sink.accepted;
+        idle = 0;
+        continue;
+      end
+      if (sink.holding || !radio_model.started || board.open_packets == 0) continue;
+      if (sys.rst_n !== 1'b1 || longint'(sys.cycle) < watch_from) continue;
+      if (board.drops_allowed && longint'(sys.cycle) > due) continue;
+      idle++;
+      if (idle > watchdog_limit) begin
+        $display("tb_top: ERROR watchdog: no beat for %0d cycles with %0d packets due", idle,
+                 board.open_packets);
+        void'(board.finish());
+        $fatal(1, "tb_top: FAIL, watchdog expired in cycle %0d", sys.cycle);
+      end
+    end
+  endtask
+
+  // Wait until every expected beat has come, then a little longer for strays
+  task automatic wait_end();
+    longint due = board.last_live_due();
+    forever begin
+      @(negedge clk);
+      if (radio_model.done && board.open_packets == 0) break;
+      if (radio_model.done && board.drops_allowed && longint'(sys.cycle) > due &&
+          longint'(sys.cycle) - sink.last_cycle > 2000) begin
+        break;
+      end
+    end
+    wait_cycles(1000);
+  endtask
+
+  // STATUS against the counters, and irq against STATUS and the mask
+  task automatic check_status();
+    logic [31:0] status;
+    logic [31:0] bank;
+    host.read_ok(REG_STATUS, status);
+    for (int i = 0; i < REG_STATUS_DP_DONE_BIT; i++) begin
+      if (status[i] !== (board.status_count[i] != 0)) begin
+        fail($sformatf(
+             "STATUS bit %0d is %b, its counters sum to %0d", i, status[i], board.status_count[i]));
+      end
+    end
+    if (status[REG_STATUS_DP_DONE_BIT] !== (test == "soft_reset")) begin
+      fail($sformatf("STATUS DP_DONE is %b", status[REG_STATUS_DP_DONE_BIT]));
+    end
+    host.write_ok(REG_IRQ_MASK, 32'h0000_FFFF);
+    wait_cycles(6);
+    if (irq !== (status[15:0] != 0))
+      fail($sformatf("irq %b with STATUS %04h unmasked", irq, status[15:0]));
+    host.write_ok(REG_IRQ_MASK, 32'h0);
+    wait_cycles(6);
+    if (irq !== 1'b0) fail("irq high with every status bit masked");
+
+    // One swap, the committed bank active
+    host.read_ok(REG_BANK_STATUS, bank);
+    if (bank[REG_BANK_SWAP_COUNT_LSB+:REG_BANK_SWAP_COUNT_W] != 1 ||
+        bank[REG_BANK_ACTIVE_BIT] != 1) begin
+      fail($sformatf("BANK_STATUS %08h, expected bank 1 active after one swap", bank));
+    end
+    $display("tb_top: STATUS %04h, BANK_STATUS %08h", status[15:0], bank);
+  endtask
+
+  initial begin
+    logic [31:0] data;
+    longint value;
+    string text;
+
+    sys.rst_n = 1'b0;
+    radio.slot_strobe = 1'b0;
+    radio.slot_number = '0;
+    radio.tvalid = '0;
+    radio.tdata = '0;
+    radio.tuser = '0;
+    layer.tready = 1'b0;
+    sinr.tready = 1'b0;
+
+    // Plusargs
+    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "tb_top: give +case=DIR");
+    void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("backpressure=%s", backpressure));
+    void'($value$plusargs("seed=%d", seed));
+    if ($value$plusargs("watchdog=%d", value)) watchdog_limit = value;
+    if ($value$plusargs("reset_beat=%d", value)) reset_beat = value;
+    if ($value$plusargs("reset_hold=%d", value)) reset_hold = value;
+    if ($value$plusargs("latency_limit=%d", value)) latency_limit = value;
+    if ($value$plusargs("spread_limit=%d", value)) spread_limit = value;
+    if (!(test inside {"normal", "soft_reset", "hard_reset"}))
+      $fatal(1, "tb_top: unknown +test=%s", test);
+    $display(
+        "tb_top: test %s, case %s, seed %0d, backpressure %s, build SINR %0d CAL %0d EXPORT %0d",
+        test, case_dir, seed, backpressure, OPT_SINR, OPT_CAL, OPT_EXPORT);
+
+    // Case files
+    rng = new(seed);
+    cfg = new();
+    if (!cfg.load(case_dir)) $fatal(1, "tb_top: FAIL, the case layout cannot be read");
+    if (cfg.slot_start_delay != longint'(SLOT_START_DELAY)) begin
+      $fatal(1, "tb_top: FAIL, the case uses a slot start delay of %0d", cfg.slot_start_delay);
+    end
+    radio_model = new(radio, sys, cfg, rng);
+    if (!radio_model.load()) $fatal(1, "tb_top: FAIL, the port files cannot be read");
+    layer_beats = new();
+    board = new(cfg, sys, layer_beats);
+    if (!board.load()) $fatal(1, "tb_top: FAIL, the expected beats cannot be read");
+    sink = new(layer, sys, rng, layer_beats);
+    if (!sink.configure(backpressure)) $fatal(1, "tb_top: unknown +backpressure=%s", backpressure);
+    sinr_sink = new(sinr, sys);
+    host = new(axil, sys, rng);
+    host.idle();
+    memory = new(axi, sys, rng);
+
+    // Rules of the scoreboard
+    board.strict_order = cfg.order_exact && sink.mode == "none" && test == "normal";
+    board.drops_allowed = $test$plusargs("allow_drops") ||
+        (sink.mode == "holdoff" && sink.holdoff_cycles >= 232);
+    board.flush_allowed = test == "soft_reset";
+    board.latency_limit = latency_limit;
+    board.spread_limit = spread_limit;
+    if (board.strict_order) $display("tb_top: live and backlog packets in the model's order");
+    else $display("tb_top: live and backlog packets each in order, interleaving free");
+    if (board.drops_allowed) $display("tb_top: live drops allowed, counted from the stream");
+
+    fork
+      sink.run();
+      sinr_sink.run();
+      memory.run();
+      board.run();
+    join_none
+
+    // Reset and programming
+    wait_cycles(10);
+    sys.rst_n = 1'b1;
+    wait_cycles(4);
+    host.read_ok(REG_ID, data);
+    check_id(data, "after reset");
+    read_expect(REG_BANK_STATUS, 32'hFFFF_FFFF, 32'h0, "BANK_STATUS after reset");
+    program_case();
+
+    // Slots
+    strobe0  = longint'(sys.cycle) + 64;
+    board.t0 = strobe0 + cfg.slot_start_delay;
+    if (watchdog_limit == 0) watchdog_limit = board.default_watchdog();
+    $display("tb_top: watchdog at %0d cycles without a beat", watchdog_limit);
+    fork
+      radio_model.run(strobe0);
+      watchdog();
+    join_none
+    while (!radio_model.started) @(negedge clk);
+
+    case (test)
+      "soft_reset": soft_reset_test();
+      "hard_reset": hard_reset_test();
+      default: ;
+    endcase
+    wait_end();
+
+    // Final checks
+    void'(board.finish());
+    board.check_counters(host, test == "normal");
+    check_status();
+    if (sinr_sink.accepted > 0) begin
+      fail($sformatf(
+           "%0d SINR beats from cycle %0d, and the case has no expected SINR beats",
+           sinr_sink.accepted,
+           sinr_sink.first_cycle
+           ));
+    end
+    memory.finish();
+    if (memory.bursts > 0) fail("export writes, and the case does not enable export");
+    errors += board.errors + host.errors + memory.errors;
+    $display("tb_top: %0d beats, %0d errors, sink held %0d cycles, ended in cycle %0d",
+             board.beats_seen, errors, sink.held_cycles, sys.cycle);
+    if (errors != 0) $fatal(1, "tb_top: FAIL with %0d errors", errors);
+    $display("tb_top: PASS");
+    $finish;
+  end
+
+endmodule
