@@ -3,6 +3,10 @@
 # Synthesis lint: refuse latches, loops, undriven and multiply driven nets
 SYN_LINT = gatesyn lint --rules chip --no-latches $(addprefix --blackbox ,$(MACRO_NAMES))
 
-# Simulator: compile and run one testbench in four states
+# Simulator: compile and run one testbench in four states, or with RANDOM_INIT=N with the
+# state of module RANDOM_INIT_MODULE started from random two-state values drawn with seed N
+RANDOM_INIT ?=
+RANDOM_INIT_MODULE ?= esm_top
 SIM_RUN = poppy sim --timescale 1ns/1ps --top $(TB) --seed $(SEED) \
+	$(if $(RANDOM_INIT),--two-state=random:$(RANDOM_INIT) --two-state-module $(RANDOM_INIT_MODULE)) \
 	-f $(BUILD_LIST) -f $(MACRO_MODELS) $(CHECKERS) -f $(F) $(SIMARGS)
