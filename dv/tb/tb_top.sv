@@ -475,7 +475,20 @@ module tb_top;
     longint value;
     string text;
 
+    // Enter reset through an edge, and check nothing before the first clock edge in reset:
+    // a state started at random may have seen no reset edge yet, although in silicon the
+    // asynchronous reset acts on its level
+    $assertoff;
+    sys.rst_n = 1'b1;
+    #1;
     sys.rst_n = 1'b0;
+    fork
+      begin
+        @(posedge clk);
+        @(negedge clk);
+        $asserton;
+      end
+    join_none
     radio.slot_strobe = 1'b0;
     radio.slot_number = '0;
     radio.tvalid = '0;
