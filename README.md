@@ -1,0 +1,104 @@
+# Estragon-MIMO
+
+Estragon-MIMO is a 64-antenna, 16-layer massive-MIMO uplink detector for the
+TDD radio ASIC of a 64T64R base station. It takes time-domain samples from the
+deframer on sixteen four-antenna ports and delivers regularized zero-forcing
+layer estimates, one resource element of 16 layers per beat, to the demapper.
+The RTL is Verilog-2005 and the testbench SystemVerilog, for one clock at
+491.52 MHz on ASAP7.
+
+```
+ s_ant0..15 ──► ┌──────────────── slice (x16) ─────────────────┐
+ (4 antennas     │ ingest ─► FFT ─► RE demapper ─┬─► estimator  │
+  per port)      │  gain,    two     normalize,  │   (H RAM)    │
+                 │  CP       paths   RE buffer   │      │ H     │
+                 │                               └─► matched ◄──┘
+                 │                                   filter     │
+                 └─────────────────────────────────────┬────────┘
+                                                       │ link words
+ slot_strobe ─► slot scheduler ──tags──► combining network (16-way tree,
+                      ▲                  tag check, noise sum)
+ s_axil ──────► register file                 │ Gram        │ H^H y
+                (descriptor banks,            ▼             ▼
+                 counters, irq)         LDL^H engine ──► detection engine ──► m_layer
+                                        (factor RAM)     (output queues)      (512-bit
+                                                                               AXI4-Stream)
+```
+
+## Features
+
+Built and tested in the default (full) and base builds:
+
+- sixteen slices of ingest (slot alignment with a 64-cycle window, per-antenna
+  gain and saturation counts, antenna mask, CP removal, misalignment drop and
+  count), two-path streaming FFT at 1024, 2048 and 4096 points switched per
+  symbol with block floating point, RE demapper with the three-region
+  pre-pilot RE buffer, channel estimator (comb 2 and 4, frequency and time
+  cover codes, pilot hold RAM, 7-tap smoothing with allocation-edge
+  coefficient sets, per-PRB noise) and 32-MAC matched filter;
+- the combining network with int28 lanes, exponent alignment, a tag check
+  against the scheduler and the incomplete flag;
+- the regularized LDL^H engine (42 interleaved single-PRB engines, reciprocal
+  seed table with Newton steps, pivot floor, double-banked factor RAM with
+  reset-cleared valid bits);
+- the detection engine (forward and back substitution at one RE every two
+  cycles, PRB peak exponent, 16-bit rounding, live and backlog queues with the
+  null beat that closes a cut packet, flush at a datapath reset);
+- the slot scheduler (central timeline, lockstep RE issue, paced backlog drain
+  outside the live and pilot windows) and the register file (AXI4-Lite,
+  descriptor banks with commit checks including the transition check,
+  counters, sticky status and interrupt, datapath reset sequence).
+
+Not built yet: the SINR unit, reciprocity calibration and channel export.
+Their ports are present and idle, and the ID register reports the options of
+the build. `doc/known_issues.rst` lists these and every other open point.
+
+## Documents
+
+| Document | Contents |
+| --- | --- |
+| `doc/specification.rst` | units, timeline, RE schedule, memories, budgets, errors, resets |
+| `doc/interface.rst` | ports, TUSER layouts, registers, bank states, concurrent requests |
+| `doc/numerics.rst` | number formats at the unit boundaries |
+| `doc/units/*.rst` | one document per unit, with its internal numerics |
+| `doc/design_review.rst` | review findings, fixes and covering tests |
+| `doc/test_plan.rst` | unit and top-level tests, formal proofs, cover points |
+| `doc/known_issues.rst` | failing tests, missed targets, features not built |
+| `sw/esm_regs.h` | C register header |
+| `syn/README.rst` | constraints and per-unit synthesis results |
+| `tools/README.rst` | the synthesis, layout, simulation and equivalence tools, their versions and the step each runs |
+
+## Building and testing
+
+You need Verilator 5, slang, SymbiYosys with Yices, Python 3 with NumPy and
+SciPy, and the team's synthesis and simulation tools, which are named in
+`tools/README.rst`. The test command is `make test`. CI runs `bash .ci/run`,
+which installs the Python packages and runs the targets below.
+
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the full and base builds |
+| `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
+| `make test` | every test of `dv/tests.list` (unit, model, formal and top-level), ending with `N passed, N failed` |
+| `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
+| `make synth UNIT=...` | synthesis of one unit at the slow corner against `syn/esm.sdc` |
+| `make sim TB=... F=...` | one testbench in the simulator (`RANDOM_INIT=N` starts the design from a random state) |
+
+Every top-level test runs the bit-true model in `dv/model` on a case of
+`dv/tests/cases`, plays the generated port samples through `esm_top` and
+compares every output beat and counter with the model.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Latency, 4096 points, 273 PRBs, 16 layers, last beat after the symbol's last sample | at most 17,700 cycles | 15,221 cycles | `make test TESTS=top_full_4096` |
+| Latency spread across REs and symbols | at most 32 cycles | 11 cycles | `make test TESTS=top_full_4096` |
+| Factor readiness, 16 layers | at most 2,500 cycles | 1,147 cycles (from the issue of the PRB's last pilot RE) | `make test TESTS=top_full_4096` |
+| Detection accuracy, condition number 1,000, 35 dB SNR, worst layer, bit-true model against float64 | at least 40 dB below signal | 64.3 dB | `make test TESTS=model_accuracy_cond1000_35` |
+| Detection accuracy, i.i.d. and correlated channels, 10 to 35 dB SNR | at least 40 dB | 74.9 dB or better | `make test TESTS=model_accuracy` |
+| Clock, 491.52 MHz, slow corner, units synthesized alone | no negative slack | met except esm_det and esm_ldl (see `syn/README.rst`) | `make synth UNIT=...` |
+
+The accuracy figures compare the bit-true model with the float64 reference,
+and every top-level test checks that the RTL matches the bit-true model beat
+for beat. No layout, hold timing or full-top synthesis has been run.
