@@ -26,7 +26,9 @@ First review
        readout. Each descriptor passes its own check.
      - serious
      - A commit is also checked against the descriptor it will follow.
-     - ``regs_commit`` (register test), ``top_transition`` pending
+     - ``regs_full_s1`` and ``regs_full_s2`` (every commit check, the illegal
+       4096 to 1024 transition at cadence 1 and the nominal ones), top-level
+       size change at a slot boundary pending
    * - DR-2
      - Port 5 dies after the occasion. Its Gram share stays in the factor
        while its matched-filter share is zero, about -17 dB error on every
@@ -36,7 +38,6 @@ First review
        noise normalized by valid antennas, incomplete flag and counter for a
        missed data symbol.
      - ``top_dead_port``, ``top_drop_data_symbol``, ``top_masked_antenna``
-       pending
    * - DR-3
      - Backlog fills a shared output queue during a hold-off that ends just
        into a live window, so the live symbol is dropped while backlog
@@ -44,14 +45,15 @@ First review
      - serious
      - Separate live queue (128 beats) and credit-based backlog queue (160
        beats), arbiter at packet boundaries, live first.
-     - ``top_holdoff_drain`` pending
+     - ``top_holdoff_backlog``, ``top_holdoff_drop``, ``top_holdoff_budget``
    * - DR-4
      - Software rewrites a committed shadow after a passing commit, and an
        unchecked descriptor becomes active at the strobe.
      - serious
      - Writes to committed, active or retiring banks get SLVERR, an
        uncommit command, the swap wins over a same-cycle write.
-     - ``regs_banks`` (register test), formal bank proof pending
+     - ``regs_full_s1`` (writes after commit, uncommit, the same-cycle case),
+       bank checker in every simulation, formal bank proof
    * - DR-5
      - A soft reset while the sink holds TREADY low drops TVALID without a
        handshake, leaves a packet open and never releases the retiring bank.
@@ -59,28 +61,30 @@ First review
      - Soft reset as request and done, pending beats completed, packets
        closed by a null beat, export bursts completed, retiring bank
        released.
-     - ``regs_dp_reset`` (register sequence), ``top_soft_reset`` and
-       ``top_hard_reset`` pending
+     - ``regs_full_s1`` (reset sequence), ``top_soft_reset``,
+       ``top_hard_reset``
    * - DR-6
      - Pre-pilot data with a two-symbol occasion. Backlog issue starts while
        the last Grams still need the matched filter.
      - serious
      - Backlog only outside live, last-pilot and calibration windows, with a
        guard after each pilot window. A bound checker asserts single claims.
-     - ``sched_backlog`` (scheduler test), checker in every top-level test
+     - ``sched_backlog``, ``top_pre_pilot3``, ``top_holdoff_backlog``, the
+       scheduler's single-claim checker in every simulation
    * - DR-7
      - Correlation 0.998 (condition number about 1,000) at 35 dB SNR. 16-bit
        Gram, matched-filter and L words miss the 40 dB target.
      - serious
      - At least 24-bit mantissas from the matched filter to the detection
        datapath, three-stage multipliers, PRB peak output exponent.
-     - ``ldl_unit`` (condition 1,000), ``top_accuracy_cond1000`` pending
+     - ``ldl_band_s1``, ``model_accuracy_cond1000_35``, ``top_cond1000``,
+       ``top_identical_users``
    * - DR-8
      - The held first pilot symbol needs a second pilot value per RE, so the
        pilot RAM is busy every cycle.
      - minor
      - The first pilot symbol is conjugate-multiplied before it is held.
-     - ``chest_unit`` (two-symbol occasion with two pages)
+     - ``chest_unit``, ``top_two_symbol`` (two pages)
    * - DR-9
      - 4 KB of coefficients per PRB leave no room for exponents in the export
        record.
@@ -91,14 +95,15 @@ First review
      - The smoothing look-ahead reaches PRB k+3, 96 cycles later, not 72.
      - minor
      - Budget corrected to 96.
-     - readiness measurement in ``top_full_slot_4096`` pending
+     - readiness checker in every top-level test, ``top_full_4096``
    * - DR-11
      - AXI4-Lite answered during the hard reset, and a cut burst completed
        later against the old address.
      - minor
      - No port accepts a transfer during the hard reset. The memory behind
        the AXI4 master is reset with ``rst_n``.
-     - ``regs_reset`` (register test), ``top_hard_reset`` pending
+     - top-level checker (no transfer in reset), ``top_hard_reset``,
+       ``top_random_init_s5``
    * - DR-12
      - SINR beats of PRBs with a clamped pivot were not flagged.
      - minor
@@ -109,13 +114,14 @@ First review
        and one correction RAM lets an export mix two solutions.
      - minor
      - Commit rejects a masked reference. Corrections are double-buffered.
-     - ``regs_commit`` (masked reference), calibration test pending
+     - ``regs_full_s1`` (masked reference), calibration test pending
+       (option not built)
    * - DR-14
      - A tag check against slice 0 zeroes the 15 good slices when slice 0 is
        the faulty one.
      - minor
      - Every slice is compared with the scheduler's delayed copy.
-     - ``comb_unit`` (mismatch on slice 0), formal tag proof
+     - ``comb_random_s1`` (mismatch on slice 0), ``comb_formal``
    * - DR-15
      - One-symbol occasions at symbols 12, 13 and 0 rewrite an H bank before
        a legal export under backpressure has finished.
@@ -148,14 +154,14 @@ settles it.
      - Allocation boundary bits per PRB and layer in the PRB table. Taps
        stop at allocation edges, which use the edge coefficient sets, and
        the noise residual uses only the PRB's own pilots.
-     - ``chest_unit`` (boundary inside a mask), ``top_alloc_edge`` pending
+     - ``chest_unit`` (boundary inside a mask), ``top_alloc_edge``
    * - SR-2
      - A live overflow cuts a PRB short. The arbiter waits for a PRB end that
        was dropped, backlog stalls, and the demapper cannot find the cut.
      - serious
      - TLAST ends every PRB packet. A reserved live queue entry holds a null
        beat (TKEEP zero, TLAST, dropped flag) that closes a cut packet.
-     - ``det_unit`` (overflow with null beat), ``top_holdoff_drain`` pending
+     - ``det_random_s1`` (overflow with null beat), ``top_holdoff_backlog``
    * - SR-3
      - Comb 4 gives three pilots per PRB and 819 across the carrier. Where
        frequency-code pairs start was not defined, so a transmitter and the
@@ -163,7 +169,8 @@ settles it.
      - serious
      - The code sign follows the global pilot index parity, and each comb-4
        PRB is despread with the overlapping pairs (0, 1) and (1, 2).
-     - ``chest_unit`` (comb 4, both codes, odd PRBs)
+     - ``chest_unit`` (comb 4, both codes, odd and even PRBs),
+       ``top_two_symbol``
    * - SR-4
      - The four antennas of a group transmit on four comb offsets, so the two
        directions of a pair are measured on different subcarriers. A 100 ns

@@ -443,8 +443,8 @@ detection engine holds one PRB before rounding to 16 bits.
 
 The order between live and backlog packets is free. It depends on when
 factors become ready and on backpressure, and a consumer must sort by the
-symbol, PRB and backlog fields of TUSER. Within a symbol, packets leave in PRB
-order.
+symbol, PRB and backlog fields of TUSER. Live packets leave in symbol order
+and, within a symbol, in PRB order, and so do backlog packets.
 
 Memories and banks
 ------------------
@@ -632,6 +632,15 @@ Budgets
        REs of PRBs without a floored pivot, 10 to 35 dB SNR, condition
        numbers up to 1,000
      - int28 combined lanes, 24-bit mantissas elsewhere
+
+The float64 reference takes the same int16 port samples, transforms them
+with numpy.fft, runs the same estimator in float (including the noise
+estimate and the noise scale) and solves the regularized system with
+scipy.linalg.cholesky and solve_triangular. The error of a layer is the energy
+of the difference between the block's output (mantissa times ``2^exponent``)
+and the reference over all measured REs of that layer, divided by the energy
+of the reference. The condition number is that of the unregularized float
+Gram matrix of the PRB's layers.
 
 Error cases
 -----------
