@@ -7,6 +7,9 @@ import numpy as np
 
 from hdl import P
 
+# Keys that a slot entry of slot_descriptors cannot change
+PER_CASE_KEYS = {"slots", "port_skew", "slot_descriptors", "expect", "name"}
+
 SYMBOL_CODES = {"E": P.SYMT_EMPTY, "D": P.SYMT_DATA, "P": P.SYMT_PILOT, "C": P.SYMT_CAL}
 SIZE_CODES = {1024: P.FFT_SIZE_1024, 2048: P.FFT_SIZE_2048, 4096: P.FFT_SIZE_4096}
 PILOT_AMPLITUDE = 23170
@@ -123,6 +126,26 @@ class Case:
         self.dead_antennas = [int(a) for a in config.get("dead_antennas", [])]
         self.port_skew = {int(k): int(v) for k, v in config.get("port_skew", {}).items()}
         self.expect = config.get("expect", {})
+
+        # Own descriptor per slot, or None when every slot uses the one above
+        self.slot_descriptors = config.get("slot_descriptors")
+        if self.slot_descriptors is not None:
+            if len(self.slot_descriptors) != len(self.slot_numbers):
+                raise ValueError("slot_descriptors needs one entry per slot")
+            if self.slot_descriptors[0] is None:
+                raise ValueError("the first slot needs a descriptor")
+            for entry in self.slot_descriptors:
+                if entry is not None and set(entry) & PER_CASE_KEYS:
+                    raise ValueError(f"keys {sorted(set(entry) & PER_CASE_KEYS)} hold for the whole case")
+
+    def slot_config(self, index, entry=None, seed=None):
+        """Configuration of one slot alone: the case with a slot entry laid over it."""
+        config = {k: v for k, v in self.config.items() if k not in ("slot_descriptors", "expect")}
+        config.update(entry or {})
+        config["slots"] = [self.slot_numbers[index]]
+        config["name"] = f"{self.name}_slot{index}"
+        config["seed"] = int(seed if seed is not None else (entry or {}).get("seed", self.seed + 7919 * index))
+        return config
 
     # Derived timeline quantities
     def symbol_samples(self, s):
@@ -435,10 +458,13 @@ def apply_dead_ports(case, re, im):
 class Stimulus:
     """Everything the generator makes for one case."""
 
-    def __init__(self, case):
+    def __init__(self, case, pilots=None):
         self.case = case
         rng = np.random.default_rng(case.seed)
         self.pilots = pilot_pages(rng)
+        # A slot that keeps the active descriptor keeps its pilot pages too
+        if pilots is not None:
+            self.pilots = pilots
         self.channel = Channel(case, rng)
         self.symbols = frequency_symbols(case, rng, self.pilots)
         samples = synthesize(case, self.channel, self.symbols, rng)
@@ -610,3 +636,68 @@ def counter_addresses(header):
     addresses["RESET_DISCARD"] = [regs["CNT_RESET_DISCARD_BASE"] + 4 * i for i in range(P.NUM_SLICES)]
     addresses["SAT"] = [regs["CNT_SAT_BASE"] + 4 * i for i in range(P.NUM_ANT)]
     return addresses
+
+
+# Commit check
+def commit_codes(case, used_layers, active=None):
+    """Failing commit codes of the interface document for a descriptor written as case.
+
+    used_layers is D_LAYERS_USED of the shadow bank, active the case of the active descriptor
+    (None while the active bank holds the reset values, which every transition passes).
+    """
+    n, c = case.fft_size, case.cadence
+    readout = {1024: P.READOUT_OFFSET_1024, 2048: P.READOUT_OFFSET_2048,
+               4096: P.READOUT_OFFSET_4096}
+    types = case.symbol_letters
+    codes = []
+    if c not in (1, 2, 4):
+        codes.append(3)
+    if case.n_prb == 0:
+        codes.append(4)
+    if 12 * case.n_prb > n:
+        codes.append(5)
+    if case.first_bin + 12 * case.n_prb > n:
+        codes.append(6)
+    if readout[n] + 24 * case.n_prb > 4 * c * (min(case.cp) + n):
+        codes.append(7)
+    first_pilot = types.find("P")
+    if (types[:first_pilot] if first_pilot >= 0 else types).count("D") > 3:
+        codes.append(8)
+    runs = [run for run in types.replace("D", " ").replace("E", " ").replace("C", " ").split()]
+    if len(runs) > 2:
+        codes.append(9)
+    if any(len(run) > 2 for run in runs):
+        codes.append(10)
+    layers = [l for l in range(16) if (used_layers >> l) & 1]
+    if any(case.comb_off[l] >= 2 and not case.comb4 for l in layers):
+        codes.append(11)
+    keys = [(case.comb_off[l], case.fcode[l], case.tcode[l] if case.tcode_en else 0) for l in layers]
+    if len(set(keys)) != len(keys):
+        codes.append(12)
+    if case.tcode_en and any(len(run) == 1 for run in runs):
+        codes.append(13)
+    if case.ant_mask[case.cal_ref]:
+        codes.append(14)
+
+    # Transition from the active descriptor, the new slot's first sample at cycle 0
+    if active is not None:
+        n_old, c_old = active.fft_size, active.cadence
+        last_old = -c_old
+        if not c * (4 * (case.cp[0] + n) - 2 * n) > last_old + 2 * n_old + 128:
+            codes.append(15)
+        first_new = c * 4 * (case.cp[0] + n) - c
+        if not first_new > last_old + readout[n_old] + 24 * active.n_prb + 128:
+            codes.append(16)
+    return codes
+
+
+def transition_margins(case, active):
+    """Slack in cycles of the two transition conditions (positive passes)."""
+    n, c = case.fft_size, case.cadence
+    readout = {1024: P.READOUT_OFFSET_1024, 2048: P.READOUT_OFFSET_2048,
+               4096: P.READOUT_OFFSET_4096}
+    last_old = -active.cadence
+    drain = c * (4 * (case.cp[0] + n) - 2 * n) - (last_old + 2 * active.fft_size + 128)
+    first_new = c * 4 * (case.cp[0] + n) - c
+    readout_slack = first_new - (last_old + readout[active.fft_size] + 24 * active.n_prb + 128)
+    return drain, readout_slack

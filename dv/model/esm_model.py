@@ -641,7 +641,8 @@ GRAM_LINK_DELAY = P.LAT_DMP + P.LAT_CHE_H + P.LAT_MF_GRAM
 class Inputs:
     """What the testbench plays: descriptor, tables, port samples and slot layout."""
 
-    def __init__(self, desc, prb_table, pilot_re, pilot_im, ports, slots, port_skew=None):
+    def __init__(self, desc, prb_table, pilot_re, pilot_im, ports, slots, port_skew=None,
+                 slot_descs=None):
         self.desc = desc
         self.prb_table = list(prb_table)
         self.pilot_re = pilot_re
@@ -649,19 +650,24 @@ class Inputs:
         self.ports = ports            # per port: (tuser, re, im, valid) per sample line
         self.slots = slots            # per slot: {"number", "first_line"}
         self.port_skew = port_skew or {}
+        # Per slot: {"desc", "prb_table", "pilot_re", "pilot_im"}, or None for one descriptor
+        self.slot_descs = slot_descs
 
 
 def classify(desc, n_slots):
     """Readout of every slot and symbol, following the scheduler's rules.
 
+    desc is one descriptor for every slot, or a list with the descriptor of each slot.
+
     Returns a list of readouts in time order: dicts with slot index, symbol, kind, hbank,
     region, occasion (list of symbols) and the occasion key whose factor a data symbol uses.
     """
-    types = desc["symt"]
+    descs = desc if isinstance(desc, list) else [desc] * n_slots
     readouts = []
     hbank = 0
     latest = None
     for slot_index in range(n_slots):
+        types = descs[slot_index]["symt"]
         occasions, s = [], 0
         while s < P.SYM_PER_SLOT:
             if types[s] == P.SYMT_PILOT:
@@ -726,22 +732,47 @@ class Model:
         self.n_sc = 12 * self.n_prb
         self.ready_latency = ready_latency
         self.log = log
+        self.slot_info = self._slot_info(inputs)
         self.counters = {"MISALIGN": [0] * P.NUM_SLICES, "SAT": [0] * P.NUM_ANT,
                          "RESET_DISCARD": [0] * P.NUM_SLICES, "STROBE_ERR": 0, "TAG_ERR": 0,
                          "INCOMPLETE": 0, "FLOOR": 0, "LIVE_DROP": 0, "NO_FACTOR": 0,
                          "BACKLOG_DISCARD": 0, "OUT_SAT": 0, "SINR_DROP": 0,
                          "EXPORT_ABORT": 0, "EXPORT_ERR": 0, "CAL_DONE": 0}
 
+    @staticmethod
+    def _slot_info(inputs):
+        """Descriptor, tables, sizes and first-sample cycle of every slot."""
+        info = []
+        t0 = 0
+        for index, slot in enumerate(inputs.slots):
+            if inputs.slot_descs is None:
+                entry = {"desc": inputs.desc, "prb_table": inputs.prb_table,
+                         "pilot_re": inputs.pilot_re, "pilot_im": inputs.pilot_im}
+            else:
+                entry = dict(inputs.slot_descs[index])
+                entry["prb_table"] = list(entry["prb_table"])
+            desc = entry["desc"]
+            entry["n"] = FFT_SIZES[desc["fft_size"]]
+            entry["cadence"] = desc["cadence"]
+            entry["n_prb"] = desc["n_prb"]
+            entry["n_sc"] = 12 * desc["n_prb"]
+            if index > 0:
+                previous = info[-1]
+                t0 += previous["cadence"] * (slot["first_line"] - inputs.slots[index - 1]["first_line"])
+            else:
+                t0 = entry["cadence"] * slot["first_line"]
+            entry["t0"] = t0
+            info.append(entry)
+        return info
+
     # Layout helpers
-    def symbol_start(self, s):
-        return sum(self.desc["cp"][k] + self.n for k in range(s))
+    def symbol_start(self, s, slot_index=0):
+        info = self.slot_info[slot_index]
+        return sum(info["desc"]["cp"][k] + info["n"] for k in range(s))
 
     # Ingest and FFT
     def run_front(self):
         """Accepted symbols, FFT stores and exponents of every slice."""
-        desc = self.desc
-        types = desc["symt"]
-        n, c = self.n, self.cadence
         self.accepted = {}
         self.store = {}
         for port in range(P.NUM_SLICES):
@@ -749,9 +780,13 @@ class Model:
             markers = np.flatnonzero(valid & ((tuser & 1) == 1))
             skew = self.inputs.port_skew.get(port, 0)
             for slot_index, slot in enumerate(self.inputs.slots):
+                desc = self.slot_info[slot_index]["desc"]
+                n = self.slot_info[slot_index]["n"]
+                types = desc["symt"]
                 for s in range(P.SYM_PER_SLOT):
-                    nominal = slot["first_line"] + 4 * self.symbol_start(s)
-                    accepted, events = self._match(markers, tuser, valid, nominal, s, skew, types[s])
+                    nominal = slot["first_line"] + 4 * self.symbol_start(s, slot_index)
+                    accepted, events = self._match(markers, tuser, valid, nominal, s, skew, types[s],
+                                                   slot_index)
                     self.counters["MISALIGN"][port] += events
                     self.accepted[(port, slot_index, s)] = accepted is not None
                     if accepted is None or types[s] == P.SYMT_EMPTY:
@@ -769,11 +804,12 @@ class Model:
                         x_re[a], x_im[a] = g_re, g_im
                     self.store[(port, slot_index, s)] = fft(x_re, x_im)
 
-    def _match(self, markers, tuser, valid, nominal, s, skew, kind):
+    def _match(self, markers, tuser, valid, nominal, s, skew, kind, slot_index=0):
         """Marker line of a matched symbol (or None) and the misalignment events."""
-        c, window = self.cadence, P.PORT_SKEW_MAX
-        cp = self.desc["cp"][s]
-        reach = (4 * (cp + self.n)) // 2
+        info = self.slot_info[slot_index]
+        c, window, n = info["cadence"], P.PORT_SKEW_MAX, info["n"]
+        cp = info["desc"]["cp"][s]
+        reach = (4 * (cp + n)) // 2
         index = np.searchsorted(markers, nominal)
         candidates = [m for m in markers[max(index - 1, 0):index + 1] if abs(m - nominal) <= reach]
         if not candidates:
@@ -782,7 +818,7 @@ class Model:
         delta = c * (marker - nominal) + skew
         number_ok = ((int(tuser[marker]) >> 1) & 0xF) == s
         cp_ok = delta >= 0 or (-delta) // c + 1 <= 4 * cp
-        body_end = marker + 4 * (cp + self.n)
+        body_end = marker + 4 * (cp + n)
         complete = body_end <= len(valid) and bool(valid[marker:body_end].all())
         if abs(delta) <= window and number_ok and cp_ok and complete:
             return marker, 0
@@ -795,10 +831,11 @@ class Model:
     def demapped(self, port, slot_index, s):
         """Demapped active bins of one slice and symbol: y_re, y_im [4, n_sc], exp [4], ok."""
         key = (port, slot_index, s)
+        info = self.slot_info[slot_index]
         ok = self.accepted.get(key, False) and key in self.store
-        bins = self.desc["first_bin"] + np.arange(self.n_sc)
+        bins = info["desc"]["first_bin"] + np.arange(info["n_sc"])
         if not ok:
-            zero = np.zeros((4, self.n_sc), dtype=np.int64)
+            zero = np.zeros((4, info["n_sc"]), dtype=np.int64)
             return {"y_re": zero, "y_im": zero.copy(), "exp": np.zeros(4, dtype=np.int64), "ok": False}
         store_re, store_im, exponent = self.store[key]
         y_re, y_im, exp = demap(store_re[:, bins], store_im[:, bins], exponent, True)
@@ -807,19 +844,21 @@ class Model:
     # Occasions
     def run_occasion(self, key, hbank):
         slot_index, symbols = key
-        desc = self.desc
-        k = np.arange(self.n_sc)
+        info = self.slot_info[slot_index]
+        desc = info["desc"]
+        prb_table = info["prb_table"]
+        k = np.arange(info["n_sc"])
         estimates = []
         for port in range(P.NUM_SLICES):
             parts = []
             for s in symbols:
                 symbol = self.demapped(port, slot_index, s)
                 page = desc["page"][s]
-                symbol["pilot_re"] = self.inputs.pilot_re[page, k]
-                symbol["pilot_im"] = self.inputs.pilot_im[page, k]
+                symbol["pilot_re"] = info["pilot_re"][page, k]
+                symbol["pilot_im"] = info["pilot_im"][page, k]
                 parts.append(symbol)
             first = parts[0] if len(parts) == 2 else None
-            estimates.append(chest(desc, self.inputs.prb_table, port, parts[-1], first))
+            estimates.append(chest(desc, prb_table, port, parts[-1], first))
 
         # Gram per slice, combined per PRB
         words = [mf_gram(e["h_re"], e["h_im"], e["exp"]) for e in estimates]
@@ -827,8 +866,8 @@ class Model:
         noise_mant, noise_exp, noise_cnt = comb_noise(
             [(e["noise_mant"], e["noise_exp"], e["noise_cnt"]) for e in estimates])
         records = []
-        for prb in range(self.n_prb):
-            mask = self.inputs.prb_table[prb] & 0xFFFF
+        for prb in range(info["n_prb"]):
+            mask = prb_table[prb] & 0xFFFF
             record = ldl_factor(gram_re[:, prb], gram_im[:, prb], gram_exp[prb], noise_mant[prb],
                                 noise_exp[prb], noise_cnt[prb], mask, False,
                                 desc["noise_ovr_en"], desc["noise_scale"], desc["noise_ovr_mant"],
@@ -836,13 +875,19 @@ class Model:
             records.append(record)
             if record["floored"]:
                 self.counters["FLOOR"] += 1
-        return {"estimates": estimates, "records": records, "hbank": hbank,
+        return {"estimates": estimates, "records": records, "hbank": hbank, "slot": slot_index,
                 "gram": (gram_re, gram_im, gram_exp), "noise": (noise_mant, noise_exp, noise_cnt)}
 
     # Data symbols
     def run_data(self, readout, occasion):
         """Beats of one data symbol, per PRB: list of (prb, beats) and the incomplete flag."""
         slot_index, s = readout["slot"], readout["sym"]
+        info = self.slot_info[slot_index]
+        source = self.slot_info[occasion["slot"]]
+        if source["desc"] is not info["desc"] and source["desc"] != info["desc"]:
+            raise ValueError(f"slot {slot_index} symbol {s} is detected against an occasion of slot "
+                             f"{occasion['slot']}, which has another descriptor; not modelled")
+        n_prb, n_sc = info["n_prb"], info["n_sc"]
         lanes_re, lanes_im, exps, oks = [], [], [], []
         for port in range(P.NUM_SLICES):
             symbol = self.demapped(port, slot_index, s)
@@ -862,18 +907,18 @@ class Model:
 
         records = occasion["records"]
         batch = stack_records(records)
-        shape = (8, self.n_prb, 12)
+        shape = (8, n_prb, 12)
 
         def per_prb(word):
             re, im, exp = word
-            return re.reshape(shape), im.reshape(shape), np.broadcast_to(exp, (self.n_sc,)).reshape(self.n_prb, 12)
+            return re.reshape(shape), im.reshape(shape), np.broadcast_to(exp, (n_sc,)).reshape(n_prb, 12)
 
         x_re, x_im, e_x = det_solve(batch, per_prb(parts[0]), per_prb(parts[1]))
         exponent, out_re, out_im, saturated = det_round(x_re, x_im, e_x, batch["mask"])
         backlog = readout["kind"] == P.KIND_PRE_PILOT
         slot_number = self.inputs.slots[slot_index]["number"]
         packets = []
-        for prb in range(self.n_prb):
+        for prb in range(n_prb):
             record = records[prb]
             mask = record["mask"]
             if mask == 0:
@@ -902,27 +947,28 @@ class Model:
     # Timeline and backlog schedule
     def timeline(self, readouts):
         """Readout start RS of every readout, relative to the first slot's t0."""
-        c, n = self.cadence, self.n
         for readout in readouts:
-            t0 = c * self.inputs.slots[readout["slot"]]["first_line"]
+            info = self.slot_info[readout["slot"]]
+            c, n, n_prb = info["cadence"], info["n"], info["n_prb"]
+            t0 = info["t0"]
             s = readout["sym"]
-            start = 4 * self.symbol_start(s)
-            t_s = t0 + c * (start + 4 * (self.desc["cp"][s] + n)) - c
+            start = 4 * self.symbol_start(s, readout["slot"])
+            t_s = t0 + c * (start + 4 * (info["desc"]["cp"][s] + n)) - c
             readout["rs"] = t_s + READOUT_OFFSET[n]
             readout["t_s"] = t_s
-            end = readout["rs"] + 24 * self.n_prb
+            end = readout["rs"] + 24 * n_prb
             if readout["kind"] == P.KIND_PILOT_LAST:
-                end = readout["rs"] + 24 * (self.n_prb - 1) + GRAM_LINK_DELAY + P.GRAM_CYCLES
+                end = readout["rs"] + 24 * (n_prb - 1) + GRAM_LINK_DELAY + P.GRAM_CYCLES
             readout["end"] = end
 
     def backlog_schedule(self, readouts, latency):
         """Launch cycle of every backlog PRB, and the discarded symbols, for one LDL latency."""
-        n_prb = self.n_prb
         windows = sorted((r["rs"], r["end"], r["kind"]) for r in readouts)
         ready = {}   # occasion key -> list of ready cycles per PRB
         armed = {}
         for r in readouts:
             if r["kind"] == P.KIND_PILOT_LAST:
+                n_prb = self.slot_info[r["slot"]]["n_prb"]
                 ready[r["occasion"]] = [r["rs"] + 24 * p + GRAM_LINK_DELAY + P.LAT_CMB + latency
                                         for p in range(n_prb)]
                 armed[r["occasion"]] = r["rs"] - P.LAT_PREFETCH
@@ -943,7 +989,7 @@ class Model:
                                                        and x["occasion"] != occasion))]
             deadline = min(deadlines) if deadlines else None
             cycle = max(armed[occasion], r["end"])
-            for prb in range(n_prb):
+            for prb in range(self.slot_info[r["slot"]]["n_prb"]):
                 cycle = self._next_launch(cycle, previous, windows, ready[occasion][prb])
                 if deadline is not None and cycle >= deadline:
                     discards.append(key)
@@ -973,7 +1019,7 @@ class Model:
     def run(self):
         self.log("model: ingest and FFT of 16 slices")
         self.run_front()
-        readouts = classify(self.desc, len(self.inputs.slots))
+        readouts = classify([info["desc"] for info in self.slot_info], len(self.inputs.slots))
         self.timeline(readouts)
         occasions = {}
         packets = []

@@ -14,6 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import channel  # noqa: E402
 import esm_model  # noqa: E402
 import float_ref  # noqa: E402
+import slot_plan  # noqa: E402
 from hdl import P, ROOT  # noqa: E402
 
 HEADER = ROOT / "sw" / "esm_regs.h"
@@ -100,23 +101,47 @@ def main():
     print(f"run_case: {case.name}, {case.fft_size} points, {case.n_prb} PRBs, "
           f"{len(case.slot_numbers)} slot(s), seed {case.seed}", flush=True)
 
-    # Stimulus
-    stimulus = channel.Stimulus(case)
-    stimulus.write_ports(outdir)
-    layout = slot_layout(case, stimulus)
-    print(f"run_case: wrote 16 port files of {layout['lines_per_port']} lines, "
-          f"{stimulus.clipped} clipped samples", flush=True)
-
-    # Register programming list
     if not HEADER.exists():
         sys.exit(f"run_case: {HEADER} is missing")
-    writes = channel.register_writes(case, stimulus.pilots, HEADER)
-    write_lines(outdir / "regs.txt", [f"{address:05x} {data:08x}" for address, data in writes])
-    print(f"run_case: wrote {len(writes)} register writes", flush=True)
+    plan = None
+    if case.slot_descriptors is None:
+        # Stimulus
+        stimulus = channel.Stimulus(case)
+        stimulus.write_ports(outdir)
+        layout = slot_layout(case, stimulus)
+        print(f"run_case: wrote 16 port files of {layout['lines_per_port']} lines, "
+              f"{stimulus.clipped} clipped samples", flush=True)
+
+        # Register programming list
+        writes = channel.register_writes(case, stimulus.pilots, HEADER)
+        write_lines(outdir / "regs.txt", [f"{address:05x} {data:08x}" for address, data in writes])
+        print(f"run_case: wrote {len(writes)} register writes", flush=True)
+    else:
+        # Stimulus and register list of every slot, each with its own descriptor
+        plan = slot_plan.SlotPlan(case, HEADER)
+        plan.write_ports(outdir)
+        layout = plan.layout()
+        print(f"run_case: wrote 16 port files of {layout['lines_per_port']} lines, "
+              f"{layout['clipped_samples']} clipped samples", flush=True)
+        for slot, entry in zip(plan.slots, layout["slots"]):
+            name = "regs.txt" if slot["index"] == 0 else f"regs_slot{slot['index']}.txt"
+            if slot["writes"]:
+                write_lines(outdir / name, [f"{address:05x} {data:08x}" for address, data in slot["writes"]])
+            margins = entry["transition_margins"]
+            print(f"run_case: slot {slot['index']} ({slot['number']}): "
+                  f"{len(slot['writes'])} register writes, requested "
+                  f"{entry['requested_fft_size']} points at cadence {entry['requested_cadence']}, "
+                  f"commit code {entry['commit_code']} fails {entry['commit_fails']:#x}"
+                  f"{f', transition slack {margins[0]} and {margins[1]} cycles' if margins else ''}, "
+                  f"plays {entry['fft_size']} points at cadence {entry['cadence']}, "
+                  f"{entry['n_prb']} PRBs", flush=True)
 
     # Bit-true model from the files just written
     ports = [channel.read_port_file(outdir / f"port{port:02d}.hex") for port in range(P.NUM_SLICES)]
-    inputs = model_inputs(case, stimulus, layout, ports)
+    if plan is None:
+        inputs = model_inputs(case, stimulus, layout, ports)
+    else:
+        inputs = plan.model_inputs(layout, ports)
     model_started = time.monotonic()
     model = esm_model.Model(inputs)
     beats = model.run()
@@ -145,9 +170,12 @@ def main():
                     "order_same_at_both_ready_times": model.order_same,
                     "counters": {k: v for k, v in model.counters.items()}})
     if not arguments.no_float:
-        reference, _ = float_ref.reference(case, stimulus.pilots, stimulus.re, stimulus.im,
-                                           stimulus.valid)
-        truth = stimulus.true_symbols()
+        if plan is None:
+            reference, _ = float_ref.reference(case, stimulus.pilots, stimulus.re, stimulus.im,
+                                               stimulus.valid)
+            truth = stimulus.true_symbols()
+        else:
+            reference, truth = plan.reference(float_ref)
         np.savez_compressed(outdir / "float_ref.npz",
                             **{f"slot{k[0]}_sym{k[1]}": v for k, v in reference.items()})
         np.savez_compressed(outdir / "truth.npz",

@@ -170,8 +170,9 @@ class esm_axil_host;
     end
   endtask
 
-  // Play a register list of "address data" lines, each write must return OKAY
-  task play(string path, output int count);
+  // Play a register list of "address data" lines, each write must return OKAY except a
+  // commit, which must return commit_resp
+  task play(string path, output int count, input logic [1:0] commit_resp = 2'b00);
     int fd = $fopen(path, "r");
     string line;
     int number = 0;
@@ -195,7 +196,15 @@ class esm_axil_host;
       end
       write(address[19:0], data, resp);
       count++;
-      if (resp !== 2'b00) begin
+      if (address[19:0] == esm_regs_pkg::REG_BANK_CMD && commit_resp !== 2'b00) begin
+        if (resp !== commit_resp) begin
+          $display("axil: ERROR %s:%0d: commit returned %b, expected %b", path, number, resp,
+                   commit_resp);
+          errors++;
+        end else begin
+          $display("axil: %s:%0d: commit refused with %b as expected", path, number, resp);
+        end
+      end else if (resp !== 2'b00) begin
         bit [31:0] status;
         $display("axil: ERROR %s:%0d: write %08h to %05h returned %b", path, number, data,
                  address[19:0], resp);

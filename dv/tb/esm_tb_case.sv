@@ -10,6 +10,12 @@ class esm_case;
   int slot_number[$];
   longint first_line[$];
   longint strobe_cycle[$];
+  // Per slot: FFT size and cadence played, a register list for the slot, commit outcome
+  int slot_fft_size[$];
+  longint slot_cadence[$];
+  bit slot_regs[$];
+  longint commit_code[$];
+  longint commit_fails[$];
   longint port_skew[NUM_SLICES];
   // Indexed by slot * SYM_PER_SLOT + symbol, from the nominal first sample of slot 0
   longint last_sample[$];
@@ -46,6 +52,11 @@ class esm_case;
     slot_number.delete();
     first_line.delete();
     strobe_cycle.delete();
+    slot_fft_size.delete();
+    slot_cadence.delete();
+    slot_regs.delete();
+    commit_code.delete();
+    commit_fails.delete();
     forever begin
       int object = find(text, "{", pos);
       int object_end;
@@ -59,6 +70,13 @@ class esm_case;
       first_line.push_back(value);
       if (!json_int(item, "strobe_cycle", value)) return bad_field("slots.strobe_cycle");
       strobe_cycle.push_back(value);
+
+      // Slots of one descriptor leave these out
+      slot_fft_size.push_back(json_int(item, "fft_size", value) ? int'(value) : fft_size);
+      slot_cadence.push_back(json_int(item, "cadence", value) ? value : cadence);
+      slot_regs.push_back(json_int(item, "regs", value) ? value != 0 : 1'b0);
+      commit_code.push_back(json_int(item, "commit_code", value) ? value : 0);
+      commit_fails.push_back(json_int(item, "commit_fails", value) ? value : 0);
       pos = object_end + 1;
     end
     if (slot_number.size() == 0) return bad_field("slots");
@@ -78,12 +96,18 @@ class esm_case;
       return bad_field("symbol_last_sample_cycle");
     end
 
-    case (fft_size)
-      1024: readout_offset = longint'(READOUT_OFFSET_1024);
-      2048: readout_offset = longint'(READOUT_OFFSET_2048);
-      4096: readout_offset = longint'(READOUT_OFFSET_4096);
-      default: return bad_field("fft_size");
-    endcase
+    // Longest readout offset of the slots
+    readout_offset = 0;
+    foreach (slot_fft_size[i]) begin
+      longint offset;
+      case (slot_fft_size[i])
+        1024: offset = longint'(READOUT_OFFSET_1024);
+        2048: offset = longint'(READOUT_OFFSET_2048);
+        4096: offset = longint'(READOUT_OFFSET_4096);
+        default: return bad_field("fft_size");
+      endcase
+      if (offset > readout_offset) readout_offset = offset;
+    end
 
     // Interleaving of live and backlog packets
     order_exact = 0;
@@ -97,7 +121,28 @@ class esm_case;
     foreach (port_skew[p]) begin
       if (port_skew[p] != 0) $display("case: port %0d skew %0d cycles", p, port_skew[p]);
     end
+    foreach (slot_number[i]) begin
+      if (slot_fft_size[i] != fft_size || slot_cadence[i] != cadence || slot_regs[i]) begin
+        $display("case: slot %0d plays %0d points at cadence %0d%s", slot_number[i],
+                 slot_fft_size[i], slot_cadence[i], slot_regs[i] ? $sformatf(
+                 ", its descriptor committed in the slot before, expected code %0d",
+                 commit_code[i]) : "");
+      end
+    end
     return 1;
+  endfunction
+
+  // Slots after the first that bring their own register list
+  function bit later_descriptors();
+    foreach (slot_regs[i]) if (slot_regs[i]) return 1;
+    return 0;
+  endfunction
+
+  // Bank swaps expected by the end: the first commit and every later accepted one
+  function int expected_swaps();
+    int swaps = 1;
+    foreach (slot_regs[i]) if (slot_regs[i] && commit_code[i] == 0) swaps++;
+    return swaps;
   endfunction
 
   function bit bad_field(string name);

@@ -76,20 +76,31 @@ class esm_radio;
     end
   endfunction
 
+  // Cycle in which a line is due on a port: each slot from its own first sample and cadence
+  function longint line_due(int p, longint index);
+    int slot = 0;
+    while (slot + 1 < cfg.first_line.size() && cfg.first_line[slot+1] <= index) slot++;
+    return strobe_at[slot] + cfg.slot_start_delay + cfg.port_skew[p] +
+        cfg.slot_cadence[slot] * (index - cfg.first_line[slot]);
+  endfunction
+
   // Play every slot, the first strobe in cycle strobe0
   task run(longint strobe0);
-    longint c = cfg.cadence;
+    longint next_line[NUM_SLICES];
+    longint next_due[NUM_SLICES];
     t0 = strobe0 + cfg.slot_start_delay;
     strobe_at.delete();
     foreach (cfg.strobe_cycle[i]) strobe_at.push_back(strobe0 + cfg.strobe_cycle[i]);
     first_cycle = strobe0;
     last_cycle  = strobe_at[$];
     for (int p = 0; p < NUM_SLICES; p++) begin
-      longint first = t0 + cfg.port_skew[p];
-      longint last = t0 + cfg.port_skew[p] + c * (cfg.lines_per_port - 1);
+      longint first = line_due(p, 0);
+      longint last = line_due(p, cfg.lines_per_port - 1);
       if (first < first_cycle) first_cycle = first;
       if (last > last_cycle) last_cycle = last;
       played[p] = 0;
+      next_line[p] = 0;
+      next_due[p] = first;
     end
     if (first_cycle <= longint'(sys.cycle)) begin
       $display("radio: ERROR first cycle %0d is already past", first_cycle);
@@ -116,19 +127,18 @@ class esm_radio;
         end
       end
 
-      // One line per port every c cycles, shifted by the port skew
+      // One line per port every c cycles of its slot, shifted by the port skew
       for (int p = 0; p < NUM_SLICES; p++) begin
-        longint offset = now - t0 - cfg.port_skew[p];
-        longint index;
-        if (offset < 0 || offset % c != 0) continue;
-        index = offset / c;
-        if (index >= cfg.lines_per_port) continue;
+        longint index = next_line[p];
+        if (index >= cfg.lines_per_port || now != next_due[p]) continue;
         if (lines[p][index][37]) begin
           vif.tvalid[p] = 1'b1;
           vif.tuser[p]  = lines[p][index][36:32];
           vif.tdata[p]  = lines[p][index][31:0];
           played[p]++;
         end
+        next_line[p]++;
+        if (next_line[p] < cfg.lines_per_port) next_due[p] = line_due(p, next_line[p]);
       end
 
       if (now >= last_cycle) break;

@@ -217,6 +217,82 @@ module tb_top;
     end
   endtask
 
+  // Program the descriptor of each later slot while the slot before it runs: wait for the
+  // shadow to be writable after the strobe, play the list, check the commit outcome
+  task automatic program_slots();
+    for (int i = 1; i < cfg.slot_number.size(); i++) begin
+      logic [31:0] status;
+      logic [31:0] fails;
+      logic [31:0] bank;
+      logic [1:0] commit_resp;
+      longint polls = 0;
+      longint started;
+      int count;
+      if (!cfg.slot_regs[i]) continue;
+      while (longint'(sys.cycle) <= radio_model.strobe_at[i-1] + 4) @(negedge clk);
+
+      // Shadow bank writable again
+      forever begin
+        host.read_ok(REG_BANK_STATUS, bank);
+        polls++;
+        if (bank[REG_BANK_SHADOW_STATE_LSB+:REG_BANK_SHADOW_STATE_W] == REG_BANK_WRITABLE) break;
+        if (longint'(sys.cycle) >= radio_model.strobe_at[i]) break;
+        wait_cycles(64);
+      end
+      if (bank[REG_BANK_SHADOW_STATE_LSB+:REG_BANK_SHADOW_STATE_W] != REG_BANK_WRITABLE) begin
+        fail($sformatf("shadow bank not writable before the strobe of slot %0d, BANK_STATUS %08h",
+                       cfg.slot_number[i], bank));
+        continue;
+      end
+      started = longint'(sys.cycle);
+      $display("tb_top: shadow writable in cycle %0d after %0d polls, BANK_STATUS %08h", started,
+               polls, bank);
+
+      commit_resp = cfg.commit_code[i] == 0 ? 2'b00 : 2'b10;
+      host.play($sformatf("%s/regs_slot%0d.txt", case_dir, i), count, commit_resp);
+      $display("tb_top: %0d register writes for slot %0d played in cycles %0d to %0d", count,
+               cfg.slot_number[i], started, sys.cycle);
+      if (longint'(sys.cycle) >= radio_model.strobe_at[i]) begin
+        fail($sformatf("descriptor of slot %0d committed after its strobe", cfg.slot_number[i]));
+      end
+
+      // Commit outcome and bank state
+      host.read_ok(REG_COMMIT_STATUS, status);
+      host.read_ok(REG_COMMIT_FAILS, fails);
+      host.read_ok(REG_BANK_STATUS, bank);
+      if (longint'(status[REG_COMMIT_CODE_LSB+:REG_COMMIT_CODE_W]) != cfg.commit_code[i] ||
+          longint'(fails) != cfg.commit_fails[i]) begin
+        fail($sformatf(
+             "slot %0d commit: COMMIT_STATUS %0d COMMIT_FAILS %05h, expected %0d and %05h",
+             cfg.slot_number[i],
+             status[REG_COMMIT_CODE_LSB+:REG_COMMIT_CODE_W],
+             fails,
+             cfg.commit_code[i],
+             cfg.commit_fails[i]
+             ));
+      end else begin
+        $display("tb_top: slot %0d commit code %0d, COMMIT_FAILS %05h as expected",
+                 cfg.slot_number[i], cfg.commit_code[i], fails);
+      end
+      if (bank[REG_BANK_SHADOW_STATE_LSB+:REG_BANK_SHADOW_STATE_W] !=
+          (cfg.commit_code[i] == 0 ? REG_BANK_COMMITTED : REG_BANK_WRITABLE)) begin
+        fail($sformatf("slot %0d commit: BANK_STATUS %08h", cfg.slot_number[i], bank));
+      end
+
+      // Swap or carry on at the strobe
+      while (longint'(sys.cycle) <= radio_model.strobe_at[i] + 4) @(negedge clk);
+      host.read_ok(REG_BANK_STATUS, status);
+      if (status[REG_BANK_ACTIVE_BIT] != (cfg.commit_code[i] == 0 ? !bank[REG_BANK_ACTIVE_BIT] :
+                                          bank[REG_BANK_ACTIVE_BIT])) begin
+        fail($sformatf("after the strobe of slot %0d BANK_STATUS reads %08h, before %08h",
+                       cfg.slot_number[i], status, bank));
+      end else begin
+        $display("tb_top: slot %0d runs on bank %0d, BANK_STATUS %08h", cfg.slot_number[i],
+                 status[REG_BANK_ACTIVE_BIT], status);
+      end
+    end
+  endtask
+
   // Hard reset at a falling edge for a number of cycles
   task automatic hard_reset(longint cycles);
     @(negedge clk);
@@ -461,11 +537,12 @@ module tb_top;
     wait_cycles(6);
     if (irq !== 1'b0) fail("irq high with every status bit masked");
 
-    // One swap, the committed bank active
+    // One swap per accepted commit, the last committed bank active
     host.read_ok(REG_BANK_STATUS, bank);
-    if (bank[REG_BANK_SWAP_COUNT_LSB+:REG_BANK_SWAP_COUNT_W] != 1 ||
-        bank[REG_BANK_ACTIVE_BIT] != 1) begin
-      fail($sformatf("BANK_STATUS %08h, expected bank 1 active after one swap", bank));
+    if (bank[REG_BANK_SWAP_COUNT_LSB+:REG_BANK_SWAP_COUNT_W] != cfg.expected_swaps() ||
+        bank[REG_BANK_ACTIVE_BIT] != cfg.expected_swaps() % 2) begin
+      fail($sformatf("BANK_STATUS %08h, expected bank %0d active after %0d swaps", bank,
+                     cfg.expected_swaps() % 2, cfg.expected_swaps()));
     end
     $display("tb_top: STATUS %04h, BANK_STATUS %08h", status[15:0], bank);
   endtask
@@ -517,6 +594,9 @@ module tb_top;
     rng = new(seed);
     cfg = new();
     if (!cfg.load(case_dir)) $fatal(1, "tb_top: FAIL, the case layout cannot be read");
+    if (cfg.later_descriptors() && test != "normal") begin
+      $fatal(1, "tb_top: FAIL, +test=%s does not take a case with descriptors per slot", test);
+    end
     if (cfg.slot_start_delay != longint'(SLOT_START_DELAY)) begin
       $fatal(1, "tb_top: FAIL, the case uses a slot start delay of %0d", cfg.slot_start_delay);
     end
@@ -569,6 +649,11 @@ module tb_top;
       watchdog();
     join_none
     while (!radio_model.started) @(negedge clk);
+    if (cfg.later_descriptors()) begin
+      fork
+        program_slots();
+      join_none
+    end
 
     case (test)
       "soft_reset": soft_reset_test();
