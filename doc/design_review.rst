@@ -26,9 +26,10 @@ First review
        readout. Each descriptor passes its own check.
      - serious
      - A commit is also checked against the descriptor it will follow.
-     - ``regs_full_s1`` and ``regs_full_s2`` (every commit check, the illegal
-       4096 to 1024 transition at cadence 1 and the nominal ones), top-level
-       size change at a slot boundary pending
+     - ``regs_full_s1`` and ``regs_full_s2`` (every commit check),
+       ``top_slot_4096c1_1024c4``, ``top_slot_1024c4_4096c1``,
+       ``top_slot_1024c2_edge`` (tightest legal), ``top_slot_1024c1_rejected``
+       and ``top_slot_1024c2_rejected``
    * - DR-2
      - Port 5 dies after the occasion. Its Gram share stays in the factor
        while its matched-filter share is zero, about -17 dB error on every
