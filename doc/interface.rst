@@ -564,7 +564,7 @@ of ``D_LAYERS_USED``.
      - ``FIRST_BIN + 12 NPRB > N``
    * - 7
      - READOUT
-     - ``R_N + 24 NPRB > 4 c (CP_min + N)``
+     - ``R_N + 24 NPRB + 64 > 4 c (CP_min + N)``
    * - 8
      - PRE_PILOT
      - more than three data symbols before the first pilot symbol (all data

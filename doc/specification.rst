@@ -515,8 +515,10 @@ leaves a status code (the interface document lists the codes). The checks are:
 
 * a legal FFT size, a cadence of 1, 2 or 4, ``1 <= n_PRB``,
   ``12 n_PRB <= N`` and ``first_bin + 12 n_PRB <= N``;
-* the readout fits its symbol: ``R_N + 2 * 12 n_PRB`` is at most
-  ``c 4 (CP_min + N)`` for the shortest symbol;
+* the readout fits its symbol with room for a port that leads by 64
+  cycles: ``R_N + 2 * 12 n_PRB + 64`` is at most ``c 4 (CP_min + N)`` for
+  the shortest symbol, so the next symbol's paths never write the reorder RAM
+  before the readout has ended;
 * at most three data symbols before the first occasion, at most two
   occasions, a two-symbol occasion in adjacent symbols, no data symbol
   between the two symbols of an occasion;

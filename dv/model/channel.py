@@ -658,7 +658,7 @@ def commit_codes(case, used_layers, active=None):
         codes.append(5)
     if case.first_bin + 12 * case.n_prb > n:
         codes.append(6)
-    if readout[n] + 24 * case.n_prb > 4 * c * (min(case.cp) + n):
+    if readout[n] + 24 * case.n_prb + 64 > 4 * c * (min(case.cp) + n):
         codes.append(7)
     first_pilot = types.find("P")
     if (types[:first_pilot] if first_pilot >= 0 else types).count("D") > 3:

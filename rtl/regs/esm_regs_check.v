@@ -21,6 +21,7 @@ module esm_regs_check (
 
   localparam integer CALC_W = 20;
   localparam [CALC_W-1:0] TRANSITION_MARGIN = 20'd128;
+  localparam [CALC_W-1:0] SKEW_MARGIN = PORT_SKEW_MAX[CALC_W-1:0];
   localparam [3:0] PRE_DATA_LIMIT = MAX_PRE_PILOT[3:0];
   localparam [3:0] OCCASION_LIMIT = MAX_OCCASIONS[3:0];
   localparam [CALC_W-1:0] OFFSET_1024 = READOUT_OFFSET_1024[CALC_W-1:0];
@@ -301,7 +302,7 @@ module esm_regs_check (
       cp_min_s2 <= cp_min2(
           cp_min2(cp_quad_s1[0], cp_quad_s1[1]), cp_min2(cp_quad_s1[2], cp_quad_s1[3])
       );
-      readout_need_s2 <= offset_s1 + nprb24_s1;
+      readout_need_s2 <= offset_s1 + nprb24_s1 + SKEW_MARGIN;
       pre_pilot_bad_s2 <= (count_bits(pre_data_s1) > PRE_DATA_LIMIT);
       occ_count_bad_s2 <= (count_bits(run_start_s1) > OCCASION_LIMIT);
       tcode_bad_s2 <= tcode_en_s1 && run_single_s1;

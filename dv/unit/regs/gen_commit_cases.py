@@ -79,7 +79,7 @@ def check(desc, old, full_build):
         fails.add("NPRB_SIZE")
     if desc["first_bin"] + 12 * nprb > points:
         fails.add("FIRST_BIN")
-    if READOUT[size] + 24 * nprb > 4 * cadence * (min(desc["cp"]) + points):
+    if READOUT[size] + 24 * nprb + 64 > 4 * cadence * (min(desc["cp"]) + points):
         fails.add("READOUT")
     types = desc["types"]
     first_pilot = types.index(PILOT) if PILOT in types else 14
@@ -182,8 +182,10 @@ def main():
     desc = baseline(); desc["first_bin"] = 821; add("first_bin", desc)
     desc = baseline(); desc["first_bin"] = 820; add("first_bin_edge", desc)
     desc = baseline(0, 1, 85); desc["cp"] = [88] + [72] * 6 + [10] + [72] * 6; add("readout", desc)
-    desc = baseline(0, 1, 85); desc["cp"] = [88] + [72] * 6 + [50] + [72] * 6
+    desc = baseline(0, 1, 85); desc["cp"] = [88] + [72] * 6 + [66] + [72] * 6
     add("readout_edge", desc)
+    desc = baseline(0, 1, 85); desc["cp"] = [88] + [72] * 6 + [65] + [72] * 6
+    add("readout_skew", desc)
     desc = baseline(); desc["types"] = [DATA] * 4 + [PILOT, PILOT] + [DATA] * 8
     add("pre_pilot", desc)
     desc = baseline(); desc["types"] = [DATA] * 3 + [PILOT, PILOT] + [DATA] * 9
