@@ -5,6 +5,10 @@ module esm_chest_chk (
     input logic rst_n,
     input logic reg_dp_clear,
     input logic dmp_pilot_valid,
+    input logic dmp_pilot_ok,
+    input logic pilot_first,
+    input logic pilot_last,
+    input logic symbol_start,
     input logic che_h_valid,
     input logic [2:0] che_h_idx,
     input logic mf_h_rd_en,
@@ -27,6 +31,42 @@ module esm_chest_chk (
   a_pilot_rate :
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
       dmp_pilot_valid |=> !dmp_pilot_valid);
+
+  // Track the ok of RE 0 of the latest pilot symbol of each kind
+  logic first_seen_q;
+  logic last_seen_q;
+  logic first_ok_q;
+  logic last_ok_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_seen_q <= 1'b0;
+      last_seen_q <= 1'b0;
+      first_ok_q <= 1'b0;
+      last_ok_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      first_seen_q <= 1'b0;
+      last_seen_q <= 1'b0;
+    end else begin
+      if (pilot_first && symbol_start) begin
+        first_seen_q <= 1'b1;
+        first_ok_q <= dmp_pilot_ok;
+      end
+      if (pilot_last && symbol_start) begin
+        last_seen_q <= 1'b1;
+        last_ok_q <= dmp_pilot_ok;
+      end
+    end
+  end
+
+  // The demapper's ok is constant over a pilot symbol, which the occasion ok relies on
+  a_first_ok_constant :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      pilot_first && !symbol_start && first_seen_q |-> dmp_pilot_ok == first_ok_q);
+
+  a_last_ok_constant :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      pilot_last && !symbol_start && last_seen_q |-> dmp_pilot_ok == last_ok_q);
 
   // H words leave in order on consecutive cycles
   a_h_word_order :
@@ -79,6 +119,10 @@ bind esm_chest esm_chest_chk u_esm_chest_chk (
     .rst_n(rst_n),
     .reg_dp_clear(reg_dp_clear),
     .dmp_pilot_valid(dmp_pilot_valid),
+    .dmp_pilot_ok(dmp_pilot_ok),
+    .pilot_first(in_first),
+    .pilot_last(in_last),
+    .symbol_start(in_symbol_start),
     .che_h_valid(che_h_valid),
     .che_h_idx(che_h_idx),
     .mf_h_rd_en(mf_h_rd_en),

@@ -198,3 +198,37 @@ bind esm_ldl_fram esm_ldl_fram_chk #(
     .even_final(even_head[FINAL_BIT]),
     .record_written(record_written)
 );
+
+// One engine
+module esm_ldl_engine_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic [4:0] grid_phase,
+    input logic running,
+    input logic [15:0] floored
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || reg_dp_clear);
+
+  // An engine starts on grid phase 0 and with no floor flag left from its last PRB
+  assert_start_phase :
+  assert property ($rose(running) |-> $past(grid_phase) == 5'd0)
+  else $error("esm_ldl_engine_chk: engine started off the grid");
+
+  assert_start_floored :
+  assert property ($rose(running) |-> floored == 16'd0)
+  else $error("esm_ldl_engine_chk: floor flags left over at an engine start");
+
+endmodule
+
+bind esm_ldl_engine esm_ldl_engine_chk u_esm_ldl_engine_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .grid_phase(grid_phase),
+    .running(running_q),
+    .floored(floored_q)
+);

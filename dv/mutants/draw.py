@@ -133,7 +133,8 @@ def main():
     with open(TABLE, "a" if existing else "w") as table:
         if not existing:
             table.write(HEADER)
-        for index, row in enumerate(rows, len(existing) + 1):
+        first = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
+        for index, row in enumerate(rows, first):
             table.write(f"M{index:02d}\t" + "\t".join(row) + "\tdrawn\n")
     print(f"draw: {len(rows)} rows added to {TABLE.relative_to(ROOT)}")
 

@@ -35,7 +35,7 @@ def vector_exponent(words, mask):
     return max(tops) - PEAK_BITS
 
 
-def make_factor(rng, mask, correlated):
+def make_factor(rng, mask, correlated, exact_column=False):
     """Regularized Gram of a random channel, factored and quantized."""
     active = [l for l in range(LAYERS) if mask >> l & 1]
     gram = np.eye(LAYERS, dtype=complex)
@@ -66,6 +66,16 @@ def make_factor(rng, mask, correlated):
             re = int(np.clip(np.round(lower[i, j].real / 2.0 ** col_exp[j]), -2**23, 2**23 - 1))
             im = int(np.clip(np.round(lower[i, j].imag / 2.0 ** col_exp[j]), -2**23, 2**23 - 1))
             l_mant[i, j] = complex(re, im)
+    active = [l for l in range(LAYERS) if mask >> l & 1]
+    if exact_column and len(active) >= 2:
+        # Give one column exponent 0, the top of the solver's shift range, with
+        # small integer entries in up to three active rows so its updates are exact
+        j = int(rng.choice(active[:-1]))
+        rows = [i for i in active if i > j]
+        l_mant[:, j] = 0
+        for i in rng.choice(rows, min(3, len(rows)), replace=False):
+            l_mant[i, j] = complex(int(rng.choice([-1, 1])), int(rng.integers(-1, 2)))
+        col_exp[j] = 0
     dinv_mant = np.zeros(LAYERS, dtype=int)
     dinv_exp = np.zeros(LAYERS, dtype=int)
     for k in range(LAYERS):
@@ -119,6 +129,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--case", choices=["random", "column_exp0"], default="random",
+                        help="column_exp0: every factor has one L column with exponent 0")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -162,7 +174,7 @@ def main():
             else:
                 mask = int(rng.integers(1, 2**16))
             correlated = rng.random() < 0.4
-            factor = make_factor(rng, mask, correlated)
+            factor = make_factor(rng, mask, correlated, args.case == "column_exp0")
             valid = 0 if (special == "nofactor" and n == 1) else 1
             floored = (1 << int(rng.integers(0, 16))) & mask if rng.random() < 0.2 else 0
             fac_incomplete = 1 if rng.random() < 0.1 else 0
@@ -252,6 +264,8 @@ def main():
     with open(os.path.join(args.out, "det_expect.json"), "w") as handle:
         json.dump(dict(prbs=prbs), handle)
     conds = [p["cond"] for p in prbs if p["mask"]]
+    if args.case == "column_exp0":
+        print("gen_det: every factor with two or more layers has one L column with exponent 0")
     print(f"gen_det: {len(prbs)} PRBs in {len(plan)} symbols, {total} cycles, "
           f"largest factor condition number {max(conds):.0f}, written to {args.out}")
 

@@ -19,6 +19,11 @@ FLOOR_CODE = 1 << 8  # pivot floor 2^-16 of the largest diagonal
 LATENCY_MIN = 985
 LATENCY_MAX = 1009
 LATENCY_BUDGET = 1500
+# Grid phase 0 falls on testbench cycles 23 mod 24 until a datapath clear, so a PRB
+# whose first Gram word is driven in cycle t waits (23 - t - 45) mod 24 cycles
+GRID_PERIOD = 24
+GRID_ZERO_CYCLE = 23
+GRID_LOAD = 45
 # Cycles a probe read may wait for a read in progress
 PROBE_SLACK = 40
 
@@ -139,6 +144,10 @@ def ldl_clamped(a, floor):
     return lmat, dvec, flags
 
 
+def grid_wait(start):
+    return (GRID_ZERO_CYCLE - start - GRID_LOAD) % GRID_PERIOD
+
+
 def cmd_gen(args):
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -189,6 +198,9 @@ def cmd_gen(args):
             prb["prb"] = index
             prb["cut"] = cut
             prb["occasion"] = occasion
+            if args.on_grid:
+                # Start the engine in the grid cycle its matrix is loaded
+                time += grid_wait(time)
             prbs.append(prb)
             times.append(time)
             time += 24 if spacing == "back" else int(rng.integers(24, 70))
@@ -225,6 +237,8 @@ def cmd_gen(args):
                     word |= ((re & mask) | ((im & mask) << GRAM_BITS)) << (LANE_BITS * lane)
                 handle.write(f"{prb['incomplete'][part]} {word:0{8 * LANE_BITS // 4}x}\n")
     kinds = {k: sum(1 for p in prbs if p["kind"] == k) for k in ("random", "correlated", "identical")}
+    if args.on_grid:
+        print(f"ldl_vectors: every PRB arrives {GRID_LOAD} cycles before a grid phase 0, with no wait for the grid")
     empties = sum(1 for p in prbs if not p["mask"])
     print(f"ldl_vectors: {len(prbs)} PRBs ({kinds}, {empties} with an empty mask), pivot floor code {args.floor}, "
           f"run of {time} cycles, written to {args.out}")
@@ -424,6 +438,8 @@ def cmd_check(args):
             failures.append(f"{name}: block exponent {block_exp}, largest diagonal 2^{np.log2(maxdiag):.2f}")
     # Ready count: in order, every PRB once, within the budget. A count of 0
     # starts the next occasion of the bank.
+    exact_checked = 0
+    zero_wait = 0
     for bank in (0, 1):
         segments = [[]]
         for cycle, count in ready.get(bank, []):
@@ -448,6 +464,15 @@ def cmd_check(args):
                     latencies.append(latency)
                     if not LATENCY_MIN <= latency <= LATENCY_MAX or latency > LATENCY_BUDGET:
                         failures.append(f"bank {bank} PRB {prb_index}: ready after {latency} cycles")
+                    if clear_cycle < 0:
+                        # Without a clear the grid wait is known, so the latency is exact
+                        exact = LATENCY_MIN + grid_wait(match[0])
+                        exact_checked += 1
+                        if latency not in (exact, exact + 1):
+                            failures.append(f"bank {bank} PRB {prb_index}: ready after {latency} cycles, "
+                                            f"expected {exact} (or {exact + 1} behind a read)")
+                        if exact == LATENCY_MIN:
+                            zero_wait += 1
             total = sum(1 for p, _ in kept if p["occasion"] == occasion)
             if counts[-1] != total:
                 failures.append(f"bank {bank}: final ready count {counts[-1]}, expected {total}")
@@ -460,6 +485,9 @@ def cmd_check(args):
     if condition:
         print(f"ldl_check: condition numbers up to {max(condition):.3g}, "
               f"{sum(1 for c in condition if c > 1000)} PRBs above 1,000")
+    if exact_checked:
+        print(f"ldl_check: {exact_checked} latencies checked exactly against the grid wait, "
+              f"{zero_wait} PRBs started without waiting for the grid")
     if latencies:
         print(f"ldl_check: factor written {min(latencies)} to {max(latencies)} cycles after the first Gram word")
     for line in failures[:args.show]:
@@ -483,6 +511,8 @@ def main():
     parser.add_argument("--empty-every", type=int, default=0, help="every Nth PRB has an empty mask")
     parser.add_argument("--no-identical", action="store_true", help="no PRB with two identical users")
     parser.add_argument("--cut", type=int, default=0, help="PRBs of an occasion cut by a datapath clear")
+    parser.add_argument("--on-grid", action="store_true",
+                        help="drive every PRB so that its engine starts without waiting for the grid")
     parser.add_argument("--again", type=int, default=0, help="PRBs of a last occasion that writes bank 0 again")
     args = parser.parse_args()
     if args.command == "gen":
