@@ -39,7 +39,11 @@ def prepare(row):
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return None, "line gone"
+        # Follow a line that edits above it have moved, when it is unique in the file
+        matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return None, "line gone"
+        number = matches[0]
     lines[number] = lines[number].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
     return tree, None
