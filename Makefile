@@ -9,6 +9,7 @@ TB ?=
 F ?=
 SIMARGS ?=
 TESTS ?=
+PROOFS ?=
 JOBS ?= $(shell nproc)
 VSIM_JOBS ?= 2
 
@@ -35,7 +36,7 @@ SYN_OUT ?= build/synth/$(BUILD)/$(SYN_TAG)
 include tools/tools.mk
 include tools/synth.mk
 
-.PHONY: lint elab sim vsim test synth mutants
+.PHONY: lint elab sim vsim test synth mutants formal
 
 # Lint each build with Verilator and slang
 lint: $(addprefix lint-,$(BUILDS))
@@ -96,3 +97,7 @@ synth:
 # Run the planted faults of dv/mutants/mutants.tsv for the units listed in dv/mutants/enabled_units
 mutants:
 	@python3 dv/mutants/run.py -j $(JOBS)
+
+# Run every proof in dv/formal, or the proofs whose names match the regular expression PROOFS
+formal:
+	@python3 dv/formal/run_proofs -j $(JOBS) $(if $(PROOFS),--proofs '$(PROOFS)')

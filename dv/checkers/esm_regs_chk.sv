@@ -187,3 +187,199 @@ bind esm_regs esm_regs_chk u_esm_regs_chk (
     .irq_mask(irq_mask),
     .irq(irq)
 );
+
+// Descriptor bank swap and write checker
+
+module esm_regs_bank_chk #(
+    parameter int DESC_WIDTH = 3247
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [19:0] awaddr,
+    input logic awvalid,
+    input logic awready,
+    input logic [31:0] wdata,
+    input logic [3:0] wstrb,
+    input logic wvalid,
+    input logic wready,
+    input logic bvalid,
+    input logic bready,
+    input logic [1:0] bresp,
+    input logic slot_strobe,
+    input logic reg_active_bank,
+    input logic reg_swap,
+    input logic sch_bank_release,
+    input logic sch_release_bank,
+    input logic reg_dp_clear,
+    input logic [DESC_WIDTH-1:0] reg_desc0,
+    input logic [DESC_WIDTH-1:0] reg_desc1,
+    input logic table_write0,
+    input logic table_write1
+);
+
+  `include "esm_regmap.vh"
+
+  localparam logic [1:0] WRITABLE = REG_BANK_WRITABLE;
+  localparam logic [1:0] COMMITTED = REG_BANK_COMMITTED;
+  localparam logic [1:0] RETIRING = REG_BANK_RETIRING;
+
+  // Follow the write transaction on the port
+  logic [19:0] aw_addr_q;
+  logic [31:0] w_data_q;
+  logic [3:0] w_strb_q;
+  logic aw_seen_q;
+  logic w_seen_q;
+  wire b_done = bvalid && bready;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_seen_q <= 1'b0;
+      w_seen_q <= 1'b0;
+      aw_addr_q <= '0;
+      w_data_q <= '0;
+      w_strb_q <= '0;
+    end else begin
+      if (awvalid && awready) begin
+        aw_seen_q <= 1'b1;
+        aw_addr_q <= awaddr;
+      end
+      if (wvalid && wready) begin
+        w_seen_q <= 1'b1;
+        w_data_q <= wdata;
+        w_strb_q <= wstrb;
+      end
+      if (b_done) begin
+        aw_seen_q <= 1'b0;
+        w_seen_q  <= 1'b0;
+      end
+    end
+  end
+
+  wire [31:0] w_masked = w_data_q & {{8{w_strb_q[3]}}, {8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}};
+  wire bank_cmd = aw_addr_q[19:2] == REG_BANK_CMD[19:2];
+  wire write_open = aw_seen_q && w_seen_q;
+  wire commit_open = write_open && bank_cmd && w_masked[REG_BANK_CMD_COMMIT_BIT]
+      && !w_masked[REG_BANK_CMD_UNCOMMIT_BIT];
+  wire uncommit_open = write_open && bank_cmd && w_masked[REG_BANK_CMD_UNCOMMIT_BIT]
+      && !w_masked[REG_BANK_CMD_COMMIT_BIT];
+  wire b_okay = b_done && bresp == REG_RESP_OKAY;
+
+  // Reference state of the bank that is not active
+  logic live_q;
+  logic prev_active_q;
+  logic prev_strobe_q;
+  logic [1:0] state_q;
+  logic swap_in_commit_q;
+  logic swap_in_uncommit_q;
+  logic [4:0] clear_run_q;
+  wire swapped = live_q && reg_active_bank != prev_active_q;
+  wire release_now = (sch_bank_release && sch_release_bank == !reg_active_bank)
+      || (reg_dp_clear && clear_run_q == 5'd15);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+      prev_active_q <= 1'b0;
+      prev_strobe_q <= 1'b0;
+      state_q <= WRITABLE;
+      swap_in_commit_q <= 1'b0;
+      swap_in_uncommit_q <= 1'b0;
+      clear_run_q <= '0;
+    end else begin
+      live_q <= 1'b1;
+      prev_active_q <= reg_active_bank;
+      prev_strobe_q <= slot_strobe;
+      clear_run_q <= reg_dp_clear ? clear_run_q + 1'b1 : '0;
+      if (swapped) begin
+        state_q <= release_now ? WRITABLE : RETIRING;
+      end else if (b_okay && commit_open && state_q == WRITABLE && !swap_in_commit_q) begin
+        state_q <= COMMITTED;
+      end else if (b_okay && uncommit_open) begin
+        state_q <= WRITABLE;
+      end else if (state_q == RETIRING && release_now) begin
+        state_q <= WRITABLE;
+      end
+      if (b_done) begin
+        swap_in_commit_q   <= 1'b0;
+        swap_in_uncommit_q <= 1'b0;
+      end else if (swapped) begin
+        swap_in_commit_q   <= commit_open && state_q != COMMITTED;
+        swap_in_uncommit_q <= uncommit_open;
+      end
+    end
+  end
+
+  wire writable0 = live_q && reg_active_bank && state_q == WRITABLE && !swapped;
+  wire writable1 = live_q && !reg_active_bank && state_q == WRITABLE && !swapped;
+
+  // The active bank moves only at a slot strobe, to a committed shadow
+  a_bank_swap_at_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) swapped |-> prev_strobe_q)
+  else $error("active bank changed without a slot strobe");
+
+  a_bank_swap_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_swap == swapped);
+
+  a_bank_swap_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swapped |-> state_q == COMMITTED || commit_open)
+  else $error("active bank changed to a shadow that was not committed");
+
+  a_bank_swap_commit_passed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_done && (swap_in_commit_q || swapped && commit_open && state_q != COMMITTED) |-> b_okay);
+
+  a_bank_swap_uncommit_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_done && (swap_in_uncommit_q || swapped && uncommit_open) |-> !b_okay);
+
+  a_bank_uncommit_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_okay && uncommit_open && !swapped |-> state_q == COMMITTED);
+
+  // Only the writable shadow is written
+  a_bank_desc0_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_q && reg_desc0 != $past(reg_desc0) |-> $past(writable0))
+  else $error("descriptor bank 0 changed while not the writable shadow");
+
+  a_bank_desc1_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_q && reg_desc1 != $past(reg_desc1) |-> $past(writable1))
+  else $error("descriptor bank 1 changed while not the writable shadow");
+
+  a_bank_table0_written :
+  assert property (@(posedge clk) disable iff (!rst_n) table_write0 |-> writable0)
+  else $error("table RAM of bank 0 written while not the writable shadow");
+
+  a_bank_table1_written :
+  assert property (@(posedge clk) disable iff (!rst_n) table_write1 |-> writable1)
+  else $error("table RAM of bank 1 written while not the writable shadow");
+
+endmodule
+
+bind esm_regs esm_regs_bank_chk #(
+    .DESC_WIDTH(DESC_W)
+) u_esm_regs_bank_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .awaddr(s_axil_awaddr),
+    .awvalid(s_axil_awvalid),
+    .awready(s_axil_awready),
+    .wdata(s_axil_wdata),
+    .wstrb(s_axil_wstrb),
+    .wvalid(s_axil_wvalid),
+    .wready(s_axil_wready),
+    .bvalid(s_axil_bvalid),
+    .bready(s_axil_bready),
+    .bresp(s_axil_bresp),
+    .slot_strobe(slot_strobe),
+    .reg_active_bank(reg_active_bank),
+    .reg_swap(reg_swap),
+    .sch_bank_release(sch_bank_release),
+    .sch_release_bank(sch_release_bank),
+    .reg_dp_clear(reg_dp_clear),
+    .reg_desc0(reg_desc0),
+    .reg_desc1(reg_desc1),
+    .table_write0(u_tables0.prb_we || u_tables0.pilot_we),
+    .table_write1(u_tables1.prb_we || u_tables1.pilot_we)
+);

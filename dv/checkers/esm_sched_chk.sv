@@ -130,3 +130,154 @@ bind esm_sched esm_sched_chk u_esm_sched_chk (
     .window_active(window_active),
     .credit(credit)
 );
+
+// Pre-pilot RE buffer release checker
+
+module esm_sched_backlog_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic sch_re_valid,
+    input logic [31:0] sch_re_tag,
+    input logic [94:0] sch_re_ctl,
+    input logic evt_backlog_discard
+);
+
+  `include "esm_params.vh"
+  `include "esm_tag.vh"
+  `include "esm_timing.vh"
+
+  localparam int REGIONS = MAX_PRE_PILOT;
+  localparam logic [RECTL_W-1:0] CTL_KEEP = ~(RECTL_W'({32{1'b1}}) << RECTL_MASK_LSB);
+  localparam logic [TAG_W-1:0] TAG_KEEP = ~(TAG_W'({KIND_W{1'b1}}) << TAG_KIND_LSB);
+
+  // Decode the RE stream
+  wire [KIND_W-1:0] re_kind = sch_re_tag[TAG_KIND_LSB+:KIND_W];
+  wire re_hbank = sch_re_tag[TAG_HBANK_BIT];
+  wire [REGION_W-1:0] re_region = sch_re_ctl[RECTL_REGION_LSB+:REGION_W];
+  wire [RE_W-1:0] re_index = sch_re_ctl[RECTL_RE_LSB+:RE_W];
+  wire re_in_range = int'(re_region) < REGIONS && int'(re_index) < MAX_SC;
+  wire write_re = sch_re_valid && re_kind == KIND_PRE_PILOT;
+  wire read_re = sch_re_valid && re_kind == KIND_BACKLOG;
+  wire fill_start = write_re && re_index == '0;
+  wire occ_start = sch_re_valid && re_kind == KIND_PILOT_LAST && re_index == '0;
+
+  // Written and unreleased REs of every region
+  logic held_q[REGIONS][MAX_SC];
+  logic [TAG_W-1:0] held_tag_q[REGIONS][MAX_SC];
+  logic [RECTL_W-1:0] held_ctl_q[REGIONS][MAX_SC];
+  int pending_q[REGIONS];
+  logic [REGIONS-1:0] armed_q;
+  logic [REGIONS-1:0] hbank_q;
+
+  // Find regions whose unreleased REs are lost this cycle
+  logic [REGIONS-1:0] lost;
+  int lost_count;
+  always_comb begin
+    lost = '0;
+    lost_count = 0;
+    for (int r = 0; r < REGIONS; r++) begin
+      if (fill_start && int'(re_region) == r && pending_q[r] != 0) lost[r] = 1'b1;
+      if (occ_start && pending_q[r] != 0 && armed_q[r] && hbank_q[r] == re_hbank) lost[r] = 1'b1;
+      lost_count += int'(lost[r]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || reg_dp_clear) begin
+      for (int r = 0; r < REGIONS; r++) begin
+        pending_q[r] <= 0;
+        for (int k = 0; k < MAX_SC; k++) held_q[r][k] <= 1'b0;
+      end
+      armed_q <= '0;
+      hbank_q <= '0;
+    end else begin
+      for (int r = 0; r < REGIONS; r++) begin
+        if (lost[r]) begin
+          pending_q[r] <= 0;
+          armed_q[r] <= 1'b0;
+          for (int k = 0; k < MAX_SC; k++) held_q[r][k] <= 1'b0;
+        end else if (occ_start && pending_q[r] != 0 && hbank_q[r] == re_hbank) begin
+          armed_q[r] <= 1'b1;
+        end
+      end
+      if (write_re && re_in_range) begin
+        held_q[re_region][re_index] <= 1'b1;
+        held_tag_q[re_region][re_index] <= sch_re_tag;
+        held_ctl_q[re_region][re_index] <= sch_re_ctl;
+        if (fill_start) begin
+          pending_q[re_region] <= 1;
+          armed_q[re_region] <= 1'b0;
+          hbank_q[re_region] <= re_hbank;
+        end else begin
+          pending_q[re_region] <= pending_q[re_region] + 1;
+        end
+      end
+      if (read_re && re_in_range) begin
+        held_q[re_region][re_index] <= 1'b0;
+        pending_q[re_region] <= pending_q[re_region] - 1;
+      end
+    end
+  end
+
+  // Balance lost symbols against discard events
+  int owed_q;
+  int early_q;
+  int owed_next;
+  always_comb owed_next = owed_q + lost_count - int'(evt_backlog_discard);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || reg_dp_clear) begin
+      owed_q  <= 0;
+      early_q <= 0;
+    end else begin
+      owed_q  <= owed_next;
+      early_q <= (owed_next < 0) ? early_q + 1 : 0;
+    end
+  end
+
+  wire read_held = re_in_range && held_q[re_region][re_index];
+  wire [TAG_W-1:0] read_tag = re_in_range ? held_tag_q[re_region][re_index] : '0;
+  wire [RECTL_W-1:0] read_ctl = re_in_range ? held_ctl_q[re_region][re_index] : '0;
+  wire read_armed = int'(re_region) < REGIONS && armed_q[re_region];
+
+  // Backlog releases only written REs, once, after their occasion
+  a_backlog_written :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear) read_re |-> read_held)
+  else $error("backlog RE region %0d index %0d was not written or was already released",
+              re_region, re_index);
+
+  a_backlog_armed :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear) read_re |-> read_armed)
+  else $error("backlog RE of region %0d before its occasion", re_region);
+
+  a_backlog_same_re :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      read_re |-> (sch_re_tag & TAG_KEEP) == (read_tag & TAG_KEEP)
+      && (sch_re_ctl & CTL_KEEP) == (read_ctl & CTL_KEEP))
+  else $error("backlog RE tag or control differs from the RE written");
+
+  // Every lost symbol is counted once
+  a_discard_counted :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      (fill_start || occ_start) |-> owed_next == 0)
+  else $error("%0d backlog discards counted against the symbols lost", -owed_next);
+
+  a_discard_range :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      owed_next <= 0 && owed_next >= -REGIONS);
+
+  a_discard_early :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear) early_q < LAT_PREFETCH)
+  else $error("backlog discard counted without a lost symbol");
+
+endmodule
+
+bind esm_sched esm_sched_backlog_chk u_esm_sched_backlog_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .sch_re_valid(sch_re_valid),
+    .sch_re_tag(sch_re_tag),
+    .sch_re_ctl(sch_re_ctl),
+    .evt_backlog_discard(evt_backlog_discard)
+);

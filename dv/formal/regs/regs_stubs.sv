@@ -1,0 +1,46 @@
+// Free-running stand-ins for the table RAMs and the commit checks
+
+module esm_ram_sp #(
+    parameter DEPTH = 256,
+    parameter WIDTH = 32,
+    parameter ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input clk,
+    input ce,
+    input we,
+    input [ADDR_WIDTH-1:0] addr,
+    input [WIDTH-1:0] wdata,
+    output [WIDTH-1:0] rdata
+);
+
+  // Read data is any value, every cycle
+  assign rdata = regs_formal.ram_rdata[WIDTH-1:0];
+
+endmodule
+
+module esm_regs_check (
+    clk,
+    rst_n,
+    new_desc,
+    old_desc,
+    new_layers_used,
+    old_valid,
+    fails
+);
+
+  `include "esm_params.vh"
+  `include "esm_desc.vh"
+  `include "esm_regmap.vh"
+
+  input clk;
+  input rst_n;
+  input [DESC_W-1:0] new_desc;
+  input [DESC_W-1:0] old_desc;
+  input [NUM_LAYERS-1:0] new_layers_used;
+  input old_valid;
+  output [REG_COMMIT_FAILS_W-1:0] fails;
+
+  // Any check outcome, every cycle
+  assign fails = regs_formal.check_fails;
+
+endmodule
