@@ -82,3 +82,405 @@ FIR, masks of 1 and 16 layers and an empty mask, an allocation boundary, a
 floored pivot, a tag error, an incomplete RE, a live drop with and without a
 null beat, a backlog discard, a datapath reset with the sink stalled, and
 every commit status code.
+
+Top-level tests
+---------------
+
+The top-level testbench ``tb_top`` in ``dv/tb`` plays one case of the bit-true
+model through ``esm_top`` and checks every output against the model. A test
+first runs ``dv/model/run_case.py`` on a case file of ``dv/tests/cases``. The
+script writes the port samples, the register list, the expected layer beats
+and the expected counters into ``build/test/NAME``, and the testbench reads
+them from there. The test lines are in ``dv/unit/top/tests.list``. You can run
+one by hand, for example::
+
+   python3 dv/model/run_case.py dv/tests/cases/top_one_symbol.json build/test/top_one_symbol
+   make -s sim TB=tb_top F=dv/tb/top.f SEED=1 \
+       SIMARGS="+case=build/test/top_one_symbol +seed=1" OUT=build/test/top_one_symbol
+
+Replace ``sim`` with ``vsim`` to run the same test in Verilator. The
+testbench passes Verilator's front end with the whole design, but the C++
+build of ``top_one_symbol`` had compiled 3 of its 150 files after 25 minutes
+(two compile jobs), so no test line uses Verilator yet.
+
+Testbench
+~~~~~~~~~
+
+The testbench is built from plain classes that talk through a mailbox, with
+one task per device.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Part
+     - Behaviour
+   * - Radio model
+     - Plays the port files, one line per port sample, on the sixteen ports
+       at the case's cadence and never stalls. Each slot starts with
+       ``slot_strobe`` and ``slot_number`` ``SLOT_START_DELAY`` cycles before
+       its first sample. The case's port skew shifts a port's samples by the
+       given number of cycles, and a line without a sample (a dead port)
+       leaves TVALID low. Data and TUSER are random while TVALID is low.
+   * - Sink
+     - Records every layer beat with its cycle. Backpressure is none, random
+       (TREADY high in a given percentage of cycles) or one hold-off of N
+       cycles that starts after beat B.
+   * - Host
+     - AXI4-Lite master using the names of ``esm_regs_pkg``. It plays the
+       case's register list, every write of which must return OKAY, checks
+       the commit and reads the ID, status and counters. BREADY and RREADY
+       follow a random wait of up to two cycles.
+   * - Memory
+     - AXI4 write-only slave with random AWREADY, WREADY and BVALID delays,
+       reset with ``rst_n``. It checks INCR bursts of 32-byte beats inside a
+       4 KB page and WLAST on the last beat.
+   * - Scoreboard
+     - Compares TDATA, TKEEP, TUSER and TLAST of every beat and the order of
+       the packets with the expected beats, compares the counters, and
+       measures the latency of every live RE.
+   * - Watchdog
+     - Fails the test after a number of cycles without a beat while beats
+       are due. Cycles in which the sink holds off on purpose are not
+       counted. The default is the longest gap between live symbols of the
+       case plus the readout offset, the readout and 3,000 cycles.
+   * - Checker
+     - ``dv/checkers/esm_top_chk.sv``, bound to ``esm_top`` in every
+       simulation (see below).
+
+Plusargs
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Plusarg
+     - Meaning
+   * - ``+case=DIR``
+     - folder written by ``run_case.py`` (required)
+   * - ``+seed=N``
+     - seed of the testbench's own random choices (default 1)
+   * - ``+backpressure=MODE``
+     - ``none`` (default), ``random:P`` or ``holdoff:N:B``
+   * - ``+watchdog=N``
+     - cycles without a beat before the test fails
+   * - ``+test=NAME``
+     - ``normal`` (default), ``soft_reset`` or ``hard_reset``
+   * - ``+reset_beat=B``, ``+reset_hold=N``
+     - beat after which the sink stalls for a reset test (default the fifth
+       beat of a packet in the middle of the first slot), and the cycles it
+       stays stalled after the datapath reset request (default 300)
+   * - ``+latency_limit=N``, ``+spread_limit=N``
+     - fail when the latency or its spread exceeds N cycles
+   * - ``+allow_drops``
+     - accept live drops whatever the backpressure
+
+What is checked
+~~~~~~~~~~~~~~~
+
+Beats are compared bit for bit. The specification leaves the order between
+live and backlog packets free. When a case has packets of one of the two
+streams only (``order_exact`` in the model's summary) and the sink applies
+no backpressure, the packets must come in exactly the model's order.
+Otherwise the live packets and the backlog packets must each come in the
+model's order, and they may interleave at packet boundaries.
+
+A hold-off shorter than 232 cycles (116 beats at the live rate, one PRB burst
+below the 128-beat live queue) must not drop anything. With a longer hold-off
+a live symbol may be cut. The beats that came must then be the start of the
+symbol, a packet cut inside must end with a null beat (TKEEP zero, TDATA zero,
+TLAST, dropped flag, slot, symbol and PRB of the packet), and nothing more of
+the symbol may follow. ``LIVE_DROP`` must equal the number of live symbols
+cut, and ``BACKLOG_DISCARD`` lies between the model's count and the model's
+count plus the backlog symbols cut. Every other counter must equal the
+model's.
+
+At the end of every test the host also checks that each STATUS bit is set
+exactly when its counters are not zero, that ``irq`` follows STATUS under a
+full and an empty mask, that one bank swap took place, that the SINR stream
+sent nothing and that the AXI4 master wrote nothing, because no case yet has
+expected SINR beats or enables export.
+
+The latency of a live beat is its cycle minus ``T_s`` of its symbol, from the
+timeline formula of the specification. The testbench reports the largest
+latency, the latency of the last beat of every symbol, and the latency less
+the beat's readout slot ``2k`` (``k`` the active subcarrier index). The limit
+of ``+latency_limit`` applies to the largest latency, and that of
+``+spread_limit`` to the spread of the latency less ``2k`` over every live RE
+of the test.
+
+Reset tests
+~~~~~~~~~~~
+
+Both reset tests run the two-slot case and stall the sink in the middle of
+the first slot, five beats into a packet.
+
+* The soft reset test writes ``DP_CTRL.REQUEST`` and keeps the sink stalled
+  for 300 cycles. The datapath clear must last 16 cycles with no stream beat,
+  and a pending beat must stay valid until the sink takes it. A packet cut by
+  the reset may end with a flush null beat. In the first cycle after the
+  clear the host reads ``DP_CTRL``, which must show DONE, and writes
+  ``IRQ_MASK``, which must read back. ``DP_DONE`` must be set in STATUS, and
+  every ``RESET_DISCARD`` counter must lie between the samples played from
+  the request's response to the end of the clear (less two) and those played
+  from the request to six cycles after the clear.
+* The hard reset test holds ``rst_n`` low for 8 cycles. In the first cycle
+  after it is released the host reads ID and writes ``IRQ_MASK``. Both must
+  complete with OKAY, and ``BANK_STATUS``, ``STATUS``, ``TAG_ERR`` and
+  ``MISALIGN`` of port 0 must read their reset values. The host then plays
+  the register list again before the next slot strobe.
+
+In both tests the beats of the first slot up to the reset must match the
+model, and the second slot must match the model in full. Counters are bounded
+by the model's values, except ``MISALIGN`` and ``RESET_DISCARD``, which the
+reset changes.
+
+Top-level checker
+~~~~~~~~~~~~~~~~~
+
+``esm_top_chk`` checks these rules with concurrent assertions at the ports of
+``esm_top``:
+
+* no READY or VALID output is high while ``rst_n`` is low and for the two
+  cycles after its release, and none is unknown after that;
+* the layer and SINR streams hold TVALID and the beat until TREADY;
+* no stream beat is presented while ``reg_dp_clear`` is high;
+* AXI4-Lite requests hold until accepted, responses hold until taken and
+  come only for an accepted request;
+* AXI4 write requests and data hold until accepted, bursts are INCR inside a
+  4 KB page, and WLAST marks the last beat of a burst whose address came
+  first;
+* every layer beat has whole four-byte TKEEP groups, a packet carries one
+  PRB with one TKEEP and one exponent, subcarriers run 0 to 11 with TLAST on
+  11, a null beat closes an open packet of the same PRB, and within a symbol
+  every PRB leaves at most once and in increasing order.
+
+That every configured RE leaves is checked by the scoreboard, which knows
+the expected beats.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Test
+     - Case
+     - Settings
+   * - ``top_one_symbol``
+     - ``top_one_symbol``
+     - one-symbol occasion, 8 layers
+   * - ``top_two_symbol``
+     - ``top_two_symbol``
+     - two-symbol occasion with time codes, 16 layers
+   * - ``top_pre_pilot3``
+     - ``top_pre_pilot3``
+     - three data symbols before the occasion, backlog drain
+   * - ``top_mask_changes``
+     - ``top_mask_changes``
+     - masks of 1 to 16 layers and an empty PRB
+   * - ``top_alloc_edge``
+     - ``top_alloc_edge``
+     - allocation boundary inside a mask
+   * - ``top_masked_antenna``
+     - ``top_masked_antenna``
+     - dead antenna masked out
+   * - ``top_dead_port``
+     - ``top_dead_port``
+     - port 5 without samples
+   * - ``top_drop_data_symbol``
+     - ``top_drop_data_symbol``
+     - port 9 stops at symbol 6
+   * - ``top_identical_users``
+     - ``top_identical_users``
+     - two identical users, floored pivots
+   * - ``top_cond1000``
+     - ``top_cond1000``
+     - Gram condition number 1,000
+   * - ``top_comb2_override``
+     - ``top_comb2_override``
+     - comb 2, noise override
+   * - ``top_two_slots``
+     - ``top_two_slots``
+     - two slots of two occasions
+   * - ``top_random_ready``
+     - ``top_mask_changes``
+     - TREADY high in 70% of cycles
+   * - ``top_holdoff_budget``
+     - ``top_mask_changes``
+     - hold-off of 200 cycles, no drop allowed
+   * - ``top_holdoff_drop``
+     - ``top_mask_changes``
+     - hold-off of 6,000 cycles, past the budget
+   * - ``top_holdoff_backlog``
+     - ``top_pre_pilot3``
+     - hold-off of 10,000 cycles from the first beat, during the backlog
+       drain
+   * - ``top_soft_reset``
+     - ``top_two_slots``
+     - datapath reset with the sink stalled
+   * - ``top_hard_reset``
+     - ``top_two_slots``
+     - hard reset with the sink stalled
+   * - ``top_port_skew``
+     - ``top_port_skew``
+     - ports leading and lagging by 40, 64, 70 and 90 cycles
+   * - ``top_cadence2``
+     - ``top_cadence2``
+     - 2048 points at cadence 2
+   * - ``top_cadence4``
+     - ``top_cadence4``
+     - 1024 points at cadence 4, two-symbol occasion
+   * - ``top_base_build``
+     - ``top_two_symbol``
+     - base build, without the options
+   * - ``top_full_4096``
+     - ``top_full_4096``
+     - 4096 points, 273 PRBs, 16 layers, latency limit 17,700 and spread
+       limit 32 cycles
+   * - ``top_slot_4096c1_1024c4``
+     - ``slot_change_4096c1_1024c4``
+     - 4096 points at cadence 1, then 1024 points at cadence 4 committed
+       during the first slot, back-to-back strobes
+   * - ``top_slot_1024c4_4096c1``
+     - ``slot_change_1024c4_4096c1``
+     - 1024 points at cadence 4, 4096 at cadence 1, 1024 at cadence 4, the
+       third descriptor written after the release of the first slot's bank
+   * - ``top_slot_1024c2_edge``
+     - ``slot_change_4096c1_1024c2_edge``
+     - 4096 points at cadence 1, then 1024 points at cadence 2 with a CP of
+       528 in symbol 0 (drain condition passes by one cycle), ports leading
+       and lagging by 64 cycles
+   * - ``top_slot_1024c1_rejected``
+     - ``slot_change_4096c1_1024c1_rejected``
+     - 1024 points at cadence 1 after 4096 points: SLVERR, code 15, codes 15
+       and 16 in ``COMMIT_FAILS``, the second slot runs on the old
+       descriptor
+   * - ``top_slot_1024c2_rejected``
+     - ``slot_change_4096c1_1024c2_short``
+     - as ``top_slot_1024c2_edge`` with a CP of 527 (drain condition fails
+       by seven cycles): SLVERR, code 15 alone, the old descriptor carries on
+
+No case yet has a calibration symbol, expected SINR beats or export.
+
+Formal proofs
+-------------
+
+The formal proofs run in SymbiYosys on the unmodified RTL of the scheduler
+and the register file, at small sizes. Each proof has its own folder in
+``dv/formal`` with an ``.sby`` file and a harness that drives the unit, states
+its environment as assumptions and checks the property with immediate
+assertions. Run them all with ``make formal``, or a subset with a regular
+expression, for example ``make formal PROOFS=regs``. The target prints one line
+per proof and fails unless every proof passes, so a failed assertion, an
+undecided induction, an unreached cover and a crash all count as failures.
+Logs and traces are written to ``build/formal``.
+
+Every property is also a concurrent assertion in the bound checker of its
+unit, so every simulation that contains the unit checks it. The checker
+``esm_sched_backlog_chk`` in ``dv/checkers/esm_sched_chk.sv`` follows every RE
+of the three RE buffer regions on ``sch_re_*`` and ``evt_backlog_discard``,
+and ``esm_regs_bank_chk`` in ``dv/checkers/esm_regs_chk.sv`` follows the bank
+states from the AXI4-Lite write responses, ``slot_strobe`` and the release
+inputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 45 24 16
+
+   * - Proof
+     - Property
+     - Size and environment
+     - Method and result
+   * - ``backlog_prove``
+     - In ``esm_sched_backlog``, every PRB of a region fill is offered once as
+       the backlog candidate, in PRB order, oldest region first, only after
+       the region's occasion has armed it, and with the symbol, slot, banks,
+       first bin and comb of its fill. Unreleased PRBs are lost only when the
+       region is filled again or when the next occasion of the same ``hbank``
+       starts, and every lost symbol gives exactly one
+       ``evt_backlog_discard`` pulse within five cycles. No other pulse occurs.
+     - Three regions of up to 16 PRBs at full field widths. Fills and
+       occasions one PRB period apart, a take only with ``cand_ok``.
+     - Unbounded (abc pdr), pass
+   * - ``issue_prove``
+     - In ``esm_sched_issue``, every launched PRB issues its 12 REs in
+       subcarrier order, the first 24 cycles after the launch cycle and then
+       one every second cycle, with the tag and RE control of the scheduler
+       document. The pilot RAM is read two cycles ahead for pilot and
+       calibration REs. Nothing else is issued.
+     - Full field widths, launches at least 24 cycles apart.
+     - Unbounded (k-induction, depth 50), pass
+   * - ``launch_prove``
+     - In ``esm_sched_launch`` with its record queue, every readout record
+       launches PRBs 0 to ``n_PRB - 1`` from its start, one every 24 cycles,
+       and no record passes its start unlaunched. A backlog launch takes the
+       candidate, only with ``cand_ok``. No two launches are closer than 24
+       cycles. Every launch reads the PRB table in the next cycle and reaches
+       the issue stage one cycle later with its own fields.
+     - 8-bit time base, records 72 to 127 cycles ahead of their start,
+       readouts of one to three PRBs that do not overlap, no push to a full
+       queue.
+     - Unbounded (k-induction, depth 2, with the invariants in the harness),
+       pass
+   * - ``regs_prove``
+     - In ``esm_regs``, ``reg_active_bank`` changes and ``reg_swap`` pulses
+       only in the cycle after a cycle with ``slot_strobe``. The bank that
+       becomes active was committed, or its commit passed in the strobe
+       cycle. A descriptor bank and its table RAMs are written only while
+       the bank is the writable shadow, never while it is committed, active
+       or retiring.
+     - The whole register file with any AXI4-Lite traffic. The table RAMs
+       and the commit checks are replaced by free values.
+     - Unbounded (abc pdr), pass
+   * - ``regs_desc``
+     - In ``esm_regs_desc``, a descriptor bit changes only in the cycle after
+       a write enable.
+     - One arbitrary bit of the bank.
+     - Unbounded (k-induction, depth 2), pass
+   * - ``comb``
+     - Combining network tag order (see its ``.sby`` file).
+     - Four slices.
+     - Unbounded (k-induction, depth 24), pass
+   * - ``*_cover``
+     - A full release of a 16-PRB region, both kinds of discard and a
+       datapath clear with work pending; back-to-back issue and a pilot read
+       of RE 3,275; a full three-PRB window and a backlog launch with a
+       record queued; both releases of a retiring bank, swaps from a
+       committed shadow and during a commit, descriptor and table writes.
+     - As the proofs.
+     - Bounded covers of depth 100, 80, 130, 60 and 10, all reached
+
+The results are those of ``make formal``, which ran the eleven proofs in
+5 minutes 44 seconds on eight cores.
+
+The RE buffer property is proved in three parts that meet at the
+interfaces of the sub-modules. The launch proof gives the assumptions of the
+other two (launches 24 cycles apart, one kind of launch per cycle, a take only
+with ``cand_ok``), the backlog proof shows that each PRB written into a region
+is offered exactly once or counted as discarded, and the issue proof shows
+that each launched PRB becomes its 12 REs. You should know the limits of this
+argument:
+
+* The three parts are not checked as one model. A harness with the launch,
+  backlog and issue stages together did not close with abc pdr within 40
+  minutes and is not kept.
+* The harnesses replace the timeline with records that keep its guarantees,
+  so the proofs say nothing about the timeline itself. Records start 72 to
+  127 cycles after they are queued, where the timeline gives at least
+  ``R_N`` (2,256) cycles, and the time base is 8 bits wide. The launch
+  harness takes the start of each readout from the stage's own queue head
+  and checks separately that no record passes its start.
+* The sizes are smaller than the design's: 16 PRBs per region in the
+  backlog proof and three per readout in the launch proof.
+* The proofs are safety properties. That a pending region is eventually
+  released depends on the LDL^H ready count and the backlog credits and is
+  not proved. The simulation checker covers it only as far as the tests
+  drain their regions.
+* The register file proof treats the commit checks and the table RAM data
+  as free, so it holds for any check outcome but says nothing about the
+  checks themselves. The reference bank state enters ``COMMITTED`` at the
+  OKAY response of the commit write, so a swap while that write is open is
+  accepted if the response is OKAY.
