@@ -123,3 +123,24 @@ run.
      - weakness
      - The latency and spread limits are enforced in ``top_full_4096`` only.
        Other top-level tests report them.
+   * - Scheduler proof in parts
+     - weakness
+     - The proof that the pre-pilot buffer releases each element once is
+       split over the backlog, issue and launch modules, each proved with
+       the others replaced by their stated guarantees, at up to 16 PRBs per
+       region. A harness of all three together did not close in 40 minutes,
+       the timeline itself is not proved, and release is proved safe but not
+       live.
+   * - Register file proof abstractions
+     - weakness
+     - The bank proof treats the commit checks and the table RAM data as
+       free values, so it says nothing about the checks themselves.
+   * - Region refill while backlog is pending
+     - weakness
+     - The scheduler's unit tests never refill a region that still holds
+       backlog. The discard count of that case is covered by the formal
+       proof only.
+   * - Waived mutants
+     - weakness
+     - Two of the 30 planted faults are waived with reasons in
+       ``dv/mutants/README.rst``, both without a tool proof of equivalence.

@@ -73,14 +73,15 @@ the build. `doc/known_issues.rst` lists these and every other open point.
 You need Verilator 5, slang, SymbiYosys with Yices, Python 3 with NumPy and
 SciPy, and the team's synthesis and simulation tools, which are named in
 `tools/README.rst`. The test command is `make test`. CI runs `bash .ci/run`,
-which installs the Python packages and runs the targets below.
+which installs the Python packages and runs `make lint elab formal mutants test`.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full and base builds |
 | `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
-| `make test` | every test of `dv/tests.list` (unit, model, formal and top-level), ending with `N passed, N failed` |
-| `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of the tree |
+| `make test` | every test of `dv/tests.list` (unit, model and top-level), ending with `N passed, N failed` |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (combining tags, pre-pilot buffer release, bank swaps) |
+| `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree): 28 killed, 2 waived |
 | `make synth UNIT=...` | synthesis of one unit at the slow corner against `syn/esm.sdc` |
 | `make sim TB=... F=...` | one testbench in the simulator (`RANDOM_INIT=N` starts the design from a random state) |
 
