@@ -5,6 +5,7 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -62,13 +63,18 @@ def run(row, timeout):
         return row, "error", f"test {row['test']} is not in dv/tests.list"
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    try:
-        result = subprocess.run(["bash", "-c", command], cwd=tree, env=environment,
-                                capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return row, "error", f"no verdict within {timeout} s"
-    (tree / "test.log").write_text(result.stdout + result.stderr)
-    return row, ("killed" if result.returncode != 0 else "survived"), ""
+    # Run the test in its own process group, so a time-out stops the simulator under it too
+    with open(tree / "test.log", "w") as log:
+        process = subprocess.Popen(["bash", "-c", command], cwd=tree, env=environment, stdout=log,
+                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                   start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return row, "error", f"no verdict within {timeout} s"
+    return row, ("killed" if status != 0 else "survived"), ""
 
 
 def main():
