@@ -552,8 +552,9 @@ rejected.
 Options
 -------
 
-The options are not built yet. Their rules are fixed here so that the rest of
-the block leaves room for them.
+Three localparams of the build include file leave out the SINR unit, the
+calibration unit and the export unit. The readback bus is built when
+calibration or export is.
 
 SINR unit
 ~~~~~~~~~
@@ -564,42 +565,156 @@ least one layer (16 layers, pivot-floor flags in TUSER) on the SINR stream
 before the factor bank is reused. If the SINR stream is held off that long,
 the rest of the occasion is dropped and counted.
 
+Readback bus
+~~~~~~~~~~~~
+
+Calibration and export read slice data over one readback bus. The central
+readback multiplexer (``esm_rbmux``) broadcasts a request (kind, bank, PRB,
+word count) to all sixteen slices. Each slice answers into its own readback
+FIFO of ``RB_FIFO_DEPTH`` (16) words, each word 256 data bits, an int8
+exponent and an ok flag, and the multiplexer pops the FIFOs in slice order,
+slice 0 first, the requested number of words from each. It delivers one word
+per cycle to the client that made the request, which must take every word.
+One request is served at a time, calibration before export, and a request
+covers at most two H PRBs' worth of words per slice, so a request always
+completes without waiting on anything outside the block.
+
+For an H request (``RB_KIND_H``) a slice reads the eight words of the PRB from
+its H RAM bank, in the cycles in which neither the estimator writes nor the
+matched filter reads the H RAM, so a readback never delays either of them.
+Word ``w`` holds antenna ``4k + w/2`` of slice ``k`` and layers ``8(w%2)`` to
+``8(w%2)+7``, one 32-bit coefficient each (I in the low half), and the
+exponent is the slice's PRB exponent. For a calibration request
+(``RB_KIND_CAL``) a slice sends its ``4 S`` calibration entries of one
+accumulation buffer, described below.
+
 Calibration
 ~~~~~~~~~~~
 
-A calibration slot has calibration symbols in which one antenna group (the
-four antennas of one slice) transmits a pilot from the pilot RAM while every
-other slice receives. The four antennas of the group transmit on the four
-comb offsets. Each group transmits in four calibration symbols, and its
-antennas step through the four comb offsets from one symbol to the next
-(antenna ``a`` uses offset ``(a + u) % 4`` in the group's symbol ``u``). The
-responses of the four symbols are accumulated together per subband, so both
-directions of every antenna pair are measured over the same subcarriers and a
-path or chain delay does not turn into a phase error of the correction.
+A calibration slot has calibration symbols (symbol type 3) in which one
+antenna group (the four antennas of one slice) transmits a pilot from the
+pilot RAM while every other slice receives. The four antennas of the group
+transmit on the four comb offsets. Each group transmits in four calibration
+symbols, and its antennas step through the four comb offsets from one symbol
+to the next: in the group's symbol ``u`` (0 to 3), antenna ``a`` of the group
+transmits the pilot value of active subcarrier ``k`` on every ``k`` with
+``k % 4 = (a + u) % 4``. The responses of the four symbols are accumulated
+together per subband, so both directions of every antenna pair are measured
+over the same subcarriers and a path or chain delay does not turn into a
+phase error of the correction.
+
+A calibration run starts at the first calibration symbol after
+``CAL_CTRL.ENABLE`` is set, or after the previous run ends. It has
+``4 G`` calibration symbols, where ``G`` is ``CAL_CTRL.GROUPS`` (1 to 16, 0
+counts as 16). Run symbol ``n`` is transmitted by group ``n / 4`` in its step
+``u = n % 4``. Calibration symbols while ``ENABLE`` is clear are ignored, and
+clearing ``ENABLE`` abandons a run. The calibration unit keeps the run
+position and broadcasts the step, the accumulation buffer (the group's
+parity) and an active flag to the slices. It advances them
+``CAL_ADVANCE_DELAY`` (64) cycles after the last calibration RE of a symbol
+was issued, so they are constant while any RE of a symbol is in flight.
+
+The subbands come from the descriptor's ``D_CAL`` register: ``S`` subbands
+(1 to 8) of ``SB_PRBS`` PRBs each, the last one possibly shorter, so PRB
+``p`` is in subband ``p / SB_PRBS``. They, the reference antenna, the number
+of sweeps and the antenna mask must stay the same through a run. The solve
+uses the descriptor of the run's last calibration symbol.
+
+Each slice accumulates, in every calibration symbol of an active run, one
+complex sum per transmitting antenna ``a`` of the group, receiving antenna
+``r`` of the slice and subband ``b``::
+
+   A[a][r][b] = sum over u, k of (y_r,k * conj(p_k)) << e_r
+
+where ``y_r,k`` is the demapped 16-bit RE of antenna ``r`` at subcarrier
+``k``, ``e_r`` its FFT exponent in that symbol, ``p_k`` the 16-bit pilot
+value and the sum runs over the subcarriers of subband ``b`` on which antenna
+``a`` transmits. The sums are exact (at least 61 bits). A group uses
+accumulation buffer ``g % 2``, and the first symbol of a group (``u = 0``)
+overwrites the buffer's previous contents. A slice also keeps an ok flag per
+buffer, set at the group's first symbol and cleared by any of its four
+symbols whose ok flag is clear (missing or misaligned).
+
+After a group's last symbol the calibration unit reads every slice's buffer
+over the readback bus. Entry ``e = 4 b + a`` is word ``e``. Its lane ``r``
+(bits ``48r+47:48r``) holds the int24 I (low) and Q (high) mantissas of
+``A[a][r][b]`` and the exponent is the shift ``x`` (0 or more) that makes all
+eight I and Q values of the entry fit int24: every value ``v`` is sent as
+``floor(v / 2^x)`` and ``x`` is the smallest such shift. The ok flag of every
+word is the slice's ok flag of that buffer. The words of the transmitting
+group's own slice are read like any other and never used. The readback of
+group ``g`` completes before group ``g + 2`` starts accumulating.
 
 The unit keeps a valid bit for every pair of transmitting group and receiving
-slice. A missed or misaligned symbol in the receiving slice, or a transmitting
-group whose symbols were not all received, clears it. A pair of antennas
-enters the least-squares sums only when both directions are valid, and masked
-antennas never enter. The sweeps run in ascending antenna order with the
-reference antenna held at 1, for the configured number of sweeps::
+slice, the ok flag read back for it. A group whose four symbols were not all
+received in the run (a run abandoned part-way) leaves its pairs invalid. A
+pair of antennas enters the least-squares sums only when both directions are
+valid, the two antennas are in different groups, and neither is masked. At
+the end of a run the unit runs, for each subband, the configured number of
+sweeps in ascending antenna order with the reference antenna held at 1::
 
    b_i = sum_j b_j h(i->j) conj(h(j->i)) / sum_j |h(j->i)|^2
 
-An excluded pair is reported in the calibration status, and an antenna left
-with no valid pair keeps its previous correction and is flagged. Corrections
-are double-buffered, so an export never mixes two solutions.
+starting from ``b_i = 1``. The numerics are those of the calibration unit's
+document. An excluded pair is reported in ``CAL_STATUS``, and an antenna left
+with no valid pair keeps its previous correction and is flagged in
+``CAL_FLAGGED0`` and ``CAL_FLAGGED1``, as is a masked antenna. Corrections
+are int16 I and Q with 13 fraction bits (``COR_UNITY`` is 1.0), saturated.
+They are double-buffered: a solve writes the buffer that is not current and
+then makes it current, so an export never mixes two solutions. While an
+export holds the other buffer, the write waits. A finished solve pulses
+``CAL_DONE``, which counts, sets the sticky status bit and ``CAL_CTRL.SOLVED``.
+Before the first solve every correction reads as 1.0. A datapath reset
+abandons a run or a solve in progress and keeps the current corrections, and
+the hard reset returns every correction to 1.0.
 
 Export
 ~~~~~~
 
-Export reads each occasion's H RAM bank from all slices, multiplies by the
-correction of the PRB's subband, and writes 4 KB of coefficients per PRB
-(64 antennas x 16 layers x 32 bits) to a ring of occasion regions through the
-AXI4 master, in bursts that never cross 4 KB, with a separate exponent table
-per region. The estimator's rewrite of a bank is compared with the export's
-position PRB by PRB, so an export is aborted only where the rewrite overtakes
-it. Write errors and overtaken exports are counted and interrupt.
+When ``EXPORT_CTRL.ENABLE`` is set, the export unit copies every occasion's
+H RAM bank, once the estimator has written its last PRB, from all slices to a
+ring of ``R`` occasion regions (``EXPORT_CTRL.REGIONS``, 1 to 15, 0 counts as
+1) through the AXI4 master. Region ``r`` starts at ``EXPORT_BASE + 4096 *
+EXPORT_SIZE * r``, and the record of PRB ``p`` is the 4 KB at ``region + 4096
+p``. Beat ``8k + w`` of the record (32 bytes at offset ``32 (8k + w)``) is H
+word ``w`` of slice ``k``, so the record holds antenna ``m``'s sixteen
+layers at offset ``64 m``, each coefficient a 32-bit word with I in the low
+half. Every coefficient ``h`` of antenna ``m`` is multiplied by the current
+correction ``c`` of antenna ``m`` in the PRB's subband of the solution::
+
+   out = sat16((h * c + 2^14) >> 15), exponent = e_k + EXP_HEADROOM (2)
+
+for I and Q separately, ``e_k`` being the slice's PRB exponent. Without a
+calibration unit, or before the first solve, ``c`` is 1.0. The PRBs are
+written in ascending order in bursts of ``EXP_BURST_BEATS`` (16) beats of
+``awsize`` 5, INCR, so no burst crosses a 4 KB boundary, and records beyond
+``EXPORT_SIZE`` are not written. After each record the unit writes the PRB's
+32-byte exponent entry at ``EXPORT_EXP_BASE + 32 (EXPORT_SIZE r + p)`` as a
+single beat: byte ``k`` the exponent of slice ``k`` after the headroom, bits
+137:128 the slot number, bit 144 the occasion within the slot, bit 152 the
+H bank, bit 153 set when a calibration solution was applied, and bits 191:160
+the occasion sequence number, which counts exported occasions from the hard
+reset. An export uses the correction buffer that is current when it starts,
+for all its PRBs. The region advances by one for every occasion that the
+export starts.
+
+The estimator's rewrite of a bank is compared with the export's position PRB
+by PRB. The export requests a PRB from the readback bus only when the W data
+buffer has room for the whole record, so the readback of a PRB never waits
+on the memory. When the last pilot symbol of a new occasion in the bank being
+exported has issued the pilot REs of PRB ``p`` before the export requested
+PRB ``p``, that PRB is overtaken: it is not written, counted once in
+``EXPORT_ABORT``, and its exponent entry is not written. A PRB requested
+before that is exported whole. An occasion that completes while an export is
+running waits for it, and an occasion still waiting when a further one
+completes is dropped, each of its PRBs counted as overtaken. Every write
+response other than OKAY counts once in ``EXPORT_ERR``. ``EXPORT_POS`` shows
+the region and PRB of the running export.
+
+At a datapath reset the export stops requesting, finishes the burst it has
+started with WSTRB zero for the remaining beats, takes every outstanding
+write response and then reports quiet. No AWVALID or WVALID is raised while
+``reg_dp_clear`` or the hard reset is asserted.
 
 Budgets
 -------

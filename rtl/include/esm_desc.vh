@@ -15,6 +15,7 @@ localparam integer DESC_SCALE_W = 16;
 localparam integer DESC_FLOOR_W = 24;
 localparam integer DESC_SWEEPS_W = 4;
 localparam integer DESC_SUBBAND_W = 4;
+localparam integer DESC_SB_PRBS_W = 9;
 
 // Scalar fields
 localparam integer DESC_FFT_SIZE_LSB = 0;
@@ -49,4 +50,7 @@ localparam integer DESC_GAIN_LSB = 431;
 // Smoothing coefficients, set e tap t at LSB + (e * SMOOTH_TAPS + t) * COEF_W
 localparam integer DESC_SMOOTH_LSB = 1455;
 
-localparam integer DESC_W = 3247;
+// Subband size of calibration, appended after the smoothing coefficients
+localparam integer DESC_CAL_SB_PRBS_LSB = 3247;
+
+localparam integer DESC_W = 3256;
