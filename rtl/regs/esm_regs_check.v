@@ -24,6 +24,7 @@ module esm_regs_check (
   localparam [CALC_W-1:0] SKEW_MARGIN = PORT_SKEW_MAX[CALC_W-1:0];
   localparam [3:0] PRE_DATA_LIMIT = MAX_PRE_PILOT[3:0];
   localparam [3:0] OCCASION_LIMIT = MAX_OCCASIONS[3:0];
+  localparam [DESC_SUBBAND_W-1:0] CAL_SUBBANDS_MAX = 4'd8;
   localparam [CALC_W-1:0] OFFSET_1024 = READOUT_OFFSET_1024[CALC_W-1:0];
   localparam [CALC_W-1:0] OFFSET_2048 = READOUT_OFFSET_2048[CALC_W-1:0];
   localparam [CALC_W-1:0] OFFSET_4096 = READOUT_OFFSET_4096[CALC_W-1:0];
@@ -96,6 +97,8 @@ module esm_regs_check (
   wire [ANT_W-1:0] cal_ref = new_desc[DESC_CAL_REF_LSB+:ANT_W];
   wire [NUM_ANT-1:0] ant_mask = new_desc[DESC_ANT_MASK_LSB+:NUM_ANT];
   wire [CP_W-1:0] cp0 = new_desc[DESC_CP_LSB+:CP_W];
+  wire [DESC_SUBBAND_W-1:0] subbands = new_desc[DESC_CAL_SUBBAND_LSB+:DESC_SUBBAND_W];
+  wire [DESC_SB_PRBS_W-1:0] sb_prbs = new_desc[DESC_CAL_SB_PRBS_LSB+:DESC_SB_PRBS_W];
   wire [CALC_W-1:0] points = fft_points(size);
 
   // Fields of the descriptor it follows
@@ -105,6 +108,7 @@ module esm_regs_check (
 
   reg [SYM_PER_SLOT-1:0] pilot;
   reg [SYM_PER_SLOT-1:0] data;
+  reg [SYM_PER_SLOT-1:0] cal;
   reg [SYM_PER_SLOT-1:0] pre_data;
   reg [SYM_PER_SLOT-1:0] run_start;
   reg [SYM_PER_SLOT-1:0] run_single;
@@ -125,6 +129,7 @@ module esm_regs_check (
     for (index = 0; index < SYM_PER_SLOT; index = index + 1) begin
       pilot[index] = (new_desc[DESC_SYMT_LSB+index*SYMT_W+:SYMT_W] == SYMT_PILOT);
       data[index]  = (new_desc[DESC_SYMT_LSB+index*SYMT_W+:SYMT_W] == SYMT_DATA);
+      cal[index]   = (new_desc[DESC_SYMT_LSB+index*SYMT_W+:SYMT_W] == SYMT_CAL);
     end
     for (index = 0; index < SYM_PER_SLOT; index = index + 1) begin
       pre_data[index] = data[index] && !seen;
@@ -189,6 +194,11 @@ module esm_regs_check (
   reg layer_dup_s1;
   reg layer_offset_bad_s1;
   reg cal_ref_bad_s1;
+  reg cal_used_s1;
+  reg subbands_bad_s1;
+  reg [CALC_W-1:0] sb_cover_s1;
+  reg [CALC_W-1:0] sb_prbs_s1;
+  reg [PRB_W-1:0] nprb_s1;
   reg [CADENCE_W-1:0] cadence_s1;
   reg [CALC_W-1:0] drain_term_s1;
   reg [CALC_W-1:0] start_term_s1;
@@ -217,6 +227,11 @@ module esm_regs_check (
       layer_dup_s1 <= 1'b0;
       layer_offset_bad_s1 <= 1'b0;
       cal_ref_bad_s1 <= 1'b0;
+      cal_used_s1 <= 1'b0;
+      subbands_bad_s1 <= 1'b0;
+      sb_cover_s1 <= {CALC_W{1'b0}};
+      sb_prbs_s1 <= {CALC_W{1'b0}};
+      nprb_s1 <= {PRB_W{1'b0}};
       cadence_s1 <= {CADENCE_W{1'b0}};
       drain_term_s1 <= {CALC_W{1'b0}};
       start_term_s1 <= {CALC_W{1'b0}};
@@ -245,6 +260,13 @@ module esm_regs_check (
       layer_dup_s1 <= layer_dup;
       layer_offset_bad_s1 <= layer_offset_bad;
       cal_ref_bad_s1 <= (OPT_CAL != 0) && ant_mask[cal_ref];
+      cal_used_s1 <= (OPT_CAL != 0) && (|cal);
+      subbands_bad_s1 <= (subbands == {DESC_SUBBAND_W{1'b0}}) ||
+          (subbands > CAL_SUBBANDS_MAX) || (sb_prbs == {DESC_SB_PRBS_W{1'b0}});
+      sb_cover_s1 <= {{(CALC_W - DESC_SB_PRBS_W) {1'b0}}, sb_prbs} *
+          {{(CALC_W - DESC_SUBBAND_W) {1'b0}}, subbands};
+      sb_prbs_s1 <= {{(CALC_W - DESC_SB_PRBS_W) {1'b0}}, sb_prbs};
+      nprb_s1 <= nprb;
       cadence_s1 <= cadence;
       drain_term_s1 <= ({{(CALC_W - CP_W) {1'b0}}, cp0} << 2) + (points << 1);
       start_term_s1 <= {{(CALC_W - CP_W) {1'b0}}, cp0} + points;
@@ -281,6 +303,7 @@ module esm_regs_check (
   reg [CALC_W-1:0] drain_partial_s2;
   reg [CALC_W-1:0] start_partial_s2;
   reg [CALC_W-1:0] old_end_s2;
+  reg cal_subband_bad_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,6 +318,7 @@ module esm_regs_check (
       drain_partial_s2 <= {CALC_W{1'b0}};
       start_partial_s2 <= {CALC_W{1'b0}};
       old_end_s2 <= {CALC_W{1'b0}};
+      cal_subband_bad_s2 <= 1'b0;
     end else begin
       nprb_size_bad_s2 <= (nprb12_s1 > points_s1);
       bin_end_s2 <= {{(CALC_W - BIN_W) {1'b0}}, first_bin_s1} + nprb12_s1;
@@ -309,6 +333,9 @@ module esm_regs_check (
       drain_partial_s2 <= times_low(drain_term_s1, cadence_s1[1:0]);
       start_partial_s2 <= times_low(start_term_s1 << 2, cadence_s1[1:0]);
       old_end_s2 <= old_offset_s1 + old_nprb24_s1;
+      cal_subband_bad_s2 <= cal_used_s1 && (subbands_bad_s1 ||
+          ({{(CALC_W - PRB_W) {1'b0}}, nprb_s1} > sb_cover_s1) ||
+          ({{(CALC_W - PRB_W) {1'b0}}, nprb_s1} + sb_prbs_s1 <= sb_cover_s1));
     end
   end
 
@@ -318,6 +345,7 @@ module esm_regs_check (
   reg [CALC_W-1:0] drain_full_s3;
   reg [CALC_W-1:0] start_full_s3;
   reg [CALC_W-1:0] old_end_s3;
+  reg cp_lead_bad_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,12 +354,16 @@ module esm_regs_check (
       drain_full_s3 <= {CALC_W{1'b0}};
       start_full_s3 <= {CALC_W{1'b0}};
       old_end_s3 <= {CALC_W{1'b0}};
+      cp_lead_bad_s3 <= 1'b0;
     end else begin
       first_bin_bad_s3 <= (bin_end_s2 > points_s2);
       readout_avail_s3 <= {{(CALC_W - CP_W) {1'b0}}, cp_min_s2} + points_s2;
       drain_full_s3 <= times_high(drain_partial_s2, drain_term_s1, cadence_s1[2]);
       start_full_s3 <= times_high(start_partial_s2, start_term_s1 << 2, cadence_s1[2]);
       old_end_s3 <= old_end_s2 + {{(CALC_W - CADENCE_W) {1'b0}}, cadence_s1};
+      cp_lead_bad_s3 <= (times_high(times_low({{(CALC_W - CP_W) {1'b0}}, cp_min_s2}, cadence_s1[1:0]),
+                                    {{(CALC_W - CP_W) {1'b0}}, cp_min_s2}, cadence_s1[2]) <
+                         SKEW_MARGIN + {{(CALC_W - CADENCE_W) {1'b0}}, cadence_s1});
     end
   end
 
@@ -387,6 +419,8 @@ module esm_regs_check (
     end else begin
       // Bit i holds code i, and codes 0 and 1 are not checks of this pipeline
       fails <= {
+        cp_lead_bad_s3,
+        cal_subband_bad_s2,
         start_bad_s5,
         drain_bad_s5,
         cal_ref_bad_s1,
