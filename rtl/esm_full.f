@@ -28,6 +28,7 @@ rtl/regs/esm_regs.v
 rtl/regs/esm_regs_check.v
 rtl/regs/esm_regs_desc.v
 rtl/regs/esm_regs_events.v
+rtl/regs/esm_regs_opt.v
 rtl/regs/esm_regs_tables.v
 rtl/core/esm_comb_node.v
 rtl/core/esm_comb.v

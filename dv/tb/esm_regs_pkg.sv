@@ -43,6 +43,19 @@ package esm_regs_pkg;
   localparam [19:0] REG_CAL_CTRL = 20'h00030;
   localparam [19:0] REG_EXPORT_CTRL = 20'h00034;
   localparam [19:0] REG_EXPORT_BASE = 20'h00038;
+  localparam [19:0] REG_EXPORT_SIZE = 20'h0003C;
+  localparam [19:0] REG_EXPORT_EXP_BASE = 20'h00040;
+  localparam [19:0] REG_EXPORT_POS = 20'h00044;
+
+  // Calibration window, answered by the calibration unit
+  localparam [19:0] REG_CAL_BASE = 20'h08000;
+  localparam [19:0] REG_CAL_COR_BASE = 20'h08000;
+  localparam [19:0] REG_CAL_VALID_BASE = 20'h08800;
+  localparam [19:0] REG_CAL_FLAGGED0 = 20'h08840;
+  localparam [19:0] REG_CAL_FLAGGED1 = 20'h08844;
+  localparam [19:0] REG_CAL_STATUS = 20'h08848;
+  localparam integer REG_CAL_WINDOW_WORDS = 1024;
+  localparam integer REG_CAL_COR_ENTRIES = 512;
 
   // ID fields
   localparam integer REG_ID_OPT_SINR_BIT = 0;
@@ -72,7 +85,7 @@ package esm_regs_pkg;
   // COMMIT_STATUS field and codes, COMMIT_FAILS bit i for code i
   localparam integer REG_COMMIT_CODE_LSB = 0;
   localparam integer REG_COMMIT_CODE_W = 8;
-  localparam integer REG_COMMIT_FAILS_W = 17;
+  localparam integer REG_COMMIT_FAILS_W = 19;
   localparam [7:0] REG_COMMIT_OK = 8'd0;
   localparam [7:0] REG_COMMIT_BANK_BUSY = 8'd1;
   localparam [7:0] REG_COMMIT_FFT_SIZE = 8'd2;
@@ -90,6 +103,8 @@ package esm_regs_pkg;
   localparam [7:0] REG_COMMIT_CAL_REF = 8'd14;
   localparam [7:0] REG_COMMIT_TRANS_DRAIN = 8'd15;
   localparam [7:0] REG_COMMIT_TRANS_READOUT = 8'd16;
+  localparam [7:0] REG_COMMIT_CAL_SUBBAND = 8'd17;
+  localparam [7:0] REG_COMMIT_CP_LEAD = 8'd18;
 
   // STATUS and IRQ_MASK bits, one per event class
   localparam integer REG_STATUS_W = 16;
@@ -116,10 +131,25 @@ package esm_regs_pkg;
   localparam integer REG_CNT_CLEAR_ALL_BIT = 0;
   localparam integer REG_CAL_ENABLE_BIT = 0;
   localparam integer REG_CAL_SOLVED_BIT = 8;
+  localparam integer REG_CAL_GROUPS_LSB = 16;
+  localparam integer REG_CAL_GROUPS_W = 5;
   localparam integer REG_EXPORT_ENABLE_BIT = 0;
   localparam integer REG_EXPORT_REGIONS_LSB = 8;
   localparam integer REG_EXPORT_REGIONS_W = 4;
   localparam integer REG_EXPORT_BASE_LSB = 12;
+  localparam integer REG_EXPORT_SIZE_W = 9;
+  localparam integer REG_EXPORT_POS_PRB_LSB = 0;
+  localparam integer REG_EXPORT_POS_REGION_LSB = 16;
+  localparam integer REG_EXPORT_POS_BUSY_BIT = 24;
+
+  // CAL_STATUS fields
+  localparam integer REG_CAL_EXCLUDED_LSB = 0;
+  localparam integer REG_CAL_EXCLUDED_W = 16;
+  localparam integer REG_CAL_RUN_SYMBOL_LSB = 16;
+  localparam integer REG_CAL_RUN_SYMBOL_W = 7;
+  localparam integer REG_CAL_BUSY_BIT = 24;
+  localparam integer REG_CAL_BUFFER_BIT = 25;
+  localparam integer REG_CAL_SOLVED_ANY_BIT = 26;
 
   // Event counters
   localparam [19:0] REG_CNT_STROBE_ERR = 20'h00100;
@@ -173,6 +203,7 @@ package esm_regs_pkg;
   localparam integer REG_D_CAL_REF_LSB = 0;
   localparam integer REG_D_CAL_SWEEPS_LSB = 8;
   localparam integer REG_D_CAL_SUBBAND_LSB = 16;
+  localparam integer REG_D_CAL_SB_PRBS_LSB = 20;
   localparam integer REG_D_FCODE_LSB = 0;
   localparam integer REG_D_TCODE_LSB = 16;
 
@@ -182,15 +213,17 @@ package esm_regs_pkg;
 
   // Writable bits of the read-write registers
   localparam [31:0] REG_IRQ_MASK_MASK = 32'h0000FFFF;
-  localparam [31:0] REG_CAL_CTRL_MASK = 32'h00000001;
+  localparam [31:0] REG_CAL_CTRL_MASK = 32'h001F0001;
   localparam [31:0] REG_EXPORT_CTRL_MASK = 32'h00000F01;
   localparam [31:0] REG_EXPORT_BASE_MASK = 32'hFFFFF000;
+  localparam [31:0] REG_EXPORT_SIZE_MASK = 32'h000001FF;
+  localparam [31:0] REG_EXPORT_EXP_BASE_MASK = 32'hFFFFF000;
   localparam [31:0] REG_D_FORMAT_MASK = 32'h00000773;
   localparam [31:0] REG_D_CARRIER_MASK = 32'h0FFF01FF;
   localparam [31:0] REG_D_NOISE_SCALE_MASK = 32'h0000FFFF;
   localparam [31:0] REG_D_NOISE_OVR_MASK = 32'h00FFFFFF;
   localparam [31:0] REG_D_FLOOR_MASK = 32'h00FFFFFF;
-  localparam [31:0] REG_D_CAL_MASK = 32'h000F0F3F;
+  localparam [31:0] REG_D_CAL_MASK = 32'h1FFF0F3F;
   localparam [31:0] REG_D_SYMT_MASK = 32'h0FFFFFFF;
   localparam [31:0] REG_D_PAGE_MASK = 32'h0FFFFFFF;
   localparam [31:0] REG_D_COMB_OFF_MASK = 32'hFFFFFFFF;

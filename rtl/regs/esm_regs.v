@@ -60,9 +60,19 @@ module esm_regs (
     exp_quiet,
     reg_dp_clear,
     reg_cal_enable,
+    reg_cal_groups,
+    reg_cal_rd_en,
+    reg_cal_rd_word,
+    cal_rd_valid,
+    cal_rd_data,
     reg_exp_enable,
     reg_exp_base,
     reg_exp_regions,
+    reg_exp_size,
+    reg_exp_exp_base,
+    exp_pos_prb,
+    exp_pos_region,
+    exp_busy,
     irq
 );
 
@@ -95,6 +105,7 @@ module esm_regs (
   localparam [2:0] RK_DESC = 3'd3;
   localparam [2:0] RK_PRB = 3'd4;
   localparam [2:0] RK_PILOT = 3'd5;
+  localparam [2:0] RK_CAL = 3'd6;
 
   // Write states
   localparam [2:0] WR_IDLE = 3'd0;
@@ -110,6 +121,7 @@ module esm_regs (
   localparam [2:0] RD_TABLE = 3'd3;
   localparam [2:0] RD_TABLE_DATA = 3'd4;
   localparam [2:0] RD_RESP = 3'd5;
+  localparam [2:0] RD_CAL = 3'd6;
 
   // Datapath reset states
   localparam [1:0] DP_IDLE = 2'd0;
@@ -129,6 +141,9 @@ module esm_regs (
   localparam [WORD_W-1:0] W_CAL_CTRL = REG_CAL_CTRL[11:2];
   localparam [WORD_W-1:0] W_EXPORT_CTRL = REG_EXPORT_CTRL[11:2];
   localparam [WORD_W-1:0] W_EXPORT_BASE = REG_EXPORT_BASE[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_SIZE = REG_EXPORT_SIZE[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_EXP_BASE = REG_EXPORT_EXP_BASE[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_POS = REG_EXPORT_POS[11:2];
   localparam [WORD_W-1:0] W_CNT_SINGLE = REG_CNT_STROBE_ERR[11:2];
   localparam [WORD_W-1:0] W_CNT_MISALIGN = REG_CNT_MISALIGN_BASE[11:2];
   localparam [WORD_W-1:0] W_CNT_SAT = REG_CNT_SAT_BASE[11:2];
@@ -150,6 +165,7 @@ module esm_regs (
 
   // Region numbers, address bits 19:12
   localparam [7:0] RG_CTRL = REG_CTRL_BASE[19:12];
+  localparam [7:0] RG_CAL = REG_CAL_BASE[19:12];
   localparam [7:0] RG_DESC_SHADOW = REG_DESC_SHADOW_BASE[19:12];
   localparam [7:0] RG_DESC_ACTIVE = REG_DESC_ACTIVE_BASE[19:12];
   localparam [7:0] RG_PRB_SHADOW = REG_PRB_SHADOW_BASE[19:12];
@@ -219,9 +235,23 @@ module esm_regs (
   input exp_quiet;
   output reg_dp_clear;
   output reg_cal_enable;
+  output [REG_CAL_GROUPS_W-1:0] reg_cal_groups;
   output reg_exp_enable;
   output [31:0] reg_exp_base;
   output [REG_EXPORT_REGIONS_W-1:0] reg_exp_regions;
+  output [REG_EXPORT_SIZE_W-1:0] reg_exp_size;
+  output [31:0] reg_exp_exp_base;
+
+  // Calibration window reads
+  output reg_cal_rd_en;
+  output [WORD_W-1:0] reg_cal_rd_word;
+  input cal_rd_valid;
+  input [31:0] cal_rd_data;
+
+  // Export position
+  input [PRB_W-1:0] exp_pos_prb;
+  input [REG_EXPORT_REGIONS_W-1:0] exp_pos_region;
+  input exp_busy;
   output irq;
 
   // Decode a write address
@@ -245,12 +275,16 @@ module esm_regs (
         end else if (word == W_D_LAYERS_USED) begin
           write_kind = WK_SLVERR;
         end
+      end else if (address[19:12] == RG_CAL) begin
+        write_kind = (OPT_CAL != 0) ? WK_SLVERR : WK_IGNORE;
       end else if (address[19:12] == RG_CTRL) begin
         case (word)
           W_ID, W_BANK_STATUS, W_COMMIT_STATUS, W_COMMIT_FAILS: write_kind = WK_SLVERR;
           W_BANK_CMD, W_STATUS, W_IRQ_MASK, W_DP_CTRL, W_CNT_CLEAR: write_kind = WK_CTRL;
           W_CAL_CTRL: write_kind = (OPT_CAL != 0) ? WK_CTRL : WK_IGNORE;
-          W_EXPORT_CTRL, W_EXPORT_BASE: write_kind = (OPT_EXPORT != 0) ? WK_CTRL : WK_IGNORE;
+          W_EXPORT_CTRL, W_EXPORT_BASE, W_EXPORT_SIZE, W_EXPORT_EXP_BASE:
+          write_kind = (OPT_EXPORT != 0) ? WK_CTRL : WK_IGNORE;
+          W_EXPORT_POS: write_kind = (OPT_EXPORT != 0) ? WK_SLVERR : WK_IGNORE;
           default: write_kind = counter_word(word) ? WK_SLVERR : WK_DECERR;
         endcase
       end
@@ -270,10 +304,13 @@ module esm_regs (
         if (word < PRB_LIMIT) read_kind = RK_PRB;
       end else if (address[19:12] == RG_DESC_SHADOW || address[19:12] == RG_DESC_ACTIVE) begin
         if (desc_word_writable(word) || word == W_D_LAYERS_USED) read_kind = RK_DESC;
+      end else if (address[19:12] == RG_CAL) begin
+        read_kind = RK_CAL;
       end else if (address[19:12] == RG_CTRL) begin
         case (word)
           W_ID, W_BANK_STATUS, W_BANK_CMD, W_COMMIT_STATUS, W_COMMIT_FAILS, W_STATUS, W_IRQ_MASK,
-              W_DP_CTRL, W_CNT_CLEAR, W_CAL_CTRL, W_EXPORT_CTRL, W_EXPORT_BASE:
+              W_DP_CTRL, W_CNT_CLEAR, W_CAL_CTRL, W_EXPORT_CTRL, W_EXPORT_BASE, W_EXPORT_SIZE,
+              W_EXPORT_EXP_BASE, W_EXPORT_POS:
           read_kind = RK_CTRL;
           default: read_kind = counter_word(word) ? RK_COUNTER : RK_DECERR;
         endcase
@@ -361,12 +398,7 @@ module esm_regs (
   reg dp_quiet_q;
   reg dp_done_q;
 
-  // Calibration and export control
-  reg cal_enable_q;
-  reg cal_solved_q;
-  reg exp_enable_q;
-  reg [REG_EXPORT_REGIONS_W-1:0] exp_regions_q;
-  reg [31:REG_EXPORT_BASE_LSB] exp_base_q;
+  wire [31:0] opt_rd_data;
 
   wire [REG_COMMIT_FAILS_W-1:0] check_fails;
   wire [NUM_LAYERS-1:0] layers_used0;
@@ -601,46 +633,36 @@ module esm_regs (
     end
   end
 
+  // Forward a calibration window read
+  assign reg_cal_rd_en = (rd_state_q == RD_SAMPLE) && (rd_kind_q == RK_CAL) && (OPT_CAL != 0);
+  assign reg_cal_rd_word = rd_word_q;
+
   assign reg_intake_stop = !dp_idle;
   assign reg_flush_req = !dp_idle;
   assign reg_dp_clear = (dp_state_q == DP_CLEAR);
 
-  // Write the calibration and export control registers
-  wire [31:0] cal_ctrl_view = {23'd0, cal_solved_q, 7'd0, cal_enable_q};
-  wire [31:0] export_ctrl_view = {20'd0, exp_regions_q, 7'd0, exp_enable_q};
-  wire [31:0] export_base_view = {exp_base_q, {REG_EXPORT_BASE_LSB{1'b0}}};
-  wire [31:0] cal_ctrl_new = (cal_ctrl_view & ~strb_mask) | (w_data_q & strb_mask);
-  wire [31:0] export_ctrl_new = (export_ctrl_view & ~strb_mask) | (w_data_q & strb_mask);
-  wire [31:REG_EXPORT_BASE_LSB] export_base_new = (exp_base_q & ~strb_mask[31:REG_EXPORT_BASE_LSB]) |
-      (w_data_q[31:REG_EXPORT_BASE_LSB] & strb_mask[31:REG_EXPORT_BASE_LSB]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cal_enable_q <= 1'b0;
-      cal_solved_q <= 1'b0;
-      exp_enable_q <= 1'b0;
-      exp_regions_q <= {REG_EXPORT_REGIONS_W{1'b0}};
-      exp_base_q <= {(32 - REG_EXPORT_BASE_LSB) {1'b0}};
-    end else begin
-      if (ctrl_apply && (wr_word_q == W_CAL_CTRL)) begin
-        cal_enable_q <= cal_ctrl_new[REG_CAL_ENABLE_BIT];
-        cal_solved_q <= 1'b0;
-      end
-      if (evt_cal_done && (OPT_CAL != 0)) cal_solved_q <= 1'b1;
-      if (ctrl_apply && (wr_word_q == W_EXPORT_CTRL)) begin
-        exp_enable_q  <= export_ctrl_new[REG_EXPORT_ENABLE_BIT];
-        exp_regions_q <= export_ctrl_new[REG_EXPORT_REGIONS_LSB+:REG_EXPORT_REGIONS_W];
-      end
-      if (ctrl_apply && (wr_word_q == W_EXPORT_BASE)) begin
-        exp_base_q <= export_base_new;
-      end
-    end
-  end
-
-  assign reg_cal_enable = cal_enable_q;
-  assign reg_exp_enable = exp_enable_q;
-  assign reg_exp_base = export_base_view;
-  assign reg_exp_regions = exp_regions_q;
+  // Option control registers
+  esm_regs_opt u_opt (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wr_en           (ctrl_apply),
+      .wr_word         (wr_word_q),
+      .wr_data         (w_data_q),
+      .wr_mask         (strb_mask),
+      .rd_word         (rd_word_q),
+      .rd_data         (opt_rd_data),
+      .evt_cal_done    (evt_cal_done),
+      .exp_pos_prb     (exp_pos_prb),
+      .exp_pos_region  (exp_pos_region),
+      .exp_busy        (exp_busy),
+      .reg_cal_enable  (reg_cal_enable),
+      .reg_cal_groups  (reg_cal_groups),
+      .reg_exp_enable  (reg_exp_enable),
+      .reg_exp_base    (reg_exp_base),
+      .reg_exp_regions (reg_exp_regions),
+      .reg_exp_size    (reg_exp_size),
+      .reg_exp_exp_base(reg_exp_exp_base)
+  );
 
   // Hold the read address
   always @(posedge clk or negedge rst_n) begin
@@ -675,10 +697,7 @@ module esm_regs (
       W_STATUS: ctrl_view = {{(32 - REG_STATUS_W) {1'b0}}, status};
       W_IRQ_MASK: ctrl_view = {{(32 - REG_STATUS_W) {1'b0}}, irq_mask};
       W_DP_CTRL: ctrl_view = {23'd0, dp_done_q, 7'd0, !dp_idle};
-      W_CAL_CTRL: ctrl_view = (OPT_CAL != 0) ? cal_ctrl_view : 32'd0;
-      W_EXPORT_CTRL: ctrl_view = (OPT_EXPORT != 0) ? export_ctrl_view : 32'd0;
-      W_EXPORT_BASE: ctrl_view = (OPT_EXPORT != 0) ? export_base_view : 32'd0;
-      default: ctrl_view = 32'd0;
+      default: ctrl_view = opt_rd_data;
     endcase
   end
 
@@ -714,8 +733,21 @@ module esm_regs (
           end
         end
         RD_SAMPLE: begin
-          ctrl_rd_q  <= ctrl_view;
-          rd_state_q <= (rd_kind_q == RK_PRB || rd_kind_q == RK_PILOT) ? RD_TABLE : RD_SELECT;
+          ctrl_rd_q <= ctrl_view;
+          if (rd_kind_q == RK_PRB || rd_kind_q == RK_PILOT) begin
+            rd_state_q <= RD_TABLE;
+          end else if (rd_kind_q == RK_CAL && (OPT_CAL != 0)) begin
+            rd_state_q <= RD_CAL;
+          end else begin
+            rd_state_q <= RD_SELECT;
+          end
+        end
+        RD_CAL: begin
+          if (cal_rd_valid) begin
+            rd_state_q   <= RD_RESP;
+            s_axil_rresp <= REG_RESP_OKAY;
+            s_axil_rdata <= cal_rd_data;
+          end
         end
         RD_SELECT: begin
           rd_state_q   <= RD_RESP;
@@ -724,6 +756,7 @@ module esm_regs (
             RK_CTRL: s_axil_rdata <= ctrl_rd_q;
             RK_COUNTER: s_axil_rdata <= counter_rd_data;
             RK_DESC: s_axil_rdata <= rd_bank_q ? desc_rd_data1 : desc_rd_data0;
+            RK_CAL: s_axil_rdata <= {REG_DATA_W{1'b0}};
             default: begin
               s_axil_rdata <= {REG_DATA_W{1'b0}};
               s_axil_rresp <= REG_RESP_DECERR;

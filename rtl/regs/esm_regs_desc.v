@@ -103,7 +103,8 @@ module esm_regs_desc (
   };
   wire [31:0] view_floor = {8'd0, desc_q[DESC_FLOOR_LSB+:DESC_FLOOR_W]};
   wire [31:0] view_cal = {
-    12'd0,
+    3'd0,
+    desc_q[DESC_CAL_SB_PRBS_LSB+:DESC_SB_PRBS_W],
     desc_q[DESC_CAL_SUBBAND_LSB+:DESC_SUBBAND_W],
     4'd0,
     desc_q[DESC_CAL_SWEEPS_LSB+:DESC_SWEEPS_W],
@@ -176,6 +177,8 @@ module esm_regs_desc (
         desc_q[DESC_CAL_SWEEPS_LSB+:DESC_SWEEPS_W] <= new_cal[REG_D_CAL_SWEEPS_LSB+:DESC_SWEEPS_W];
         desc_q[DESC_CAL_SUBBAND_LSB+:DESC_SUBBAND_W] <=
             new_cal[REG_D_CAL_SUBBAND_LSB+:DESC_SUBBAND_W];
+        desc_q[DESC_CAL_SB_PRBS_LSB+:DESC_SB_PRBS_W] <=
+            new_cal[REG_D_CAL_SB_PRBS_LSB+:DESC_SB_PRBS_W];
       end
       if (wr_word == W_SYMT) begin
         desc_q[DESC_SYMT_LSB+:SYM_PER_SLOT*SYMT_W] <= new_symt[SYM_PER_SLOT*SYMT_W-1:0];

@@ -112,6 +112,8 @@ module esm_top (
   `include "esm_factor.vh"
   `include "esm_tuser.vh"
   `include "esm_build.vh"
+  `include "esm_regmap.vh"
+  `include "esm_option.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer AXIL_ADDR_W = 20;
@@ -257,9 +259,14 @@ module esm_top (
   // Option controls, read by the calibration and export units once they are built
   /* verilator lint_off UNUSEDSIGNAL */
   wire reg_cal_enable;
+  wire [REG_CAL_GROUPS_W-1:0] reg_cal_groups;
+  wire reg_cal_rd_en;
+  wire [9:0] reg_cal_rd_word;
   wire reg_exp_enable;
   wire [31:0] reg_exp_base;
-  wire [3:0] reg_exp_regions;
+  wire [REG_EXPORT_REGIONS_W-1:0] reg_exp_regions;
+  wire [REG_EXPORT_SIZE_W-1:0] reg_exp_size;
+  wire [31:0] reg_exp_exp_base;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Scheduler outputs
@@ -457,9 +464,19 @@ module esm_top (
       .exp_quiet          (1'b1),
       .reg_dp_clear       (reg_dp_clear),
       .reg_cal_enable     (reg_cal_enable),
+      .reg_cal_groups     (reg_cal_groups),
+      .reg_cal_rd_en      (reg_cal_rd_en),
+      .reg_cal_rd_word    (reg_cal_rd_word),
+      .cal_rd_valid       (reg_cal_rd_en),
+      .cal_rd_data        (32'd0),
       .reg_exp_enable     (reg_exp_enable),
       .reg_exp_base       (reg_exp_base),
       .reg_exp_regions    (reg_exp_regions),
+      .reg_exp_size       (reg_exp_size),
+      .reg_exp_exp_base   (reg_exp_exp_base),
+      .exp_pos_prb        ({PRB_W{1'b0}}),
+      .exp_pos_region     ({REG_EXPORT_REGIONS_W{1'b0}}),
+      .exp_busy           (1'b0),
       .irq                (irq)
   );
 

@@ -19,7 +19,7 @@ NORMAL_CP = {0: 72, 1: 144, 2: 288}
 
 CODES = ["OK", "BANK_BUSY", "FFT_SIZE", "CADENCE", "NPRB_ZERO", "NPRB_SIZE", "FIRST_BIN",
          "READOUT", "PRE_PILOT", "OCC_COUNT", "OCC_LENGTH", "LAYER_OFFSET", "LAYER_DUP",
-         "TCODE", "CAL_REF", "TRANS_DRAIN", "TRANS_READOUT"]
+         "TCODE", "CAL_REF", "TRANS_DRAIN", "TRANS_READOUT", "CAL_SUBBAND", "CP_LEAD"]
 
 
 def code(name):
@@ -39,6 +39,8 @@ def baseline(size=2, cadence=1, nprb=None):
         "first_bin": (points - 12 * nprb) // 2,
         "comb4": 1, "tcode_en": 1,
         "cal_ref": 5,
+        "subbands": 1,
+        "sb_prbs": nprb,
         "types": types,
         "offsets": [layer % 4 for layer in range(16)],
         "fcodes": [(layer // 4) % 2 for layer in range(16)],
@@ -101,6 +103,14 @@ def check(desc, old, full_build):
         fails.add("TCODE")
     if full_build and desc["ant_mask"] >> desc["cal_ref"] & 1:
         fails.add("CAL_REF")
+    if full_build and CAL in types:
+        subbands, sb_prbs = desc["subbands"], desc["sb_prbs"]
+        if not 1 <= subbands <= 8 or sb_prbs == 0 or nprb > subbands * sb_prbs \
+                or nprb + sb_prbs <= subbands * sb_prbs:
+            fails.add("CAL_SUBBAND")
+    # A port leading by 64 cycles still finds its CP
+    if cadence * min(desc["cp"]) < 64 + cadence:
+        fails.add("CP_LEAD")
     if old is not None:
         old_points = POINTS[old["size"]]
         cp0 = desc["cp"][0]
@@ -127,7 +137,8 @@ def words(desc):
     comb = sum(value << (2 * index) for index, value in enumerate(desc["offsets"]))
     codes = sum(value << index for index, value in enumerate(desc["fcodes"]))
     codes |= sum(value << (16 + index) for index, value in enumerate(desc["tcodes"]))
-    return [fmt, carrier, desc["cal_ref"], symt, comb, codes, desc["ant_mask"] & 0xFFFFFFFF,
+    cal = desc["cal_ref"] | desc["subbands"] << 16 | desc["sb_prbs"] << 20
+    return [fmt, carrier, cal, symt, comb, codes, desc["ant_mask"] & 0xFFFFFFFF,
             desc["ant_mask"] >> 32, desc["used"]] + desc["cp"]
 
 
@@ -153,6 +164,9 @@ def random_desc(rng):
     desc["used"] = rng.choice([1 << rng.randrange(16), rng.randrange(1 << 16), 0,
                                (1 << rng.randrange(1, 5)) - 1])
     desc["cal_ref"] = rng.randrange(64)
+    desc["subbands"] = rng.choice([1, rng.randrange(1, 9), rng.randrange(16)])
+    desc["sb_prbs"] = rng.choice([-(-desc["nprb"] // desc["subbands"]) if desc["subbands"] else 0,
+                                  rng.randrange(512)])
     desc["ant_mask"] = rng.choice([0, 1 << rng.randrange(64), rng.getrandbits(64)])
     return desc
 
@@ -207,6 +221,19 @@ def main():
     add("tcode", desc)
     desc = baseline(); desc["ant_mask"] = 1 << 5; add("cal_ref", desc)
     desc = baseline(); desc["ant_mask"] = ~(1 << 5) & (2**64 - 1); add("cal_ref_ok", desc)
+    cal_types = [CAL] * 8 + [DATA, PILOT, PILOT] + [DATA] * 3
+    for subbands, sb_prbs, name in ((4, 69, "cal_subbands_ok"), (4, 68, "cal_subbands_short"),
+                                    (4, 91, "cal_subbands_long"), (0, 273, "cal_subbands_zero"),
+                                    (9, 31, "cal_subbands_nine"), (8, 35, "cal_subbands_eight"),
+                                    (1, 0, "cal_sb_prbs_zero")):
+        desc = baseline(); desc["types"] = list(cal_types)
+        desc["subbands"] = subbands; desc["sb_prbs"] = sb_prbs; add(name, desc)
+    desc = baseline(); desc["subbands"] = 0; add("cal_subbands_unused", desc)
+    desc = baseline(0, 1, 85); desc["cp"] = [88] + [72] * 6 + [64] + [72] * 6; add("cp_lead", desc)
+    desc = baseline(0, 4, 85); desc["cp"] = [88] + [72] * 6 + [16] + [72] * 6
+    add("cp_lead_cadence4", desc)
+    desc = baseline(0, 4, 85); desc["cp"] = [88] + [72] * 6 + [17] + [72] * 6
+    add("cp_lead_cadence4_edge", desc)
 
     # Transitions between nominal sizes and cadences, and the illegal fast one
     nominal = {"A": baseline(2, 1), "B": baseline(1, 2), "C": baseline(0, 4)}

@@ -65,9 +65,19 @@ module tb_esm_regs;
   logic exp_quiet = 1'b1;
   logic reg_dp_clear;
   logic reg_cal_enable;
+  logic [REG_CAL_GROUPS_W-1:0] reg_cal_groups;
+  logic reg_cal_rd_en;
+  logic [9:0] reg_cal_rd_word;
+  logic cal_rd_valid = 1'b0;
+  logic [31:0] cal_rd_data = '0;
   logic reg_exp_enable;
   logic [31:0] reg_exp_base;
   logic [3:0] reg_exp_regions;
+  logic [REG_EXPORT_SIZE_W-1:0] reg_exp_size;
+  logic [31:0] reg_exp_exp_base;
+  logic [8:0] exp_pos_prb = '0;
+  logic [3:0] exp_pos_region = '0;
+  logic exp_busy = 1'b0;
   logic irq;
 
   // Event vector order: singles, misalign, reset discard, saturation
@@ -131,9 +141,19 @@ module tb_esm_regs;
       .exp_quiet(exp_quiet),
       .reg_dp_clear(reg_dp_clear),
       .reg_cal_enable(reg_cal_enable),
+      .reg_cal_groups(reg_cal_groups),
+      .reg_cal_rd_en(reg_cal_rd_en),
+      .reg_cal_rd_word(reg_cal_rd_word),
+      .cal_rd_valid(cal_rd_valid),
+      .cal_rd_data(cal_rd_data),
       .reg_exp_enable(reg_exp_enable),
       .reg_exp_base(reg_exp_base),
       .reg_exp_regions(reg_exp_regions),
+      .reg_exp_size(reg_exp_size),
+      .reg_exp_exp_base(reg_exp_exp_base),
+      .exp_pos_prb(exp_pos_prb),
+      .exp_pos_region(exp_pos_region),
+      .exp_busy(exp_busy),
       .irq(irq)
   );
 
@@ -642,6 +662,13 @@ module tb_esm_regs;
                           OPT_EXPORT != 0 ? REG_EXPORT_CTRL_MASK : 0, REG_ACC_RW});
     ctrl_regs.push_back('{"EXPORT_BASE", REG_EXPORT_BASE, 0,
                           OPT_EXPORT != 0 ? REG_EXPORT_BASE_MASK : 0, REG_ACC_RW});
+    ctrl_regs.push_back('{"EXPORT_SIZE", REG_EXPORT_SIZE, 0,
+                          OPT_EXPORT != 0 ? REG_EXPORT_SIZE_MASK : 0, REG_ACC_RW});
+    ctrl_regs.push_back('{"EXPORT_EXP_BASE", REG_EXPORT_EXP_BASE, 0,
+                          OPT_EXPORT != 0 ? REG_EXPORT_EXP_BASE_MASK : 0, REG_ACC_RW});
+    // The base build takes writes of the export position with OKAY and no effect
+    ctrl_regs.push_back('{"EXPORT_POS", REG_EXPORT_POS, 0, 0,
+                          OPT_EXPORT != 0 ? REG_ACC_RO : REG_ACC_RW});
     for (int index = 0; index < REG_CNT_SINGLES; index++) begin
       ctrl_regs.push_back('{"counter", REG_CNT_STROBE_ERR + 20'(4 * index), 0, 0, REG_ACC_RO});
     end
@@ -723,13 +750,13 @@ module tb_esm_regs;
     end
 
     // Unmapped addresses in every region
-    read_expect("unmapped control", 20'h00040, 0, REG_RESP_DECERR);
+    read_expect("unmapped control", 20'h00050, 0, REG_RESP_DECERR);
     read_expect("unmapped counter gap", 20'h00130, 0, REG_RESP_DECERR);
     read_expect("unmapped region", 20'h03000, 0, REG_RESP_DECERR);
     read_expect("PRB entry 273", REG_PRB_SHADOW_BASE + 20'h444, 0, REG_RESP_DECERR);
     read_expect("pilot entry 3276", REG_PILOT_SHADOW_BASE + 20'(4 * 3276), 0, REG_RESP_DECERR);
     read_expect("unmapped high region", 20'hF0000, 0, REG_RESP_DECERR);
-    write_expect("unmapped control write", 20'h00044, 32'h1, REG_RESP_DECERR);
+    write_expect("unmapped control write", 20'h00054, 32'h1, REG_RESP_DECERR);
     write_expect("unmapped region write", 20'h80000, 32'h1, REG_RESP_DECERR);
     write_expect("PRB entry 273 write", REG_PRB_SHADOW_BASE + 20'h444, 32'h1, REG_RESP_DECERR);
     write_expect("pilot entry 4000 write", REG_PILOT_SHADOW_BASE + 20'h0C000 + 20'(4 * 4000), 32'h1,
@@ -1223,6 +1250,59 @@ module tb_esm_regs;
     read_expect("gain after hard reset", REG_DESC_SHADOW_BASE + REG_D_GAIN_BASE, REG_D_GAIN_RESET);
   endtask
 
+  // Answer calibration window reads after a random delay, with data made from the word
+  int cal_reads = 0;
+  always @(posedge clk) begin
+    if (reg_cal_rd_en) begin
+      automatic logic [9:0] word = reg_cal_rd_word;
+      cal_reads++;
+      fork
+        begin
+          repeat ($urandom_range(1, 20)) @(posedge clk);
+          cal_rd_valid <= 1'b1;
+          cal_rd_data <= {12'hCA1, 10'd0, word};
+          @(posedge clk);
+          cal_rd_valid <= 1'b0;
+          cal_rd_data <= '0;
+        end
+      join_none
+    end
+  end
+
+  // Calibration window reads and writes, export position and calibration groups
+  task automatic test_option_windows();
+    int words[$] = '{0, 1, 63, 64, 511, 512, 527, 528, 529, 530, 1023};
+    int asked_before;
+    $display("tb_esm_regs: calibration window and export position");
+    foreach (words[index]) begin
+      asked_before = cal_reads;
+      read_expect("calibration window read", REG_CAL_BASE + 20'(4 * words[index]),
+                  OPT_CAL != 0 ? {12'hCA1, 10'd0, 10'(words[index])} : 32'd0);
+      check("calibration unit asked once", 32'(cal_reads - asked_before), OPT_CAL != 0 ? 1 : 0);
+      write_expect("calibration window write", REG_CAL_BASE + 20'(4 * words[index]), 32'h1,
+                   OPT_CAL != 0 ? REG_RESP_SLVERR : REG_RESP_OKAY);
+    end
+    exp_pos_prb = 9'd272;
+    exp_pos_region = 4'd9;
+    exp_busy = 1'b1;
+    read_expect("export position", REG_EXPORT_POS,
+                OPT_EXPORT != 0 ? 32'h0109_0110 : 32'd0);
+    exp_pos_prb = '0;
+    exp_pos_region = '0;
+    exp_busy = 1'b0;
+    write_expect("calibration groups", REG_CAL_CTRL, 32'h0010_0001, REG_RESP_OKAY);
+    check("calibration groups output", 32'(reg_cal_groups), OPT_CAL != 0 ? 32'd16 : 32'd0);
+    check("calibration enable output", 32'(reg_cal_enable), OPT_CAL != 0 ? 32'd1 : 32'd0);
+    write_expect("calibration control off", REG_CAL_CTRL, 32'h0, REG_RESP_OKAY);
+    write_expect("export size", REG_EXPORT_SIZE, 32'hFFFF_FFFF, REG_RESP_OKAY);
+    check("export size output", 32'(reg_exp_size), OPT_EXPORT != 0 ? 32'h1FF : 32'd0);
+    write_expect("export exponent base", REG_EXPORT_EXP_BASE, 32'h1234_5FFF, REG_RESP_OKAY);
+    check("export exponent base output", reg_exp_exp_base,
+          OPT_EXPORT != 0 ? 32'h1234_5000 : 32'd0);
+    write_expect("export size back", REG_EXPORT_SIZE, 32'h0, REG_RESP_OKAY);
+    write_expect("export exponent base back", REG_EXPORT_EXP_BASE, 32'h0, REG_RESP_OKAY);
+  endtask
+
   initial begin
     $display("tb_esm_regs: start, OPT_SINR %0d OPT_CAL %0d OPT_EXPORT %0d", OPT_SINR, OPT_CAL,
              OPT_EXPORT);
@@ -1230,6 +1310,7 @@ module tb_esm_regs;
     build_ctrl_map();
     test_reset_first_access();
     test_map();
+    test_option_windows();
     test_commit_cases();
     test_bank_rules();
     test_tables();

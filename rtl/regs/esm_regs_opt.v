@@ -1,0 +1,177 @@
+// Option control registers
+
+module esm_regs_opt (
+    clk,
+    rst_n,
+    wr_en,
+    wr_word,
+    wr_data,
+    wr_mask,
+    rd_word,
+    rd_data,
+    evt_cal_done,
+    exp_pos_prb,
+    exp_pos_region,
+    exp_busy,
+    reg_cal_enable,
+    reg_cal_groups,
+    reg_exp_enable,
+    reg_exp_base,
+    reg_exp_regions,
+    reg_exp_size,
+    reg_exp_exp_base
+);
+
+  // Include files are shared by every unit, so most of their names go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_build.vh"
+  `include "esm_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer WORD_W = 10;
+  localparam integer BASE_W = 32 - REG_EXPORT_BASE_LSB;
+
+  localparam [WORD_W-1:0] W_CAL_CTRL = REG_CAL_CTRL[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_CTRL = REG_EXPORT_CTRL[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_BASE = REG_EXPORT_BASE[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_SIZE = REG_EXPORT_SIZE[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_EXP_BASE = REG_EXPORT_EXP_BASE[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_POS = REG_EXPORT_POS[11:2];
+
+  input clk;
+  input rst_n;
+
+  // Control write, applied in the write channel's apply cycle
+  input wr_en;
+  input [WORD_W-1:0] wr_word;
+  input [31:0] wr_data;
+  input [31:0] wr_mask;
+
+  // Read view of the addressed word
+  input [WORD_W-1:0] rd_word;
+  output reg [31:0] rd_data;
+
+  // Unit status
+  input evt_cal_done;
+  input [PRB_W-1:0] exp_pos_prb;
+  input [REG_EXPORT_REGIONS_W-1:0] exp_pos_region;
+  input exp_busy;
+
+  // Controls
+  output reg_cal_enable;
+  output [REG_CAL_GROUPS_W-1:0] reg_cal_groups;
+  output reg_exp_enable;
+  output [31:0] reg_exp_base;
+  output [REG_EXPORT_REGIONS_W-1:0] reg_exp_regions;
+  output [REG_EXPORT_SIZE_W-1:0] reg_exp_size;
+  output [31:0] reg_exp_exp_base;
+
+  reg cal_enable_q;
+  reg cal_solved_q;
+  reg [REG_CAL_GROUPS_W-1:0] cal_groups_q;
+  reg exp_enable_q;
+  reg [REG_EXPORT_REGIONS_W-1:0] exp_regions_q;
+  reg [BASE_W-1:0] exp_base_q;
+  reg [REG_EXPORT_SIZE_W-1:0] exp_size_q;
+  reg [BASE_W-1:0] exp_exp_base_q;
+
+  // Register views
+  wire [31:0] cal_ctrl_view = {
+    {(32 - REG_CAL_GROUPS_LSB - REG_CAL_GROUPS_W) {1'b0}},
+    cal_groups_q,
+    7'd0,
+    cal_solved_q,
+    7'd0,
+    cal_enable_q
+  };
+  wire [31:0] export_ctrl_view = {20'd0, exp_regions_q, 7'd0, exp_enable_q};
+  wire [31:0] export_base_view = {exp_base_q, {REG_EXPORT_BASE_LSB{1'b0}}};
+  wire [31:0] export_size_view = {{(32 - REG_EXPORT_SIZE_W) {1'b0}}, exp_size_q};
+  wire [31:0] export_exp_base_view = {exp_exp_base_q, {REG_EXPORT_BASE_LSB{1'b0}}};
+  wire [31:0] export_pos_view = {
+    7'd0,
+    exp_busy,
+    {(8 - REG_EXPORT_REGIONS_W) {1'b0}},
+    exp_pos_region,
+    {(16 - PRB_W) {1'b0}},
+    exp_pos_prb
+  };
+
+  // Merge a write into a view under the byte strobes
+  function [31:0] merge;
+    input [31:0] view;
+    input [31:0] data;
+    input [31:0] mask;
+    begin
+      merge = (view & ~mask) | (data & mask);
+    end
+  endfunction
+
+  // Only the writable bits of each merged word are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] cal_ctrl_new = merge(cal_ctrl_view, wr_data, wr_mask);
+  wire [31:0] export_ctrl_new = merge(export_ctrl_view, wr_data, wr_mask);
+  wire [31:0] export_base_new = merge(export_base_view, wr_data, wr_mask);
+  wire [31:0] export_size_new = merge(export_size_view, wr_data, wr_mask);
+  wire [31:0] export_exp_base_new = merge(export_exp_base_view, wr_data, wr_mask);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Apply control writes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_enable_q <= 1'b0;
+      cal_solved_q <= 1'b0;
+      cal_groups_q <= {REG_CAL_GROUPS_W{1'b0}};
+      exp_enable_q <= 1'b0;
+      exp_regions_q <= {REG_EXPORT_REGIONS_W{1'b0}};
+      exp_base_q <= {BASE_W{1'b0}};
+      exp_size_q <= {REG_EXPORT_SIZE_W{1'b0}};
+      exp_exp_base_q <= {BASE_W{1'b0}};
+    end else begin
+      if (wr_en && (wr_word == W_CAL_CTRL) && (OPT_CAL != 0)) begin
+        cal_enable_q <= cal_ctrl_new[REG_CAL_ENABLE_BIT];
+        cal_groups_q <= cal_ctrl_new[REG_CAL_GROUPS_LSB+:REG_CAL_GROUPS_W];
+        cal_solved_q <= 1'b0;
+      end
+
+      // A solution in the cycle of a CAL_CTRL write still sets SOLVED
+      if (evt_cal_done && (OPT_CAL != 0)) cal_solved_q <= 1'b1;
+
+      if (wr_en && (OPT_EXPORT != 0)) begin
+        case (wr_word)
+          W_EXPORT_CTRL: begin
+            exp_enable_q  <= export_ctrl_new[REG_EXPORT_ENABLE_BIT];
+            exp_regions_q <= export_ctrl_new[REG_EXPORT_REGIONS_LSB+:REG_EXPORT_REGIONS_W];
+          end
+          W_EXPORT_BASE: exp_base_q <= export_base_new[31:REG_EXPORT_BASE_LSB];
+          W_EXPORT_SIZE: exp_size_q <= export_size_new[REG_EXPORT_SIZE_W-1:0];
+          W_EXPORT_EXP_BASE: exp_exp_base_q <= export_exp_base_new[31:REG_EXPORT_BASE_LSB];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Select the read view
+  always @(*) begin
+    case (rd_word)
+      W_CAL_CTRL: rd_data = (OPT_CAL != 0) ? cal_ctrl_view : 32'd0;
+      W_EXPORT_CTRL: rd_data = (OPT_EXPORT != 0) ? export_ctrl_view : 32'd0;
+      W_EXPORT_BASE: rd_data = (OPT_EXPORT != 0) ? export_base_view : 32'd0;
+      W_EXPORT_SIZE: rd_data = (OPT_EXPORT != 0) ? export_size_view : 32'd0;
+      W_EXPORT_EXP_BASE: rd_data = (OPT_EXPORT != 0) ? export_exp_base_view : 32'd0;
+      W_EXPORT_POS: rd_data = (OPT_EXPORT != 0) ? export_pos_view : 32'd0;
+      default: rd_data = 32'd0;
+    endcase
+  end
+
+  assign reg_cal_enable = cal_enable_q;
+  assign reg_cal_groups = cal_groups_q;
+  assign reg_exp_enable = exp_enable_q;
+  assign reg_exp_base = export_base_view;
+  assign reg_exp_regions = exp_regions_q;
+  assign reg_exp_size = exp_size_q;
+  assign reg_exp_exp_base = export_exp_base_view;
+
+endmodule
