@@ -26,7 +26,7 @@ module regs_formal (
     input logic sinr_quiet,
     input logic exp_quiet,
     input logic [31:0] ram_rdata,
-    input logic [16:0] check_fails
+    input logic [18:0] check_fails
 );
 
   `include "esm_params.vh"
@@ -120,9 +120,19 @@ module regs_formal (
       .exp_quiet(exp_quiet),
       .reg_dp_clear(reg_dp_clear),
       .reg_cal_enable(reg_cal_enable),
+      .reg_cal_groups(),
+      .reg_cal_rd_en(),
+      .reg_cal_rd_word(),
+      .cal_rd_valid(1'b1),
+      .cal_rd_data(32'd0),
       .reg_exp_enable(reg_exp_enable),
       .reg_exp_base(reg_exp_base),
       .reg_exp_regions(reg_exp_regions),
+      .reg_exp_size(),
+      .reg_exp_exp_base(),
+      .exp_pos_prb(9'd0),
+      .exp_pos_region(4'd0),
+      .exp_busy(1'b0),
       .irq(irq)
   );
 
