@@ -219,6 +219,9 @@ Address map
    * - ``0x05000``
      - ``REG_PRB_ACTIVE_BASE``
      - PRB table of the active bank, read-only
+   * - ``0x08000``
+     - ``REG_CAL_BASE``
+     - calibration window, read-only (full build)
    * - ``0x40000``
      - ``REG_PILOT_SHADOW_BASE``
      - pilot pages of the shadow bank, page ``g`` (0 to 3) entry ``k`` (0 to
@@ -297,7 +300,8 @@ Control registers
    * - ``0x030``
      - ``CAL_CTRL``
      - 0 ENABLE, 8 SOLVED (read-only, set by a calibration solution, cleared
-       by any write of this register)
+       by any write of this register), 20:16 GROUPS (transmitting groups of
+       a calibration run, 1 to 16, 0 counts as 16)
      - 0
      - read-write
    * - ``0x034``
@@ -310,9 +314,58 @@ Control registers
      - 31:12 base address of the export ring (4 KB aligned)
      - 0
      - read-write
+   * - ``0x03C``
+     - ``EXPORT_SIZE``
+     - 8:0 PRB records per region
+     - 0
+     - read-write
+   * - ``0x040``
+     - ``EXPORT_EXP_BASE``
+     - 31:12 base address of the exponent tables (4 KB aligned)
+     - 0
+     - read-write
+   * - ``0x044``
+     - ``EXPORT_POS``
+     - 8:0 PRB of the running export, 19:16 its region, 24 BUSY
+     - 0
+     - read-only
 
-In the base build ``CAL_CTRL``, ``EXPORT_CTRL`` and ``EXPORT_BASE`` read as
-zero and take writes with OKAY and no effect.
+In the base build the calibration and export registers and the calibration
+window read as zero and take writes with OKAY and no effect.
+
+Calibration window
+~~~~~~~~~~~~~~~~~~
+
+The calibration unit answers reads of the window at ``REG_CAL_BASE`` within
+32 cycles. Writes get SLVERR. Words that are not listed read as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Address
+     - Name
+     - Fields
+   * - ``0x08000 + 4 (64 b + a)``
+     - ``CAL_COR_BASE``
+     - correction of antenna ``a`` in subband ``b`` of the current solution,
+       15:0 I and 31:16 Q, int16 with 13 fraction bits (1.0 before the first
+       solve)
+   * - ``0x08800 + 4g``
+     - ``CAL_VALID_BASE``
+     - bit ``k``: the pair of transmitting group ``g`` and receiving slice
+       ``k`` was valid in the last solve
+   * - ``0x08840``, ``0x08844``
+     - ``CAL_FLAGGED0``, ``CAL_FLAGGED1``
+     - antennas 0 to 31 and 32 to 63, bit set: the antenna was masked or had
+       no valid pair in the last solve and kept its previous correction
+   * - ``0x08848``
+     - ``CAL_STATUS``
+     - 15:0 EXCLUDED (antenna pairs left out of the last solve for an
+       invalid direction), 22:16 RUN_SYMBOL (calibration symbols of the run
+       in progress), 24 BUSY (a solve is running), 25 BUFFER (current
+       correction buffer), 26 SOLVED_ANY (a solve has finished since the hard
+       reset)
 
 Event counters and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -434,7 +487,8 @@ shadow bank only, and only while it is writable.
      - 0
    * - ``0x014``
      - ``D_CAL``
-     - 5:0 reference antenna, 11:8 sweeps, 19:16 subbands
+     - 5:0 reference antenna, 11:8 sweeps, 19:16 subbands ``S``, 28:20
+       PRBs per subband ``SB_PRBS``
      - 0
    * - ``0x018``
      - ``D_SYMT``
@@ -594,6 +648,15 @@ of ``D_LAYERS_USED``.
    * - 16
      - TRANS_READOUT
      - the transition check's second condition fails
+   * - 17
+     - CAL_SUBBAND
+     - full build, the descriptor has a calibration symbol, and ``S`` is not
+       1 to 8, ``SB_PRBS`` is 0, ``NPRB > S SB_PRBS`` or ``NPRB <= (S - 1)
+       SB_PRBS``
+   * - 18
+     - CP_LEAD
+     - ``c CP_min < 64 + c``, so a port leading by 64 cycles would start its
+       body inside the previous symbol's CP window
 
 An occasion is a run of adjacent pilot symbols, so two adjacent pilot symbols
 form one two-symbol occasion and a data symbol can never sit inside an
@@ -640,6 +703,10 @@ Requests that meet
      - the bit stays set
    * - a calibration solution and a write of ``CAL_CTRL``
      - SOLVED is set
+   * - a host read of the calibration window and a correction read of the
+       export
+     - the export reads, and the host read waits (the answer still comes
+       within 32 cycles)
    * - any request while ``rst_n`` is low
      - not accepted: every READY and VALID is low; the first request can be
        accepted in the first cycle after ``rst_n`` rises, and a transfer in
