@@ -28,7 +28,15 @@ module esm_chest #(
     che_hrd_valid,
     che_hrd_idx,
     che_hrd_word,
-    che_hrd_exp
+    che_hrd_exp,
+    rbs_hrd_req,
+    rbs_hrd_bank,
+    rbs_hrd_prb,
+    rbs_hrd_word,
+    che_rbrd_grant,
+    che_rbrd_valid,
+    che_rbrd_word,
+    che_rbrd_exp
 );
 
   // Shared include files declare more than this module uses
@@ -75,6 +83,16 @@ module esm_chest #(
   output reg [2:0] che_hrd_idx;
   output wire [LINK_LANES*CPLX_W-1:0] che_hrd_word;
   output wire [EXP_W-1:0] che_hrd_exp;
+
+  // Readback read port, served in cycles the H RAM is otherwise idle
+  input wire rbs_hrd_req;
+  input wire rbs_hrd_bank;
+  input wire [PRB_W-1:0] rbs_hrd_prb;
+  input wire [2:0] rbs_hrd_word;
+  output wire che_rbrd_grant;
+  output reg che_rbrd_valid;
+  output reg [LINK_LANES*CPLX_W-1:0] che_rbrd_word;
+  output reg [EXP_W-1:0] che_rbrd_exp;
 
   localparam integer Z_W = 18;
   localparam integer T_W = 19;
@@ -693,19 +711,48 @@ module esm_chest #(
     end
   end
 
+  // Take a readback read only where neither the output words nor the matched filter use the RAM
+  wire rb_read = rbs_hrd_req && !out_valid && !rd_run_q;
+  wire [PRB_W:0] rb_base = {1'b0, rbs_hrd_prb} + (rbs_hrd_bank ? BANK_PRBS : {(PRB_W + 1) {1'b0}});
+  wire [PRB_W+3:0] hram_addr = out_valid ? {wr_base, out_idx} :
+      rd_run_q ? {rd_base_q, rd_word_q} : {rb_base, rbs_hrd_word};
+  reg rb_read_r1;
+
   esm_ram_sp #(
       .DEPTH(HRAM_DEPTH),
       .WIDTH(HRAM_W)
   ) u_hram (
       .clk  (clk),
-      .ce   (out_valid || rd_run_q),
+      .ce   (out_valid || rd_run_q || rb_read),
       .we   (out_valid),
-      .addr (out_valid ? {wr_base, out_idx} : {rd_base_q, rd_word_q}),
+      .addr (hram_addr),
       .wdata({out_exp, out_word}),
       .rdata(hram_rdata)
   );
 
   assign che_hrd_word = hram_rdata[WORD_BITS-1:0];
-  assign che_hrd_exp  = hram_rdata[WORD_BITS+:EXP_W];
+  assign che_hrd_exp = hram_rdata[WORD_BITS+:EXP_W];
+  assign che_rbrd_grant = rb_read;
+
+  // Return a readback word two cycles after its read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_read_r1 <= 1'b0;
+      che_rbrd_valid <= 1'b0;
+    end else if (reg_dp_clear) begin
+      rb_read_r1 <= 1'b0;
+      che_rbrd_valid <= 1'b0;
+    end else begin
+      rb_read_r1 <= rb_read;
+      che_rbrd_valid <= rb_read_r1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rb_read_r1) begin
+      che_rbrd_word <= hram_rdata[WORD_BITS-1:0];
+      che_rbrd_exp  <= hram_rdata[WORD_BITS+:EXP_W];
+    end
+  end
 
 endmodule
