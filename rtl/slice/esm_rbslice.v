@@ -1,0 +1,256 @@
+// Slice readback FIFO and sequencer
+
+module esm_rbslice #(
+    parameter integer HAS_CAL = 1
+) (
+    clk,
+    rst_n,
+    reg_dp_clear,
+    rb_req_valid,
+    rb_req_kind,
+    rb_req_bank,
+    rb_req_prb,
+    rb_req_words,
+    rbs_hrd_req,
+    rbs_hrd_bank,
+    rbs_hrd_prb,
+    rbs_hrd_word,
+    che_rbrd_grant,
+    che_rbrd_valid,
+    che_rbrd_word,
+    che_rbrd_exp,
+    rbs_crd_req,
+    rbs_crd_buf,
+    rbs_crd_entry,
+    cac_rd_grant,
+    cac_rd_valid,
+    cac_rd_data,
+    cac_rd_exp,
+    cac_rd_ok,
+    rb_valid,
+    rb_data,
+    rb_exp,
+    rb_ok,
+    rb_pop
+);
+
+  // Shared include files declare more than this module uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_option.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ENTRY_W = 5;
+
+  input wire clk;
+  input wire rst_n;
+  input wire reg_dp_clear;
+
+  // Broadcast request
+  input wire rb_req_valid;
+  input wire [RB_KIND_W-1:0] rb_req_kind;
+  input wire rb_req_bank;
+  input wire [PRB_W-1:0] rb_req_prb;
+  input wire [RB_WORDS_W-1:0] rb_req_words;
+
+  // Estimator readback port
+  output wire rbs_hrd_req;
+  output wire rbs_hrd_bank;
+  output wire [PRB_W-1:0] rbs_hrd_prb;
+  output wire [2:0] rbs_hrd_word;
+  input wire che_rbrd_grant;
+  input wire che_rbrd_valid;
+  input wire [RB_DATA_W-1:0] che_rbrd_word;
+  input wire [EXP_W-1:0] che_rbrd_exp;
+
+  // Accumulator read port
+  output wire rbs_crd_req;
+  output wire rbs_crd_buf;
+  output wire [ENTRY_W-1:0] rbs_crd_entry;
+  input wire cac_rd_grant;
+  input wire cac_rd_valid;
+  input wire [RB_DATA_W-1:0] cac_rd_data;
+  input wire [EXP_W-1:0] cac_rd_exp;
+  input wire cac_rd_ok;
+
+  // FIFO head to the readback multiplexer
+  output reg rb_valid;
+  output reg [RB_DATA_W-1:0] rb_data;
+  output reg [EXP_W-1:0] rb_exp;
+  output reg rb_ok;
+  input wire rb_pop;
+
+  localparam integer PTR_W = 4;
+  localparam integer COUNT_W = 5;
+  localparam integer SIDE_W = EXP_W + 1;
+  localparam [COUNT_W-1:0] FIFO_WORDS = RB_FIFO_DEPTH[COUNT_W-1:0];
+  localparam integer H_LAT = 2;
+  localparam integer CAL_LAT = 4;
+
+  // ---------------------------------------------------------------------------
+  // Request intake
+  // ---------------------------------------------------------------------------
+  reg req_valid_q;
+  reg [RB_KIND_W-1:0] req_kind_q;
+  reg req_bank_q;
+  reg [PRB_W-1:0] req_prb_q;
+  reg [RB_WORDS_W-1:0] req_words_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= rb_req_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rb_req_valid) begin
+      req_kind_q  <= rb_req_kind;
+      req_bank_q  <= rb_req_bank;
+      req_prb_q   <= rb_req_prb;
+      req_words_q <= rb_req_words;
+    end
+  end
+
+  wire new_h = req_valid_q && req_kind_q == RB_KIND_H;
+  wire new_cal = req_valid_q && req_kind_q == RB_KIND_CAL && HAS_CAL != 0;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  reg [1:0] hq_count_q;
+  reg [1:0] hq_bank_q;
+  reg [2*PRB_W-1:0] hq_prb_q;
+  reg [2:0] h_word_q;
+  reg [H_LAT-1:0] h_flight_q;
+  reg [RB_WORDS_W-1:0] cal_left_q;
+  reg [ENTRY_W-1:0] cal_entry_q;
+  reg cal_buf_q;
+  reg [CAL_LAT-1:0] cal_flight_q;
+  reg [COUNT_W-1:0] credit_q;
+  reg [COUNT_W-1:0] count_q;
+
+  wire pop = rb_pop && rb_valid;
+  wire has_credit = credit_q != {COUNT_W{1'b0}};
+  wire cal_busy = cal_left_q != {RB_WORDS_W{1'b0}} || cal_flight_q != {CAL_LAT{1'b0}};
+  wire h_busy = hq_count_q != 2'd0 || h_flight_q != {H_LAT{1'b0}};
+
+  // Serve one kind at a time, so that the words return in request order
+  assign rbs_hrd_req   = hq_count_q != 2'd0 && has_credit && !cal_busy;
+  assign rbs_hrd_bank  = hq_bank_q[0];
+  assign rbs_hrd_prb   = hq_prb_q[PRB_W-1:0];
+  assign rbs_hrd_word  = h_word_q;
+  assign rbs_crd_req   = cal_left_q != {RB_WORDS_W{1'b0}} && has_credit && !h_busy;
+  assign rbs_crd_buf   = cal_buf_q;
+  assign rbs_crd_entry = cal_entry_q;
+
+  wire h_read = rbs_hrd_req && che_rbrd_grant;
+  wire cal_read = rbs_crd_req && cac_rd_grant;
+  wire h_done = h_read && h_word_q == 3'd7;
+  wire [1:0] hq_slot = hq_count_q - {1'b0, h_done};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hq_count_q <= 2'd0;
+      h_word_q <= 3'd0;
+      h_flight_q <= {H_LAT{1'b0}};
+      cal_left_q <= {RB_WORDS_W{1'b0}};
+      cal_entry_q <= {ENTRY_W{1'b0}};
+      cal_buf_q <= 1'b0;
+      cal_flight_q <= {CAL_LAT{1'b0}};
+      credit_q <= FIFO_WORDS;
+    end else if (reg_dp_clear) begin
+      hq_count_q <= 2'd0;
+      h_word_q <= 3'd0;
+      h_flight_q <= {H_LAT{1'b0}};
+      cal_left_q <= {RB_WORDS_W{1'b0}};
+      cal_entry_q <= {ENTRY_W{1'b0}};
+      cal_flight_q <= {CAL_LAT{1'b0}};
+      credit_q <= FIFO_WORDS;
+    end else begin
+      hq_count_q <= hq_slot + {1'b0, new_h};
+      if (h_read) h_word_q <= h_word_q + 1'b1;
+      h_flight_q <= {h_flight_q[H_LAT-2:0], h_read};
+      if (new_cal) begin
+        cal_left_q  <= req_words_q;
+        cal_entry_q <= {ENTRY_W{1'b0}};
+        cal_buf_q   <= req_bank_q;
+      end else if (cal_read) begin
+        cal_left_q  <= cal_left_q - 1'b1;
+        cal_entry_q <= cal_entry_q + 1'b1;
+      end
+      cal_flight_q <= {cal_flight_q[CAL_LAT-2:0], cal_read};
+      credit_q <= credit_q - {{(COUNT_W - 1) {1'b0}}, h_read || cal_read} +
+          {{(COUNT_W - 1) {1'b0}}, pop};
+    end
+  end
+
+  // Keep the queued H requests in arrival order
+  always @(posedge clk) begin
+    if (h_done) begin
+      hq_bank_q[0] <= hq_bank_q[1];
+      hq_prb_q[PRB_W-1:0] <= hq_prb_q[PRB_W+:PRB_W];
+    end
+    if (new_h) begin
+      hq_bank_q[hq_slot[0]] <= req_bank_q;
+      hq_prb_q[hq_slot[0]*PRB_W+:PRB_W] <= req_prb_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Readback FIFO with the head in registers
+  // ---------------------------------------------------------------------------
+  wire push = che_rbrd_valid || cac_rd_valid;
+  wire [RB_DATA_W-1:0] push_data = cac_rd_valid ? cac_rd_data : che_rbrd_word;
+  wire [SIDE_W-1:0] push_side = cac_rd_valid ? {cac_rd_ok, cac_rd_exp} : {1'b1, che_rbrd_exp};
+  reg [RB_DATA_W-1:0] data_mem[0:RB_FIFO_DEPTH-1];
+  reg [SIDE_W-1:0] side_mem[0:RB_FIFO_DEPTH-1];
+  reg [PTR_W-1:0] wr_ptr_q;
+  reg [PTR_W-1:0] rd_ptr_q;
+  wire [PTR_W-1:0] rd_next = rd_ptr_q + 1'b1;
+  wire [COUNT_W-1:0] count_next = count_q + {{(COUNT_W - 1) {1'b0}}, push} -
+      {{(COUNT_W - 1) {1'b0}}, pop};
+  wire load_mem = pop && count_q > 5'd1;
+  wire load_push = push && (count_q == {COUNT_W{1'b0}} || pop && count_q == 5'd1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= {PTR_W{1'b0}};
+      rd_ptr_q <= {PTR_W{1'b0}};
+      count_q  <= {COUNT_W{1'b0}};
+      rb_valid <= 1'b0;
+    end else if (reg_dp_clear) begin
+      wr_ptr_q <= {PTR_W{1'b0}};
+      rd_ptr_q <= {PTR_W{1'b0}};
+      count_q  <= {COUNT_W{1'b0}};
+      rb_valid <= 1'b0;
+    end else begin
+      if (push) wr_ptr_q <= wr_ptr_q + 1'b1;
+      if (pop) rd_ptr_q <= rd_next;
+      count_q  <= count_next;
+      rb_valid <= count_next != {COUNT_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push) begin
+      data_mem[wr_ptr_q] <= push_data;
+      side_mem[wr_ptr_q] <= push_side;
+    end
+  end
+
+  // Keep a copy of the head entry at the outputs
+  always @(posedge clk) begin
+    if (load_mem) begin
+      rb_data <= data_mem[rd_next];
+      {rb_ok, rb_exp} <= side_mem[rd_next];
+    end else if (load_push) begin
+      rb_data <= push_data;
+      {rb_ok, rb_exp} <= push_side;
+    end
+  end
+
+endmodule
