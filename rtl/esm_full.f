@@ -47,6 +47,8 @@ rtl/core/esm_ldl.v
 rtl/tables/esm_chest_noise_k.v
 rtl/slice/esm_chest_smooth.v
 rtl/slice/esm_chest.v
+rtl/slice/esm_calacc.v
+rtl/slice/esm_rbslice.v
 rtl/slice/esm_mf.v
 rtl/slice/esm_slice.v
 rtl/top/esm_top.v

@@ -112,6 +112,7 @@ module esm_top (
   `include "esm_factor.vh"
   `include "esm_tuser.vh"
   `include "esm_build.vh"
+  `include "esm_option.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer AXIL_ADDR_W = 20;
@@ -514,6 +515,14 @@ module esm_top (
   genvar slice;
   generate
     for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin : g_slice
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The readback multiplexer is not connected yet
+      wire slice_rb_valid;
+      wire [RB_DATA_W-1:0] slice_rb_data;
+      wire [EXP_W-1:0] slice_rb_exp;
+      wire slice_rb_ok;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       esm_slice #(
           .SLICE_INDEX(slice)
       ) u_slice (
@@ -542,7 +551,20 @@ module esm_top (
           .mf_link          (mf_link_all[slice*LINK_W+:LINK_W]),
           .evt_misalign     (evt_misalign[slice]),
           .evt_sat          (evt_sat[slice*ANT_PER_SLICE+:ANT_PER_SLICE]),
-          .evt_reset_discard(evt_reset_discard[slice])
+          .evt_reset_discard(evt_reset_discard[slice]),
+          .cal_run_active   (1'b0),
+          .cal_run_step     ({CAL_STEP_W{1'b0}}),
+          .cal_run_buf      (1'b0),
+          .rb_req_valid     (1'b0),
+          .rb_req_kind      (RB_KIND_H),
+          .rb_req_bank      (1'b0),
+          .rb_req_prb       ({PRB_W{1'b0}}),
+          .rb_req_words     ({RB_WORDS_W{1'b0}}),
+          .rb_valid         (slice_rb_valid),
+          .rb_data          (slice_rb_data),
+          .rb_exp           (slice_rb_exp),
+          .rb_ok            (slice_rb_ok),
+          .rb_pop           (1'b0)
       );
     end
   endgenerate
