@@ -15,6 +15,8 @@ module esm_chest_chk (
     input logic che_hrd_valid,
     input logic [2:0] che_hrd_idx,
     input logic hram_read,
+    input logic rb_read,
+    input logic che_rbrd_valid,
     input logic despread_arm,
     input logic despread_run,
     input logic [3:0] despread_layer,
@@ -90,6 +92,19 @@ module esm_chest_chk (
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
       mf_h_rd_en |-> ##2 che_hrd_valid && che_hrd_idx == 3'd0);
 
+  // A readback read takes only cycles that the output words and the matched filter leave free
+  a_rb_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      rb_read |-> !che_h_valid && !hram_read);
+
+  a_rb_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      rb_read |-> ##2 che_rbrd_valid);
+
+  a_rb_word_source :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      che_rbrd_valid |-> $past(rb_read, 2));
+
   // PRBs are at least a PRB period apart, so the despreader never restarts mid-run
   a_despread_free :
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
@@ -129,6 +144,8 @@ bind esm_chest esm_chest_chk u_esm_chest_chk (
     .che_hrd_valid(che_hrd_valid),
     .che_hrd_idx(che_hrd_idx),
     .hram_read(rd_run_q),
+    .rb_read(rb_read),
+    .che_rbrd_valid(che_rbrd_valid),
     .despread_arm(despread_arm),
     .despread_run(dsp_run_q),
     .despread_layer(dsp_layer_q),

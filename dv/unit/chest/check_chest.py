@@ -6,7 +6,8 @@ pilot REs in float64, with no rounding. Each coefficient must be within
 0.5 LSB of the PRB exponent plus 3 * (sum of the absolute tap weights) units
 of the largest antenna exponent of the occasion, and the noise within 5 %
 plus the residual quantization allowance. Masked layers, missed pilot symbols
-and noise counts are checked exactly.
+and noise counts are checked exactly. The words of the occasion cut by the
+datapath reset are left out, and every later occasion is checked in full.
 """
 
 import argparse
@@ -132,13 +133,18 @@ def main():
     with open(os.path.join(args.dir, "chest_stim.json")) as handle:
         stim = json.load(handle)
     outputs = load_outputs(os.path.join(args.dir, "chest_out.txt"))
+    cleared_slot = stim.get("cleared_slot", -1)
+    cut = [out for out in outputs if (out["tag"] >> 20) & 0x3FF == cleared_slot]
+    outputs = [out for out in outputs if (out["tag"] >> 20) & 0x3FF != cleared_slot]
+    if cleared_slot >= 0:
+        print(f"check_chest: {len(cut)} PRBs of slot {cleared_slot} left before the datapath reset, not checked")
     occasions = stim["occasions"]
     errors = 0
     checked = 0
     worst = 0.0
     index = 0
     for number, last in enumerate(occasions):
-        if "settings" not in last:
+        if "settings" not in last or last["slot"] == cleared_slot:
             continue
         settings = last["settings"]
         first = occasions[number - 1] if settings["two"] else None

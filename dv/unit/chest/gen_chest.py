@@ -3,8 +3,9 @@
 
 Every occasion is a synthetic channel per layer and antenna that varies slowly
 across subcarriers, sent through comb 2 or comb 4 pilots with the frequency and
-time cover codes, plus complex Gaussian noise. The stimulus and the settings of
-every occasion are saved for check_chest.py.
+time cover codes, plus complex Gaussian noise. One occasion is cut by a
+datapath reset in its last pilot symbol, and its remaining REs are not driven.
+The stimulus and the settings of every occasion are saved for check_chest.py.
 """
 
 import argparse
@@ -24,6 +25,8 @@ DESC_COMB_OFF, DESC_FCODE, DESC_TCODE, DESC_ANT_MASK, DESC_SMOOTH = 303, 335, 35
 SLICE_INDEX = 5
 N_PRB = 10
 GAP = 700
+CLEAR_PRB = 5
+CLEAR_CYCLES = 16
 
 
 def smoothing_sets(rng, sharp):
@@ -91,6 +94,8 @@ def main():
              miss="first", ant_mask=0),
         dict(name="comb4_one_missed", comb4=1, two=0, tcode_en=0, layers=8, masks="vary",
              miss="last", ant_mask=0),
+        dict(name="comb4_two_cleared", comb4=1, two=1, tcode_en=1, layers=16, masks="vary", miss=None,
+             ant_mask=0, clear=True),
         dict(name="comb4_two_vary", comb4=1, two=1, tcode_en=1, layers=16, masks="vary", miss=None,
              ant_mask=0b1001),
     ]
@@ -100,6 +105,8 @@ def main():
     occasions = []
     cycle = 40
     hbank = 0
+    clear_cycle = 0
+    cleared_slot = -1
     for number, scenario in enumerate(scenarios):
         dbank = number % 2
         comb4, two, tcode_en = scenario["comb4"], scenario["two"], scenario["tcode_en"]
@@ -162,7 +169,13 @@ def main():
                 expo = np.zeros(4, dtype=np.int64)
             kind = KIND_PILOT_FIRST if (two and u == 0) else KIND_PILOT_LAST
             sym = pilot_sym + u - (0 if two else 1)
-            for re in range(n_sc):
+            # Cut the last pilot symbol in the middle of a PRB
+            driven = n_sc
+            if scenario.get("clear") and kind == KIND_PILOT_LAST:
+                driven = 12 * CLEAR_PRB + 5
+                clear_cycle = cycle + 2 * driven + 1
+                cleared_slot = slot
+            for re in range(driven):
                 prb = re // 12
                 tag = (re % 12) << TAG_SC | prb << TAG_PRB | sym << TAG_SYM | kind << TAG_KIND
                 tag |= slot << TAG_SLOT | dbank << TAG_DBANK | hbank << TAG_HBANK
@@ -205,9 +218,13 @@ def main():
             handle.write(f"{value:0{(DESC_W + 3) // 4}x}\n")
     with open(os.path.join(args.out, "chest_count.hex"), "w") as handle:
         handle.write(f"{len(records):08x}\n")
+        handle.write(f"{clear_cycle:08x}\n")
+        handle.write(f"{CLEAR_CYCLES:08x}\n")
     with open(os.path.join(args.out, "chest_stim.json"), "w") as handle:
-        json.dump(dict(slice_index=SLICE_INDEX, occasions=occasions, desc=[hex(d) for d in desc]), handle)
-    print(f"gen_chest: {len(scenarios)} occasions, {len(records)} pilot REs, last cycle {cycle}")
+        json.dump(dict(slice_index=SLICE_INDEX, occasions=occasions, desc=[hex(d) for d in desc],
+                       clear_cycle=clear_cycle, cleared_slot=cleared_slot), handle)
+    print(f"gen_chest: {len(scenarios)} occasions, {len(records)} pilot REs, datapath reset in cycle"
+          f" {clear_cycle}, last cycle {cycle}")
 
 
 if __name__ == "__main__":

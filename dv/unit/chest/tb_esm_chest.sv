@@ -40,6 +40,14 @@ module tb_esm_chest;
   logic [2:0] che_hrd_idx;
   logic [WORD_BITS-1:0] che_hrd_word;
   logic [EXP_W-1:0] che_hrd_exp;
+  logic rbs_hrd_req = 1'b0;
+  logic rbs_hrd_bank = 1'b0;
+  logic [PRB_W-1:0] rbs_hrd_prb = '0;
+  logic [2:0] rbs_hrd_word = 3'd0;
+  logic che_rbrd_grant;
+  logic che_rbrd_valid;
+  logic [WORD_BITS-1:0] che_rbrd_word;
+  logic [EXP_W-1:0] che_rbrd_exp;
 
   always #1 clk = ~clk;
 
@@ -71,7 +79,15 @@ module tb_esm_chest;
       .che_hrd_valid(che_hrd_valid),
       .che_hrd_idx(che_hrd_idx),
       .che_hrd_word(che_hrd_word),
-      .che_hrd_exp(che_hrd_exp)
+      .che_hrd_exp(che_hrd_exp),
+      .rbs_hrd_req(rbs_hrd_req),
+      .rbs_hrd_bank(rbs_hrd_bank),
+      .rbs_hrd_prb(rbs_hrd_prb),
+      .rbs_hrd_word(rbs_hrd_word),
+      .che_rbrd_grant(che_rbrd_grant),
+      .che_rbrd_valid(che_rbrd_valid),
+      .che_rbrd_word(che_rbrd_word),
+      .che_rbrd_exp(che_rbrd_exp)
   );
 
   // Expected H word 0 of a PRB
@@ -82,7 +98,7 @@ module tb_esm_chest;
 
   logic [RECORD_W-1:0] records[MAX_RECORDS];
   logic [DESC_W-1:0] descriptors[16];
-  logic [31:0] count_mem[1];
+  logic [31:0] count_mem[3];
   expected_prb expected[$];
   int unsigned cycle_count = 0;
   int errors = 0;
@@ -92,6 +108,15 @@ module tb_esm_chest;
   int out_file;
   string stim_dir;
   logic [WORD_BITS+EXP_W-1:0] written[logic [PRB_W+3:0]];
+  logic [PRB_W+3:0] written_keys[$];
+  int unsigned clear_start = 0;
+  int unsigned clear_cycles = 0;
+  bit clear_done = 1'b0;
+  bit readback_on = 1'b0;
+  int readback_words = 0;
+  int deferred_by_write = 0;
+  int deferred_by_mf = 0;
+  bit rb_taken = 1'b0;
 
   // Count cycles from reset release
   always @(posedge clk) if (rst_n) cycle_count <= cycle_count + 1;
@@ -156,11 +181,94 @@ module tb_esm_chest;
         fail($sformatf("H word %0d not on consecutive cycles", che_h_idx));
       end
       next_idx <= che_h_idx + 3'd1;
+      if (!written.exists({che_h_tag[TAG_HBANK_BIT], che_h_tag[TAG_PRB_LSB+:PRB_W], che_h_idx}))
+        written_keys.push_back({che_h_tag[TAG_HBANK_BIT], che_h_tag[TAG_PRB_LSB+:PRB_W], che_h_idx});
       written[{che_h_tag[TAG_HBANK_BIT], che_h_tag[TAG_PRB_LSB+:PRB_W], che_h_idx}] = {
         che_h_exp, che_h_word
       };
       $fdisplay(out_file, "%0d %0d %h %h %h %h %h %h", cycle_count, che_h_idx, che_h_exp, che_h_tag,
                 che_h_noise_mant, che_h_noise_exp, che_h_noise_cnt, che_h_word);
+    end
+  end
+
+  // Restart the word order at a datapath reset
+  always @(posedge clk) if (reg_dp_clear) next_idx <= 3'd0;
+
+  // Cut the traffic with a datapath reset and check the reset state after it
+  initial begin
+    wait (clear_cycles != 0);
+    while (cycle_count != clear_start) @(negedge clk);
+    reg_dp_clear = 1'b1;
+    $display("tb_esm_chest: datapath reset in cycle %0d for %0d cycles", cycle_count, clear_cycles);
+    @(negedge clk);
+    // The PRBs still in the pipeline are abandoned
+    expected.delete();
+    repeat (clear_cycles - 1) @(negedge clk);
+    reg_dp_clear = 1'b0;
+    @(negedge clk);
+    if (u_dut.hold_valid_q || u_dut.occ_two_q || u_dut.last_ok_q || u_dut.re_valid_q != 4'd0 ||
+        u_dut.u_valid_s4 || u_dut.t_write_s5 != 24'd0 || u_dut.meta_present_q != 8'd0 ||
+        u_dut.start_valid_q != '0 || u_dut.dsp_run_q || u_dut.dsp_valid_q != 6'd0 ||
+        u_dut.rd_run_q || che_hrd_valid || che_rbrd_valid || che_h_valid || u_dut.u_smooth.out_run_q)
+      fail("the estimator is not in its reset state after the datapath reset");
+    clear_done = 1'b1;
+  end
+
+  // The matched filter's reads hold the H RAM for the eight cycles after its request
+  int mf_busy_left = 0;
+  always @(posedge clk) begin
+    if (mf_h_rd_en) mf_busy_left <= 8;
+    else if (mf_busy_left > 0) mf_busy_left <= mf_busy_left - 1;
+  end
+
+  // Request readback reads of written words at random and check every returned word
+  typedef struct {
+    int unsigned cycle;
+    logic [WORD_BITS+EXP_W-1:0] word;
+  } rb_expect_t;
+  rb_expect_t rb_expected[$];
+
+  always @(posedge clk) begin
+    if (che_rbrd_grant) rb_taken = 1'b1;
+    if (reg_dp_clear) rb_expected.delete();
+    if (rst_n && !reg_dp_clear) begin
+      if (rbs_hrd_req && che_h_valid) deferred_by_write++;
+      if (rbs_hrd_req && mf_busy_left > 0) deferred_by_mf++;
+      if (che_rbrd_grant) begin
+        if (!rbs_hrd_req) fail("readback read without a request");
+        if (che_h_valid) fail($sformatf("readback read beside an H RAM write in cycle %0d", cycle_count));
+        if (mf_busy_left > 0)
+          fail($sformatf("readback read beside a matched-filter read in cycle %0d", cycle_count));
+        rb_expected.push_back('{cycle_count + HRAM_RD_LAT, written[{rbs_hrd_bank, rbs_hrd_prb, rbs_hrd_word}]});
+      end
+      if (che_rbrd_valid) begin
+        if (rb_expected.size() == 0) begin
+          fail($sformatf("readback word without a read in cycle %0d", cycle_count));
+        end else begin
+          automatic rb_expect_t item = rb_expected.pop_front();
+          if (item.cycle != cycle_count)
+            fail($sformatf("readback word in cycle %0d, expected %0d", cycle_count, item.cycle));
+          if ({che_rbrd_exp, che_rbrd_word} !== item.word)
+            fail($sformatf("readback word in cycle %0d differs from the written word", cycle_count));
+          readback_words++;
+        end
+      end
+    end
+  end
+
+  initial begin
+    @(posedge rst_n);
+    forever begin
+      @(negedge clk);
+      if (rb_taken || !rbs_hrd_req || reg_dp_clear) begin
+        rbs_hrd_req = 1'b0;
+        if (readback_on && !reg_dp_clear && written_keys.size() > 0 && $urandom_range(2) == 0) begin
+          automatic logic [PRB_W+3:0] key = written_keys[$urandom_range(written_keys.size() - 1)];
+          rbs_hrd_req = 1'b1;
+          {rbs_hrd_bank, rbs_hrd_prb, rbs_hrd_word} = key;
+        end
+      end
+      rb_taken = 1'b0;
     end
   end
 
@@ -201,17 +309,28 @@ module tb_esm_chest;
     $readmemh({stim_dir, "/chest_desc.hex"}, descriptors);
     $readmemh({stim_dir, "/chest_count.hex"}, count_mem);
     total = count_mem[0];
+    clear_start = count_mem[1];
+    clear_cycles = count_mem[2];
     out_file = $fopen({stim_dir, "/chest_out.txt"}, "w");
     $display("tb_esm_chest: %0d pilot REs from %s", total, stim_dir);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    readback_on = 1'b1;
     drive_records(total);
     repeat (400) @(negedge clk);
     if (expected.size() != 0) fail($sformatf("%0d PRBs never sent their H", expected.size()));
     $display("tb_esm_chest: %0d PRBs, %0d H words; reading the H RAM back", prbs_seen, words_seen);
     read_back();
+    readback_on = 1'b0;
+    repeat (8) @(negedge clk);
     $fclose(out_file);
     $display("tb_esm_chest: %0d H RAM words checked", reads_checked);
+    $display("tb_esm_chest: %0d readback words checked, %0d request cycles deferred by writes, %0d by reads",
+             readback_words, deferred_by_write, deferred_by_mf);
+    if (rb_expected.size() != 0) fail($sformatf("%0d readback words never returned", rb_expected.size()));
+    if (clear_cycles != 0 && !clear_done) fail("the datapath reset was not applied");
+    if (readback_words == 0 || deferred_by_write == 0 || deferred_by_mf == 0)
+      fail("the readback port was not exercised against H RAM writes and matched-filter reads");
     if (errors == 0 && prbs_seen > 0) $display("tb_esm_chest: PASS");
     else $fatal(1, "tb_esm_chest: FAIL with %0d errors", errors);
     $finish;
