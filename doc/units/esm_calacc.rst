@@ -15,6 +15,203 @@ estimator, or a number of calibration entries through the accumulator's
 normalizing read port, and queues the words in its readback FIFO, whose head
 the readback multiplexer pops.
 
+Both modules sit in ``esm_slice``. The accumulator is built when ``OPT_CAL``
+is set, and the readback when ``OPT_CAL`` or ``OPT_EXPORT`` is set. A left-out
+module leaves its outputs idle (``rb_valid`` low, data zero) and ignores its
+inputs.
+
+Slice ports
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``cal_run_active``
+     - in
+     - 1
+     - a calibration run is in progress
+   * - ``cal_run_step``
+     - in
+     - ``CAL_STEP_W``
+     - step ``u`` of the transmitting group
+   * - ``cal_run_buf``
+     - in
+     - 1
+     - accumulation buffer of the group
+   * - ``rb_req_valid``
+     - in
+     - 1
+     - broadcast request, one-cycle pulse
+   * - ``rb_req_kind``, ``rb_req_bank``
+     - in
+     - ``RB_KIND_W``, 1
+     - ``RB_KIND_H`` with the H RAM bank, or ``RB_KIND_CAL`` with the buffer
+   * - ``rb_req_prb``, ``rb_req_words``
+     - in
+     - ``PRB_W``, ``RB_WORDS_W``
+     - PRB of an H request, word count of a calibration request (1 to 32)
+   * - ``rb_valid``, ``rb_data``, ``rb_exp``, ``rb_ok``
+     - out
+     - 1, ``RB_DATA_W``, ``EXP_W``, 1
+     - readback FIFO head, straight from registers
+   * - ``rb_pop``
+     - in
+     - 1
+     - remove the head; only with ``rb_valid``
+
+The three run inputs must be constant from the first RE of a calibration
+symbol on ``dmp_pilot_*`` until its last RE has passed, which the calibration
+unit's ``CAL_ADVANCE_DELAY`` provides. An H request is 8 words whatever
+``rb_req_words`` says. You must keep at most two H requests (16 words)
+outstanding in a slice, and send a calibration request only when every word
+of earlier requests has been popped. The bound checker flags a request that
+breaks either rule.
+
+Accumulator
+-----------
+
+``esm_calacc`` taps the demapper's ``dmp_pilot_*`` outputs beside the
+estimator and takes the REs of kind CAL while ``cal_run_active`` is set. Its
+internal ports are the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``reg_desc0``, ``reg_desc1``
+     - in
+     - ``DESC_W``
+     - descriptor banks; ``D_CAL`` subbands and subband size of the RE's bank
+   * - ``dmp_pilot_*``
+     - in
+     - see the estimator
+     - pilot and calibration REs with exponents, ok flag, tag and RE control
+   * - ``cal_run_active``, ``cal_run_step``, ``cal_run_buf``
+     - in
+     - 1, ``CAL_STEP_W``, 1
+     - run position
+   * - ``rbs_crd_req``, ``rbs_crd_buf``, ``rbs_crd_entry``
+     - in
+     - 1, 1, 5
+     - read request for one entry, held until granted
+   * - ``cac_rd_grant``
+     - out
+     - 1
+     - the request is read in this cycle
+   * - ``cac_rd_valid``, ``cac_rd_data``, ``cac_rd_exp``, ``cac_rd_ok``
+     - out
+     - 1, ``RB_DATA_W``, ``EXP_W``, 1
+     - normalized word, 4 cycles after the grant
+
+Schedule
+~~~~~~~~
+
+Cycle ``t`` is the cycle in which the RE is on ``dmp_pilot_*``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Step
+   * - ``t + 1``
+     - RE registered, subband counter, transmitting antenna and entry,
+       ok flag update, first multiplier stage
+   * - ``t + 3``
+     - entry read from the sum RAM, products complete
+   * - ``t + 4``
+     - products shifted by the exponents, low 32 bits of each sum added
+       (or the old sum replaced by zero for the first RE of an entry)
+   * - ``t + 5``
+     - high 32 bits added with the carry, entry written
+
+The subband counter restarts at PRB 0 and steps at the first RE of each PRB
+whose PRB count within the subband reaches ``SB_PRBS``. It relies on the
+scheduler's readout order, every PRB from 0 up in subcarrier order.
+
+The read of an entry and its write are two cycles apart, and an RE of the
+same entry comes at the earliest four REs (eight cycles) later, so the sum
+needs no forwarding. The bound checker asserts that no entry is read while
+its sum is still in the pipeline. A read request is granted in any cycle in
+which the accumulation does not read, so it gets at least every second cycle
+during a symbol and every cycle between symbols. The normalizing read takes
+four cycles: RAM read, the OR over the eight values of every bit that differs
+from the bit above it, the position of the highest such bit above bit 22
+(which is ``x``), and the arithmetic shift.
+
+Storage
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Memory
+     - Size
+     - Use
+   * - Sum RAM
+     - 64 x 512 bits, ``esm_ram_1r1w``
+     - address ``32 B + n``, value ``2r`` (I) and ``2r + 1`` (Q) at
+       ``[64 v +: 64]``
+   * - Ok flags
+     - 2 bits, registers
+     - one per buffer
+
+Slice readback
+--------------
+
+``esm_rbslice`` registers the broadcast request on entry. An H request joins
+a queue of two, and the sequencer reads the eight words of the queue head
+from the estimator's readback port (``rbs_hrd_*``, ``che_rbrd_*``) in word
+order. A calibration request sets the buffer and a count, and the sequencer
+reads entries 0 to ``words - 1`` from the accumulator. A read is requested
+only while the FIFO has a free place that no earlier read has claimed (a
+credit counter of 16, less one per read, plus one per pop), so a 32-word
+calibration request is read as the FIFO drains. The two kinds are never read
+at the same time, so the words enter the FIFO in request order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``rbs_hrd_req``, ``rbs_hrd_bank``, ``rbs_hrd_prb``, ``rbs_hrd_word``
+     - out
+     - 1, 1, ``PRB_W``, 3
+     - H RAM read request, held until granted
+   * - ``che_rbrd_grant``, ``che_rbrd_valid``, ``che_rbrd_word``,
+       ``che_rbrd_exp``
+     - in
+     - 1, 1, ``RB_DATA_W``, ``EXP_W``
+     - grant, and the word ``HRAM_RD_LAT`` (2) cycles after it
+   * - ``rbs_crd_*``, ``cac_rd_*``
+     - out, in
+     - see the accumulator
+     - accumulator read port
+
+The FIFO holds ``RB_FIFO_DEPTH`` (16) words in two register arrays (16 x 256
+data bits and 16 x 9 exponent and ok bits) and keeps a copy of the head entry
+in the output registers. With the H RAM free, the first word of an H request
+is at the head 5 cycles after ``rb_req_valid``, and the first word of a
+calibration request 7 cycles after it. After that the FIFO fills at one word
+per free read cycle.
+
+A datapath reset empties the FIFO, drops every queued request and returns the
+credit to 16, and the accumulator and the estimator drop the reads in
+flight. The sum RAM keeps its contents.
+
 Numerics
 --------
 
@@ -93,3 +290,40 @@ H words
 An H readback word is the H RAM word as the estimator wrote it: 256 bits of
 eight int16 I and Q coefficients, with the PRB exponent as the word's
 exponent. Its ok flag is 1.
+
+Testing
+-------
+
+``dv/unit/calacc`` runs ``esm_calacc`` and ``esm_rbslice`` together.
+``gen_calacc.py`` writes calibration runs of one to three groups with all four
+steps, subband counts from 1 to 8 with random subband sizes and both
+descriptor banks (the other bank holds different fields), both buffers,
+groups back to back, a run abandoned after two symbols and followed by a new
+run over its buffer, a directed group whose sums sit on the int24 limits (for
+example ``2^23 - 1``, ``2^23``, ``-2^23`` and ``-2^23 - 1``), a 273-PRB group
+with full-scale samples and FFT exponents from 8 to 15, symbols
+with a cleared ok flag, REs with random extra gaps, and REs to be ignored (a
+calibration symbol outside a run and a pilot symbol inside one). It also
+writes 48 H requests against random H RAM contents. The testbench models the
+H RAM port as busy in half of the cycles at random, issues each request when
+the outstanding rules allow, and pops the FIFO at rates of 100, 50 and 15 %
+in turn. ``check_calacc.py`` compares every popped word, exponent and ok flag
+with ``calacc_ref.py``, a reference written from the specification on Python
+integers. The testbench also fails when a buffer's words leave the FIFO after
+the next group has started writing that buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Run
+   * - ``calacc_unit``
+     - seed 1, simulator
+   * - ``calacc_unit_seed5``
+     - seed 5, simulator
+   * - ``calacc_unit_vl``
+     - seed 3, Verilator
+
+The datapath reset of the accumulator and the readback is not exercised by
+these tests.
