@@ -82,6 +82,19 @@ Ports
      - 1, 3, ``8*CPLX_W``, ``EXP_W``
      - the eight words of the requested PRB, word 0 ``HRAM_RD_LAT`` (2)
        cycles after the request, on consecutive cycles
+   * - ``rbs_hrd_req``, ``rbs_hrd_bank``, ``rbs_hrd_prb``, ``rbs_hrd_word``
+     - in
+     - 1, 1, ``PRB_W``, 3
+     - readback read of one H RAM word, held until granted
+   * - ``che_rbrd_grant``
+     - out
+     - 1
+     - the readback word is read in this cycle
+   * - ``che_rbrd_valid``, ``che_rbrd_word``, ``che_rbrd_exp``
+     - out
+     - 1, ``8*CPLX_W``, ``EXP_W``
+     - the readback word and its PRB exponent, ``HRAM_RD_LAT`` (2) cycles
+       after the grant
 
 Pipeline
 --------
@@ -117,8 +130,8 @@ least 24 cycles apart.
      - word ``w`` (0 to 7) on ``che_h_*`` and written to the H RAM
 
 For a PILOT_FIRST symbol only the first row runs, and the products go to the
-pilot hold RAM at entry ``k``. CAL REs are accepted and ignored: the
-calibration accumulation is not part of this unit yet.
+pilot hold RAM at entry ``k``. CAL REs are ignored here, and the calibration
+accumulator (``esm_calacc``) takes them from the same demapper outputs.
 
 The raw estimates of PRB ``P + 3`` are in the raw store one cycle before the
 smoothing of PRB ``P`` reads them, when the pilot REs arrive every two cycles.
@@ -160,6 +173,15 @@ The H RAM has one port. The estimator writes it only in the eight output
 cycles of a PILOT_LAST PRB and the matched filter reads it only for data
 symbols, which the scheduler keeps apart. If both meet in one cycle the write
 is done, the read returns the written word, and the bound checker fails.
+
+The slice readback reads single words through the readback port. A readback
+read is granted only in a cycle in which the estimator does not write and the
+matched filter does not read the H RAM, so it never delays either of them,
+and the request waits otherwise. The grant is combinational from the request
+and two registers (``che_h_valid`` and the matched filter's read run). A
+readback read changes the RAM's read data in a cycle in which
+``che_hrd_valid`` is low, so ``che_hrd_word`` differs from earlier builds only
+in cycles without ``che_hrd_valid``.
 
 Numerics
 --------
@@ -307,3 +329,14 @@ of the absolute tap weights used and ``X`` the largest antenna exponent: the
 final rounding, plus the product, alignment and two-thirds roundings carried
 through the smoothing. The noise must be within 5 % plus ``8 n_p c 2^(2X+4)``
 for ``c`` counted antennas, the quantization of the residuals.
+
+The stimulus also cuts one two-symbol occasion with a datapath reset of 16
+cycles in the middle of a PRB of its last pilot symbol. The testbench drops
+the PRBs of that occasion, checks that the estimator's control state is back
+at its reset values after the reset, and checks every later occasion as
+usual. Throughout the run, including the matched filter's H RAM reads at the
+end, the testbench requests readback reads of written words at random. It
+checks that each is granted only in a cycle without an H RAM write or a
+matched-filter read, that each returns the written word ``HRAM_RD_LAT``
+cycles after its grant, and that both kinds of conflict occurred. The
+matched filter's words keep their exact cycles.
