@@ -1,0 +1,320 @@
+Calibration unit (esm_cal)
+==========================
+
+The calibration unit runs the reciprocity calibration of the full build. It
+keeps the position of the calibration run and tells the slices which step and
+accumulation buffer the current calibration symbol uses. After each group's
+last symbol it reads the sixteen slices' responses over the readback bus into
+its response RAM. At the end of the run it solves, per subband, for one
+complex correction per antenna with the configured number of Gauss-Seidel
+sweeps and writes the corrections into the buffer of the correction RAM that
+is not current. The export reads the current corrections, and the host reads
+them, the valid bits and the status through the calibration window.
+
+The solve is split into a precompute and the sweeps. The precompute reads the
+response RAM twice per subband and leaves a normalized matrix ``Q`` per
+subband in the Q RAM. The sweeps then need no division and no exponent
+handling: each row is one complex dot product of 64 terms, eight terms per
+cycle. The response RAM is free again once the precompute ends, long before
+the next run can overwrite it.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 16 52
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock, asynchronous active-low reset
+   * - ``reg_dp_clear``
+     - in
+     - 1
+     - datapath reset: abandons a run or a solve
+   * - ``reg_desc0``, ``reg_desc1``
+     - in
+     - ``DESC_W``
+     - descriptor banks, selected by ``TAG_DBANK_BIT`` of the RE tag
+   * - ``reg_cal_enable``
+     - in
+     - 1
+     - ``CAL_CTRL.ENABLE``
+   * - ``reg_cal_groups``
+     - in
+     - ``REG_CAL_GROUPS_W``
+     - ``CAL_CTRL.GROUPS``, 0 counts as 16
+   * - ``sch_re_valid``, ``sch_re_tag``, ``sch_re_ctl``
+     - in
+     - 1, ``TAG_W``, ``RECTL_W``
+     - RE broadcast of the scheduler
+   * - ``cal_run_active``, ``cal_run_step``, ``cal_run_buf``
+     - out
+     - 1, ``CAL_STEP_W``, 1
+     - run state to the slices: accumulate, step ``u``, buffer ``g % 2``
+   * - ``cal_rb_req``, ``cal_rb_req_buf``, ``cal_rb_req_words``
+     - out
+     - 1, 1, ``RB_WORDS_W``
+     - readback request, held until ``cal_rb_grant``; words is ``4 S``
+   * - ``cal_rb_grant``
+     - in
+     - 1
+     - one-cycle grant of the readback multiplexer
+   * - ``rb_rsp_valid``, ``rb_rsp_kind``, ``rb_rsp_slice``, ``rb_rsp_word``
+     - in
+     - 1, ``RB_KIND_W``, ``SLICE_W``, ``RB_WORDS_W``
+     - response word, its kind, slice and word index
+   * - ``rb_rsp_data``, ``rb_rsp_exp``, ``rb_rsp_ok``, ``rb_rsp_last``
+     - in
+     - ``RB_DATA_W``, ``EXP_W``, 1, 1
+     - four int24 complex responses, the word exponent, the slice's ok flag,
+       last word of the request
+   * - ``exp_cor_rd_en``, ``exp_cor_rd_buf``, ``exp_cor_rd_sb``,
+       ``exp_cor_rd_ant``
+     - in
+     - 1, 1, ``CAL_SB_W``, ``ANT_W``
+     - correction read of the export
+   * - ``cal_cor_rd_data``
+     - out
+     - ``COR_W``
+     - correction, ``COR_RD_LAT`` (2) cycles after the read
+   * - ``cal_cor_buf``, ``cal_cor_solved``, ``cal_cor_sb_prbs``
+     - out
+     - 1, 1, ``DESC_SB_PRBS_W``
+     - current buffer, any solve finished, subband size of the solution
+   * - ``exp_cor_lock``, ``exp_cor_lock_buf``
+     - in
+     - 1, 1
+     - the export holds a buffer
+   * - ``reg_cal_rd_en``, ``reg_cal_rd_word``
+     - in
+     - 1, 10
+     - host read of word ``(address - REG_CAL_BASE) / 4``
+   * - ``cal_rd_valid``, ``cal_rd_data``
+     - out
+     - 1, 32
+     - host read answer, one pulse
+   * - ``evt_cal_done``
+     - out
+     - 1
+     - one pulse per finished solve
+
+Run control
+-----------
+
+The unit is idle until ``reg_cal_enable`` is set. It then arms a run: run
+position ``n = 0``, ``cal_run_active`` high, ``cal_run_step = 0`` and
+``cal_run_buf = 0``, with ``G`` taken from ``reg_cal_groups``. Arming waits
+until no calibration symbol is in flight, so that a run never starts in the
+middle of a symbol. The first calibration symbol (an RE of kind ``KIND_CAL``)
+after arming is run symbol 0.
+
+A calibration symbol is in flight from its first calibration RE until
+``CAL_ADVANCE_DELAY`` (64) cycles after the RE that carries
+``RECTL_SYM_LAST_BIT``. At that cycle the run position advances and the
+broadcast changes to ``u = (n + 1) % 4`` and buffer ``((n + 1) / 4) % 2``.
+When the finished symbol had ``u = 3``, the unit requests the readback of
+group ``n / 4`` in the same cycle. After symbol ``4 G - 1`` the run is
+complete: ``cal_run_active`` drops, the solve starts when the last response
+word of the last group has arrived, and the unit arms the next run at once if
+``reg_cal_enable`` is still set.
+
+For every calibration RE of the run the unit copies the descriptor fields it
+needs (antenna mask, reference antenna, sweeps, ``S`` and ``SB_PRBS``) from
+the bank that the tag names, so the solve uses the descriptor of the run's
+last calibration symbol.
+
+Clearing ``reg_cal_enable`` abandons the run: the broadcast goes idle at once
+and no solve follows. A request that was made keeps ``cal_rb_req`` up until
+its grant, as the handshake requires, and its response words are dropped.
+``reg_dp_clear`` abandons a run and any solve in the same way and also drops a
+pending request, because the multiplexer is cleared with it. The corrections
+and the current buffer are kept.
+
+A run that completes while the previous solve is still sweeping leaves its
+solve waiting, and while a solve waits no new run is armed. This only happens
+with short runs back to back and many sweeps (see the schedule below), and it
+keeps the waiting solve's responses from being overwritten.
+
+Readback
+--------
+
+The request for group ``g`` carries ``cal_rb_req_buf = g % 2`` and
+``cal_rb_req_words = 4 S``. The multiplexer answers with ``4 S`` words from
+each slice ``k`` in order, slice 0 first. Word ``e = 4 b + a`` of slice ``k``
+holds the responses ``h(4 g + a -> 4 k + l)`` of subband ``b`` for ``l`` = 0
+to 3. The unit writes every word into the response RAM, and sets the valid
+bit of (group ``g``, slice ``k``) to the AND of the ok flags of that slice's
+words. Words of other kinds are ignored.
+
+The readback of a group takes ``64 S`` response cycles plus the gaps of the
+multiplexer, at most a few hundred cycles after the grant. Group ``g + 2``
+starts accumulating four calibration symbols after group ``g``'s last one, so
+the readback always completes in time. The bound checker asserts that no new
+request is made while one is outstanding.
+
+While the words arrive, the unit keeps ``X[k][b]``, the largest exponent of a
+word that slice ``k`` received in subband ``b`` from another group with the ok
+flag set. It is cleared when a run is armed and used by the precompute.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Memory
+     - Organization
+     - Content
+   * - Response RAM
+     - two banks of 4,096 x 198 (``esm_ram_sp``)
+     - word ``(g, k, b, a)`` in bank ``a % 2`` at address
+       ``512 b + 32 g + 2 k + a / 2``: four int24 I and Q pairs (lane ``l``
+       at ``[48 l +: 48]``, I low) and the exponent clamped to 6 bits
+   * - Q RAM
+     - two banks of 4,096 x 192 (``esm_ram_sp``)
+     - entries ``Q[b][i][j]`` for the four columns ``j`` of group ``K``
+       in bank ``K % 2`` at address ``512 b + 8 i + K / 2``, entry ``j % 4``
+       at ``[48 (j % 4) +: 48]``, I low
+   * - Correction RAM, export copy
+     - two RAMs of 512 x 32 (``esm_ram_sp``), one per buffer
+     - correction of antenna ``ant`` in subband ``sb`` at ``64 sb + ant``
+   * - Correction RAM, host copy
+     - 1,024 x 32 (``esm_ram_sp``)
+     - both buffers, buffer ``c`` at ``512 c + 64 sb + ant``
+   * - Registers
+     - flops
+     - valid bits (256, plus the solve's copy and the reported copy),
+       ``X`` (16 x 8 x 6, plus the solve's copy), the 64 denominators of the
+       subband being precomputed, their reciprocals and bit lengths, the 64
+       sweep values ``b``, a written flag per correction buffer
+
+The two copies of the correction RAM are written together. The export reads
+its copy every cycle if it needs to, and the host and the copying of previous
+corrections share the host copy, where the host read has priority.
+
+The fakeram macros have no write mask, so every RAM word is written whole:
+the response RAM a readback word at a time and the Q RAM four entries of one
+row at a time.
+
+Numerics
+--------
+
+Notation follows the numerics document. Antenna ``i`` is in group (and slice)
+``g_i = i / 4``, lane ``l_i = i % 4``. ``h(t -> r)`` in subband ``b`` is the
+response read back from slice ``r / 4``, word ``4 b + t % 4``, lane ``r % 4``
+of group ``t / 4``'s readback, with int24 mantissas ``m(t -> r)`` (I and Q) and
+the word exponent ``x(t -> r)`` (clamped to 63), so that its value is
+``m * 2^x``. ``valid[g][k]`` is the valid bit of (group ``g``, slice ``k``)
+from this run, ``mask`` the antenna mask and ``ref`` the reference antenna.
+
+Pairs
+~~~~~
+
+Antennas ``i`` and ``j`` form a valid pair when ``g_i != g_j``,
+``valid[g_i][g_j]`` and ``valid[g_j][g_i]`` are set, and neither ``mask[i]``
+nor ``mask[j]`` is set. ``V_i`` is the set of ``j`` that form a valid pair with
+``i``.
+
+* An antenna is flagged when it is masked or ``V_i`` is empty.
+* The excluded-pair count is the number of unordered pairs ``{i, j}`` with
+  ``g_i != g_j`` and neither antenna masked that are not valid pairs (at most
+  1,920). Groups that did not transmit in the run (``G < 16``) count.
+
+Row exponent
+~~~~~~~~~~~~
+
+``X[k][b]`` is the largest ``x(t -> r)`` over all words with ``t / 4 != k``,
+``r / 4 = k`` and ``valid[t / 4][k]`` set, and 0 if there is none. Every
+response of a valid pair therefore has ``x(j -> i) <= X[g_i][b]``. Row ``i``
+uses ``X_i = X[g_i][b]``.
+
+Denominator and reciprocal
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each subband ``b`` and antenna ``i``::
+
+   D_i = sum over j in V_i of floor_shift(mI^2 + mQ^2, 2 (X_i - x(j -> i)))
+
+with ``mI``, ``mQ`` the mantissas of ``m(j -> i)``. The sum is exact: each
+term is below ``2^48`` and ``D_i`` below ``2^54``. When ``D_i = 0`` the row is
+empty: its ``Q`` entries are zero and the sweeps leave ``b_i`` unchanged.
+
+Otherwise ``p_i = bitlen(D_i)`` and the reciprocal unit of the LDL^H engine
+(``esm_ldl_recip``, defined in the LDL^H engine document) takes the 25-bit
+value ``floor_shift(D_i, max(p_i - 25, 0))`` and returns ``r_i`` (24 bits).
+Then ``1 / D_i`` is about ``r_i * 2^(-23 - p_i)``.
+
+Normalized matrix
+~~~~~~~~~~~~~~~~~
+
+For a valid pair, with ``m1 = m(i -> j)``, ``x1 = x(i -> j)``,
+``m2 = m(j -> i)`` and ``x2 = x(j -> i)``:
+
+#. ``u = round_shift(conj(m2) * r_i, 23)`` per component, that is
+   ``uI = round_shift(m2I r_i, 23)`` and ``uQ = round_shift(-m2Q r_i, 23)``
+   (each fits int26);
+#. ``w = m1 * u``, the exact complex product (int50 per component);
+#. ``s = p_i + 2 X_i - x1 - x2 - 18``, clamped to ``[-25, 51]``;
+#. ``Q_ij = sat(round_shift(w, s), 24)`` per component, where a negative
+   ``s`` is a left shift ``w * 2^(-s)``.
+
+``Q_ij`` is int24 with 18 fraction bits and approximates
+``h(i -> j) conj(h(j -> i)) / sum over V_i of |h(j -> i)|^2``. The clamp does
+not change the result: a right shift of 51 or more gives 0 and a left shift of
+25 or more saturates every nonzero ``w``. ``Q_ij`` is 0 when ``j`` is not in
+``V_i`` or the row is empty.
+
+Sweeps
+~~~~~~
+
+``b_j`` is int24 with 18 fraction bits, starting at ``2^18`` (1.0) for every
+antenna in every subband. A sweep visits ``i = 0`` to 63 in order, skipping
+the reference antenna and empty rows::
+
+   n_i = sum over j = 0 to 63 of Q_ij * b_j        (exact complex sum)
+   b_i = sat(round_shift(n_i, 18), 24)             (per component)
+
+Each ``b_i`` is written before the next row uses it (Gauss-Seidel). Because
+``Q_ij = 0`` for ``j`` in the group of ``i``, the four rows of a group do not
+depend on each other, which the hardware uses to overlap them. The number of
+sweeps (0 to 15) comes from the descriptor.
+
+Corrections
+~~~~~~~~~~~
+
+The correction of antenna ``i`` in subband ``b < S`` is::
+
+   c_i = sat(round_shift(b_i, 5), 16)   (per component, 13 fraction bits)
+
+written as I in bits 15:0 and Q in bits 31:16. A flagged antenna gets the
+word that the current buffer holds at the same antenna and subband, which is
+``COR_UNITY`` when the current buffer was never written. Subbands ``S`` to 7
+are written with ``COR_UNITY``. The reference antenna's ``b`` stays
+``2^18``, so its correction is ``COR_UNITY`` unless it is flagged.
+
+Accuracy
+~~~~~~~~
+
+The formats above are chosen so that the corrections stay well inside the
+calibration target (0.5 degrees and 0.05 dB from the float64 Gauss-Seidel
+solution of the same responses after the same sweeps). The denominator keeps
+at least 30 significant bits for responses 40 dB below the strongest word of
+the slice, ``Q`` has a step of ``2^-18`` and ``b`` the same, so the error
+before the final rounding is far below the step of the int16 correction. The
+largest error comes from that final rounding, about ``2^-13 / |c|``. A
+correction below 0.1 in magnitude, which a partly converged solution can
+have, loses accuracy in the int16 format whatever the solver does. The unit
+tests report the worst phase and magnitude errors they measured.
+
+``X`` takes the largest exponent over every direction with its ok flag set,
+also one whose reverse direction turns out invalid or whose transmitting
+antenna is masked. A large exponent there costs precision in the other rows
+of the slice (two bits of ``D`` per bit of exponent difference) but no
+saturation.
