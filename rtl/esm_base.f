@@ -44,6 +44,12 @@ rtl/core/esm_ldl_engine.v
 rtl/core/esm_ldl_norm.v
 rtl/core/esm_ldl_fram.v
 rtl/core/esm_ldl.v
+rtl/core/esm_cal_run.v
+rtl/core/esm_cal_pre.v
+rtl/core/esm_cal_sweep.v
+rtl/core/esm_cal_solve.v
+rtl/core/esm_cal_cor.v
+rtl/core/esm_cal.v
 rtl/tables/esm_chest_noise_k.v
 rtl/slice/esm_chest_smooth.v
 rtl/slice/esm_chest.v

@@ -1,0 +1,633 @@
+// Calibration precompute of one subband
+
+module esm_cal_pre (
+    clk,
+    rst_n,
+    reg_dp_clear,
+    pre_start,
+    pre_band,
+    sol_valid,
+    sol_xmax,
+    sol_mask,
+    pre_resp_rd_en,
+    pre_resp_rd_addr,
+    resp_rd_data0,
+    resp_rd_data1,
+    pre_q_wr_en,
+    pre_q_wr_bank,
+    pre_q_wr_addr,
+    pre_q_wr_data,
+    pre_nonzero,
+    pre_busy,
+    pre_done
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_option.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer GROUPS = NUM_SLICES;
+  localparam integer PAIRS = GROUPS * GROUPS;
+  localparam integer X_W = 6;
+  localparam integer X_ENTRIES = NUM_SLICES * CAL_MAX_SUBBANDS;
+  localparam integer LANES = ANT_PER_SLICE;
+  localparam integer RESP_WORD_W = LANES * CAL_RESP_W + X_W;
+  localparam integer ADDR_W = 12;
+  localparam integer Q_W = 24;
+  localparam integer Q_FRAC = 18;
+  localparam integer Q_WORD_W = LANES * 2 * Q_W;
+  localparam integer D_W = 54;
+  localparam integer LEN_W = 6;
+  localparam integer RECIP_W = 24;
+  localparam integer PIVOT_W = 25;
+  localparam integer TERM_W = 48;
+  localparam integer U_W = 26;
+  localparam integer W_W = 51;
+  localparam integer RND_W = 52;
+  localparam integer SHIFT_W = 9;
+  localparam integer WIDE_W = 77;
+  localparam integer SHIFT_MIN = -25;
+  localparam integer SHIFT_MAX = 51;
+  localparam integer PASS1_CYCLES = 512;
+  localparam integer DRAIN_CYCLES = 8;
+  localparam integer RECIP_LATENCY = 18;
+  localparam integer BLOCKS = 120;
+  localparam integer BLOCK_CYCLES = 8;
+  localparam integer PASS2_CYCLES = (BLOCKS + 1) * BLOCK_CYCLES + DRAIN_CYCLES + 2;
+
+  localparam integer PASS1_LAST_INT = PASS1_CYCLES - 1;
+  localparam integer DRAIN_LAST_INT = DRAIN_CYCLES - 1;
+  localparam integer RECIP_LAST_INT = NUM_ANT + RECIP_LATENCY - 1;
+  localparam integer PASS2_LAST_INT = PASS2_CYCLES - 1;
+  localparam [10:0] PASS1_LAST = PASS1_LAST_INT[10:0];
+  localparam [10:0] DRAIN_LAST = DRAIN_LAST_INT[10:0];
+  localparam [10:0] RECIP_LAST = RECIP_LAST_INT[10:0];
+  localparam [10:0] PASS2_LAST = PASS2_LAST_INT[10:0];
+  localparam signed [SHIFT_W-1:0] Q_FRAC_SHIFT = Q_FRAC[SHIFT_W-1:0];
+  localparam signed [SHIFT_W-1:0] SHIFT_LOW = SHIFT_MIN[SHIFT_W-1:0];
+  localparam signed [SHIFT_W-1:0] SHIFT_HIGH = SHIFT_MAX[SHIFT_W-1:0];
+  localparam signed [2*MANT_W+1:0] ROUND_HALF = 50'sd4194304;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_PASS1 = 3'd1;
+  localparam [2:0] ST_DRAIN = 3'd2;
+  localparam [2:0] ST_RECIP = 3'd3;
+  localparam [2:0] ST_PASS2 = 3'd4;
+
+  input clk;
+  input rst_n;
+  input reg_dp_clear;
+  input pre_start;
+  input [CAL_SB_W-1:0] pre_band;
+  input [PAIRS-1:0] sol_valid;
+  input [X_ENTRIES*X_W-1:0] sol_xmax;
+  input [NUM_ANT-1:0] sol_mask;
+  output pre_resp_rd_en;
+  output [ADDR_W-1:0] pre_resp_rd_addr;
+  input [RESP_WORD_W-1:0] resp_rd_data0;
+  input [RESP_WORD_W-1:0] resp_rd_data1;
+  output pre_q_wr_en;
+  output pre_q_wr_bank;
+  output [ADDR_W-1:0] pre_q_wr_addr;
+  output [Q_WORD_W-1:0] pre_q_wr_data;
+  output [NUM_ANT-1:0] pre_nonzero;
+  output pre_busy;
+  output pre_done;
+
+  reg [2:0] state_q;
+  reg [10:0] count_q;
+  reg [CAL_SB_W-1:0] band_q;
+  reg done_q;
+
+  reg [D_W-1:0] denom_q[0:NUM_ANT-1];
+  reg [RECIP_W-1:0] recip_q[0:NUM_ANT-1];
+  reg [LEN_W-1:0] length_q[0:NUM_ANT-1];
+  reg [NUM_ANT-1:0] nonzero_q;
+  reg [X_W-1:0] row_x[0:GROUPS-1];
+
+  integer ant;
+  integer group;
+  integer bit_index;
+
+  // Row exponents of this subband
+  always @(*) begin
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      row_x[group] = sol_xmax[(group*CAL_MAX_SUBBANDS+{29'd0, band_q})*X_W+:X_W];
+    end
+  end
+
+  // Sequence the passes
+  wire pass1_issue = (state_q == ST_PASS1);
+  wire recip_issue = (state_q == ST_RECIP) && (count_q < NUM_ANT[10:0]);
+  wire [3:0] block_phase = {1'b0, count_q[2:0]};
+  wire [7:0] block_index = count_q[10:3];
+  wire pass2_read = (state_q == ST_PASS2) && (block_index < BLOCKS[7:0]) && (count_q[2] == 1'b0);
+  wire pass2_compute = (state_q == ST_PASS2) && (block_index != 8'd0) && (block_index <= BLOCKS[7:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      count_q <= 11'd0;
+      band_q <= {CAL_SB_W{1'b0}};
+      done_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      state_q <= ST_IDLE;
+      count_q <= 11'd0;
+      done_q <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      count_q <= count_q + 1'b1;
+      case (state_q)
+        ST_IDLE: begin
+          count_q <= 11'd0;
+          if (pre_start) begin
+            state_q <= ST_PASS1;
+            band_q <= pre_band;
+          end
+        end
+        ST_PASS1: begin
+          if (count_q == PASS1_LAST) begin
+            state_q <= ST_DRAIN;
+            count_q <= 11'd0;
+          end
+        end
+        ST_DRAIN: begin
+          if (count_q == DRAIN_LAST) begin
+            state_q <= ST_RECIP;
+            count_q <= 11'd0;
+          end
+        end
+        ST_RECIP: begin
+          if (count_q == RECIP_LAST) begin
+            state_q <= ST_PASS2;
+            count_q <= 11'd0;
+          end
+        end
+        ST_PASS2: begin
+          if (count_q == PASS2_LAST) begin
+            state_q <= ST_IDLE;
+            count_q <= 11'd0;
+            done_q <= 1'b1;
+          end
+        end
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Pass 1 order: transmit group, bank pair, then receive slice, so that a slice's
+  // denominators are updated only every 16 cycles
+  wire [3:0] p1_tx = count_q[8:5];
+  wire p1_half = count_q[4];
+  wire [3:0] p1_rx = count_q[3:0];
+
+  // Pass 2 reads: W1 words (G, K) in phases 0 and 1, W2 words (K, G) in phases 2 and 3
+  reg [3:0] pair_g;
+  reg [3:0] pair_k;
+  reg [3:0] pair_g_q;
+  reg [3:0] pair_k_q;
+  reg [3:0] next_g;
+  reg [3:0] next_k;
+
+  always @(*) begin
+    if (pair_k_q == 4'd15) begin
+      next_g = pair_g_q + 1'b1;
+      next_k = pair_g_q + 4'd2;
+    end else begin
+      next_g = pair_g_q;
+      next_k = pair_k_q + 1'b1;
+    end
+    pair_g = pair_g_q;
+    pair_k = pair_k_q;
+  end
+
+  always @(posedge clk) begin
+    if (state_q != ST_PASS2) begin
+      pair_g_q <= 4'd0;
+      pair_k_q <= 4'd1;
+    end else if (block_phase == 4'd7 && block_index < BLOCKS[7:0]) begin
+      pair_g_q <= next_g;
+      pair_k_q <= next_k;
+    end
+  end
+
+  wire [3:0] read_tx = block_phase[1] ? pair_k : pair_g;
+  wire [3:0] read_rx = block_phase[1] ? pair_g : pair_k;
+
+  assign pre_resp_rd_en = pass1_issue || pass2_read;
+  assign pre_resp_rd_addr = pass1_issue ? {band_q, p1_tx, p1_rx, p1_half} :
+      {band_q, read_tx, read_rx, block_phase[0]};
+
+  // Pass 1 pipeline: squares, alignment, pair sum, accumulation
+  reg p1_valid_r1;
+  reg [3:0] p1_tx_r1;
+  reg [3:0] p1_rx_r1;
+  reg p1_half_r1;
+  reg p1_valid_r2;
+  reg p1_valid_r3;
+  reg p1_valid_r4;
+  reg p1_valid_r5;
+  reg [3:0] p1_rx_r2;
+  reg [3:0] p1_rx_r3;
+  reg [3:0] p1_rx_r4;
+  reg [3:0] p1_rx_r5;
+  reg [TERM_W-1:0] square_i_r2[0:2*LANES-1];
+  reg [TERM_W-1:0] square_q_r2[0:2*LANES-1];
+  reg [7:0] align_r2[0:2*LANES-1];
+  reg [2*LANES-1:0] use_r2;
+  reg [TERM_W:0] magnitude_r3[0:2*LANES-1];
+  reg [7:0] align_r3[0:2*LANES-1];
+  reg [2*LANES-1:0] use_r3;
+  reg [TERM_W-1:0] term_r4[0:2*LANES-1];
+  reg [TERM_W:0] pair_r5[0:LANES-1];
+  reg [D_W-1:0] held_r5[0:LANES-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_r1 <= 1'b0;
+      p1_valid_r2 <= 1'b0;
+      p1_valid_r3 <= 1'b0;
+      p1_valid_r4 <= 1'b0;
+      p1_valid_r5 <= 1'b0;
+    end else if (reg_dp_clear) begin
+      p1_valid_r1 <= 1'b0;
+      p1_valid_r2 <= 1'b0;
+      p1_valid_r3 <= 1'b0;
+      p1_valid_r4 <= 1'b0;
+      p1_valid_r5 <= 1'b0;
+    end else begin
+      p1_valid_r1 <= pass1_issue;
+      p1_valid_r2 <= p1_valid_r1;
+      p1_valid_r3 <= p1_valid_r2;
+      p1_valid_r4 <= p1_valid_r3;
+      p1_valid_r5 <= p1_valid_r4;
+    end
+  end
+
+  wire p1_pair_ok = (p1_tx_r1 != p1_rx_r1) && sol_valid[{p1_tx_r1, p1_rx_r1}] &&
+      sol_valid[{p1_rx_r1, p1_tx_r1}];
+
+  genvar lane;
+  genvar slot;
+  generate
+    for (slot = 0; slot < 2 * LANES; slot = slot + 1) begin : g_p1_slot
+      localparam integer BANK = slot / LANES;
+      localparam integer LANE = slot % LANES;
+      // Each slot reads one lane of its bank's word
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [RESP_WORD_W-1:0] word = (BANK == 0) ? resp_rd_data0 : resp_rd_data1;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [MANT_W-1:0] mant_i = word[LANE*CAL_RESP_W+CAL_RESP_RE_LSB+:MANT_W];
+      wire signed [MANT_W-1:0] mant_q = word[LANE*CAL_RESP_W+CAL_RESP_IM_LSB+:MANT_W];
+      wire [X_W-1:0] word_x = word[RESP_WORD_W-1-:X_W];
+      // The gap is at most 63 for a pair that is used
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [X_W:0] x_gap = {1'b0, row_x[p1_rx_r1]} - {1'b0, word_x};
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [5:0] tx_ant = {p1_tx_r1, p1_half_r1, BANK[0]};
+      wire [5:0] rx_ant = {p1_rx_r1, LANE[1:0]};
+      wire signed [2*MANT_W-1:0] product_i = mant_i * mant_i;
+      wire signed [2*MANT_W-1:0] product_q = mant_q * mant_q;
+
+      // Square and align to the slice's row exponent
+      always @(posedge clk) begin
+        square_i_r2[slot] <= product_i[TERM_W-1:0];
+        square_q_r2[slot] <= product_q[TERM_W-1:0];
+        align_r2[slot] <= {1'b0, x_gap[X_W-1:0], 1'b0};
+        use_r2[slot] <= p1_pair_ok && !sol_mask[tx_ant] && !sol_mask[rx_ant];
+        magnitude_r3[slot] <= {1'b0, square_i_r2[slot]} + {1'b0, square_q_r2[slot]};
+        align_r3[slot] <= align_r2[slot];
+        use_r3[slot] <= use_r2[slot];
+        if (!use_r3[slot] || align_r3[slot] >= 8'd48) term_r4[slot] <= {TERM_W{1'b0}};
+        else term_r4[slot] <= magnitude_r3[slot][TERM_W-1:0] >> align_r3[slot];
+      end
+    end
+
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_p1_lane
+      // Pair the two banks and fetch the slice's running sum
+      always @(posedge clk) begin
+        pair_r5[lane] <= {1'b0, term_r4[lane]} + {1'b0, term_r4[LANES+lane]};
+        held_r5[lane] <= denom_q[{p1_rx_r4, lane[1:0]}];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    p1_tx_r1 <= p1_tx;
+    p1_rx_r1 <= p1_rx;
+    p1_half_r1 <= p1_half;
+    p1_rx_r2 <= p1_rx_r1;
+    p1_rx_r3 <= p1_rx_r2;
+    p1_rx_r4 <= p1_rx_r3;
+    p1_rx_r5 <= p1_rx_r4;
+  end
+
+  // Accumulate the denominators
+  always @(posedge clk) begin
+    if (state_q == ST_IDLE) begin
+      for (ant = 0; ant < NUM_ANT; ant = ant + 1) denom_q[ant] <= {D_W{1'b0}};
+    end else if (p1_valid_r5) begin
+      for (ant = 0; ant < LANES; ant = ant + 1) begin
+        denom_q[{p1_rx_r5, ant[1:0]}] <= held_r5[ant] + {{(D_W - TERM_W - 1) {1'b0}}, pair_r5[ant]};
+      end
+    end
+  end
+
+  // Reciprocals: select, measure, reduce to 25 bits, then the shared reciprocal unit
+  reg recip_valid_q1;
+  reg recip_valid_q2;
+  reg [5:0] recip_ant_q1;
+  reg [5:0] recip_ant_q2;
+  reg [D_W-1:0] recip_denom_q1;
+  reg [D_W-1:0] recip_denom_q2;
+  reg [LEN_W-1:0] recip_length_q2;
+  reg [LEN_W-1:0] length_q1;
+  reg [PIVOT_W-1:0] pivot_q3;
+  reg pivot_valid_q3;
+  reg [5:0] pivot_ant_q3;
+  wire recip_resp_valid;
+  wire [5:0] recip_resp_ant;
+  wire [RECIP_W-1:0] recip_resp_value;
+  // The reciprocal unit's own bit length equals the one kept here for short denominators
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [4:0] recip_resp_bitlen;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    length_q1 = {LEN_W{1'b0}};
+    for (bit_index = 0; bit_index < D_W; bit_index = bit_index + 1) begin
+      if (recip_denom_q1[bit_index]) length_q1 = bit_index[LEN_W-1:0] + 1'b1;
+    end
+  end
+
+  wire [LEN_W-1:0] pivot_shift = (recip_length_q2 > PIVOT_W[LEN_W-1:0]) ?
+      recip_length_q2 - PIVOT_W[LEN_W-1:0] : {LEN_W{1'b0}};
+  // The shift leaves at most 25 significant bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [D_W-1:0] pivot_full = recip_denom_q2 >> pivot_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recip_valid_q1 <= 1'b0;
+      recip_valid_q2 <= 1'b0;
+      pivot_valid_q3 <= 1'b0;
+    end else if (reg_dp_clear) begin
+      recip_valid_q1 <= 1'b0;
+      recip_valid_q2 <= 1'b0;
+      pivot_valid_q3 <= 1'b0;
+    end else begin
+      recip_valid_q1 <= recip_issue;
+      recip_valid_q2 <= recip_valid_q1;
+      pivot_valid_q3 <= recip_valid_q2;
+    end
+  end
+
+  always @(posedge clk) begin
+    recip_ant_q1 <= count_q[5:0];
+    recip_denom_q1 <= denom_q[count_q[5:0]];
+    recip_ant_q2 <= recip_ant_q1;
+    recip_denom_q2 <= recip_denom_q1;
+    recip_length_q2 <= length_q1;
+    pivot_q3 <= pivot_full[PIVOT_W-1:0];
+    pivot_ant_q3 <= recip_ant_q2;
+    if (recip_valid_q2) begin
+      length_q[recip_ant_q2] <= recip_length_q2;
+      nonzero_q[recip_ant_q2] <= (recip_length_q2 != {LEN_W{1'b0}});
+    end
+    if (recip_resp_valid) recip_q[recip_resp_ant] <= recip_resp_value;
+  end
+
+  esm_ldl_recip #(
+      .ENGINE_W(6)
+  ) u_recip (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_dp_clear(reg_dp_clear),
+      .req_valid(pivot_valid_q3),
+      .req_engine(pivot_ant_q3),
+      .req_pivot(pivot_q3),
+      .resp_valid(recip_resp_valid),
+      .resp_engine(recip_resp_ant),
+      .resp_recip(recip_resp_value),
+      .resp_bitlen(recip_resp_bitlen)
+  );
+
+  // Pass 2 buffers: slot a holds W1[a], slot 4 + a holds W2[a], two blocks in turn
+  reg [RESP_WORD_W-1:0] block_q[0:15];
+  reg read_valid_r1;
+  reg [3:0] read_slot_r1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_valid_r1 <= 1'b0;
+    else if (reg_dp_clear) read_valid_r1 <= 1'b0;
+    else read_valid_r1 <= pass2_read;
+  end
+
+  always @(posedge clk) begin
+    read_slot_r1 <= {block_index[0], block_phase[1:0], 1'b0};
+    if (read_valid_r1) begin
+      block_q[read_slot_r1] <= resp_rd_data0;
+      block_q[read_slot_r1+1'b1] <= resp_rd_data1;
+    end
+  end
+
+  // Pass 2 compute: phase e makes row 4G + e (e < 4) or 4K + e - 4 against the other group
+  wire compute_select = ~block_index[0];
+  wire [2:0] compute_row = block_phase[2:0];
+  reg [3:0] done_g_q;
+  reg [3:0] done_k_q;
+
+  always @(posedge clk) begin
+    if (block_phase == 4'd7) begin
+      done_g_q <= pair_g_q;
+      done_k_q <= pair_k_q;
+    end
+  end
+
+  wire [3:0] row_group = compute_row[2] ? done_k_q : done_g_q;
+  wire [3:0] col_group = compute_row[2] ? done_g_q : done_k_q;
+  wire [5:0] row_ant = {row_group, compute_row[1:0]};
+  wire compute_pair_ok = sol_valid[{done_g_q, done_k_q}] && sol_valid[{done_k_q, done_g_q}];
+  wire [RESP_WORD_W-1:0] row_word = block_q[{compute_select, compute_row}];
+
+  reg c_valid_c1;
+  reg c_valid_c2;
+  reg c_valid_c3;
+  reg c_valid_c4;
+  reg c_valid_c5;
+  reg c_valid_c6;
+  reg c_valid_c7;
+  reg [5:0] c_row_c1;
+  reg [5:0] c_row_c2;
+  reg [5:0] c_row_c3;
+  reg [5:0] c_row_c4;
+  reg [5:0] c_row_c5;
+  reg [5:0] c_row_c6;
+  reg [5:0] c_row_c7;
+  reg [3:0] c_col_c1;
+  reg [3:0] c_col_c2;
+  reg [3:0] c_col_c3;
+  reg [3:0] c_col_c4;
+  reg [3:0] c_col_c5;
+  reg [3:0] c_col_c6;
+  reg [3:0] c_col_c7;
+  reg [Q_WORD_W-1:0] q_word_c7;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid_c1 <= 1'b0;
+      c_valid_c2 <= 1'b0;
+      c_valid_c3 <= 1'b0;
+      c_valid_c4 <= 1'b0;
+      c_valid_c5 <= 1'b0;
+      c_valid_c6 <= 1'b0;
+      c_valid_c7 <= 1'b0;
+    end else if (reg_dp_clear) begin
+      c_valid_c1 <= 1'b0;
+      c_valid_c2 <= 1'b0;
+      c_valid_c3 <= 1'b0;
+      c_valid_c4 <= 1'b0;
+      c_valid_c5 <= 1'b0;
+      c_valid_c6 <= 1'b0;
+      c_valid_c7 <= 1'b0;
+    end else begin
+      c_valid_c1 <= pass2_compute;
+      c_valid_c2 <= c_valid_c1;
+      c_valid_c3 <= c_valid_c2;
+      c_valid_c4 <= c_valid_c3;
+      c_valid_c5 <= c_valid_c4;
+      c_valid_c6 <= c_valid_c5;
+      c_valid_c7 <= c_valid_c6;
+    end
+  end
+
+  always @(posedge clk) begin
+    c_row_c1 <= row_ant;
+    c_row_c2 <= c_row_c1;
+    c_row_c3 <= c_row_c2;
+    c_row_c4 <= c_row_c3;
+    c_row_c5 <= c_row_c4;
+    c_row_c6 <= c_row_c5;
+    c_row_c7 <= c_row_c6;
+    c_col_c1 <= col_group;
+    c_col_c2 <= c_col_c1;
+    c_col_c3 <= c_col_c2;
+    c_col_c4 <= c_col_c3;
+    c_col_c5 <= c_col_c4;
+    c_col_c6 <= c_col_c5;
+    c_col_c7 <= c_col_c6;
+  end
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_entry
+      wire [RESP_WORD_W-1:0] partner_word = block_q[{compute_select, ~compute_row[2], lane[1:0]}];
+      wire [5:0] col_ant = {col_group, lane[1:0]};
+      wire entry_ok = compute_pair_ok && !sol_mask[row_ant] && !sol_mask[col_ant] && nonzero_q[row_ant];
+      wire signed [MANT_W-1:0] m1_i = row_word[lane*CAL_RESP_W+CAL_RESP_RE_LSB+:MANT_W];
+      wire signed [MANT_W-1:0] m1_q = row_word[lane*CAL_RESP_W+CAL_RESP_IM_LSB+:MANT_W];
+      wire signed [MANT_W-1:0] m2_i =
+          partner_word[compute_row[1:0]*CAL_RESP_W+CAL_RESP_RE_LSB+:MANT_W];
+      wire signed [MANT_W-1:0] m2_q =
+          partner_word[compute_row[1:0]*CAL_RESP_W+CAL_RESP_IM_LSB+:MANT_W];
+      wire [X_W-1:0] x1 = row_word[RESP_WORD_W-1-:X_W];
+      wire [X_W-1:0] x2 = partner_word[RESP_WORD_W-1-:X_W];
+      wire signed [SHIFT_W-1:0] shift_raw = $signed({3'b000, length_q[row_ant]}) +
+          $signed({2'b00, row_x[row_group], 1'b0}) - $signed({3'b000, x1}) -
+          $signed({3'b000, x2}) - Q_FRAC_SHIFT;
+
+      reg signed [MANT_W-1:0] m1_i_c1;
+      reg signed [MANT_W-1:0] m1_q_c1;
+      reg signed [MANT_W-1:0] m2_i_c1;
+      reg signed [MANT_W-1:0] m2_q_c1;
+      reg [RECIP_W-1:0] recip_c1;
+      reg signed [SHIFT_W-1:0] shift_c1;
+      reg signed [MANT_W-1:0] m1_i_c2;
+      reg signed [MANT_W-1:0] m1_q_c2;
+      reg signed [2*MANT_W:0] scaled_i_c2;
+      reg signed [2*MANT_W:0] scaled_q_c2;
+      reg signed [SHIFT_W-1:0] shift_c2;
+      reg signed [MANT_W-1:0] m1_i_c3;
+      reg signed [MANT_W-1:0] m1_q_c3;
+      reg signed [U_W-1:0] u_i_c3;
+      reg signed [U_W-1:0] u_q_c3;
+      reg signed [SHIFT_W-1:0] shift_c3;
+      reg signed [MANT_W+U_W-1:0] ii_c4;
+      reg signed [MANT_W+U_W-1:0] qq_c4;
+      reg signed [MANT_W+U_W-1:0] iq_c4;
+      reg signed [MANT_W+U_W-1:0] qi_c4;
+      reg signed [SHIFT_W-1:0] shift_c4;
+      reg signed [W_W-1:0] w_i_c5;
+      reg signed [W_W-1:0] w_q_c5;
+      reg signed [SHIFT_W-1:0] shift_c5;
+      reg signed [RND_W-1:0] r_i_c6;
+      reg signed [RND_W-1:0] r_q_c6;
+      reg signed [SHIFT_W-1:0] shift_c6;
+
+      wire signed [2*MANT_W:0] scaled_i = m2_i_c1 * $signed({1'b0, recip_c1});
+      wire signed [2*MANT_W:0] scaled_q = m2_q_c1 * $signed({1'b0, recip_c1});
+      // Rounded-away bits and the redundant sign bit
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [2*MANT_W+1:0] round_i = {scaled_i_c2[2*MANT_W], scaled_i_c2} + ROUND_HALF;
+      wire signed [2*MANT_W+1:0] round_q = (-{scaled_q_c2[2*MANT_W], scaled_q_c2}) + ROUND_HALF;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [SHIFT_W-1:0] shift_right = shift_c5[SHIFT_W-1:0];
+      wire signed [RND_W-1:0] half = (shift_c5 > 0) ? ($signed({{(RND_W - 1) {1'b0}}, 1'b1}) <<< (shift_right - 1'b1)) :
+          {RND_W{1'b0}};
+      wire signed [WIDE_W-1:0] wide_i = (shift_c6 > 0) ?
+          ($signed({{(WIDE_W - RND_W) {r_i_c6[RND_W-1]}}, r_i_c6}) >>> shift_c6[SHIFT_W-1:0]) :
+          ($signed({{(WIDE_W - RND_W) {r_i_c6[RND_W-1]}}, r_i_c6}) <<< (-shift_c6));
+      wire signed [WIDE_W-1:0] wide_q = (shift_c6 > 0) ?
+          ($signed({{(WIDE_W - RND_W) {r_q_c6[RND_W-1]}}, r_q_c6}) >>> shift_c6[SHIFT_W-1:0]) :
+          ($signed({{(WIDE_W - RND_W) {r_q_c6[RND_W-1]}}, r_q_c6}) <<< (-shift_c6));
+      wire signed [WIDE_W-1:0] q_max = (1 <<< (Q_W - 1)) - 1;
+      wire signed [WIDE_W-1:0] q_min = -(1 <<< (Q_W - 1));
+      wire [Q_W-1:0] sat_i = (wide_i > q_max) ? q_max[Q_W-1:0] : ((wide_i < q_min) ? q_min[Q_W-1:0] : wide_i[Q_W-1:0]);
+      wire [Q_W-1:0] sat_q = (wide_q > q_max) ? q_max[Q_W-1:0] : ((wide_q < q_min) ? q_min[Q_W-1:0] : wide_q[Q_W-1:0]);
+
+      // Select the pair, scale the reverse response by the reciprocal, multiply, align
+      always @(posedge clk) begin
+        m1_i_c1 <= entry_ok ? m1_i : {MANT_W{1'b0}};
+        m1_q_c1 <= entry_ok ? m1_q : {MANT_W{1'b0}};
+        m2_i_c1 <= m2_i;
+        m2_q_c1 <= m2_q;
+        recip_c1 <= recip_q[row_ant];
+        if (shift_raw < SHIFT_LOW) shift_c1 <= SHIFT_LOW;
+        else if (shift_raw > SHIFT_HIGH) shift_c1 <= SHIFT_HIGH;
+        else shift_c1 <= shift_raw;
+        m1_i_c2 <= m1_i_c1;
+        m1_q_c2 <= m1_q_c1;
+        scaled_i_c2 <= scaled_i;
+        scaled_q_c2 <= scaled_q;
+        shift_c2 <= shift_c1;
+        m1_i_c3 <= m1_i_c2;
+        m1_q_c3 <= m1_q_c2;
+        u_i_c3 <= round_i[2*MANT_W:23];
+        u_q_c3 <= round_q[2*MANT_W:23];
+        shift_c3 <= shift_c2;
+        ii_c4 <= m1_i_c3 * u_i_c3;
+        qq_c4 <= m1_q_c3 * u_q_c3;
+        iq_c4 <= m1_i_c3 * u_q_c3;
+        qi_c4 <= m1_q_c3 * u_i_c3;
+        shift_c4 <= shift_c3;
+        w_i_c5 <= $signed({ii_c4[MANT_W+U_W-1], ii_c4}) - $signed({qq_c4[MANT_W+U_W-1], qq_c4});
+        w_q_c5 <= $signed({iq_c4[MANT_W+U_W-1], iq_c4}) + $signed({qi_c4[MANT_W+U_W-1], qi_c4});
+        shift_c5 <= shift_c4;
+        r_i_c6 <= $signed({w_i_c5[W_W-1], w_i_c5}) + half;
+        r_q_c6 <= $signed({w_q_c5[W_W-1], w_q_c5}) + half;
+        shift_c6 <= shift_c5;
+        q_word_c7[lane*2*Q_W+:2*Q_W] <= {sat_q, sat_i};
+      end
+    end
+  endgenerate
+
+  assign pre_q_wr_en = c_valid_c7;
+  assign pre_q_wr_bank = c_col_c7[0];
+  assign pre_q_wr_addr = {band_q, c_row_c7, c_col_c7[3:1]};
+  assign pre_q_wr_data = q_word_c7;
+  assign pre_nonzero = nonzero_q;
+  assign pre_busy = (state_q != ST_IDLE);
+  assign pre_done = done_q;
+
+endmodule

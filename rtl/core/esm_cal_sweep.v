@@ -1,0 +1,338 @@
+// Calibration sweeps of one subband
+
+module esm_cal_sweep (
+    clk,
+    rst_n,
+    reg_dp_clear,
+    sw_start,
+    sw_band,
+    sw_ref,
+    sw_sweeps,
+    sw_nonzero,
+    sw_q_rd_en,
+    sw_q_rd_addr,
+    q_rd_data0,
+    q_rd_data1,
+    sw_cor_valid,
+    sw_cor_ant,
+    sw_cor_value,
+    cor_ready,
+    sw_busy,
+    sw_done
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_desc.vh"
+  `include "esm_option.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LANES = ANT_PER_SLICE;
+  localparam integer TERMS = 2 * LANES;
+  localparam integer ADDR_W = 12;
+  localparam integer Q_W = 24;
+  localparam integer Q_WORD_W = LANES * 2 * Q_W;
+  localparam integer B_W = 24;
+  localparam integer B_FRAC = 18;
+  localparam integer PRODUCT_W = Q_W + B_W + 1;
+  localparam integer SUM1_W = PRODUCT_W + 1;
+  localparam integer SUM2_W = PRODUCT_W + 2;
+  localparam integer SUM3_W = PRODUCT_W + 3;
+  localparam integer ACC_W = 56;
+  localparam integer COR_PART_W = COR_W / 2;
+  localparam integer COR_SHIFT = B_FRAC - COR_FRAC;
+  localparam integer PIPE_STAGES = 8;
+  localparam [B_W-1:0] B_ONE = 24'd262144;
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_ROWS = 2'd1;
+  localparam [1:0] ST_DRAIN = 2'd2;
+  localparam [1:0] ST_STREAM = 2'd3;
+
+  input clk;
+  input rst_n;
+  input reg_dp_clear;
+  input sw_start;
+  input [CAL_SB_W-1:0] sw_band;
+  input [ANT_W-1:0] sw_ref;
+  input [DESC_SWEEPS_W-1:0] sw_sweeps;
+  input [NUM_ANT-1:0] sw_nonzero;
+  output sw_q_rd_en;
+  output [ADDR_W-1:0] sw_q_rd_addr;
+  input [Q_WORD_W-1:0] q_rd_data0;
+  input [Q_WORD_W-1:0] q_rd_data1;
+  output sw_cor_valid;
+  output [ANT_W-1:0] sw_cor_ant;
+  output [COR_W-1:0] sw_cor_value;
+  input cor_ready;
+  output sw_busy;
+  output sw_done;
+
+  reg [1:0] state_q;
+  reg [CAL_SB_W-1:0] band_q;
+  reg [ANT_W-1:0] ref_q;
+  reg [DESC_SWEEPS_W-1:0] sweeps_q;
+  reg [DESC_SWEEPS_W-1:0] sweep_q;
+  reg [ANT_W-1:0] row_q;
+  reg [2:0] phase_q;
+  reg [ANT_W:0] stream_q;
+  reg done_q;
+  reg cor_valid_q;
+  reg [ANT_W-1:0] cor_ant_q;
+  reg [COR_W-1:0] cor_value_q;
+  reg signed [B_W-1:0] b_re_q[0:NUM_ANT-1];
+  reg signed [B_W-1:0] b_im_q[0:NUM_ANT-1];
+
+  reg [PIPE_STAGES-1:0] pipe_valid_q;
+  reg [PIPE_STAGES-1:0] pipe_last_q;
+  reg [PIPE_STAGES-1:0] pipe_first_q;
+  reg [ANT_W-1:0] pipe_row_q[0:PIPE_STAGES-1];
+
+  integer ant;
+  integer stage;
+
+  // Rows of a new group wait until every earlier row is written back
+  wire pipe_busy = |pipe_valid_q;
+  wire group_start = (row_q[1:0] == 2'b00) && (phase_q == 3'd0);
+  wire issue = (state_q == ST_ROWS) && !(group_start && pipe_busy);
+  wire [2:0] pair_index = row_q[5:3] + 3'd1 + phase_q;
+  wire last_phase = (phase_q == 3'd7);
+  wire last_row = (row_q == {ANT_W{1'b1}});
+  wire last_sweep = (sweep_q == sweeps_q - 1'b1);
+
+  // Sequence sweeps, rows and the correction stream
+  wire stream_take = (state_q == ST_STREAM) && (!cor_valid_q || cor_ready) &&
+      (stream_q != NUM_ANT[ANT_W:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      band_q <= {CAL_SB_W{1'b0}};
+      ref_q <= {ANT_W{1'b0}};
+      sweeps_q <= {DESC_SWEEPS_W{1'b0}};
+      sweep_q <= {DESC_SWEEPS_W{1'b0}};
+      row_q <= {ANT_W{1'b0}};
+      phase_q <= 3'd0;
+      stream_q <= {(ANT_W + 1) {1'b0}};
+      done_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      state_q <= ST_IDLE;
+      sweep_q <= {DESC_SWEEPS_W{1'b0}};
+      row_q <= {ANT_W{1'b0}};
+      phase_q <= 3'd0;
+      stream_q <= {(ANT_W + 1) {1'b0}};
+      done_q <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      case (state_q)
+        ST_IDLE: begin
+          if (sw_start) begin
+            band_q <= sw_band;
+            ref_q <= sw_ref;
+            sweeps_q <= sw_sweeps;
+            sweep_q <= {DESC_SWEEPS_W{1'b0}};
+            row_q <= {ANT_W{1'b0}};
+            phase_q <= 3'd0;
+            stream_q <= {(ANT_W + 1) {1'b0}};
+            state_q <= (sw_sweeps == {DESC_SWEEPS_W{1'b0}}) ? ST_STREAM : ST_ROWS;
+          end
+        end
+        ST_ROWS: begin
+          if (issue) begin
+            phase_q <= phase_q + 1'b1;
+            if (last_phase) begin
+              row_q <= row_q + 1'b1;
+              if (last_row) begin
+                sweep_q <= sweep_q + 1'b1;
+                if (last_sweep) state_q <= ST_DRAIN;
+              end
+            end
+          end
+        end
+        ST_DRAIN: begin
+          if (!pipe_busy) state_q <= ST_STREAM;
+        end
+        ST_STREAM: begin
+          if (stream_take) stream_q <= stream_q + 1'b1;
+          if ((stream_q == NUM_ANT[ANT_W:0]) && (!cor_valid_q || cor_ready)) begin
+            state_q <= ST_IDLE;
+            done_q <= 1'b1;
+          end
+        end
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  assign sw_q_rd_en = issue;
+  assign sw_q_rd_addr = {band_q, row_q, pair_index};
+
+  // Track rows down the pipeline
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_q <= {PIPE_STAGES{1'b0}};
+    end else if (reg_dp_clear) begin
+      pipe_valid_q <= {PIPE_STAGES{1'b0}};
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[PIPE_STAGES-2:0], issue};
+    end
+  end
+
+  always @(posedge clk) begin
+    pipe_last_q <= {pipe_last_q[PIPE_STAGES-2:0], last_phase};
+    pipe_first_q <= {pipe_first_q[PIPE_STAGES-2:0], phase_q == 3'd0};
+    pipe_row_q[0] <= row_q;
+    for (stage = 1; stage < PIPE_STAGES; stage = stage + 1) begin
+      pipe_row_q[stage] <= pipe_row_q[stage-1];
+    end
+  end
+
+  // Products of eight terms per cycle, the own group's columns forced to zero
+  reg [TERMS*B_W-1:0] b_re_sel_q;
+  reg [TERMS*B_W-1:0] b_im_sel_q;
+  reg [TERMS-1:0] own_q;
+  wire signed [PRODUCT_W-1:0] product_re[0:TERMS-1];
+  wire signed [PRODUCT_W-1:0] product_im[0:TERMS-1];
+
+  genvar term;
+  generate
+    for (term = 0; term < TERMS; term = term + 1) begin : g_term
+      localparam integer BANK = term / LANES;
+      localparam integer ENTRY = term % LANES;
+      // Each term reads one entry of its bank's word
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [Q_WORD_W-1:0] word = (BANK == 0) ? q_rd_data0 : q_rd_data1;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [Q_W-1:0] q_re = own_q[term] ? {Q_W{1'b0}} : word[ENTRY*2*Q_W+:Q_W];
+      wire signed [Q_W-1:0] q_im = own_q[term] ? {Q_W{1'b0}} : word[ENTRY*2*Q_W+Q_W+:Q_W];
+      wire [ANT_W-1:0] column = {pair_index, BANK[0], ENTRY[1:0]};
+      // The multiplier's valid is replaced by the pipeline's own
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire product_valid;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        b_re_sel_q[term*B_W+:B_W] <= b_re_q[column];
+        b_im_sel_q[term*B_W+:B_W] <= b_im_q[column];
+        own_q[term] <= (column[5:2] == row_q[5:2]);
+      end
+
+      esm_cmul3 #(
+          .A_WIDTH(Q_W),
+          .B_WIDTH(B_W)
+      ) u_mul (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(pipe_valid_q[0]),
+          .in_conj(1'b0),
+          .in_a_re(q_re),
+          .in_a_im(q_im),
+          .in_b_re(b_re_sel_q[term*B_W+:B_W]),
+          .in_b_im(b_im_sel_q[term*B_W+:B_W]),
+          .out_valid(product_valid),
+          .out_re(product_re[term]),
+          .out_im(product_im[term])
+      );
+    end
+  endgenerate
+
+  // Sum the eight products in three levels
+  reg signed [SUM1_W-1:0] sum1_re_q[0:3];
+  reg signed [SUM1_W-1:0] sum1_im_q[0:3];
+  reg signed [SUM2_W-1:0] sum2_re_q[0:1];
+  reg signed [SUM2_W-1:0] sum2_im_q[0:1];
+  reg signed [SUM3_W-1:0] sum3_re_q;
+  reg signed [SUM3_W-1:0] sum3_im_q;
+  reg signed [ACC_W-1:0] acc_re_q;
+  reg signed [ACC_W-1:0] acc_im_q;
+  integer pair;
+
+  always @(posedge clk) begin
+    for (pair = 0; pair < 4; pair = pair + 1) begin
+      sum1_re_q[pair] <= product_re[2*pair] + product_re[2*pair+1];
+      sum1_im_q[pair] <= product_im[2*pair] + product_im[2*pair+1];
+    end
+    for (pair = 0; pair < 2; pair = pair + 1) begin
+      sum2_re_q[pair] <= sum1_re_q[2*pair] + sum1_re_q[2*pair+1];
+      sum2_im_q[pair] <= sum1_im_q[2*pair] + sum1_im_q[2*pair+1];
+    end
+    sum3_re_q <= sum2_re_q[0] + sum2_re_q[1];
+    sum3_im_q <= sum2_im_q[0] + sum2_im_q[1];
+  end
+
+  // Accumulate a row over its eight cycles
+  localparam integer ACC_STAGE = 6;
+  wire acc_first = pipe_first_q[ACC_STAGE];
+  wire signed [ACC_W-1:0] sum3_re_wide = {{(ACC_W - SUM3_W) {sum3_re_q[SUM3_W-1]}}, sum3_re_q};
+  wire signed [ACC_W-1:0] sum3_im_wide = {{(ACC_W - SUM3_W) {sum3_im_q[SUM3_W-1]}}, sum3_im_q};
+
+  always @(posedge clk) begin
+    if (pipe_valid_q[ACC_STAGE]) begin
+      acc_re_q <= acc_first ? sum3_re_wide : acc_re_q + sum3_re_wide;
+      acc_im_q <= acc_first ? sum3_im_wide : acc_im_q + sum3_im_wide;
+    end
+  end
+
+  // Round, saturate and write back b
+  localparam integer WB_STAGE = 7;
+  localparam signed [ACC_W-1:0] ACC_HALF = 56'sd131072;
+  localparam signed [ACC_W-1:0] B_MAX = 56'sd8388607;
+  localparam signed [ACC_W-1:0] B_MIN = -56'sd8388608;
+  wire signed [ACC_W-1:0] round_re = (acc_re_q + ACC_HALF) >>> B_FRAC;
+  wire signed [ACC_W-1:0] round_im = (acc_im_q + ACC_HALF) >>> B_FRAC;
+  wire [B_W-1:0] new_re = (round_re > B_MAX) ? B_MAX[B_W-1:0] :
+      ((round_re < B_MIN) ? B_MIN[B_W-1:0] : round_re[B_W-1:0]);
+  wire [B_W-1:0] new_im = (round_im > B_MAX) ? B_MAX[B_W-1:0] :
+      ((round_im < B_MIN) ? B_MIN[B_W-1:0] : round_im[B_W-1:0]);
+  wire [ANT_W-1:0] wb_row = pipe_row_q[WB_STAGE];
+  wire wb_write = pipe_valid_q[WB_STAGE] && pipe_last_q[WB_STAGE] && (wb_row != ref_q) &&
+      sw_nonzero[wb_row];
+
+  always @(posedge clk) begin
+    if ((state_q == ST_IDLE) && sw_start) begin
+      for (ant = 0; ant < NUM_ANT; ant = ant + 1) begin
+        b_re_q[ant] <= B_ONE;
+        b_im_q[ant] <= {B_W{1'b0}};
+      end
+    end else if (wb_write) begin
+      b_re_q[wb_row] <= new_re;
+      b_im_q[wb_row] <= new_im;
+    end
+  end
+
+  // Stream the corrections: sat(round_shift(b, 5), 16)
+  wire [ANT_W-1:0] stream_ant = stream_q[ANT_W-1:0];
+  wire signed [B_W:0] cor_re_round = ({b_re_q[stream_ant][B_W-1], b_re_q[stream_ant]} +
+      (25'sd1 <<< (COR_SHIFT - 1))) >>> COR_SHIFT;
+  wire signed [B_W:0] cor_im_round = ({b_im_q[stream_ant][B_W-1], b_im_q[stream_ant]} +
+      (25'sd1 <<< (COR_SHIFT - 1))) >>> COR_SHIFT;
+  localparam signed [B_W:0] COR_MAX = 25'sd32767;
+  localparam signed [B_W:0] COR_MIN = -25'sd32768;
+  wire [COR_PART_W-1:0] cor_re = (cor_re_round > COR_MAX) ? COR_MAX[COR_PART_W-1:0] :
+      ((cor_re_round < COR_MIN) ? COR_MIN[COR_PART_W-1:0] : cor_re_round[COR_PART_W-1:0]);
+  wire [COR_PART_W-1:0] cor_im = (cor_im_round > COR_MAX) ? COR_MAX[COR_PART_W-1:0] :
+      ((cor_im_round < COR_MIN) ? COR_MIN[COR_PART_W-1:0] : cor_im_round[COR_PART_W-1:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cor_valid_q <= 1'b0;
+      cor_ant_q <= {ANT_W{1'b0}};
+      cor_value_q <= {COR_W{1'b0}};
+    end else if (reg_dp_clear) begin
+      cor_valid_q <= 1'b0;
+    end else if (stream_take) begin
+      cor_valid_q <= 1'b1;
+      cor_ant_q <= stream_ant;
+      cor_value_q <= {cor_im, cor_re};
+    end else if (cor_ready) begin
+      cor_valid_q <= 1'b0;
+    end
+  end
+
+  assign sw_cor_valid = cor_valid_q;
+  assign sw_cor_ant = cor_ant_q;
+  assign sw_cor_value = cor_value_q;
+  assign sw_busy = (state_q != ST_IDLE);
+  assign sw_done = done_q;
+
+endmodule
