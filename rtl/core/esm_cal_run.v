@@ -188,6 +188,7 @@ module esm_cal_run (
         symbol_busy_q <= 1'b1;
         symbol_counted_q <= armed_q && reg_cal_enable;
         if (armed_q && reg_cal_enable) started_q <= 1'b1;
+        if (armed_q && (pos_q == {POS_W{1'b0}})) groups_q <= reg_cal_groups;
       end
       if (cal_re_last) delay_q <= ADVANCE_LOAD;
       else if (delay_q != {DELAY_W{1'b0}}) delay_q <= delay_q - 1'b1;
@@ -211,7 +212,6 @@ module esm_cal_run (
       end else if (arm) begin
         armed_q <= 1'b1;
         pos_q <= {POS_W{1'b0}};
-        groups_q <= reg_cal_groups;
       end
       if (complete_wait_q && (!reg_cal_enable || (rsp_valid_s1 && rsp_last_s1))) begin
         complete_wait_q <= 1'b0;

@@ -302,10 +302,11 @@ module esm_cal_sweep (
 
   // Stream the corrections: sat(round_shift(b, 5), 16)
   wire [ANT_W-1:0] stream_ant = stream_q[ANT_W-1:0];
-  wire signed [B_W:0] cor_re_round = ({b_re_q[stream_ant][B_W-1], b_re_q[stream_ant]} +
-      (25'sd1 <<< (COR_SHIFT - 1))) >>> COR_SHIFT;
-  wire signed [B_W:0] cor_im_round = ({b_im_q[stream_ant][B_W-1], b_im_q[stream_ant]} +
-      (25'sd1 <<< (COR_SHIFT - 1))) >>> COR_SHIFT;
+  localparam signed [B_W:0] COR_HALF = 25'sd16;
+  wire signed [B_W:0] cor_re_round = ($signed({b_re_q[stream_ant][B_W-1], b_re_q[stream_ant]}) +
+      COR_HALF) >>> COR_SHIFT;
+  wire signed [B_W:0] cor_im_round = ($signed({b_im_q[stream_ant][B_W-1], b_im_q[stream_ant]}) +
+      COR_HALF) >>> COR_SHIFT;
   localparam signed [B_W:0] COR_MAX = 25'sd32767;
   localparam signed [B_W:0] COR_MIN = -25'sd32768;
   wire [COR_PART_W-1:0] cor_re = (cor_re_round > COR_MAX) ? COR_MAX[COR_PART_W-1:0] :

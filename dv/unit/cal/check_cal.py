@@ -1,0 +1,161 @@
+#!/usr/bin/env python3
+"""Compare the calibration testbench's dumps with the bit-true model and the float64 solve."""
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import cal_model as cm  # noqa: E402
+
+PHASE_LIMIT_DEG = 0.5
+MAG_LIMIT_DB = 0.05
+WINDOW_WORDS = 1024
+VALID_WORD = 512
+FLAGGED_WORD = 528
+STATUS_WORD = 530
+BUFFER_BIT = 25
+SOLVED_BIT = 26
+
+
+def responses(run, words):
+    resp = cm.Responses(run["subbands"])
+    ok = np.ones((cm.NUM_GROUPS, cm.NUM_GROUPS), dtype=bool)
+    seen = np.zeros((cm.NUM_GROUPS, cm.NUM_GROUPS), dtype=bool)
+    for g, k, w, flag, x, lanes in words:
+        band, a = divmod(w, 4)
+        seen[g, k] = True
+        ok[g, k] &= bool(flag)
+        resp.exp[g, k, band, a] = min(x, cm.X_MAX)
+        for lane in range(4):
+            resp.re[g, k, band, a, lane] = lanes[2 * lane]
+            resp.im[g, k, band, a, lane] = lanes[2 * lane + 1]
+    resp.valid = seen & ok
+    return resp
+
+
+def signed16(value):
+    return value - (1 << 16) if value & 0x8000 else value
+
+
+def to_complex(word):
+    return complex(signed16(word & 0xFFFF), signed16(word >> 16)) / (1 << cm.COR_FRAC)
+
+
+def read_words(path, skip_header=False):
+    with open(path) as handle:
+        lines = handle.read().split()
+    if skip_header:
+        return int(lines[1]), [int(v, 16) for v in lines[2:]]
+    return [int(v, 16) for v in lines]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True)
+    args = parser.parse_args()
+    with open(os.path.join(args.dir, "stimulus.json")) as handle:
+        stimulus = json.load(handle)
+    unity = cm.pack_cor(cm.COR_UNITY, 0)
+    buffers = [[[unity] * cm.NUM_ANT for _ in range(8)] for _ in range(2)]
+    current = 0
+    solved = False
+    shown = {"valid": np.zeros((16, 16), dtype=bool), "flags": [False] * 64, "excluded": 0}
+    expected = []
+
+    # Expected state after reset, then after every run that is not abandoned
+    def snapshot(export_buffer):
+        window = [0] * WINDOW_WORDS
+        for band in range(8):
+            for ant in range(cm.NUM_ANT):
+                window[64 * band + ant] = buffers[current][band][ant]
+        for g in range(16):
+            window[VALID_WORD + g] = sum(1 << k for k in range(16) if shown["valid"][g, k])
+        flags = sum(1 << ant for ant in range(64) if shown["flags"][ant])
+        window[FLAGGED_WORD] = flags & 0xFFFFFFFF
+        window[FLAGGED_WORD + 1] = flags >> 32
+        window[STATUS_WORD] = (shown["excluded"] | (current << BUFFER_BIT) | (int(solved) << SOLVED_BIT))
+        export = [buffers[export_buffer][e // 64][e % 64] for e in range(512)]
+        return window, export_buffer, export
+
+    expected.append(snapshot(0))
+    worst_phase = 0.0
+    worst_mag = 0.0
+    measured = 0
+    for index, entry in enumerate(stimulus["runs"]):
+        run = entry["run"]
+        if run["abort_group"] >= 0:
+            print(f"check_cal: run {index} abandoned, no solve expected")
+            continue
+        resp = responses(run, entry["words"])
+        mask = [ant in run["mask"] for ant in range(cm.NUM_ANT)]
+        out, flags, excluded, _ = cm.solve(resp, mask, run["ref"], run["sweeps"], buffers[current])
+        reference = cm.float_solve(resp, mask, run["ref"], run["sweeps"])
+        for band in range(run["subbands"]):
+            for ant in range(cm.NUM_ANT):
+                if flags[ant]:
+                    continue
+                got = to_complex(out[band][ant])
+                want = reference[band][ant]
+                worst_phase = max(worst_phase, abs(np.angle(got / want, deg=True)))
+                worst_mag = max(worst_mag, abs(20 * np.log10(abs(got) / abs(want))))
+                measured += 1
+        previous = current
+        current ^= 1
+        buffers[current] = out
+        solved = True
+        shown = {"valid": resp.valid.copy(), "flags": flags, "excluded": excluded}
+        export_buffer = previous if run["lock"] == "hold" else current
+        expected.append(snapshot(export_buffer))
+        print(f"check_cal: run {index}, {sum(flags)} flagged, {excluded} excluded pairs, "
+              f"buffer {current}")
+
+    errors = 0
+    for dump, (window, export_buffer, export) in enumerate(expected):
+        window_path = os.path.join(args.dir, f"window_{dump}.txt")
+        export_path = os.path.join(args.dir, f"export_{dump}.txt")
+        if not os.path.exists(window_path) or not os.path.exists(export_path):
+            print(f"check_cal: dump {dump} missing")
+            errors += 1
+            continue
+        got_window = read_words(window_path)
+        got_buffer, got_export = read_words(export_path, skip_header=True)
+        bad = [w for w in range(WINDOW_WORDS) if got_window[w] != window[w]]
+        for w in bad[:8]:
+            print(f"check_cal: dump {dump} window word {w}: got {got_window[w]:08x}, "
+                  f"expected {window[w]:08x}")
+        if got_buffer != export_buffer:
+            print(f"check_cal: dump {dump} export read buffer {got_buffer}, expected {export_buffer}")
+            errors += 1
+        bad_export = [e for e in range(512) if got_export[e] != export[e]]
+        for e in bad_export[:8]:
+            print(f"check_cal: dump {dump} export entry {e}: got {got_export[e]:08x}, "
+                  f"expected {export[e]:08x}")
+        errors += len(bad) + len(bad_export)
+        print(f"check_cal: dump {dump}: {WINDOW_WORDS - len(bad)} of {WINDOW_WORDS} window words and "
+              f"{512 - len(bad_export)} of 512 export reads match")
+    extra = os.path.join(args.dir, f"window_{len(expected)}.txt")
+    if os.path.exists(extra):
+        print("check_cal: more dumps than solves")
+        errors += 1
+
+    print(f"check_cal: worst error against float64 over {measured} corrections: "
+          f"{worst_phase:.4f} degrees, {worst_mag:.4f} dB")
+    if measured == 0:
+        print("check_cal: no correction measured")
+        errors += 1
+    if worst_phase > PHASE_LIMIT_DEG or worst_mag > MAG_LIMIT_DB:
+        print(f"check_cal: accuracy target missed ({PHASE_LIMIT_DEG} degrees, {MAG_LIMIT_DB} dB)")
+        errors += 1
+    if errors:
+        print(f"check_cal: FAIL, {errors} mismatches")
+        return 1
+    print("check_cal: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,138 @@
+#!/usr/bin/env python3
+"""Write calibration unit test stimulus: read-back responses of per-antenna transmit and
+receive chains over a symmetric coupling channel, with noise, masks and invalid pairs."""
+
+import argparse
+import json
+import os
+
+import numpy as np
+
+NUM_ANT = 64
+GROUPS = 16
+
+# Scenarios: each run lists groups, subbands, sweeps, reference, subband size, masked
+# antennas, pairs (group, slice) read back with the ok flag clear, the abort point and the lock
+CASES = {
+    "basic": {
+        "level": 2.0 ** 34, "snr_db": 40.0, "runs": [
+            {"groups": 16, "subbands": 2, "sweeps": 8, "ref": 9, "sb_prbs": 137, "mask": [5],
+             "bad": [[3, 7]], "abort_group": -1, "abort_kind": 0, "lock": "none"},
+            {"groups": 16, "subbands": 2, "sweeps": 8, "ref": 9, "sb_prbs": 137, "mask": [5],
+             "bad": [[12, k] for k in range(16)], "abort_group": -1, "abort_kind": 0,
+             "lock": "hold"},
+            {"groups": 16, "subbands": 2, "sweeps": 8, "ref": 9, "sb_prbs": 137, "mask": [5, 40],
+             "bad": [[3, 7], [9, 2]], "abort_group": -1, "abort_kind": 0, "lock": "release"},
+        ]},
+    "ref0_clear": {
+        "level": 2.0 ** 28, "snr_db": 30.0, "runs": [
+            {"groups": 16, "subbands": 8, "sweeps": 3, "ref": 0, "sb_prbs": 34, "mask": [17, 62],
+             "bad": [[0, 15]], "abort_group": 5, "abort_kind": 0, "lock": "none"},
+            {"groups": 16, "subbands": 8, "sweeps": 3, "ref": 0, "sb_prbs": 34, "mask": [17, 62],
+             "bad": [[0, 15]], "abort_group": 2, "abort_kind": 1, "lock": "none"},
+            {"groups": 16, "subbands": 8, "sweeps": 3, "ref": 0, "sb_prbs": 34, "mask": [17, 62],
+             "bad": [[0, 15], [6, 1]], "abort_group": -1, "abort_kind": 0, "lock": "none"},
+        ]},
+    "half_groups": {
+        "level": 2.0 ** 45, "snr_db": 35.0, "runs": [
+            {"groups": 8, "subbands": 1, "sweeps": 15, "ref": 22, "sb_prbs": 273, "mask": [],
+             "bad": [[4, 1]], "abort_group": -1, "abort_kind": 0, "lock": "none"},
+        ]},
+}
+
+
+def word_exponent(values):
+    shift = 0
+    while any(not (-(1 << 23) <= (v >> shift) < (1 << 23)) for v in values):
+        shift += 1
+    return shift
+
+
+def channel(rng, subbands, level, snr_db):
+    """Per-antenna chains within +-3 dB each (ratio within +-6 dB) and a symmetric coupling
+    whose pair magnitudes span 40 dB, one coupling per subband."""
+    tx = 10 ** (rng.uniform(-3, 3, NUM_ANT) / 20) * np.exp(2j * np.pi * rng.random(NUM_ANT))
+    rx = 10 ** (rng.uniform(-3, 3, NUM_ANT) / 20) * np.exp(2j * np.pi * rng.random(NUM_ANT))
+    bands = []
+    for _ in range(subbands):
+        mag = 10 ** (rng.uniform(-40, 0, (NUM_ANT, NUM_ANT)) / 20)
+        coupling = np.triu(mag * np.exp(2j * np.pi * rng.random((NUM_ANT, NUM_ANT))), 1)
+        coupling = coupling + coupling.T
+        resp = level * tx[:, None] * coupling * rx[None, :]
+        sigma = level * 10 ** (-snr_db / 20) * 0.1
+        resp = resp + sigma * (rng.standard_normal(resp.shape) + 1j * rng.standard_normal(resp.shape))
+        bands.append(resp)
+    return tx, rx, bands
+
+
+def run_words(rng, run, bands, level):
+    """Read-back words of every group the run reads back: (g, k, w, ok, exp, lanes)."""
+    bad = {tuple(pair) for pair in run["bad"]}
+    mask = set(run["mask"])
+    words = []
+    last_group = run["groups"] if run["abort_group"] < 0 else run["abort_group"] + 1
+    for g in range(last_group):
+        for k in range(GROUPS):
+            ok = 0 if (g, k) in bad else 1
+            for w in range(4 * run["subbands"]):
+                band, a = divmod(w, 4)
+                values = []
+                for lane in range(4):
+                    rx_ant = 4 * k + lane
+                    if g == k or not ok:
+                        # Own slice and failed buffers carry unrelated data
+                        v = complex(*(rng.standard_normal(2) * level * 4))
+                    elif rx_ant in mask:
+                        v = 0j
+                    else:
+                        v = bands[band][4 * g + a, rx_ant]
+                    values += [int(np.floor(v.real)), int(np.floor(v.imag))]
+                x = word_exponent(values)
+                lanes = [v >> x for v in values]
+                words.append((g, k, w, ok, x, lanes))
+    return words
+
+
+def pack_lanes(lanes):
+    data = 0
+    for lane in range(4):
+        data |= (lanes[2 * lane] & 0xFFFFFF) << (48 * lane)
+        data |= (lanes[2 * lane + 1] & 0xFFFFFF) << (48 * lane + 24)
+    return data
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", required=True, choices=sorted(CASES))
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    case = CASES[args.case]
+    rng = np.random.default_rng(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+    print(f"gen_cal: case {args.case}, seed {args.seed}, {len(case['runs'])} runs")
+    max_bands = max(run["subbands"] for run in case["runs"])
+    _, _, bands = channel(rng, max_bands, case["level"], case["snr_db"])
+    record = {"case": args.case, "seed": args.seed, "runs": []}
+    with open(os.path.join(args.out, "config.txt"), "w") as config:
+        config.write(f"{len(case['runs'])}\n")
+        for index, run in enumerate(case["runs"]):
+            words = run_words(rng, run, bands, case["level"])
+            mask = sum(1 << ant for ant in run["mask"])
+            lock = {"none": 0, "hold": 1, "release": 2}[run["lock"]]
+            config.write(f"{run['groups']} {run['subbands']} {run['sweeps']} {run['ref']} "
+                         f"{run['sb_prbs']} {mask >> 32:08x} {mask & 0xFFFFFFFF:08x} "
+                         f"{run['abort_group']} {run['abort_kind']} {lock}\n")
+            with open(os.path.join(args.out, f"words_{index}.txt"), "w") as out:
+                for g, k, w, ok, x, lanes in words:
+                    out.write(f"{g} {k} {w} {ok} {x} {pack_lanes(lanes):064x}\n")
+            record["runs"].append({"run": run, "words": [list(map(int, (g, k, w, ok, x))) +
+                                                         [list(map(int, lanes))]
+                                                         for g, k, w, ok, x, lanes in words]})
+            print(f"gen_cal: run {index}, {len(words)} words")
+    with open(os.path.join(args.out, "stimulus.json"), "w") as out:
+        json.dump(record, out)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,439 @@
+// Calibration unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_esm_cal;
+
+  `include "esm_params.vh"
+  `include "esm_tag.vh"
+  `include "esm_desc.vh"
+  `include "esm_regmap.vh"
+  `include "esm_option.vh"
+
+  localparam int SYMBOL_GAP = 400;
+  localparam int SYMBOL_RES = 8;
+  localparam int HOST_LIMIT = 32;
+  localparam int RUN_WATCHDOG = 400000;
+  localparam int RELEASE_DELAY = 60000;
+  localparam int CLEAR_CYCLES = 16;
+  localparam int WINDOW_WORDS = 1024;
+  localparam int ENTRIES = 512;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic reg_dp_clear = 1'b0;
+  logic [DESC_W-1:0] reg_desc0 = '0;
+  logic [DESC_W-1:0] reg_desc1 = '0;
+  logic reg_cal_enable = 1'b0;
+  logic [REG_CAL_GROUPS_W-1:0] reg_cal_groups = '0;
+  logic sch_re_valid = 1'b0;
+  logic [TAG_W-1:0] sch_re_tag = '0;
+  logic [RECTL_W-1:0] sch_re_ctl = '0;
+  wire cal_run_active;
+  wire [CAL_STEP_W-1:0] cal_run_step;
+  wire cal_run_buf;
+  wire cal_rb_req;
+  wire cal_rb_req_buf;
+  wire [RB_WORDS_W-1:0] cal_rb_req_words;
+  logic cal_rb_grant = 1'b0;
+  logic rb_rsp_valid = 1'b0;
+  logic [RB_KIND_W-1:0] rb_rsp_kind = RB_KIND_H;
+  logic [SLICE_W-1:0] rb_rsp_slice = '0;
+  logic [RB_WORDS_W-1:0] rb_rsp_word = '0;
+  logic [RB_DATA_W-1:0] rb_rsp_data = '0;
+  logic [EXP_W-1:0] rb_rsp_exp = '0;
+  logic rb_rsp_ok = 1'b0;
+  logic rb_rsp_last = 1'b0;
+  logic exp_cor_rd_en = 1'b0;
+  logic exp_cor_rd_buf = 1'b0;
+  logic [CAL_SB_W-1:0] exp_cor_rd_sb = '0;
+  logic [ANT_W-1:0] exp_cor_rd_ant = '0;
+  wire [COR_W-1:0] cal_cor_rd_data;
+  wire cal_cor_buf;
+  wire cal_cor_solved;
+  wire [DESC_SB_PRBS_W-1:0] cal_cor_sb_prbs;
+  logic exp_cor_lock = 1'b0;
+  logic exp_cor_lock_buf = 1'b0;
+  logic reg_cal_rd_en = 1'b0;
+  logic [9:0] reg_cal_rd_word = '0;
+  wire cal_rd_valid;
+  wire [31:0] cal_rd_data;
+  wire evt_cal_done;
+
+  esm_cal dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_dp_clear(reg_dp_clear),
+      .reg_desc0(reg_desc0),
+      .reg_desc1(reg_desc1),
+      .reg_cal_enable(reg_cal_enable),
+      .reg_cal_groups(reg_cal_groups),
+      .sch_re_valid(sch_re_valid),
+      .sch_re_tag(sch_re_tag),
+      .sch_re_ctl(sch_re_ctl),
+      .cal_run_active(cal_run_active),
+      .cal_run_step(cal_run_step),
+      .cal_run_buf(cal_run_buf),
+      .cal_rb_req(cal_rb_req),
+      .cal_rb_req_buf(cal_rb_req_buf),
+      .cal_rb_req_words(cal_rb_req_words),
+      .cal_rb_grant(cal_rb_grant),
+      .rb_rsp_valid(rb_rsp_valid),
+      .rb_rsp_kind(rb_rsp_kind),
+      .rb_rsp_slice(rb_rsp_slice),
+      .rb_rsp_word(rb_rsp_word),
+      .rb_rsp_data(rb_rsp_data),
+      .rb_rsp_exp(rb_rsp_exp),
+      .rb_rsp_ok(rb_rsp_ok),
+      .rb_rsp_last(rb_rsp_last),
+      .exp_cor_rd_en(exp_cor_rd_en),
+      .exp_cor_rd_buf(exp_cor_rd_buf),
+      .exp_cor_rd_sb(exp_cor_rd_sb),
+      .exp_cor_rd_ant(exp_cor_rd_ant),
+      .cal_cor_rd_data(cal_cor_rd_data),
+      .cal_cor_buf(cal_cor_buf),
+      .cal_cor_solved(cal_cor_solved),
+      .cal_cor_sb_prbs(cal_cor_sb_prbs),
+      .exp_cor_lock(exp_cor_lock),
+      .exp_cor_lock_buf(exp_cor_lock_buf),
+      .reg_cal_rd_en(reg_cal_rd_en),
+      .reg_cal_rd_word(reg_cal_rd_word),
+      .cal_rd_valid(cal_rd_valid),
+      .cal_rd_data(cal_rd_data),
+      .evt_cal_done(evt_cal_done)
+  );
+
+  always #1 clk = ~clk;
+
+  // Run configuration and read-back words from the generator
+  typedef struct {
+    int groups;
+    int subbands;
+    int sweeps;
+    int ref_ant;
+    int sb_prbs;
+    logic [63:0] mask;
+    int abort_group;
+    int abort_kind;
+    int lock_mode;
+  } run_t;
+
+  typedef struct {
+    int group;
+    int slice;
+    int word;
+    int ok;
+    int exponent;
+    logic [RB_DATA_W-1:0] data;
+  } word_t;
+
+  run_t runs[$];
+  word_t words[$];
+  string dir;
+  int cycle = 0;
+  int errors = 0;
+  int done_count = 0;
+  int dump_index = 0;
+  int requests = 0;
+  int current_run = 0;
+  int readbacks_done = 0;
+  int event_file;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (evt_cal_done) begin
+      done_count <= done_count + 1;
+      $fdisplay(event_file, "%0d done buf %0d", cycle, cal_cor_buf);
+    end
+  end
+
+  task automatic fail(input string text);
+    errors++;
+    $error("tb_esm_cal: %s", text);
+  endtask
+
+  task automatic read_config();
+    int handle;
+    int count;
+    int fields;
+    run_t run;
+    logic [31:0] mask_hi;
+    logic [31:0] mask_lo;
+    handle = $fopen({dir, "/config.txt"}, "r");
+    if (handle == 0) $fatal(1, "tb_esm_cal: cannot open %s/config.txt", dir);
+    fields = $fscanf(handle, "%d\n", count);
+    for (int index = 0; index < count; index++) begin
+      fields = $fscanf(handle, "%d %d %d %d %d %h %h %d %d %d\n", run.groups, run.subbands,
+                       run.sweeps, run.ref_ant, run.sb_prbs, mask_hi, mask_lo,
+                       run.abort_group, run.abort_kind, run.lock_mode);
+      if (fields != 10) $fatal(1, "tb_esm_cal: config line %0d has %0d fields", index, fields);
+      run.mask = {mask_hi, mask_lo};
+      runs.push_back(run);
+    end
+    $fclose(handle);
+  endtask
+
+  task automatic read_words(input int index);
+    int handle;
+    int fields;
+    word_t entry;
+    words.delete();
+    handle = $fopen($sformatf("%s/words_%0d.txt", dir, index), "r");
+    if (handle == 0) $fatal(1, "tb_esm_cal: cannot open words_%0d.txt", index);
+    while (!$feof(handle)) begin
+      fields = $fscanf(handle, "%d %d %d %d %d %h\n", entry.group, entry.slice, entry.word,
+                       entry.ok, entry.exponent, entry.data);
+      if (fields == 6) words.push_back(entry);
+      else if (fields > 0) $fatal(1, "tb_esm_cal: short line in words_%0d.txt", index);
+    end
+    $fclose(handle);
+  endtask
+
+  // Readback multiplexer: grant after a short wait, then the words in slice order with gaps
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (cal_rb_req && rst_n) begin
+        automatic int group = requests;
+        automatic run_t run = runs[current_run];
+        if (cal_rb_req_buf !== group[0]) fail($sformatf("request %0d buffer %0d", group, cal_rb_req_buf));
+        if (cal_rb_req_words !== 4 * run.subbands) fail($sformatf("request %0d words %0d", group, cal_rb_req_words));
+        repeat ($urandom_range(0, 6)) @(posedge clk);
+        cal_rb_grant <= 1'b1;
+        @(posedge clk);
+        cal_rb_grant <= 1'b0;
+        requests++;
+        repeat ($urandom_range(2, 6)) @(posedge clk);
+        foreach (words[index]) begin
+          if (words[index].group != group) continue;
+          rb_rsp_valid <= 1'b1;
+          rb_rsp_kind <= RB_KIND_CAL;
+          rb_rsp_slice <= words[index].slice[SLICE_W-1:0];
+          rb_rsp_word <= words[index].word[RB_WORDS_W-1:0];
+          rb_rsp_data <= words[index].data;
+          rb_rsp_exp <= words[index].exponent[EXP_W-1:0];
+          rb_rsp_ok <= words[index].ok[0];
+          rb_rsp_last <= (words[index].slice == NUM_SLICES - 1) &&
+              (words[index].word == 4 * run.subbands - 1);
+          @(posedge clk);
+          rb_rsp_valid <= 1'b0;
+          rb_rsp_last <= 1'b0;
+          // Another client's word in a gap
+          if ($urandom_range(0, 7) == 0) begin
+            rb_rsp_valid <= 1'b1;
+            rb_rsp_kind <= RB_KIND_H;
+            rb_rsp_data <= {RB_DATA_W{1'b1}};
+            @(posedge clk);
+            rb_rsp_valid <= 1'b0;
+          end
+          repeat ($urandom_range(0, 2)) @(posedge clk);
+        end
+        readbacks_done++;
+      end
+    end
+  end
+
+  // One calibration symbol of a few REs, the last one marked
+  task automatic cal_symbol(input int number);
+    for (int re = 0; re < SYMBOL_RES; re++) begin
+      sch_re_valid <= 1'b1;
+      sch_re_tag <= '0;
+      sch_re_tag[TAG_KIND_LSB+:KIND_W] <= KIND_CAL;
+      sch_re_tag[TAG_SYM_LSB+:SYM_W] <= number[SYM_W-1:0];
+      sch_re_ctl <= '0;
+      sch_re_ctl[RECTL_RE_LSB+:RE_W] <= re[RE_W-1:0];
+      sch_re_ctl[RECTL_SYM_LAST_BIT] <= (re == SYMBOL_RES - 1);
+      @(posedge clk);
+      sch_re_valid <= 1'b0;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic set_descriptor(input run_t run);
+    reg_desc0 <= '0;
+    reg_desc0[DESC_ANT_MASK_LSB+:NUM_ANT] <= run.mask;
+    reg_desc0[DESC_CAL_REF_LSB+:ANT_W] <= run.ref_ant[ANT_W-1:0];
+    reg_desc0[DESC_CAL_SWEEPS_LSB+:DESC_SWEEPS_W] <= run.sweeps[DESC_SWEEPS_W-1:0];
+    reg_desc0[DESC_CAL_SUBBAND_LSB+:DESC_SUBBAND_W] <= run.subbands[DESC_SUBBAND_W-1:0];
+    reg_desc0[DESC_CAL_SB_PRBS_LSB+:DESC_SB_PRBS_W] <= run.sb_prbs[DESC_SB_PRBS_W-1:0];
+    // The other bank differs, so a wrong bank select shows
+    reg_desc1 <= '1;
+  endtask
+
+  // Host read of one window word, answered within 32 cycles by one pulse
+  task automatic host_read(input int word, output logic [31:0] data);
+    int wait_cycles = 0;
+    reg_cal_rd_en <= 1'b1;
+    reg_cal_rd_word <= word[9:0];
+    @(posedge clk);
+    reg_cal_rd_en <= 1'b0;
+    while (!cal_rd_valid) begin
+      @(posedge clk);
+      wait_cycles++;
+      if (wait_cycles > HOST_LIMIT) begin
+        fail($sformatf("host read of word %0d not answered", word));
+        data = 'x;
+        return;
+      end
+    end
+    data = cal_rd_data;
+    @(posedge clk);
+    if (cal_rd_valid) fail($sformatf("host read of word %0d answered twice", word));
+  endtask
+
+  task automatic dump_window();
+    int handle;
+    logic [31:0] data;
+    handle = $fopen($sformatf("%s/window_%0d.txt", dir, dump_index), "w");
+    for (int word = 0; word < WINDOW_WORDS; word++) begin
+      host_read(word, data);
+      $fdisplay(handle, "%08x", data);
+    end
+    $fclose(handle);
+  endtask
+
+  // Export-style reads of a whole buffer, one per cycle, data two cycles later
+  task automatic dump_export(input int buffer, input bit keep_lock);
+    int handle;
+    logic [COR_W-1:0] seen[ENTRIES];
+    exp_cor_lock <= 1'b1;
+    exp_cor_lock_buf <= buffer[0];
+    repeat (2) @(posedge clk);
+    fork
+      begin
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          exp_cor_rd_en <= 1'b1;
+          exp_cor_rd_buf <= buffer[0];
+          exp_cor_rd_sb <= entry[8:6];
+          exp_cor_rd_ant <= entry[5:0];
+          @(posedge clk);
+        end
+        exp_cor_rd_en <= 1'b0;
+      end
+      begin
+        repeat (COR_RD_LAT + 1) @(posedge clk);
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          seen[entry] = cal_cor_rd_data;
+          @(posedge clk);
+        end
+      end
+    join
+    handle = $fopen($sformatf("%s/export_%0d.txt", dir, dump_index), "w");
+    $fdisplay(handle, "buf %0d", buffer);
+    for (int entry = 0; entry < ENTRIES; entry++) $fdisplay(handle, "%08x", seen[entry]);
+    $fclose(handle);
+    if (!keep_lock) exp_cor_lock <= 1'b0;
+  endtask
+
+  task automatic dump_all(input int export_buffer, input bit keep_lock);
+    $display("tb_esm_cal: cycle %0d, dump %0d, current buffer %0d, export buffer %0d", cycle,
+             dump_index, cal_cor_buf, export_buffer);
+    dump_window();
+    dump_export(export_buffer, keep_lock);
+    dump_index++;
+  endtask
+
+  // Play one run, return whether a solve is expected
+  task automatic play_run(input int index);
+    automatic run_t run = runs[index];
+    int last_symbol;
+    int start_cycle;
+    int done_before;
+    read_words(index);
+    current_run = index;
+    requests = 0;
+    readbacks_done = 0;
+    set_descriptor(run);
+    reg_cal_groups <= run.groups[REG_CAL_GROUPS_W-1:0];
+    reg_cal_enable <= 1'b1;
+    start_cycle = cycle;
+    while (!(cal_run_active && cal_run_step == 0)) begin
+      @(posedge clk);
+      if (cycle - start_cycle > RUN_WATCHDOG) begin
+        fail($sformatf("run %0d never armed", index));
+        return;
+      end
+    end
+    $display("tb_esm_cal: cycle %0d, run %0d armed, %0d groups, %0d subbands, %0d sweeps, reference %0d",
+             cycle, index, run.groups, run.subbands, run.sweeps, run.ref_ant);
+    done_before = done_count;
+    last_symbol = (run.abort_group >= 0) ? 4 * run.abort_group + 3 : 4 * run.groups - 1;
+    for (int number = 0; number <= last_symbol; number++) begin
+      if (!cal_run_active || cal_run_step != number % 4 || cal_run_buf != (number / 4) % 2) begin
+        fail($sformatf("run %0d symbol %0d: active %0d step %0d buffer %0d", index, number,
+                       cal_run_active, cal_run_step, cal_run_buf));
+      end
+      cal_symbol(number % SYM_PER_SLOT);
+      repeat (SYMBOL_GAP) @(posedge clk);
+    end
+    while (readbacks_done < last_symbol / 4 + 1) begin
+      @(posedge clk);
+      if (cycle - start_cycle > RUN_WATCHDOG) begin
+        fail($sformatf("run %0d readback %0d never finished", index, readbacks_done));
+        return;
+      end
+    end
+    if (run.abort_group >= 0) begin
+      $display("tb_esm_cal: cycle %0d, run %0d abandoned after group %0d by %s", cycle, index,
+               run.abort_group, run.abort_kind == 0 ? "a datapath reset" : "clearing ENABLE");
+      if (run.abort_kind == 0) begin
+        reg_dp_clear <= 1'b1;
+        repeat (CLEAR_CYCLES) @(posedge clk);
+        reg_dp_clear <= 1'b0;
+      end else begin
+        reg_cal_enable <= 1'b0;
+        repeat (CLEAR_CYCLES) @(posedge clk);
+      end
+      repeat (200) @(posedge clk);
+      if (done_count != done_before) fail($sformatf("run %0d finished a solve after it was abandoned", index));
+      return;
+    end
+    if (run.lock_mode == 2) begin
+      // The solve targets the locked buffer and must wait for its release
+      repeat (RELEASE_DELAY) @(posedge clk);
+      if (done_count != done_before) fail($sformatf("run %0d switched while its target was locked", index));
+      $display("tb_esm_cal: cycle %0d, lock released", cycle);
+      exp_cor_lock <= 1'b0;
+    end
+    while (done_count == done_before) begin
+      @(posedge clk);
+      if (cycle - start_cycle > RUN_WATCHDOG) begin
+        fail($sformatf("run %0d: no solve within %0d cycles", index, RUN_WATCHDOG));
+        return;
+      end
+    end
+    $display("tb_esm_cal: cycle %0d, run %0d solved in %0d cycles after its last symbol", cycle,
+             index, cycle - start_cycle);
+    repeat (4) @(posedge clk);
+    if (cal_cor_sb_prbs != run.sb_prbs) fail($sformatf("subband size %0d", cal_cor_sb_prbs));
+    if (!cal_cor_solved) fail("solved flag clear after a solve");
+    if (run.lock_mode == 1) dump_all(!cal_cor_buf, 1'b1);
+    else dump_all(cal_cor_buf, 1'b0);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("STIM=%s", dir)) $fatal(1, "tb_esm_cal: +STIM is required");
+    read_config();
+    event_file = $fopen({dir, "/events.txt"}, "w");
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    dump_all(0, 1'b0);
+    for (int index = 0; index < runs.size(); index++) begin
+      // Hold the buffer of the last solve through the next run and the one after
+      if (runs[index].lock_mode == 1) begin
+        exp_cor_lock <= 1'b1;
+        exp_cor_lock_buf <= cal_cor_buf;
+        $display("tb_esm_cal: cycle %0d, buffer %0d locked", cycle, cal_cor_buf);
+      end
+      play_run(index);
+      if (errors > 20) break;
+    end
+    $fdisplay(event_file, "dumps %0d", dump_index);
+    $fclose(event_file);
+    if (errors == 0) $display("tb_esm_cal: PASS handshakes and timing, %0d dumps, %0d solves", dump_index, done_count);
+    else $display("tb_esm_cal: FAIL, %0d errors", errors);
+    $finish;
+  end
+
+endmodule
