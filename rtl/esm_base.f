@@ -49,4 +49,11 @@ rtl/slice/esm_chest_smooth.v
 rtl/slice/esm_chest.v
 rtl/slice/esm_mf.v
 rtl/slice/esm_slice.v
+rtl/core/esm_export_fifo.v
+rtl/core/esm_rbmux.v
+rtl/core/esm_export_occ.v
+rtl/core/esm_export_req.v
+rtl/core/esm_export_cor.v
+rtl/core/esm_export_axi.v
+rtl/core/esm_export.v
 rtl/top/esm_top.v
