@@ -109,7 +109,7 @@ module esm_export_chk (
       beat = 0;
       aw_waiting = 1'b0;
     end else begin
-      if (m_axi_awvalid && !aw_waiting) burst_lengths.push_back(m_axi_awlen);
+      if (m_axi_awvalid && !aw_waiting) burst_lengths.push_back(int'(m_axi_awlen));
       aw_waiting = m_axi_awvalid && !m_axi_awready;
       if (m_axi_wvalid && m_axi_wready) begin
         a_w_after_aw :

@@ -97,7 +97,7 @@ module esm_rbmux_chk (
       if (exp_rb_grant) h_flight++;
       for (int slice = 0; slice < SLICES; slice++) begin
         if (rb_pop_all[slice]) owed[slice]--;
-        if (rb_req_valid) owed[slice] += rb_req_words;
+        if (rb_req_valid) owed[slice] += int'(rb_req_words);
         a_fifo_depth :
         assert (owed[slice] <= FIFO_DEPTH)
         else $error("esm_rbmux_chk: slice %0d owes %0d words", slice, owed[slice]);

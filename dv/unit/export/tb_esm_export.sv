@@ -528,7 +528,7 @@ module tb_esm_export;
     if (symbol_index >= symbol_count || cycle < sym_start[symbol_index]) return;
     offset = cycle - sym_start[symbol_index];
     if (offset % 2 != 0) return;
-    re = offset / 2;
+    re = int'(offset / 2);
     prb = re / SC_PER_PRB;
     subcarrier = re % SC_PER_PRB;
     sch_re_valid = 1'b1;
@@ -544,8 +544,8 @@ module tb_esm_export;
     sch_re_ctl[RECTL_SYM_LAST_BIT] = (re == SC_PER_PRB * sym_prbs[symbol_index] - 1);
 
     // Schedule the H RAM write of a last-pilot PRB
-    if (sym_kind[symbol_index] == KIND_PILOT_LAST && subcarrier == 0) begin
-      hw_due.push_back(cycle + H_WRITE_DELAY);
+    if (sym_kind[symbol_index] == int'(KIND_PILOT_LAST) && subcarrier == 0) begin
+      hw_due.push_back(cycle + longint'(H_WRITE_DELAY));
       hw_bank.push_back(sym_hbank[symbol_index]);
       hw_prb.push_back(prb);
       hw_uid.push_back(sym_uid[symbol_index]);
@@ -576,16 +576,16 @@ module tb_esm_export;
       end
       if (s_req_valid) begin
         for (int word_index = 0; word_index < s_req_words; word_index++) begin
-          pend_kind[slice_index].push_back(s_req_kind);
-          pend_bank[slice_index].push_back(s_req_bank);
-          pend_prb[slice_index].push_back(s_req_prb);
+          pend_kind[slice_index].push_back(int'(s_req_kind));
+          pend_bank[slice_index].push_back(int'(s_req_bank));
+          pend_prb[slice_index].push_back(int'(s_req_prb));
           pend_word[slice_index].push_back(word_index);
         end
         if (pend_kind[slice_index].size() + fifo_data[slice_index].size() > RB_FIFO_DEPTH)
           fail($sformatf("slice %0d asked for more than %0d words", slice_index, RB_FIFO_DEPTH));
       end
       if (pend_kind[slice_index].size() != 0 && $urandom_range(99) >= cfg_gap_pct) begin
-        if (pend_kind[slice_index][0] == RB_KIND_H) begin
+        if (pend_kind[slice_index][0] == int'(RB_KIND_H)) begin
           uid = hram_uid[pend_bank[slice_index][0]][pend_prb[slice_index][0]];
           for (lane = 0; lane < RB_DATA_W / 32; lane++)
             word[lane*32+:32] = hash_key(uid, pend_prb[slice_index][0], slice_index,
@@ -638,19 +638,19 @@ module tb_esm_export;
     cor_pipe_buf[1] = cor_pipe_buf[0];
     cor_pipe_sb[1] = cor_pipe_sb[0];
     cor_pipe_ant[1] = cor_pipe_ant[0];
-    cal_cor_rd_data = cor_pipe_en[1] ? correction(cor_pipe_buf[1], cal_gen[cor_pipe_buf[1]],
+    cal_cor_rd_data = cor_pipe_en[1] ? correction(int'(cor_pipe_buf[1]), cal_gen[cor_pipe_buf[1]],
                                                   cor_pipe_sb[1], cor_pipe_ant[1]) : 'x;
     cor_pipe_en[0] = s_cor_en;
     cor_pipe_buf[0] = s_cor_buf;
-    cor_pipe_sb[0] = s_cor_sb;
-    cor_pipe_ant[0] = s_cor_ant;
+    cor_pipe_sb[0] = int'(s_cor_sb);
+    cor_pipe_ant[0] = int'(s_cor_ant);
     if (s_cor_en && exp_cor_lock && s_cor_buf != exp_cor_lock_buf)
       fail("correction read outside the locked buffer");
 
     // Raise and hold calibration readback requests
     if (cal_rb_req && s_cal_grant) begin
-      cal_expect_buf.push_back(cal_rb_req_buf);
-      cal_expect_words.push_back(cal_rb_req_words);
+      cal_expect_buf.push_back(int'(cal_rb_req_buf));
+      cal_expect_words.push_back(int'(cal_rb_req_words));
       cal_rb_req = 1'b0;
     end else if (!cal_rb_req && calreq_index < calreq_count && calreq_at[calreq_index] <= cycle
                  && !reg_flush_req) begin
@@ -666,8 +666,8 @@ module tb_esm_export;
     longint unsigned address;
     int unsigned beats;
     if (s_aw_fire) begin
-      aw_queue_addr.push_back(s_aw_addr);
-      aw_queue_len.push_back(s_aw_len);
+      aw_queue_addr.push_back(longint'(s_aw_addr));
+      aw_queue_len.push_back(int'(s_aw_len));
     end
     if (s_w_fire) begin
       wq_data.push_back(s_w_data);
@@ -693,7 +693,7 @@ module tb_esm_export;
       end
       void'(aw_queue_addr.pop_front());
       void'(aw_queue_len.pop_front());
-      b_due.push_back(cycle + $urandom_range(cfg_b_max));
+      b_due.push_back(cycle + longint'($urandom_range(cfg_b_max)));
       if ($urandom_range(99) < cfg_err_pct) begin
         b_resp.push_back(RESP_SLVERR);
         injected_errors++;
@@ -803,7 +803,7 @@ module tb_esm_export;
     while (cycle < end_cycle || !idle()) begin
       @(negedge clk);
       if (cycle % 20000 == 0) $display("tb_esm_export: cycle %0d", cycle);
-      if (cycle > end_cycle + WATCHDOG_CYCLES) begin
+      if (cycle > end_cycle + longint'(WATCHDOG_CYCLES)) begin
         fail("watchdog: the export did not become idle");
         break;
       end
