@@ -149,6 +149,8 @@ def main():
     parser.add_argument("--dir", required=True)
     parser.add_argument("--expect-drops", type=int, default=None)
     parser.add_argument("--expect-flush-zero", action="store_true")
+    parser.add_argument("--expect-overtaken", action="store_true")
+    parser.add_argument("--expect-cal-words", action="store_true")
     args = parser.parse_args()
 
     config, symbols, enables, flushes = read_case(os.path.join(args.dir, "case.txt"))
@@ -282,6 +284,10 @@ def main():
     check.expect(log["Z"][1] == 0, f"{log['Z'][1]} beats with WSTRB zero outside a datapath reset")
     if args.expect_drops is not None:
         check.expect(drops == args.expect_drops, f"{drops} occasions dropped, expected {args.expect_drops}")
+    if args.expect_overtaken:
+        check.expect(absent_count > 0, "no PRB was overtaken")
+    if args.expect_cal_words:
+        check.expect(log["K"][0] > 0, "no calibration word was read back")
     if args.expect_flush_zero:
         check.expect(any(item["open"] for item in log["flushes"]), "the datapath reset met no open burst")
         check.expect(log["Z"][0] > 0, "no beat was finished with WSTRB zero")
