@@ -227,7 +227,7 @@ module esm_top (
   output wire [3:0] m_axi_awcache;
   output wire [2:0] m_axi_awprot;
   output wire m_axi_awvalid;
-  // The export unit is not built yet, so nothing reads its handshakes
+  // A build without the export unit reads none of its handshakes
   /* verilator lint_off UNUSEDSIGNAL */
   input wire m_axi_awready;
   output wire [AXI_DATA_W-1:0] m_axi_wdata;
@@ -256,7 +256,7 @@ module esm_top (
   wire reg_flush_req;
   wire reg_dp_clear;
 
-  // Option controls, read by the calibration and export units once they are built
+  // Option controls, which a build without the options leaves unread
   /* verilator lint_off UNUSEDSIGNAL */
   wire reg_cal_enable;
   wire [REG_CAL_GROUPS_W-1:0] reg_cal_groups;
@@ -345,6 +345,60 @@ module esm_top (
   wire evt_live_drop;
   wire evt_no_factor;
   wire evt_out_sat;
+
+  // Readback bus, calibration and export, partly unread in a build without them
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rb_req_valid;
+  wire [RB_KIND_W-1:0] rb_req_kind;
+  wire rb_req_bank;
+  wire [PRB_W-1:0] rb_req_prb;
+  wire [RB_WORDS_W-1:0] rb_req_words;
+  wire [NUM_SLICES-1:0] rb_valid_all;
+  wire [NUM_SLICES*RB_DATA_W-1:0] rb_data_all;
+  wire [NUM_SLICES*EXP_W-1:0] rb_exp_all;
+  wire [NUM_SLICES-1:0] rb_ok_all;
+  wire [NUM_SLICES-1:0] rb_pop_all;
+  wire rb_rsp_valid;
+  wire [RB_KIND_W-1:0] rb_rsp_kind;
+  wire [SLICE_W-1:0] rb_rsp_slice;
+  wire [RB_WORDS_W-1:0] rb_rsp_word;
+  wire [RB_DATA_W-1:0] rb_rsp_data;
+  wire [EXP_W-1:0] rb_rsp_exp;
+  wire rb_rsp_ok;
+  wire rb_rsp_last;
+
+  wire cal_run_active;
+  wire [CAL_STEP_W-1:0] cal_run_step;
+  wire cal_run_buf;
+  wire cal_rb_req;
+  wire cal_rb_req_buf;
+  wire [RB_WORDS_W-1:0] cal_rb_req_words;
+  wire cal_rb_grant;
+  wire [COR_W-1:0] cal_cor_rd_data;
+  wire cal_cor_buf;
+  wire cal_cor_solved;
+  wire [DESC_SB_PRBS_W-1:0] cal_cor_sb_prbs;
+  wire cal_rd_valid;
+  wire [31:0] cal_rd_data;
+  wire evt_cal_done;
+
+  wire exp_rb_req;
+  wire exp_rb_req_bank;
+  wire [PRB_W-1:0] exp_rb_req_prb;
+  wire exp_rb_grant;
+  wire exp_cor_rd_en;
+  wire exp_cor_rd_buf;
+  wire [CAL_SB_W-1:0] exp_cor_rd_sb;
+  wire [ANT_W-1:0] exp_cor_rd_ant;
+  wire exp_cor_lock;
+  wire exp_cor_lock_buf;
+  wire [PRB_W-1:0] exp_pos_prb;
+  wire [REG_EXPORT_REGIONS_W-1:0] exp_pos_region;
+  wire exp_busy;
+  wire exp_quiet;
+  wire evt_export_abort;
+  wire evt_export_err;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Gather the antenna ports
   assign ant_tdata[0*CPLX_W+:CPLX_W] = s_ant0_tdata;
@@ -454,29 +508,29 @@ module esm_top (
       .evt_backlog_discard(evt_backlog_discard),
       .evt_out_sat        (evt_out_sat),
       .evt_sinr_drop      (1'b0),
-      .evt_export_abort   (1'b0),
-      .evt_export_err     (1'b0),
-      .evt_cal_done       (1'b0),
+      .evt_export_abort   (evt_export_abort),
+      .evt_export_err     (evt_export_err),
+      .evt_cal_done       (evt_cal_done),
       .reg_intake_stop    (reg_intake_stop),
       .reg_flush_req      (reg_flush_req),
       .det_quiet          (det_quiet),
       .sinr_quiet         (1'b1),
-      .exp_quiet          (1'b1),
+      .exp_quiet          (exp_quiet),
       .reg_dp_clear       (reg_dp_clear),
       .reg_cal_enable     (reg_cal_enable),
       .reg_cal_groups     (reg_cal_groups),
       .reg_cal_rd_en      (reg_cal_rd_en),
       .reg_cal_rd_word    (reg_cal_rd_word),
-      .cal_rd_valid       (reg_cal_rd_en),
-      .cal_rd_data        (32'd0),
+      .cal_rd_valid       (cal_rd_valid),
+      .cal_rd_data        (cal_rd_data),
       .reg_exp_enable     (reg_exp_enable),
       .reg_exp_base       (reg_exp_base),
       .reg_exp_regions    (reg_exp_regions),
       .reg_exp_size       (reg_exp_size),
       .reg_exp_exp_base   (reg_exp_exp_base),
-      .exp_pos_prb        ({PRB_W{1'b0}}),
-      .exp_pos_region     ({REG_EXPORT_REGIONS_W{1'b0}}),
-      .exp_busy           (1'b0),
+      .exp_pos_prb        (exp_pos_prb),
+      .exp_pos_region     (exp_pos_region),
+      .exp_busy           (exp_busy),
       .irq                (irq)
   );
 
@@ -531,14 +585,6 @@ module esm_top (
   genvar slice;
   generate
     for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin : g_slice
-      /* verilator lint_off UNUSEDSIGNAL */
-      // The readback multiplexer is not connected yet
-      wire slice_rb_valid;
-      wire [RB_DATA_W-1:0] slice_rb_data;
-      wire [EXP_W-1:0] slice_rb_exp;
-      wire slice_rb_ok;
-      /* verilator lint_on UNUSEDSIGNAL */
-
       esm_slice #(
           .SLICE_INDEX(slice)
       ) u_slice (
@@ -568,19 +614,19 @@ module esm_top (
           .evt_misalign     (evt_misalign[slice]),
           .evt_sat          (evt_sat[slice*ANT_PER_SLICE+:ANT_PER_SLICE]),
           .evt_reset_discard(evt_reset_discard[slice]),
-          .cal_run_active   (1'b0),
-          .cal_run_step     ({CAL_STEP_W{1'b0}}),
-          .cal_run_buf      (1'b0),
-          .rb_req_valid     (1'b0),
-          .rb_req_kind      (RB_KIND_H),
-          .rb_req_bank      (1'b0),
-          .rb_req_prb       ({PRB_W{1'b0}}),
-          .rb_req_words     ({RB_WORDS_W{1'b0}}),
-          .rb_valid         (slice_rb_valid),
-          .rb_data          (slice_rb_data),
-          .rb_exp           (slice_rb_exp),
-          .rb_ok            (slice_rb_ok),
-          .rb_pop           (1'b0)
+          .cal_run_active   (cal_run_active),
+          .cal_run_step     (cal_run_step),
+          .cal_run_buf      (cal_run_buf),
+          .rb_req_valid     (rb_req_valid),
+          .rb_req_kind      (rb_req_kind),
+          .rb_req_bank      (rb_req_bank),
+          .rb_req_prb       (rb_req_prb),
+          .rb_req_words     (rb_req_words),
+          .rb_valid         (rb_valid_all[slice]),
+          .rb_data          (rb_data_all[slice*RB_DATA_W+:RB_DATA_W]),
+          .rb_exp           (rb_exp_all[slice*EXP_W+:EXP_W]),
+          .rb_ok            (rb_ok_all[slice]),
+          .rb_pop           (rb_pop_all[slice])
       );
     end
   endgenerate
@@ -683,18 +729,212 @@ module esm_top (
   assign m_sinr_tlast  = 1'b0;
   assign m_sinr_tvalid = 1'b0;
 
-  // Idle export master until the export unit is built
-  assign m_axi_awaddr  = {AXI_ADDR_W{1'b0}};
-  assign m_axi_awlen   = 8'd0;
-  assign m_axi_awsize  = 3'd0;
-  assign m_axi_awburst = 2'd0;
-  assign m_axi_awcache = 4'd0;
-  assign m_axi_awprot  = 3'd0;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata   = {AXI_DATA_W{1'b0}};
-  assign m_axi_wstrb   = {AXI_STRB_W{1'b0}};
-  assign m_axi_wlast   = 1'b0;
-  assign m_axi_wvalid  = 1'b0;
-  assign m_axi_bready  = 1'b0;
+  // Calibration unit
+  generate
+    if (OPT_CAL != 0) begin : g_cal
+      esm_cal u_cal (
+          .clk             (clk),
+          .rst_n           (rst_sync_n),
+          .reg_dp_clear    (reg_dp_clear),
+          .reg_desc0       (reg_desc0),
+          .reg_desc1       (reg_desc1),
+          .reg_cal_enable  (reg_cal_enable),
+          .reg_cal_groups  (reg_cal_groups),
+          .sch_re_valid    (sch_re_valid),
+          .sch_re_tag      (sch_re_tag),
+          .sch_re_ctl      (sch_re_ctl),
+          .cal_run_active  (cal_run_active),
+          .cal_run_step    (cal_run_step),
+          .cal_run_buf     (cal_run_buf),
+          .cal_rb_req      (cal_rb_req),
+          .cal_rb_req_buf  (cal_rb_req_buf),
+          .cal_rb_req_words(cal_rb_req_words),
+          .cal_rb_grant    (cal_rb_grant),
+          .rb_rsp_valid    (rb_rsp_valid),
+          .rb_rsp_kind     (rb_rsp_kind),
+          .rb_rsp_slice    (rb_rsp_slice),
+          .rb_rsp_word     (rb_rsp_word),
+          .rb_rsp_data     (rb_rsp_data),
+          .rb_rsp_exp      (rb_rsp_exp),
+          .rb_rsp_ok       (rb_rsp_ok),
+          .rb_rsp_last     (rb_rsp_last),
+          .exp_cor_rd_en   (exp_cor_rd_en),
+          .exp_cor_rd_buf  (exp_cor_rd_buf),
+          .exp_cor_rd_sb   (exp_cor_rd_sb),
+          .exp_cor_rd_ant  (exp_cor_rd_ant),
+          .cal_cor_rd_data (cal_cor_rd_data),
+          .cal_cor_buf     (cal_cor_buf),
+          .cal_cor_solved  (cal_cor_solved),
+          .cal_cor_sb_prbs (cal_cor_sb_prbs),
+          .exp_cor_lock    (exp_cor_lock),
+          .exp_cor_lock_buf(exp_cor_lock_buf),
+          .reg_cal_rd_en   (reg_cal_rd_en),
+          .reg_cal_rd_word (reg_cal_rd_word),
+          .cal_rd_valid    (cal_rd_valid),
+          .cal_rd_data     (cal_rd_data),
+          .evt_cal_done    (evt_cal_done)
+      );
+    end else begin : g_no_cal
+      assign cal_run_active = 1'b0;
+      assign cal_run_step = {CAL_STEP_W{1'b0}};
+      assign cal_run_buf = 1'b0;
+      assign cal_rb_req = 1'b0;
+      assign cal_rb_req_buf = 1'b0;
+      assign cal_rb_req_words = {RB_WORDS_W{1'b0}};
+      assign cal_cor_rd_data = COR_UNITY;
+      assign cal_cor_buf = 1'b0;
+      assign cal_cor_solved = 1'b0;
+      assign cal_cor_sb_prbs = {DESC_SB_PRBS_W{1'b0}};
+      assign cal_rd_valid = 1'b0;
+      assign cal_rd_data = 32'd0;
+      assign evt_cal_done = 1'b0;
+    end
+  endgenerate
+
+  // Readback multiplexer
+  generate
+    if ((OPT_CAL != 0) || (OPT_EXPORT != 0)) begin : g_rbmux
+      esm_rbmux u_rbmux (
+          .clk             (clk),
+          .rst_n           (rst_sync_n),
+          .reg_dp_clear    (reg_dp_clear),
+          .cal_rb_req      (cal_rb_req),
+          .cal_rb_req_buf  (cal_rb_req_buf),
+          .cal_rb_req_words(cal_rb_req_words),
+          .cal_rb_grant    (cal_rb_grant),
+          .exp_rb_req      (exp_rb_req),
+          .exp_rb_req_bank (exp_rb_req_bank),
+          .exp_rb_req_prb  (exp_rb_req_prb),
+          .exp_rb_grant    (exp_rb_grant),
+          .rb_req_valid    (rb_req_valid),
+          .rb_req_kind     (rb_req_kind),
+          .rb_req_bank     (rb_req_bank),
+          .rb_req_prb      (rb_req_prb),
+          .rb_req_words    (rb_req_words),
+          .rb_valid_all    (rb_valid_all),
+          .rb_data_all     (rb_data_all),
+          .rb_exp_all      (rb_exp_all),
+          .rb_ok_all       (rb_ok_all),
+          .rb_pop_all      (rb_pop_all),
+          .rb_rsp_valid    (rb_rsp_valid),
+          .rb_rsp_kind     (rb_rsp_kind),
+          .rb_rsp_slice    (rb_rsp_slice),
+          .rb_rsp_word     (rb_rsp_word),
+          .rb_rsp_data     (rb_rsp_data),
+          .rb_rsp_exp      (rb_rsp_exp),
+          .rb_rsp_ok       (rb_rsp_ok),
+          .rb_rsp_last     (rb_rsp_last)
+      );
+    end else begin : g_no_rbmux
+      assign cal_rb_grant = 1'b0;
+      assign exp_rb_grant = 1'b0;
+      assign rb_req_valid = 1'b0;
+      assign rb_req_kind = RB_KIND_H;
+      assign rb_req_bank = 1'b0;
+      assign rb_req_prb = {PRB_W{1'b0}};
+      assign rb_req_words = {RB_WORDS_W{1'b0}};
+      assign rb_pop_all = {NUM_SLICES{1'b0}};
+      assign rb_rsp_valid = 1'b0;
+      assign rb_rsp_kind = RB_KIND_H;
+      assign rb_rsp_slice = {SLICE_W{1'b0}};
+      assign rb_rsp_word = {RB_WORDS_W{1'b0}};
+      assign rb_rsp_data = {RB_DATA_W{1'b0}};
+      assign rb_rsp_exp = {EXP_W{1'b0}};
+      assign rb_rsp_ok = 1'b0;
+      assign rb_rsp_last = 1'b0;
+    end
+  endgenerate
+
+  // Export unit
+  generate
+    if (OPT_EXPORT != 0) begin : g_export
+      esm_export u_export (
+          .clk             (clk),
+          .rst_n           (rst_sync_n),
+          .reg_dp_clear    (reg_dp_clear),
+          .reg_flush_req   (reg_flush_req),
+          .reg_exp_enable  (reg_exp_enable),
+          .reg_exp_base    (reg_exp_base),
+          .reg_exp_regions (reg_exp_regions),
+          .reg_exp_size    (reg_exp_size),
+          .reg_exp_exp_base(reg_exp_exp_base),
+          .sch_re_valid    (sch_re_valid),
+          .sch_re_tag      (sch_re_tag),
+          .sch_re_ctl      (sch_re_ctl),
+          .exp_rb_req      (exp_rb_req),
+          .exp_rb_req_bank (exp_rb_req_bank),
+          .exp_rb_req_prb  (exp_rb_req_prb),
+          .exp_rb_grant    (exp_rb_grant),
+          .rb_rsp_valid    (rb_rsp_valid),
+          .rb_rsp_kind     (rb_rsp_kind),
+          .rb_rsp_slice    (rb_rsp_slice),
+          .rb_rsp_word     (rb_rsp_word),
+          .rb_rsp_data     (rb_rsp_data),
+          .rb_rsp_exp      (rb_rsp_exp),
+          .rb_rsp_ok       (rb_rsp_ok),
+          .rb_rsp_last     (rb_rsp_last),
+          .exp_cor_rd_en   (exp_cor_rd_en),
+          .exp_cor_rd_buf  (exp_cor_rd_buf),
+          .exp_cor_rd_sb   (exp_cor_rd_sb),
+          .exp_cor_rd_ant  (exp_cor_rd_ant),
+          .cal_cor_rd_data (cal_cor_rd_data),
+          .cal_cor_buf     (cal_cor_buf),
+          .cal_cor_solved  (cal_cor_solved),
+          .cal_cor_sb_prbs (cal_cor_sb_prbs),
+          .exp_cor_lock    (exp_cor_lock),
+          .exp_cor_lock_buf(exp_cor_lock_buf),
+          .m_axi_awaddr    (m_axi_awaddr),
+          .m_axi_awlen     (m_axi_awlen),
+          .m_axi_awsize    (m_axi_awsize),
+          .m_axi_awburst   (m_axi_awburst),
+          .m_axi_awcache   (m_axi_awcache),
+          .m_axi_awprot    (m_axi_awprot),
+          .m_axi_awvalid   (m_axi_awvalid),
+          .m_axi_awready   (m_axi_awready),
+          .m_axi_wdata     (m_axi_wdata),
+          .m_axi_wstrb     (m_axi_wstrb),
+          .m_axi_wlast     (m_axi_wlast),
+          .m_axi_wvalid    (m_axi_wvalid),
+          .m_axi_wready    (m_axi_wready),
+          .m_axi_bresp     (m_axi_bresp),
+          .m_axi_bvalid    (m_axi_bvalid),
+          .m_axi_bready    (m_axi_bready),
+          .exp_pos_prb     (exp_pos_prb),
+          .exp_pos_region  (exp_pos_region),
+          .exp_busy        (exp_busy),
+          .exp_quiet       (exp_quiet),
+          .evt_export_abort(evt_export_abort),
+          .evt_export_err  (evt_export_err)
+      );
+    end else begin : g_no_export
+      assign exp_rb_req = 1'b0;
+      assign exp_rb_req_bank = 1'b0;
+      assign exp_rb_req_prb = {PRB_W{1'b0}};
+      assign exp_cor_rd_en = 1'b0;
+      assign exp_cor_rd_buf = 1'b0;
+      assign exp_cor_rd_sb = {CAL_SB_W{1'b0}};
+      assign exp_cor_rd_ant = {ANT_W{1'b0}};
+      assign exp_cor_lock = 1'b0;
+      assign exp_cor_lock_buf = 1'b0;
+      assign exp_pos_prb = {PRB_W{1'b0}};
+      assign exp_pos_region = {REG_EXPORT_REGIONS_W{1'b0}};
+      assign exp_busy = 1'b0;
+      assign exp_quiet = 1'b1;
+      assign evt_export_abort = 1'b0;
+      assign evt_export_err = 1'b0;
+      assign m_axi_awaddr = {AXI_ADDR_W{1'b0}};
+      assign m_axi_awlen = 8'd0;
+      assign m_axi_awsize = 3'd0;
+      assign m_axi_awburst = 2'd0;
+      assign m_axi_awcache = 4'd0;
+      assign m_axi_awprot = 3'd0;
+      assign m_axi_awvalid = 1'b0;
+      assign m_axi_wdata = {AXI_DATA_W{1'b0}};
+      assign m_axi_wstrb = {AXI_STRB_W{1'b0}};
+      assign m_axi_wlast = 1'b0;
+      assign m_axi_wvalid = 1'b0;
+      assign m_axi_bready = 1'b0;
+    end
+  endgenerate
 
 endmodule
