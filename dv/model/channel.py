@@ -5,7 +5,11 @@ from pathlib import Path
 
 import numpy as np
 
-from hdl import P
+import cal_channel
+from hdl import P, load
+
+# Option registers that the C header may not define yet
+REGMAP = load(("esm_regmap", "esm_option"))
 
 # Keys that a slot entry of slot_descriptors cannot change
 PER_CASE_KEYS = {"slots", "port_skew", "slot_descriptors", "expect", "name"}
@@ -113,6 +117,7 @@ class Case:
         self.cal_ref = int(config.get("cal_ref", 0))
         self.cal_sweeps = int(config.get("cal_sweeps", 0))
         self.cal_subband = int(config.get("cal_subband", 0))
+        self.cal_sb_prbs = int(config.get("cal_sb_prbs", 0))
         smoothing = config.get("smoothing", "triangular")
         if smoothing == "triangular":
             self.smoothing = default_smoothing()
@@ -190,7 +195,7 @@ class Case:
             "noise_scale": self.noise_scale, "noise_ovr_mant": self.noise_ovr_mant,
             "noise_ovr_exp": self.noise_ovr_exp & 0xFF, "floor": self.floor,
             "cal_ref": self.cal_ref, "cal_sweeps": self.cal_sweeps,
-            "cal_subband": self.cal_subband, "cp": list(self.cp),
+            "cal_subband": self.cal_subband, "cal_sb_prbs": self.cal_sb_prbs, "cp": list(self.cp),
             "symt": list(self.symbol_types), "page": list(self.pages),
             "comb_off": list(self.comb_off), "fcode": list(self.fcode),
             "tcode": list(self.tcode), "ant_mask": list(self.ant_mask),
@@ -447,11 +452,16 @@ def apply_dead_ports(case, re, im):
         first = int(dead.get("from_symbol", 0))
         slot = int(dead.get("from_slot", 0))
         start = slot * slot_length + case.symbol_start(first)
+        stop = re.shape[1]
+        # A port that misses only some symbols comes back at the next one
+        if "count" in dead:
+            last = slot * P.SYM_PER_SLOT + first + int(dead["count"])
+            stop = (last // P.SYM_PER_SLOT) * slot_length + case.symbol_start(last % P.SYM_PER_SLOT)
         antennas = slice(4 * port, 4 * port + 4)
-        re[antennas, start:] = 0
-        im[antennas, start:] = 0
+        re[antennas, start:stop] = 0
+        im[antennas, start:stop] = 0
         if dead.get("mode", "absent") == "absent":
-            valid[antennas, start:] = False
+            valid[antennas, start:stop] = False
     return valid
 
 
@@ -468,6 +478,7 @@ class Stimulus:
         self.channel = Channel(case, rng)
         self.symbols = frequency_symbols(case, rng, self.pilots)
         samples = synthesize(case, self.channel, self.symbols, rng)
+        self.cal, self.cal_schedule = cal_channel.add_calibration(case, samples, self.pilots)
         self.re, self.im, self.clipped, self.amplitude = quantize(case, self.channel, samples)
         self.valid = apply_dead_ports(case, self.re, self.im)
 
@@ -594,7 +605,8 @@ def register_writes(case, pilots, header):
     put(regs["D_FLOOR"], desc["floor"])
     put(regs["D_CAL"], (desc["cal_ref"] << regs["D_CAL_REF_LSB"])
         | (desc["cal_sweeps"] << regs["D_CAL_SWEEPS_LSB"])
-        | (desc["cal_subband"] << regs["D_CAL_SUBBAND_LSB"]))
+        | (desc["cal_subband"] << regs["D_CAL_SUBBAND_LSB"])
+        | (desc["cal_sb_prbs"] << REGMAP.REG_D_CAL_SB_PRBS_LSB))
     # Two bits per symbol or layer, entry i at bit 2i
     put(regs["D_SYMT"], sum(t << (2 * s) for s, t in enumerate(desc["symt"])))
     put(regs["D_PAGE"], sum(p << (2 * s) for s, p in enumerate(desc["page"])))

@@ -13,6 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import channel  # noqa: E402
 import esm_model  # noqa: E402
+import esm_options  # noqa: E402
 import float_ref  # noqa: E402
 import slot_plan  # noqa: E402
 from hdl import P, ROOT  # noqa: E402
@@ -59,6 +60,25 @@ def accuracy(model, reference, truth):
     return {"per_layer_db": per_layer, "overall_db": overall, "per_layer_truth_db": per_layer_truth,
             "overall_truth_db": overall_truth, "floored_prbs_skipped": floored_skipped,
             "layers_measured": [l for l in range(16) if signal[l] > 0]}
+
+
+def write_option_outputs(outdir, options, model):
+    """expected_sinr.txt, expected_export.txt and expected_reads.txt of the enabled options."""
+    if options.sinr_enabled:
+        write_lines(outdir / "expected_sinr.txt",
+                    [f"{b['tuser']:010x} {b['tkeep']:08x} {b['tlast']:x} {b['tdata']:064x}"
+                     for b in options.sinr_beats])
+        print(f"run_case: model predicts {len(options.sinr_beats)} SINR beats", flush=True)
+    if options.export.enabled:
+        write_lines(outdir / "expected_export.txt",
+                    [f"{address:08x} {options.memory[address]:064x}" for address in sorted(options.memory)])
+        print(f"run_case: {len(options.exports)} exports, {len(options.memory)} memory beats", flush=True)
+    if not (options.cal.enabled or options.export.enabled):
+        return
+    reads = options.expected_reads(model.counters)
+    write_lines(outdir / "expected_reads.txt",
+                [f"{address:05x} {data:08x} {name}" for address, data, name in reads])
+    print(f"run_case: {len(reads)} register reads expected after the run", flush=True)
 
 
 def slot_layout(case, stimulus):
@@ -114,6 +134,7 @@ def main():
 
         # Register programming list
         writes = channel.register_writes(case, stimulus.pilots, HEADER)
+        writes[-1:-1] = esm_options.option_writes(case)
         write_lines(outdir / "regs.txt", [f"{address:05x} {data:08x}" for address, data in writes])
         print(f"run_case: wrote {len(writes)} register writes", flush=True)
     else:
@@ -125,6 +146,8 @@ def main():
               f"{layout['clipped_samples']} clipped samples", flush=True)
         for slot, entry in zip(plan.slots, layout["slots"]):
             name = "regs.txt" if slot["index"] == 0 else f"regs_slot{slot['index']}.txt"
+            if slot["index"] == 0:
+                slot["writes"][-1:-1] = esm_options.option_writes(case)
             if slot["writes"]:
                 write_lines(outdir / name, [f"{address:05x} {data:08x}" for address, data in slot["writes"]])
             margins = entry["transition_margins"]
@@ -148,6 +171,12 @@ def main():
     model_seconds = time.monotonic() - model_started
     write_lines(outdir / "expected_beats.txt",
                 [f"{b['tuser']:010x} {b['tkeep']:016x} {b['tlast']:x} {b['tdata']:0128x}" for b in beats])
+    options = None
+    if esm_options.case_options(case):
+        options = esm_options.OptionModel(case, model, log=lambda text: print("run_case: " + text,
+                                                                              flush=True)).run()
+        model.counters.update(options.counters)
+        write_option_outputs(outdir, options, model)
     addresses = channel.counter_addresses(HEADER)
     counter_lines = []
     for name, value in model.counters.items():

@@ -1,0 +1,183 @@
+"""Calibration channel and calibration symbols."""
+
+import numpy as np
+
+from hdl import P
+
+SUBCARRIER_SPACING = 30e3
+
+
+def crandn(rng, *shape):
+    return (rng.normal(size=shape) + 1j * rng.normal(size=shape)) / np.sqrt(2)
+
+
+class CalSettings:
+    """Calibration keys of a case: run, subbands and the generator's chain and coupling settings."""
+
+    def __init__(self, case):
+        config = case.config.get("calibration", {})
+        self.enabled = bool(config)
+        self.groups = int(config.get("groups", 16))
+        self.ref = case.cal_ref
+        self.sweeps = case.cal_sweeps
+        self.subbands = case.cal_subband
+        self.sb_prbs = case.cal_sb_prbs
+        self.seed = int(config.get("seed", case.seed + 104729))
+        self.snr_db = float(config.get("snr_db", 35.0))
+        self.chain_db = float(config.get("chain_db", 6.0))
+        self.delay_ns = float(config.get("delay_ns", 50.0))
+        self.taps = int(config.get("taps", 3))
+        self.spread = int(config.get("delay_spread", 2))
+        self.stepping = bool(config.get("stepping", True))
+        self.ref_unity = bool(config.get("ref_unity", True))
+
+    def run_groups(self):
+        return 16 if self.groups % 16 == 0 else self.groups
+
+    def subband_of_prb(self, n_prb):
+        """Subband of every PRB."""
+        return np.minimum(np.arange(n_prb) // max(self.sb_prbs, 1), max(self.subbands, 1) - 1)
+
+
+class CalChannel:
+    """Transmit and receive chains of the 64 antennas and the symmetric coupling between them."""
+
+    def __init__(self, case, settings):
+        rng = np.random.default_rng(settings.seed)
+        n_ant = P.NUM_ANT
+        self.settings = settings
+
+        # Chain gains over +-chain_db with random phase, delays in ns
+        def chain():
+            magnitude = 10 ** (rng.uniform(-settings.chain_db, settings.chain_db, n_ant) / 20)
+            return magnitude * np.exp(2j * np.pi * rng.random(n_ant))
+
+        self.tx_gain = chain()
+        self.rx_gain = chain()
+        self.tx_delay_ns = rng.uniform(0, settings.delay_ns, n_ant)
+        self.rx_delay_ns = rng.uniform(0, settings.delay_ns, n_ant)
+
+        # Keep the reference's magnitude ratio at 1, so every ratio fits the correction range
+        if settings.ref_unity:
+            ref = settings.ref
+            self.tx_gain[ref] /= np.abs(self.tx_gain[ref])
+            self.rx_gain[ref] /= np.abs(self.rx_gain[ref])
+
+        # Symmetric coupling: taps of unit total power, no self-coupling
+        if settings.taps == 1:
+            self.delays = np.array([0])
+        else:
+            self.delays = np.round(np.linspace(0, settings.spread, settings.taps)).astype(int)
+        power = np.exp(-self.delays / max(settings.spread / 2.0, 0.5))
+        power /= power.sum()
+        taps = crandn(rng, n_ant, n_ant, len(self.delays)) * np.sqrt(power)[None, None, :]
+        upper = np.triu(np.ones((n_ant, n_ant), dtype=bool), 1)
+        coupling = np.where(upper[:, :, None], taps, 0)
+        self.coupling_taps = coupling + coupling.transpose(1, 0, 2)
+        self.noise_var = 10 ** (-settings.snr_db / 10)
+        self.noise_rng = rng
+
+    def chain_response(self, case, bins, delay_ns, gain):
+        """Gain times the delay's phase ramp, [antenna, k]."""
+        seconds = np.asarray(delay_ns)[:, None] * 1e-9
+        frequency = (np.asarray(bins)[None, :] - case.fft_size // 2) * SUBCARRIER_SPACING
+        return gain[:, None] * np.exp(-2j * np.pi * frequency * seconds)
+
+    def coupling(self, case, bins):
+        """C[i, j, k], symmetric in i and j."""
+        frequency = (np.asarray(bins) - case.fft_size // 2) / case.fft_size
+        phase = np.exp(-2j * np.pi * frequency[None, :] * self.delays[:, None])   # [t, k]
+        return np.einsum("ijt,tk->ijk", self.coupling_taps, phase)
+
+    def response(self, case, bins):
+        """h[i, j, k] from transmit antenna i to receive antenna j."""
+        t = self.chain_response(case, bins, self.tx_delay_ns, self.tx_gain)
+        r = self.chain_response(case, bins, self.rx_delay_ns, self.rx_gain)
+        return t[:, None, :] * self.coupling(case, bins) * r[None, :, :]
+
+    def truth(self, case):
+        """b[i, subband] = (t_i / r_i) / (t_ref / r_ref) at the centre of each subband."""
+        settings = self.settings
+        n_sb = max(settings.subbands, 1)
+        subband = settings.subband_of_prb(case.n_prb)
+        centres = []
+        for b in range(n_sb):
+            prbs = np.flatnonzero(subband == b)
+            k = np.concatenate([12 * p + np.arange(12) for p in prbs]) if len(prbs) else np.array([0])
+            centres.append(case.first_bin + k.mean())
+        centres = np.array(centres)
+        t = self.chain_response(case, centres, self.tx_delay_ns, self.tx_gain)
+        r = self.chain_response(case, centres, self.rx_delay_ns, self.rx_gain)
+        ratio = t / r
+        return ratio / ratio[settings.ref][None, :]
+
+
+def run_schedule(case, settings):
+    """(group, step) of every calibration symbol, keyed by (slot index, symbol), for runs back to back."""
+    schedule = {}
+    length = 4 * settings.run_groups()
+    n = 0
+    for slot_index in range(len(case.slot_numbers)):
+        for s in range(P.SYM_PER_SLOT):
+            if case.symbol_types[s] == P.SYMT_CAL:
+                position = n % length
+                schedule[(slot_index, s)] = (position // 4, position % 4, n // length)
+                n += 1
+    return schedule
+
+
+def transmit_offsets(step, stepping=True):
+    """Comb offset of each of the four antennas of a group in a step."""
+    return [(a + (step if stepping else 0)) % 4 for a in range(4)]
+
+
+def calibration_spectra(case, settings, cal, pilots, schedule, masked, dead):
+    """Received frequency-domain samples of every calibration symbol, [antenna, k], without noise."""
+    pilot_re, pilot_im = pilots
+    k = np.arange(case.n_sc)
+    bins = case.active_bins()
+    response = cal.response(case, bins)
+    silent = np.zeros(P.NUM_ANT, dtype=bool)
+    silent[list(dead)] = True
+    result = {}
+    for key, (group, step, _) in schedule.items():
+        s = key[1]
+        page = case.pages[s]
+        value = (pilot_re[page, k] + 1j * pilot_im[page, k]) / 32768.0
+        received = np.zeros((P.NUM_ANT, case.n_sc), dtype=complex)
+        for a, offset in enumerate(transmit_offsets(step, settings.stepping)):
+            antenna = 4 * group + a
+            if silent[antenna]:
+                continue
+            on = (k % 4) == offset
+            received[:, on] += response[antenna][:, on] * value[on][None, :]
+        result[key] = received
+    return result
+
+
+def add_calibration(case, samples, pilots):
+    """Put the calibration symbols and their noise into the time-domain samples.
+
+    Returns the CalChannel and the per-symbol schedule, or (None, {}) for a case without
+    calibration. The UE signals are silent in calibration symbols, so the windows are overwritten.
+    """
+    settings = CalSettings(case)
+    if not settings.enabled:
+        return None, {}
+    cal = CalChannel(case, settings)
+    schedule = run_schedule(case, settings)
+    spectra = calibration_spectra(case, settings, cal, pilots, schedule, [], case.dead_antennas)
+    n = case.fft_size
+    bins = case.active_bins()
+    sign = (-1.0) ** np.arange(n)
+    slot_length = case.slot_samples()
+    for (slot_index, s), received in spectra.items():
+        spectrum = np.zeros((P.NUM_ANT, n), dtype=complex)
+        spectrum[:, bins] = received
+        time = sign[None, :] * np.fft.ifft(spectrum, axis=1) * np.sqrt(n)
+        cp = case.cp[s]
+        start = slot_index * slot_length + case.symbol_start(s)
+        window = np.concatenate([time[:, n - cp:], time], axis=1)
+        noise = crandn(cal.noise_rng, P.NUM_ANT, cp + n) * np.sqrt(cal.noise_var)
+        samples[:, start:start + cp + n] = window + noise
+    return cal, schedule

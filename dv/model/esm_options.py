@@ -1,0 +1,452 @@
+"""Bit-true model of the calibration, export and SINR options."""
+
+import numpy as np
+
+import fixed
+from fixed import EXP_EMPTY
+from hdl import P, load
+
+R = load(("esm_regmap", "esm_option"))
+
+INT24_MIN, INT24_MAX = -(1 << 23), (1 << 23) - 1
+EXP_START_DELAY = 214
+
+
+# Slice accumulation
+def cal_products(symbol, pilot_re, pilot_im):
+    """Exact (y * conj(p)) * 2^e of the four receive antennas, [r, k] as Python-int safe int64."""
+    y_re, y_im = fixed.as_int(symbol["y_re"]), fixed.as_int(symbol["y_im"])
+    p_re, p_im = fixed.as_int(pilot_re)[None, :], fixed.as_int(pilot_im)[None, :]
+    shift = fixed.as_int(symbol["exp"])[:, None]
+    c_re = (y_re * p_re + y_im * p_im) << shift
+    c_im = (y_im * p_re - y_re * p_im) << shift
+    return c_re, c_im
+
+
+def cal_accumulate(buffer, symbol, pilot_re, pilot_im, step, subband_of_k, n_subbands):
+    """Add one calibration symbol of a slice to its buffer {"re", "im" [4 S, 4], "ok"}.
+
+    Step 0 overwrites the entries and sets the ok flag from the symbol; every step ANDs it in.
+    Entry n = 4 b + a, transmitting antenna a = (k - step) mod 4.
+    """
+    k = np.arange(len(subband_of_k))
+    c_re, c_im = cal_products(symbol, pilot_re, pilot_im)
+    if step == 0:
+        buffer["re"] = np.zeros((4 * n_subbands, 4), dtype=np.int64)
+        buffer["im"] = np.zeros((4 * n_subbands, 4), dtype=np.int64)
+        buffer["ok"] = bool(symbol["ok"])
+    else:
+        buffer["ok"] = buffer["ok"] and bool(symbol["ok"])
+    antenna = (k - step) % 4
+    inside = subband_of_k < n_subbands
+    entry = 4 * subband_of_k + antenna
+    for n in range(4 * n_subbands):
+        on = inside & (entry == n)
+        buffer["re"][n] += c_re[:, on].sum(axis=1)
+        buffer["im"][n] += c_im[:, on].sum(axis=1)
+    return buffer
+
+
+def cal_word(re, im):
+    """Readback word of one entry: (data, exponent) with int24 lanes and the smallest shift."""
+    values = [int(v) for v in re] + [int(v) for v in im]
+    x = 0
+    while any(not (INT24_MIN <= (v >> x) <= INT24_MAX) for v in values):
+        x += 1
+    data = 0
+    for r in range(4):
+        lane = ((int(im[r]) >> x) & 0xFFFFFF) << 24 | ((int(re[r]) >> x) & 0xFFFFFF)
+        data |= lane << (R.CAL_RESP_W * r)
+    return data, x
+
+
+def cal_readback(buffer):
+    """Words of a buffer in entry order: list of (data, exponent, ok)."""
+    words = []
+    for n in range(buffer["re"].shape[0]):
+        data, x = cal_word(buffer["re"][n], buffer["im"][n])
+        words.append((data, x, buffer["ok"]))
+    return words
+
+
+def decode_cal_word(data, x):
+    """Complex lane values mantissa * 2^x of a readback word, [r] as (re, im) Python ints."""
+    lanes = []
+    for r in range(4):
+        lane = (data >> (R.CAL_RESP_W * r)) & ((1 << R.CAL_RESP_W) - 1)
+        re = fixed.to_signed(lane & 0xFFFFFF, 24).item()
+        im = fixed.to_signed(lane >> 24, 24).item()
+        lanes.append((re, im, x))
+    return lanes
+
+
+# Export
+def sat16(x):
+    return max(-32768, min(32767, x))
+
+
+def export_record(estimates, prb, corrections, subband):
+    """The 128 beats and the 16 exponents of one PRB's record.
+
+    estimates holds the sixteen slices' h_re, h_im [4, 16, n_prb] and exp [n_prb];
+    corrections[m] is the (re, im) correction of antenna m in the PRB's subband.
+    """
+    beats = []
+    exponents = []
+    for k in range(P.NUM_SLICES):
+        estimate = estimates[k]
+        exponents.append(min(int(estimate["exp"][prb]) + R.EXP_HEADROOM, 127))
+        for w in range(8):
+            m = 4 * k + w // 2
+            c_re, c_im = corrections[m]
+            data = 0
+            for j in range(8):
+                layer = 8 * (w % 2) + j
+                h_re = int(estimate["h_re"][w // 2][layer][prb])
+                h_im = int(estimate["h_im"][w // 2][layer][prb])
+                re = h_re * c_re - h_im * c_im
+                im = h_re * c_im + h_im * c_re
+                out_re = sat16((re + (1 << 14)) >> 15)
+                out_im = sat16((im + (1 << 14)) >> 15)
+                data |= ((out_im & 0xFFFF) << 16 | (out_re & 0xFFFF)) << (32 * j)
+            beats.append(data)
+    return beats, exponents
+
+
+def export_entry(exponents, slot_number, occasion, hbank, solved, sequence):
+    entry = 0
+    for k, e in enumerate(exponents):
+        entry |= (e & 0xFF) << (8 * k)
+    entry |= (slot_number & 0x3FF) << R.EXP_ENTRY_SLOT_LSB
+    entry |= (occasion & 1) << R.EXP_ENTRY_OCC_LSB
+    entry |= (hbank & 1) << R.EXP_ENTRY_HBANK_BIT
+    entry |= int(bool(solved)) << R.EXP_ENTRY_CAL_BIT
+    entry |= (sequence & 0xFFFFFFFF) << 160
+    return entry
+
+
+class ExportSettings:
+    """Export registers of a case."""
+
+    def __init__(self, case):
+        config = case.config.get("export", {})
+        self.enabled = bool(config)
+        self.regions = int(config.get("regions", 1)) & 0xF
+        self.base = int(str(config.get("base", "0x10000000")), 0) & 0xFFFFF000
+        self.size = int(config.get("size", case.n_prb)) & 0x1FF
+        self.exp_base = int(str(config.get("exp_base", "0x20000000")), 0) & 0xFFFFF000
+
+    def ring(self):
+        return 1 if self.regions == 0 else self.regions
+
+    def writes(self):
+        return [(R.REG_EXPORT_CTRL, (1 << R.REG_EXPORT_ENABLE_BIT)
+                 | (self.regions << R.REG_EXPORT_REGIONS_LSB)),
+                (R.REG_EXPORT_BASE, self.base), (R.REG_EXPORT_SIZE, self.size),
+                (R.REG_EXPORT_EXP_BASE, self.exp_base)]
+
+
+# Calibration solve on the read-back responses
+def pair_valid(valid, masked, i, j):
+    """Both directions valid, different groups, neither antenna masked."""
+    gi, gj = i // 4, j // 4
+    return gi != gj and valid[gi][gj] and valid[gj][gi] and not masked[i] and not masked[j]
+
+
+def solve_float(response, valid, masked, ref, sweeps, n_subbands):
+    """Float sweeps on complex responses h[i][j][b] (None where unread).
+
+    Returns b [64, S] (NaN for an antenna without a valid pair), the flagged antennas and the
+    number of excluded pairs. Gauss-Seidel in ascending antenna order with the reference at 1.
+    """
+    n_ant = P.NUM_ANT
+    partners = [[j for j in range(n_ant) if j != i and pair_valid(valid, masked, i, j)]
+                for i in range(n_ant)]
+    flagged = [masked[i] or not partners[i] for i in range(n_ant)]
+    result = np.full((n_ant, n_subbands), np.nan + 0j)
+    for b in range(n_subbands):
+        x = np.ones(n_ant, dtype=complex)
+        for _ in range(sweeps):
+            for i in range(n_ant):
+                if i == ref or not partners[i]:
+                    continue
+                numerator, denominator = 0j, 0.0
+                for j in partners[i]:
+                    numerator += x[j] * response[i][j][b] * np.conj(response[j][i][b])
+                    denominator += abs(response[j][i][b]) ** 2
+                if denominator > 0:
+                    x[i] = numerator / denominator
+        for i in range(n_ant):
+            if not flagged[i]:
+                result[i, b] = x[i]
+    return result, flagged
+
+
+def responses_from_words(words, n_subbands):
+    """h[i][j][b] as complex floats from the read-back words[g][k] (list of (data, x, ok))."""
+    n_ant = P.NUM_ANT
+    response = [[[None] * n_subbands for _ in range(n_ant)] for _ in range(n_ant)]
+    for g, slices in words.items():
+        for k, entries in enumerate(slices):
+            for n, (data, x, _) in enumerate(entries):
+                b, a = divmod(n, 4)
+                if b >= n_subbands:
+                    continue
+                for r, (re, im, shift) in enumerate(decode_cal_word(data, x)):
+                    response[4 * g + a][4 * k + r][b] = complex(re, im) * 2.0 ** shift
+    return response
+
+
+def to_cor(value):
+    """int16 I and Q with 13 fraction bits, rounded half up and saturated."""
+    def one(x):
+        return max(-32768, min(32767, int(np.floor(x * (1 << R.COR_FRAC) + 0.5))))
+    return one(value.real), one(value.imag)
+
+
+UNITY = (1 << R.COR_FRAC, 0)
+
+
+class OptionModel:
+    """Calibration runs, solves, corrections, exports and SINR beats of one case.
+
+    model is a run esm_model.Model of the same case. The order of solves and export starts
+    follows the timeline; a case in which a solve and an export start come too close to tell
+    stops the model.
+    """
+
+    def __init__(self, case, model, solver=None, solve_latency=(0, 40000), log=print):
+        import cal_channel
+        self.case = case
+        self.model = model
+        self.cal = cal_channel.CalSettings(case)
+        self.export = ExportSettings(case)
+        self.sinr_enabled = bool(case.config.get("sinr", False))
+        self.sinr_beats = []
+        self.solver = solver
+        self.solve_latency = solve_latency
+        self.log = log
+        self.corrections = [[UNITY] * R.CAL_MAX_SUBBANDS for _ in range(P.NUM_ANT)]
+        self.cor_sb_prbs = 0
+        self.solved = False
+        self.solves = []
+        self.runs = []
+        self.exports = []
+        self.memory = {}
+        self.counters = {"CAL_DONE": 0, "EXPORT_ABORT": 0, "EXPORT_ERR": 0, "SINR_DROP": 0}
+
+    # Calibration runs
+    def run_calibration(self):
+        """Accumulate, read back and solve every completed run, in time order."""
+        model, settings = self.model, self.cal
+        length = 4 * settings.run_groups()
+        position = 0
+        buffers = [[{"re": None, "im": None, "ok": False} for _ in range(2)]
+                   for _ in range(P.NUM_SLICES)]
+        run = None
+        events = []
+        for readout in model.readouts:
+            if readout["kind"] != P.KIND_CAL:
+                continue
+            slot_index, s = readout["slot"], readout["sym"]
+            info = model.slot_info[slot_index]
+            desc = info["desc"]
+            n_sb = desc["cal_subband"]
+            sb_prbs = desc["cal_sb_prbs"]
+            group, step = divmod(position, 4)
+            if position == 0:
+                run = {"words": {}, "symbols": [], "first": (slot_index, s)}
+            run["symbols"].append((slot_index, s, group, step))
+            k = np.arange(info["n_sc"])
+            subband_of_k = (k // 12) // max(sb_prbs, 1)
+            page = desc["page"][s]
+            pilot_re, pilot_im = info["pilot_re"][page, k], info["pilot_im"][page, k]
+            for port in range(P.NUM_SLICES):
+                symbol = model.demapped(port, slot_index, s)
+                cal_accumulate(buffers[port][group % 2], symbol, pilot_re, pilot_im, step,
+                               subband_of_k, n_sb)
+            if step == 3:
+                run["words"][group] = [cal_readback(buffers[port][group % 2])
+                                       for port in range(P.NUM_SLICES)]
+            position += 1
+            if position == length:
+                done = readout["end"] + R.CAL_ADVANCE_DELAY
+                run.update(desc=desc, end=done, last=(slot_index, s))
+                self.runs.append(run)
+                events.append(("solve", done, run))
+                position = 0
+        if position:
+            self.log(f"options: a calibration run is left open at run symbol {position}")
+        self.open_position = position
+        return events
+
+    def solve(self, run):
+        """Corrections of a run: the bit-true solver when given, else none (stops the model)."""
+        desc = run["desc"]
+        valid = [[False] * P.NUM_SLICES for _ in range(P.NUM_SLICES)]
+        for g, slices in run["words"].items():
+            for k, entries in enumerate(slices):
+                valid[g][k] = bool(entries[0][2]) if entries else False
+        masked = [bool(m) for m in desc["ant_mask"]]
+        if self.solver is None:
+            raise ValueError("no bit-true calibration solver is configured")
+        result = self.solver(run["words"], valid, masked, desc)
+        run.update(valid=valid, masked=masked, result=result)
+        for i in range(P.NUM_ANT):
+            if result["flagged"][i]:
+                continue
+            for b in range(desc["cal_subband"]):
+                self.corrections[i][b] = result["cor"][i][b]
+        self.cor_sb_prbs = desc["cal_sb_prbs"]
+        self.solved = True
+        self.counters["CAL_DONE"] += 1
+        self.solves.append(run)
+
+    # Export
+    def occasion_events(self):
+        events = []
+        previous = None
+        for readout in self.model.readouts:
+            if readout["kind"] != P.KIND_PILOT_LAST:
+                continue
+            info = self.model.slot_info[readout["slot"]]
+            slot_number = self.model.inputs.slots[readout["slot"]]["number"]
+            complete = readout["rs"] + 2 * (info["n_sc"] - 1)
+            within = int(previous is not None and previous[0] == slot_number
+                         and previous[1] < readout["sym"])
+            previous = (slot_number, readout["sym"])
+            events.append(("occasion", complete, {"readout": readout, "within": within,
+                                                  "slot_number": slot_number,
+                                                  "n_prb": info["n_prb"]}))
+        return events
+
+    def run_export(self, occasion, start):
+        settings = self.export
+        sequence = len(self.exports)
+        region = sequence % settings.ring()
+        n_export = min(occasion["n_prb"], settings.size)
+        readout = occasion["readout"]
+        estimates = self.model.occasions[readout["occasion"]]["estimates"]
+        for prb in range(n_export):
+            if self.cor_sb_prbs == 0:
+                subband = 0
+            else:
+                subband = min(prb // self.cor_sb_prbs, R.CAL_MAX_SUBBANDS - 1)
+            corrections = [self.corrections[m][subband] for m in range(P.NUM_ANT)]
+            beats, exponents = export_record(estimates, prb, corrections, subband)
+            record = (settings.base + 4096 * (settings.size * region + prb)) & 0xFFFFFFFF
+            for index, beat in enumerate(beats):
+                self.memory[(record + 32 * index) & 0xFFFFFFFF] = beat
+            entry = export_entry(exponents, occasion["slot_number"], occasion["within"],
+                                 readout["hbank"], self.solved, sequence)
+            self.memory[(settings.exp_base + 32 * (settings.size * region + prb)) & 0xFFFFFFFF] = entry
+        self.exports.append({"start": start, "region": region, "prbs": n_export,
+                             "solved": self.solved, "slot": readout["slot"], "sym": readout["sym"],
+                             "sequence": sequence})
+        # One beat per cycle and a few cycles of readback per PRB
+        return start + n_export * (P.NUM_SLICES * 8 + 8) + 64
+
+    def expected_reads(self, counters):
+        """(address, data, name) of the AXI4-Lite reads after the run."""
+        reads = [(R.REG_STATUS, status_word(counters), "STATUS")]
+        if self.cal.enabled:
+            reads.append((R.REG_CAL_CTRL, (1 << R.REG_CAL_ENABLE_BIT)
+                          | ((self.cal.groups & 0x1F) << R.REG_CAL_GROUPS_LSB)
+                          | (int(self.solved) << R.REG_CAL_SOLVED_BIT), "CAL_CTRL"))
+            reads += self.cal_reads()
+        if self.export.enabled:
+            reads += [(address, data, name) for (address, data), name in
+                      zip(self.export.writes(), ("EXPORT_CTRL", "EXPORT_BASE", "EXPORT_SIZE",
+                                                 "EXPORT_EXP_BASE"))]
+        return reads
+
+    def cal_reads(self):
+        """Calibration window reads: flagged antennas (and, once solved, what the solver defines)."""
+        reads = []
+        if self.solves:
+            flagged = self.solves[-1]["result"]["flagged"]
+            words = [sum(int(flagged[32 * half + i]) << i for i in range(32)) for half in range(2)]
+            reads += [(R.REG_CAL_FLAGGED0, words[0], "CAL_FLAGGED0"),
+                      (R.REG_CAL_FLAGGED1, words[1], "CAL_FLAGGED1")]
+        return reads
+
+    def run(self):
+        events = []
+        if self.cal.enabled:
+            events += self.run_calibration()
+        if self.export.enabled:
+            events += self.occasion_events()
+        low, high = self.solve_latency
+        timed = []
+        for kind, cycle, payload in events:
+            if kind == "solve":
+                timed.append((cycle + low, cycle + high, kind, payload))
+            else:
+                timed.append((cycle + EXP_START_DELAY, cycle + EXP_START_DELAY, kind, payload))
+        timed.sort(key=lambda item: item[0])
+        busy_until = None
+        for early, late, kind, payload in timed:
+            if kind == "solve":
+                self.log(f"options: calibration solve of the run ending at slot {payload['last'][0]} "
+                         f"symbol {payload['last'][1]}, done between cycles {early} and {late}")
+                self.solve(payload)
+                continue
+            start = early if busy_until is None else max(early, busy_until)
+            for other_early, other_late, other_kind, _ in timed:
+                if other_kind == "solve" and other_early <= start <= other_late:
+                    raise ValueError(f"export start at cycle {start} falls inside the completion window "
+                                     f"{other_early} to {other_late} of a solve")
+            self.log(f"options: export of slot {payload['readout']['slot']} symbol "
+                     f"{payload['readout']['sym']} from cycle {start}, region "
+                     f"{len(self.exports) % self.export.ring()}, "
+                     f"{'calibrated' if self.solved else 'corrections at 1.0'}")
+            busy_until = self.run_export(payload, start)
+        return self
+
+
+# Register list and expected reads
+def option_writes(case):
+    """AXI4-Lite writes that set up the options of a case (control registers, no commit)."""
+    import cal_channel
+    writes = []
+    cal = cal_channel.CalSettings(case)
+    if cal.enabled:
+        writes.append((R.REG_CAL_CTRL, (1 << R.REG_CAL_ENABLE_BIT)
+                       | ((cal.groups & 0x1F) << R.REG_CAL_GROUPS_LSB)))
+    export = ExportSettings(case)
+    if export.enabled:
+        writes += export.writes()
+    return writes
+
+
+STATUS_BITS = {"MISALIGN": R.REG_STATUS_MISALIGN_BIT, "SAT": R.REG_STATUS_SAT_BIT,
+               "RESET_DISCARD": R.REG_STATUS_RESET_DISCARD_BIT,
+               "STROBE_ERR": R.REG_STATUS_STROBE_ERR_BIT, "TAG_ERR": R.REG_STATUS_TAG_ERR_BIT,
+               "INCOMPLETE": R.REG_STATUS_INCOMPLETE_BIT, "FLOOR": R.REG_STATUS_FLOOR_BIT,
+               "LIVE_DROP": R.REG_STATUS_LIVE_DROP_BIT, "NO_FACTOR": R.REG_STATUS_NO_FACTOR_BIT,
+               "BACKLOG_DISCARD": R.REG_STATUS_BACKLOG_DISCARD_BIT,
+               "OUT_SAT": R.REG_STATUS_OUT_SAT_BIT, "SINR_DROP": R.REG_STATUS_SINR_DROP_BIT,
+               "EXPORT_ABORT": R.REG_STATUS_EXPORT_ABORT_BIT,
+               "EXPORT_ERR": R.REG_STATUS_EXPORT_ERR_BIT, "CAL_DONE": R.REG_STATUS_CAL_DONE_BIT}
+
+
+def status_word(counters):
+    """STATUS after a run without clears: a bit for every class that counted."""
+    word = 0
+    for name, value in counters.items():
+        count = sum(value) if isinstance(value, list) else value
+        if count:
+            word |= 1 << STATUS_BITS[name]
+    return word
+
+
+def case_options(case):
+    """Names of the options that a case enables."""
+    names = []
+    if case.config.get("calibration"):
+        names.append("calibration")
+    if case.config.get("export"):
+        names.append("export")
+    if case.config.get("sinr"):
+        names.append("sinr")
+    return names
