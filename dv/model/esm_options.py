@@ -370,7 +370,24 @@ class OptionModel:
                       (R.REG_CAL_FLAGGED1, words[1], "CAL_FLAGGED1")]
         return reads
 
+    def run_sinr(self):
+        """SINR packets of every occasion in time order; none is dropped without backpressure."""
+        for readout in self.model.readouts:
+            if readout["kind"] != P.KIND_PILOT_LAST:
+                continue
+            info = self.model.slot_info[readout["slot"]]
+            occasion = self.model.occasions[readout["occasion"]]
+            slot_number = self.model.inputs.slots[readout["slot"]]["number"]
+            within = occasion_within_slot(info["desc"]["symt"], readout["sym"])
+            beats = sinr_occasion(occasion, slot_number, within, info["n_prb"])
+            for beat in beats:
+                beat["slot"] = readout["slot"]
+                beat["occasion"] = readout["occasion"]
+            self.sinr_beats += beats
+
     def run(self):
+        if self.sinr_enabled:
+            self.run_sinr()
         events = []
         if self.cal.enabled:
             events += self.run_calibration()
@@ -450,3 +467,116 @@ def case_options(case):
     if case.config.get("sinr"):
         names.append("sinr")
     return names
+
+
+# SINR unit
+QMAX = (1 << 44) - 1
+LT = [int(np.floor(2 ** 16 * np.log2(1 + i / 64) + 0.5)) for i in range(65)]
+
+
+def _round_shift(x, s):
+    if s > 0:
+        return (x + (1 << (s - 1))) >> s
+    return x << -s
+
+
+def _clamp(x, low, high):
+    return max(low, min(high, x))
+
+
+def _sat(x, bits):
+    return _clamp(x, -(1 << (bits - 1)), (1 << (bits - 1)) - 1)
+
+
+def sigma_fields(rho8, gram_exp):
+    """sigma2 mantissa and exponent of the factor record's meta word."""
+    t = max(0, int(rho8).bit_length() - 24)
+    return int(rho8) >> t, _sat(int(gram_exp) - 8 + t, 8)
+
+
+def log2_code(x):
+    """LG(x): base-2 logarithm with 16 fraction bits, table and linear interpolation."""
+    b = int(x).bit_length()
+    shift = b - 1
+    scaled = x << 16
+    f = (scaled >> shift if shift >= 0 else scaled << -shift) - (1 << 16)
+    i, t = f >> 10, f & 1023
+    return (b - 1) * (1 << 16) + LT[i] + (((LT[i + 1] - LT[i]) * t) >> 10)
+
+
+def sinr_codes(record, sigma_mant, sigma_exp):
+    """int16 SINR codes of the 16 layers of one factor record, and q_k."""
+    l_re, l_im = record["l_re"], record["l_im"]
+    shift = [_clamp(-int(c), 0, 31) for c in record["col_exp"]]
+    x_re = [[0] * 16 for _ in range(16)]
+    x_im = [[0] * 16 for _ in range(16)]
+    for k in range(16):
+        x_re[k][k] = 1 << 16
+        for j in range(k + 1, 16):
+            total_re, total_im = 0, 0
+            for m in range(k, j):
+                a_re, a_im = int(l_re[j][m]), int(l_im[j][m])
+                b_re, b_im = x_re[m][k], x_im[m][k]
+                total_re += _round_shift(a_re * b_re - a_im * b_im, shift[m])
+                total_im += _round_shift(a_re * b_im + a_im * b_re, shift[m])
+            x_re[j][k] = _sat(-total_re, 32)
+            x_im[j][k] = _sat(-total_im, 32)
+
+    weight, weight_shift = [], []
+    for j in range(16):
+        weight.append(_round_shift(sigma_mant * int(record["dinv_mant"][j]), 24))
+        exponent = sigma_exp + int(record["dinv_exp"][j]) + 24
+        weight_shift.append(_clamp(-8 - exponent, 0, 95))
+
+    mask = record["mask"]
+    codes, q = [], []
+    for k in range(16):
+        total = 0
+        for j in range(k, 16):
+            norm = x_re[j][k] ** 2 + x_im[j][k] ** 2
+            total += min(_round_shift(weight[j] * norm, weight_shift[j]), QMAX)
+        q_k = min(total, QMAX)
+        q.append(q_k)
+        if not (mask >> k) & 1:
+            codes.append(0)
+        elif q_k == 0:
+            codes.append(32767)
+        elif q_k >= 1 << 40:
+            codes.append(-32768)
+        else:
+            difference = log2_code((1 << 40) - q_k) - log2_code(q_k)
+            codes.append(_sat(_round_shift(difference * 49321, 22), 16))
+    return codes, q
+
+
+def occasion_within_slot(types, symbol):
+    """1 when a pilot symbol lies at least two symbols before the occasion's last symbol."""
+    return int(any(types[s] == P.SYMT_PILOT for s in range(0, max(symbol - 1, 0))))
+
+
+def sinr_occasion(occasion, slot_number, within, n_prb):
+    """Beats of one occasion's packet, PRB order, with a null beat when the last PRB is empty."""
+    beats = []
+    gram_exp = occasion["gram"][2]
+    for prb, record in enumerate(occasion["records"][:n_prb]):
+        mask = record["mask"]
+        tuser_base = ((slot_number & 0x3FF) << P.STU_SLOT_LSB) | (prb << P.STU_PRB_LSB) \
+            | (within << P.STU_OCCASION_BIT)
+        if mask == 0:
+            if prb == n_prb - 1 and beats:
+                previous = beats[-1]["tuser"] & ((1 << P.STU_FLUSH_BIT) - 1)
+                beats.append({"tuser": previous, "tkeep": 0, "tlast": 1, "tdata": 0, "codes": None,
+                              "prb": None})
+            continue
+        sigma_mant, sigma_exp = sigma_fields(record["rho8"], gram_exp[prb])
+        codes, q = sinr_codes(record, sigma_mant, sigma_exp)
+        tdata, tkeep = 0, 0
+        for layer in range(16):
+            if (mask >> layer) & 1:
+                tdata |= (codes[layer] & 0xFFFF) << (16 * layer)
+                tkeep |= 3 << (2 * layer)
+        tuser = tuser_base | ((record["floored"] & 0xFFFF) << P.STU_FLOORED_LSB)
+        beats.append({"tuser": tuser, "tkeep": tkeep, "tlast": int(prb == n_prb - 1),
+                      "tdata": tdata, "codes": codes, "q": q, "prb": prb,
+                      "floored": record["floored"], "mask": mask})
+    return beats
