@@ -281,22 +281,17 @@ class OptionModel:
         return events
 
     def solve(self, run):
-        """Corrections of a run: the bit-true solver when given, else none (stops the model)."""
+        """Corrections of a run written into the buffer that becomes current."""
         desc = run["desc"]
         valid = [[False] * P.NUM_SLICES for _ in range(P.NUM_SLICES)]
         for g, slices in run["words"].items():
             for k, entries in enumerate(slices):
                 valid[g][k] = bool(entries[0][2]) if entries else False
         masked = [bool(m) for m in desc["ant_mask"]]
-        if self.solver is None:
-            raise ValueError("no bit-true calibration solver is configured")
-        result = self.solver(run["words"], valid, masked, desc)
+        solver = self.solver or cal_solve
+        result = solver(run["words"], valid, masked, desc, self.corrections)
         run.update(valid=valid, masked=masked, result=result)
-        for i in range(P.NUM_ANT):
-            if result["flagged"][i]:
-                continue
-            for b in range(desc["cal_subband"]):
-                self.corrections[i][b] = result["cor"][i][b]
+        self.corrections = [list(row) for row in result["cor"]]
         self.cor_sb_prbs = desc["cal_sb_prbs"]
         self.solved = True
         self.counters["CAL_DONE"] += 1
@@ -361,13 +356,31 @@ class OptionModel:
         return reads
 
     def cal_reads(self):
-        """Calibration window reads: flagged antennas (and, once solved, what the solver defines)."""
+        """Calibration window: corrections of the current buffer, valid bits, flags and status.
+
+        CAL_VALID word g holds the valid bit of (group g, slice k) in bit k, and the window's
+        correction words are those of the current buffer at word 64 b + antenna.
+        """
         reads = []
-        if self.solves:
-            flagged = self.solves[-1]["result"]["flagged"]
-            words = [sum(int(flagged[32 * half + i]) << i for i in range(32)) for half in range(2)]
-            reads += [(R.REG_CAL_FLAGGED0, words[0], "CAL_FLAGGED0"),
-                      (R.REG_CAL_FLAGGED1, words[1], "CAL_FLAGGED1")]
+        for b in range(R.CAL_MAX_SUBBANDS):
+            for i in range(P.NUM_ANT):
+                re, im = self.corrections[i][b]
+                reads.append((R.REG_CAL_COR_BASE + 4 * (64 * b + i), ((im & 0xFFFF) << 16) | (re & 0xFFFF),
+                              f"CAL_COR_{i}_{b}"))
+        last = self.solves[-1]["result"] if self.solves else None
+        valid = self.solves[-1]["valid"] if self.solves else [[False] * 16 for _ in range(16)]
+        for g in range(P.NUM_SLICES):
+            word = sum(int(valid[g][k]) << k for k in range(P.NUM_SLICES))
+            reads.append((R.REG_CAL_VALID_BASE + 4 * g, word, f"CAL_VALID_{g}"))
+        flagged = last["flagged"] if last else [False] * P.NUM_ANT
+        words = [sum(int(flagged[32 * half + i]) << i for i in range(32)) for half in range(2)]
+        reads += [(R.REG_CAL_FLAGGED0, words[0], "CAL_FLAGGED0"),
+                  (R.REG_CAL_FLAGGED1, words[1], "CAL_FLAGGED1")]
+        status = (last["excluded"] if last else 0) << R.REG_CAL_EXCLUDED_LSB
+        status |= self.open_position << R.REG_CAL_RUN_SYMBOL_LSB
+        status |= (len(self.solves) % 2) << R.REG_CAL_BUFFER_BIT
+        status |= int(self.solved) << R.REG_CAL_SOLVED_ANY_BIT
+        reads.append((R.REG_CAL_STATUS, status, "CAL_STATUS"))
         return reads
 
     def run_sinr(self):
@@ -580,3 +593,110 @@ def sinr_occasion(occasion, slot_number, within, n_prb):
                       "tdata": tdata, "codes": codes, "q": q, "prb": prb,
                       "floored": record["floored"], "mask": mask})
     return beats
+
+
+# Calibration solve, bit-true
+def _bitlen(x):
+    return int(x).bit_length()
+
+
+def _floor_shift(x, s):
+    return x >> s if s >= 0 else x << -s
+
+
+def cal_pairs(valid, masked, groups_read):
+    """Valid-pair sets V_i, flagged antennas and the excluded-pair count."""
+    n_ant = P.NUM_ANT
+    partners = [[j for j in range(n_ant) if pair_valid(valid, masked, i, j)] for i in range(n_ant)]
+    flagged = [bool(masked[i]) or not partners[i] for i in range(n_ant)]
+    excluded = 0
+    for i in range(n_ant):
+        for j in range(i + 1, n_ant):
+            if i // 4 != j // 4 and not masked[i] and not masked[j] and j not in partners[i]:
+                excluded += 1
+    return partners, flagged, excluded
+
+
+def cal_solve(words, valid, masked, desc, current):
+    """Corrections of one run with the numerics of the calibration unit's document.
+
+    words[g][k] holds slice k's 4 S readback words (data, x, ok) of group g, valid[g][k] the
+    valid bits, current[i][b] the words of the current correction buffer.
+    Returns cor [64][8] as (re, im), flagged, excluded, b [S][64] and the Q rows.
+    """
+    from esm_model import reciprocal
+    n_ant = P.NUM_ANT
+    n_sb = desc["cal_subband"]
+    ref = desc["cal_ref"]
+    sweeps = desc["cal_sweeps"]
+    partners, flagged, excluded = cal_pairs(valid, masked, list(words))
+
+    # Mantissas and exponents per direction and subband
+    mant = {}
+    expo = {}
+    row_exp = [[0] * n_sb for _ in range(P.NUM_SLICES)]
+    for g, slices in words.items():
+        for k, entries in enumerate(slices):
+            for n, (data, x, _) in enumerate(entries):
+                b, a = divmod(n, 4)
+                if b >= n_sb:
+                    continue
+                x = min(x, 63)
+                if g != k and valid[g][k]:
+                    row_exp[k][b] = max(row_exp[k][b], x)
+                for lane, (re, im, _) in enumerate(decode_cal_word(data, x)):
+                    mant[(4 * g + a, 4 * k + lane, b)] = (re, im)
+                    expo[(4 * g + a, 4 * k + lane, b)] = x
+
+    b_values = []
+    q_rows = []
+    for b in range(n_sb):
+        q = [dict() for _ in range(n_ant)]
+        empty = [True] * n_ant
+        for i in range(n_ant):
+            x_i = row_exp[i // 4][b]
+            denominator = 0
+            for j in partners[i]:
+                m_re, m_im = mant[(j, i, b)]
+                denominator += _floor_shift(m_re * m_re + m_im * m_im, 2 * (x_i - expo[(j, i, b)]))
+            if denominator == 0:
+                continue
+            empty[i] = False
+            p_i = _bitlen(denominator)
+            r_i, _ = reciprocal(_floor_shift(denominator, max(p_i - 25, 0)))
+            for j in partners[i]:
+                m1_re, m1_im = mant[(i, j, b)]
+                m2_re, m2_im = mant[(j, i, b)]
+                u_re = _round_shift(m2_re * r_i, 23)
+                u_im = _round_shift(-m2_im * r_i, 23)
+                w_re = m1_re * u_re - m1_im * u_im
+                w_im = m1_re * u_im + m1_im * u_re
+                s = _clamp(p_i + 2 * x_i - expo[(i, j, b)] - expo[(j, i, b)] - 18, -25, 51)
+                q[i][j] = (_sat(_round_shift(w_re, s), 24), _sat(_round_shift(w_im, s), 24))
+
+        # Gauss-Seidel sweeps in ascending antenna order
+        x_re = [1 << 18] * n_ant
+        x_im = [0] * n_ant
+        for _ in range(sweeps):
+            for i in range(n_ant):
+                if i == ref or empty[i]:
+                    continue
+                n_re, n_im = 0, 0
+                for j, (q_re, q_im) in q[i].items():
+                    n_re += q_re * x_re[j] - q_im * x_im[j]
+                    n_im += q_re * x_im[j] + q_im * x_re[j]
+                x_re[i] = _sat(_round_shift(n_re, 18), 24)
+                x_im[i] = _sat(_round_shift(n_im, 18), 24)
+        b_values.append(list(zip(x_re, x_im)))
+        q_rows.append(q)
+
+    cor = [[UNITY] * R.CAL_MAX_SUBBANDS for _ in range(n_ant)]
+    for i in range(n_ant):
+        for b in range(n_sb):
+            if flagged[i]:
+                cor[i][b] = current[i][b]
+            else:
+                re, im = b_values[b][i]
+                cor[i][b] = (_sat(_round_shift(re, 5), 16), _sat(_round_shift(im, 5), 16))
+    return {"cor": cor, "flagged": flagged, "excluded": excluded, "b": b_values, "q": q_rows,
+            "row_exp": row_exp}
