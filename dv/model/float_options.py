@@ -62,15 +62,21 @@ def cal_float(case, pilots, re, im, valid, stepping=True):
     return results
 
 
-def compare(estimate, reference, flagged, ref):
-    """Worst phase error (degrees) and magnitude error (dB) over the solved antennas."""
+def compare(estimate, reference, flagged, ref, common=False):
+    """Worst phase error (degrees) and magnitude error (dB) over the solved antennas.
+
+    With common set, a complex factor per subband (the mean ratio) is taken out first, because a
+    factor shared by every antenna does not change the calibrated channel's direction.
+    """
     worst_phase, worst_db = 0.0, 0.0
     where = None
-    for i in range(P.NUM_ANT):
-        if flagged[i] or i == ref:
-            continue
+    solved = [i for i in range(P.NUM_ANT) if not flagged[i] and i != ref]
+    factor = np.ones(reference.shape[1], dtype=complex)
+    if common and solved:
+        factor = np.mean(estimate[solved] / reference[solved], axis=0)
+    for i in solved:
         for b in range(reference.shape[1]):
-            ratio = estimate[i, b] / reference[i, b]
+            ratio = estimate[i, b] / reference[i, b] / factor[b]
             phase = abs(np.degrees(np.angle(ratio)))
             db = abs(20 * np.log10(abs(ratio)))
             if phase > worst_phase:

@@ -71,6 +71,8 @@ def check_case(case, stepping_check):
         phase, db, where = float_options.compare(bit_true, floating["b"], flagged, case.cal_ref)
         truth_phase, truth_db, _ = float_options.compare(floating["b"], truth, flagged, case.cal_ref)
         model_truth_phase, model_truth_db, _ = float_options.compare(bit_true, truth, flagged, case.cal_ref)
+        common_phase, common_db, _ = float_options.compare(floating["b"], truth, flagged, case.cal_ref,
+                                                           common=True)
         smallest = float(np.min(np.abs(bit_true[solved]))) if solved else float("nan")
         print(f"check_cal: {case.name}: run {index}: {len(solved)} antennas solved, "
               f"{sum(flagged)} flagged, {result['excluded']} pairs excluded, smallest |c| {smallest:.3f}")
@@ -79,12 +81,15 @@ def check_case(case, stepping_check):
               f"{db:.5f} dB, limits {PHASE_LIMIT} deg and {DB_LIMIT} dB")
         print(f"check_cal: {case.name}: run {index}: after {case.cal_sweeps} sweeps, against the true "
               f"chains: float64 {truth_phase:.3f} deg {truth_db:.4f} dB, model {model_truth_phase:.3f} deg "
-              f"{model_truth_db:.4f} dB (reported, not checked)")
+              f"{model_truth_db:.4f} dB, float64 without a common factor per subband {common_phase:.3f} deg "
+              f"{common_db:.4f} dB (reported, not checked)")
         ok = phase <= PHASE_LIMIT and db <= DB_LIMIT
         passed &= ok
         record["runs"].append({"phase_deg": phase, "magnitude_db": db, "truth_phase_deg": truth_phase,
                                "truth_magnitude_db": truth_db, "model_truth_phase_deg": model_truth_phase,
-                               "model_truth_magnitude_db": model_truth_db, "solved": len(solved),
+                               "model_truth_magnitude_db": model_truth_db,
+                               "common_truth_phase_deg": common_phase, "common_truth_magnitude_db": common_db,
+                               "solved": len(solved),
                                "flagged": int(sum(flagged)), "excluded": result["excluded"]})
 
     # Converged float sweeps with and without comb stepping, against the true chains
