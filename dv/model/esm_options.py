@@ -207,6 +207,16 @@ def to_cor(value):
 UNITY = (1 << R.COR_FRAC, 0)
 
 
+def solve_bound(desc):
+    """Cycles from the end of a run's last symbol by which its solve is taken to be finished.
+
+    The calibration unit's document gives no schedule. The figure is about twice the estimate
+    from its memories (two reads of the response RAM per subband, eight terms of a row per
+    cycle), and a case must keep every export start out of the window it spans.
+    """
+    return 4096 + desc["cal_subband"] * (4096 + 1024 * desc["cal_sweeps"])
+
+
 class OptionModel:
     """Calibration runs, solves, corrections, exports and SINR beats of one case.
 
@@ -215,7 +225,7 @@ class OptionModel:
     stops the model.
     """
 
-    def __init__(self, case, model, solver=None, solve_latency=(0, 40000), log=print):
+    def __init__(self, case, model, solver=None, log=print):
         import cal_channel
         self.case = case
         self.model = model
@@ -223,8 +233,8 @@ class OptionModel:
         self.export = ExportSettings(case)
         self.sinr_enabled = bool(case.config.get("sinr", False))
         self.sinr_beats = []
+        self.open_position = 0
         self.solver = solver
-        self.solve_latency = solve_latency
         self.log = log
         self.corrections = [[UNITY] * R.CAL_MAX_SUBBANDS for _ in range(P.NUM_ANT)]
         self.cor_sb_prbs = 0
@@ -383,6 +393,17 @@ class OptionModel:
         reads.append((R.REG_CAL_STATUS, status, "CAL_STATUS"))
         return reads
 
+    def summary(self):
+        """What the options did, for summary.json."""
+        return {
+            "solves": [{"last_symbol": list(run["last"]), "done_after_cycle": run["end"],
+                        "done_by_cycle": run["end"] + solve_bound(run["desc"]),
+                        "flagged": int(sum(run["result"]["flagged"])),
+                        "excluded": run["result"]["excluded"]} for run in self.solves],
+            "open_run_symbol": getattr(self, "open_position", 0),
+            "exports": self.exports, "export_beats": len(self.memory),
+            "sinr_beats": len(self.sinr_beats)}
+
     def run_sinr(self):
         """SINR packets of every occasion in time order; none is dropped without backpressure."""
         for readout in self.model.readouts:
@@ -406,11 +427,10 @@ class OptionModel:
             events += self.run_calibration()
         if self.export.enabled:
             events += self.occasion_events()
-        low, high = self.solve_latency
         timed = []
         for kind, cycle, payload in events:
             if kind == "solve":
-                timed.append((cycle + low, cycle + high, kind, payload))
+                timed.append((cycle, cycle + solve_bound(payload["desc"]), kind, payload))
             else:
                 timed.append((cycle + EXP_START_DELAY, cycle + EXP_START_DELAY, kind, payload))
         timed.sort(key=lambda item: item[0])

@@ -198,6 +198,8 @@ def main():
                     "order_exact": model.order_exact,
                     "order_same_at_both_ready_times": model.order_same,
                     "counters": {k: v for k, v in model.counters.items()}})
+    if options is not None:
+        summary["options"] = options.summary()
     if not arguments.no_float:
         if plan is None:
             reference, _ = float_ref.reference(case, stimulus.pilots, stimulus.re, stimulus.im,
