@@ -100,3 +100,67 @@ def sinr_float(h, rho, mask):
     diagonal = np.sum(np.abs(inverse_factor) ** 2, axis=0)
     result[layers] = 1.0 / (rho * diagonal) - 1.0
     return result
+
+
+def float_occasions(case, stimulus):
+    """Float estimate of every occasion of every slot, keyed like the model's occasions."""
+    result = {}
+    for slot_index in range(len(case.slot_numbers)):
+        for occasion in case.occasions():
+            result[(slot_index, tuple(occasion))] = float_ref.estimate(
+                case, stimulus.pilots, occasion, slot_index, stimulus.re, stimulus.im, stimulus.valid)
+    return result
+
+
+def sinr_errors(case, stimulus, beats):
+    """SINR code minus float64 SINR in dB per layer, over beats of PRBs without a floored pivot.
+
+    Returns the errors per layer, the worst (error, slot, PRB, layer, model dB, float dB), the
+    number of PRBs skipped for a floored pivot and of values whose float SINR is not positive.
+    """
+    estimates = float_occasions(case, stimulus)
+    errors = {layer: [] for layer in range(16)}
+    floored, not_positive = 0, 0
+    worst = (0.0, None)
+    for beat in beats:
+        if beat["codes"] is None:
+            continue
+        if beat["floored"]:
+            floored += 1
+            continue
+        estimate = estimates[beat["occasion"]]
+        prb = beat["prb"]
+        rho = float_ref.regularization(case, estimate["noise"], estimate["count"])[prb]
+        reference = sinr_float(estimate["h"][:, :, prb], rho, beat["mask"])
+        for layer in range(16):
+            if not (beat["mask"] >> layer) & 1:
+                continue
+            if not reference[layer] > 0:
+                not_positive += 1
+                continue
+            float_db = 10 * np.log10(reference[layer])
+            error = beat["codes"][layer] / 256 - float_db
+            errors[layer].append(error)
+            if abs(error) > worst[0]:
+                worst = (abs(error), beat["slot"], prb, layer, beat["codes"][layer] / 256, float_db)
+    return errors, worst, floored, not_positive
+
+
+def cal_errors(case, stimulus, solves):
+    """Per solved run: worst phase and magnitude of the model against float64 and of both against
+    the true chains, as a dict."""
+    reference = cal_float(case, stimulus.pilots, stimulus.re, stimulus.im, stimulus.valid)
+    truth = stimulus.cal.truth(case)
+    results = []
+    for run, floating in zip(solves, reference):
+        result = run["result"]
+        flagged = result["flagged"]
+        n_sb = run["desc"]["cal_subband"]
+        bit_true = np.array([[complex(*result["cor"][i][b]) / 8192 for b in range(n_sb)]
+                             for i in range(P.NUM_ANT)])
+        results.append({
+            "model_float": compare(bit_true, floating["b"], flagged, case.cal_ref)[:2],
+            "float_truth": compare(floating["b"], truth, flagged, case.cal_ref)[:2],
+            "model_truth": compare(bit_true, truth, flagged, case.cal_ref)[:2],
+            "flagged_same": flagged == floating["flagged"]})
+    return results, len(reference)

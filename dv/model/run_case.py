@@ -14,6 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import channel  # noqa: E402
 import esm_model  # noqa: E402
 import esm_options  # noqa: E402
+import float_options  # noqa: E402
 import float_ref  # noqa: E402
 import slot_plan  # noqa: E402
 from hdl import P, ROOT  # noqa: E402
@@ -79,6 +80,37 @@ def write_option_outputs(outdir, options, model):
     write_lines(outdir / "expected_reads.txt",
                 [f"{address:05x} {data:08x} {name}" for address, data, name in reads])
     print(f"run_case: {len(reads)} register reads expected after the run", flush=True)
+
+
+def option_accuracy(outdir, case, stimulus, options, summary):
+    """cal_accuracy.txt and sinr_accuracy.txt: the options against their float64 references."""
+    if stimulus is None:
+        print("run_case: option float references need one descriptor for every slot; not run", flush=True)
+        return
+    if options.solves:
+        runs, float_runs = float_options.cal_errors(case, stimulus, options.solves)
+        lines = [f"case {case.name}: calibration corrections, worst phase (degrees) and magnitude (dB)"]
+        for index, run in enumerate(runs):
+            lines.append(f"run {index}: model-float {run['model_float'][0]:.4f} deg {run['model_float'][1]:.5f} dB"
+                         f"  float-true {run['float_truth'][0]:.3f} deg {run['float_truth'][1]:.4f} dB"
+                         f"  model-true {run['model_truth'][0]:.3f} deg {run['model_truth'][1]:.4f} dB"
+                         f"  flagged antennas {'agree' if run['flagged_same'] else 'DIFFER'}")
+        if float_runs != len(runs):
+            lines.append(f"the float reference solved {float_runs} runs, the model {len(runs)}")
+        write_lines(outdir / "cal_accuracy.txt", lines)
+        for line in lines[1:]:
+            print("run_case: calibration " + line, flush=True)
+        summary["cal_accuracy"] = runs
+    if options.sinr_beats:
+        errors, worst, floored, not_positive = float_options.sinr_errors(case, stimulus, options.sinr_beats)
+        lines = [f"case {case.name}: SINR code minus float64 SINR, dB"]
+        for layer, values in errors.items():
+            if values:
+                lines.append(f"layer {layer:2d}  worst {np.max(np.abs(values)):.4f}  mean {np.mean(values):+.4f}")
+        lines.append(f"PRBs with a floored pivot, not compared: {floored}; float SINR not positive: {not_positive}")
+        write_lines(outdir / "sinr_accuracy.txt", lines)
+        print(f"run_case: SINR worst error {worst[0]:.4f} dB against float64", flush=True)
+        summary["sinr_worst_error_db"] = worst[0]
 
 
 def slot_layout(case, stimulus):
@@ -227,6 +259,8 @@ def main():
         summary["accuracy_per_layer_db"] = [float(result["per_layer_db"][l]) for l in result["layers_measured"]]
         summary["accuracy_truth_db"] = result["overall_truth_db"]
         summary["floored_prbs_skipped"] = result["floored_prbs_skipped"]
+        if options is not None:
+            option_accuracy(outdir, case, stimulus if plan is None else None, options, summary)
     (outdir / "stimulus.json").write_text(json.dumps(layout, indent=1) + "\n")
     summary["seconds"] = round(time.monotonic() - started, 2)
     (outdir / "summary.json").write_text(json.dumps(summary, indent=1, default=float) + "\n")

@@ -15,19 +15,8 @@ import channel  # noqa: E402
 import esm_model  # noqa: E402
 import esm_options  # noqa: E402
 import float_options  # noqa: E402
-import float_ref  # noqa: E402
 import run_case  # noqa: E402
 from hdl import P  # noqa: E402
-
-
-def float_occasions(case, stimulus):
-    """Float estimate of every occasion of every slot, keyed like the model's occasions."""
-    result = {}
-    for slot_index in range(len(case.slot_numbers)):
-        for occasion in case.occasions():
-            result[(slot_index, tuple(occasion))] = float_ref.estimate(
-                case, stimulus.pilots, occasion, slot_index, stimulus.re, stimulus.im, stimulus.valid)
-    return result
 
 
 def compare_case(case, limit, floored_min, out):
@@ -39,11 +28,6 @@ def compare_case(case, limit, floored_min, out):
     model.run()
     options = esm_options.OptionModel(case, model, log=lambda *_: None)
     options.run_sinr()
-    estimates = float_occasions(case, stimulus)
-
-    errors = {layer: [] for layer in range(16)}
-    floored_skipped, not_positive, compared = 0, 0, 0
-
     # Floored flags in TUSER are those of the factor record
     flag_mismatch = 0
     for beat in options.sinr_beats:
@@ -53,28 +37,10 @@ def compare_case(case, limit, floored_min, out):
         record = model.occasions[beat["occasion"]]["records"][beat["prb"]]
         flag_mismatch += flags != record["floored"]
     worst = (0.0, None)
-    for beat in options.sinr_beats:
-        if beat["codes"] is None:
-            continue
-        if beat["floored"]:
-            floored_skipped += 1
-            continue
-        estimate = estimates[beat["occasion"]]
-        prb = beat["prb"]
-        rho = float_ref.regularization(case, estimate["noise"], estimate["count"])[prb]
-        reference = float_options.sinr_float(estimate["h"][:, :, prb], rho, beat["mask"])
-        for layer in range(16):
-            if not (beat["mask"] >> layer) & 1:
-                continue
-            if not reference[layer] > 0:
-                not_positive += 1
-                continue
-            error = beat["codes"][layer] / 256 - 10 * np.log10(reference[layer])
-            errors[layer].append(error)
-            compared += 1
-            if abs(error) > worst[0]:
-                worst = (abs(error), (beat["slot"], prb, layer, beat["codes"][layer] / 256,
-                                      10 * np.log10(reference[layer])))
+    errors, worst, floored_skipped, not_positive = float_options.sinr_errors(case, stimulus,
+                                                                          options.sinr_beats)
+    compared = sum(len(v) for v in errors.values())
+    worst = (worst[0], worst[1:] if worst[1] is not None else None)
 
     per_layer = {layer: float(np.max(np.abs(v))) for layer, v in errors.items() if v}
     mean_db = {layer: float(np.mean(v)) for layer, v in errors.items() if v}
