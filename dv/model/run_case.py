@@ -13,6 +13,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import channel  # noqa: E402
 import esm_model  # noqa: E402
+import esm_options  # noqa: E402
+import float_options  # noqa: E402
 import float_ref  # noqa: E402
 import slot_plan  # noqa: E402
 from hdl import P, ROOT  # noqa: E402
@@ -59,6 +61,56 @@ def accuracy(model, reference, truth):
     return {"per_layer_db": per_layer, "overall_db": overall, "per_layer_truth_db": per_layer_truth,
             "overall_truth_db": overall_truth, "floored_prbs_skipped": floored_skipped,
             "layers_measured": [l for l in range(16) if signal[l] > 0]}
+
+
+def write_option_outputs(outdir, options, model):
+    """expected_sinr.txt, expected_export.txt and expected_reads.txt of the enabled options."""
+    if options.sinr_enabled:
+        write_lines(outdir / "expected_sinr.txt",
+                    [f"{b['tuser']:010x} {b['tkeep']:08x} {b['tlast']:x} {b['tdata']:064x}"
+                     for b in options.sinr_beats])
+        print(f"run_case: model predicts {len(options.sinr_beats)} SINR beats", flush=True)
+    if options.export.enabled:
+        write_lines(outdir / "expected_export.txt",
+                    [f"{address:08x} {options.memory[address]:064x}" for address in sorted(options.memory)])
+        print(f"run_case: {len(options.exports)} exports, {len(options.memory)} memory beats", flush=True)
+    if not (options.cal.enabled or options.export.enabled):
+        return
+    reads = options.expected_reads(model.counters)
+    write_lines(outdir / "expected_reads.txt",
+                [f"{address:05x} {data:08x} {name}" for address, data, name in reads])
+    print(f"run_case: {len(reads)} register reads expected after the run", flush=True)
+
+
+def option_accuracy(outdir, case, stimulus, options, summary):
+    """cal_accuracy.txt and sinr_accuracy.txt: the options against their float64 references."""
+    if stimulus is None:
+        print("run_case: option float references need one descriptor for every slot; not run", flush=True)
+        return
+    if options.solves:
+        runs, float_runs = float_options.cal_errors(case, stimulus, options.solves)
+        lines = [f"case {case.name}: calibration corrections, worst phase (degrees) and magnitude (dB)"]
+        for index, run in enumerate(runs):
+            lines.append(f"run {index}: model-float {run['model_float'][0]:.4f} deg {run['model_float'][1]:.5f} dB"
+                         f"  float-true {run['float_truth'][0]:.3f} deg {run['float_truth'][1]:.4f} dB"
+                         f"  model-true {run['model_truth'][0]:.3f} deg {run['model_truth'][1]:.4f} dB"
+                         f"  flagged antennas {'agree' if run['flagged_same'] else 'DIFFER'}")
+        if float_runs != len(runs):
+            lines.append(f"the float reference solved {float_runs} runs, the model {len(runs)}")
+        write_lines(outdir / "cal_accuracy.txt", lines)
+        for line in lines[1:]:
+            print("run_case: calibration " + line, flush=True)
+        summary["cal_accuracy"] = runs
+    if options.sinr_beats:
+        errors, worst, floored, not_positive = float_options.sinr_errors(case, stimulus, options.sinr_beats)
+        lines = [f"case {case.name}: SINR code minus float64 SINR, dB"]
+        for layer, values in errors.items():
+            if values:
+                lines.append(f"layer {layer:2d}  worst {np.max(np.abs(values)):.4f}  mean {np.mean(values):+.4f}")
+        lines.append(f"PRBs with a floored pivot, not compared: {floored}; float SINR not positive: {not_positive}")
+        write_lines(outdir / "sinr_accuracy.txt", lines)
+        print(f"run_case: SINR worst error {worst[0]:.4f} dB against float64", flush=True)
+        summary["sinr_worst_error_db"] = worst[0]
 
 
 def slot_layout(case, stimulus):
@@ -114,6 +166,7 @@ def main():
 
         # Register programming list
         writes = channel.register_writes(case, stimulus.pilots, HEADER)
+        writes[-1:-1] = esm_options.option_writes(case)
         write_lines(outdir / "regs.txt", [f"{address:05x} {data:08x}" for address, data in writes])
         print(f"run_case: wrote {len(writes)} register writes", flush=True)
     else:
@@ -125,6 +178,8 @@ def main():
               f"{layout['clipped_samples']} clipped samples", flush=True)
         for slot, entry in zip(plan.slots, layout["slots"]):
             name = "regs.txt" if slot["index"] == 0 else f"regs_slot{slot['index']}.txt"
+            if slot["index"] == 0:
+                slot["writes"][-1:-1] = esm_options.option_writes(case)
             if slot["writes"]:
                 write_lines(outdir / name, [f"{address:05x} {data:08x}" for address, data in slot["writes"]])
             margins = entry["transition_margins"]
@@ -148,6 +203,12 @@ def main():
     model_seconds = time.monotonic() - model_started
     write_lines(outdir / "expected_beats.txt",
                 [f"{b['tuser']:010x} {b['tkeep']:016x} {b['tlast']:x} {b['tdata']:0128x}" for b in beats])
+    options = None
+    if esm_options.case_options(case):
+        options = esm_options.OptionModel(case, model, log=lambda text: print("run_case: " + text,
+                                                                              flush=True)).run()
+        model.counters.update(options.counters)
+        write_option_outputs(outdir, options, model)
     addresses = channel.counter_addresses(HEADER)
     counter_lines = []
     for name, value in model.counters.items():
@@ -169,6 +230,8 @@ def main():
                     "order_exact": model.order_exact,
                     "order_same_at_both_ready_times": model.order_same,
                     "counters": {k: v for k, v in model.counters.items()}})
+    if options is not None:
+        summary["options"] = options.summary()
     if not arguments.no_float:
         if plan is None:
             reference, _ = float_ref.reference(case, stimulus.pilots, stimulus.re, stimulus.im,
@@ -196,6 +259,8 @@ def main():
         summary["accuracy_per_layer_db"] = [float(result["per_layer_db"][l]) for l in result["layers_measured"]]
         summary["accuracy_truth_db"] = result["overall_truth_db"]
         summary["floored_prbs_skipped"] = result["floored_prbs_skipped"]
+        if options is not None:
+            option_accuracy(outdir, case, stimulus if plan is None else None, options, summary)
     (outdir / "stimulus.json").write_text(json.dumps(layout, indent=1) + "\n")
     summary["seconds"] = round(time.monotonic() - started, 2)
     (outdir / "summary.json").write_text(json.dumps(summary, indent=1, default=float) + "\n")

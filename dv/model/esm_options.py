@@ -1,0 +1,722 @@
+"""Bit-true model of the calibration, export and SINR options."""
+
+import numpy as np
+
+import fixed
+from fixed import EXP_EMPTY
+from hdl import P, load
+
+R = load(("esm_regmap", "esm_option"))
+
+INT24_MIN, INT24_MAX = -(1 << 23), (1 << 23) - 1
+EXP_START_DELAY = 214
+
+
+# Slice accumulation
+def cal_products(symbol, pilot_re, pilot_im):
+    """Exact (y * conj(p)) * 2^e of the four receive antennas, [r, k] as Python-int safe int64."""
+    y_re, y_im = fixed.as_int(symbol["y_re"]), fixed.as_int(symbol["y_im"])
+    p_re, p_im = fixed.as_int(pilot_re)[None, :], fixed.as_int(pilot_im)[None, :]
+    shift = fixed.as_int(symbol["exp"])[:, None]
+    c_re = (y_re * p_re + y_im * p_im) << shift
+    c_im = (y_im * p_re - y_re * p_im) << shift
+    return c_re, c_im
+
+
+def cal_accumulate(buffer, symbol, pilot_re, pilot_im, step, subband_of_k, n_subbands):
+    """Add one calibration symbol of a slice to its buffer {"re", "im" [4 S, 4], "ok"}.
+
+    Step 0 overwrites the entries and sets the ok flag from the symbol; every step ANDs it in.
+    Entry n = 4 b + a, transmitting antenna a = (k - step) mod 4.
+    """
+    k = np.arange(len(subband_of_k))
+    c_re, c_im = cal_products(symbol, pilot_re, pilot_im)
+    if step == 0:
+        buffer["re"] = np.zeros((4 * n_subbands, 4), dtype=np.int64)
+        buffer["im"] = np.zeros((4 * n_subbands, 4), dtype=np.int64)
+        buffer["ok"] = bool(symbol["ok"])
+    else:
+        buffer["ok"] = buffer["ok"] and bool(symbol["ok"])
+    antenna = (k - step) % 4
+    inside = subband_of_k < n_subbands
+    entry = 4 * subband_of_k + antenna
+    for n in range(4 * n_subbands):
+        on = inside & (entry == n)
+        buffer["re"][n] += c_re[:, on].sum(axis=1)
+        buffer["im"][n] += c_im[:, on].sum(axis=1)
+    return buffer
+
+
+def cal_word(re, im):
+    """Readback word of one entry: (data, exponent) with int24 lanes and the smallest shift."""
+    values = [int(v) for v in re] + [int(v) for v in im]
+    x = 0
+    while any(not (INT24_MIN <= (v >> x) <= INT24_MAX) for v in values):
+        x += 1
+    data = 0
+    for r in range(4):
+        lane = ((int(im[r]) >> x) & 0xFFFFFF) << 24 | ((int(re[r]) >> x) & 0xFFFFFF)
+        data |= lane << (R.CAL_RESP_W * r)
+    return data, x
+
+
+def cal_readback(buffer):
+    """Words of a buffer in entry order: list of (data, exponent, ok)."""
+    words = []
+    for n in range(buffer["re"].shape[0]):
+        data, x = cal_word(buffer["re"][n], buffer["im"][n])
+        words.append((data, x, buffer["ok"]))
+    return words
+
+
+def decode_cal_word(data, x):
+    """Complex lane values mantissa * 2^x of a readback word, [r] as (re, im) Python ints."""
+    lanes = []
+    for r in range(4):
+        lane = (data >> (R.CAL_RESP_W * r)) & ((1 << R.CAL_RESP_W) - 1)
+        re = fixed.to_signed(lane & 0xFFFFFF, 24).item()
+        im = fixed.to_signed(lane >> 24, 24).item()
+        lanes.append((re, im, x))
+    return lanes
+
+
+# Export
+def sat16(x):
+    return max(-32768, min(32767, x))
+
+
+def export_record(estimates, prb, corrections, subband):
+    """The 128 beats and the 16 exponents of one PRB's record.
+
+    estimates holds the sixteen slices' h_re, h_im [4, 16, n_prb] and exp [n_prb];
+    corrections[m] is the (re, im) correction of antenna m in the PRB's subband.
+    """
+    beats = []
+    exponents = []
+    for k in range(P.NUM_SLICES):
+        estimate = estimates[k]
+        exponents.append(min(int(estimate["exp"][prb]) + R.EXP_HEADROOM, 127))
+        for w in range(8):
+            m = 4 * k + w // 2
+            c_re, c_im = corrections[m]
+            data = 0
+            for j in range(8):
+                layer = 8 * (w % 2) + j
+                h_re = int(estimate["h_re"][w // 2][layer][prb])
+                h_im = int(estimate["h_im"][w // 2][layer][prb])
+                re = h_re * c_re - h_im * c_im
+                im = h_re * c_im + h_im * c_re
+                out_re = sat16((re + (1 << 14)) >> 15)
+                out_im = sat16((im + (1 << 14)) >> 15)
+                data |= ((out_im & 0xFFFF) << 16 | (out_re & 0xFFFF)) << (32 * j)
+            beats.append(data)
+    return beats, exponents
+
+
+def export_entry(exponents, slot_number, occasion, hbank, solved, sequence):
+    entry = 0
+    for k, e in enumerate(exponents):
+        entry |= (e & 0xFF) << (8 * k)
+    entry |= (slot_number & 0x3FF) << R.EXP_ENTRY_SLOT_LSB
+    entry |= (occasion & 1) << R.EXP_ENTRY_OCC_LSB
+    entry |= (hbank & 1) << R.EXP_ENTRY_HBANK_BIT
+    entry |= int(bool(solved)) << R.EXP_ENTRY_CAL_BIT
+    entry |= (sequence & 0xFFFFFFFF) << 160
+    return entry
+
+
+class ExportSettings:
+    """Export registers of a case."""
+
+    def __init__(self, case):
+        config = case.config.get("export", {})
+        self.enabled = bool(config)
+        self.regions = int(config.get("regions", 1)) & 0xF
+        self.base = int(str(config.get("base", "0x10000000")), 0) & 0xFFFFF000
+        self.size = int(config.get("size", case.n_prb)) & 0x1FF
+        self.exp_base = int(str(config.get("exp_base", "0x20000000")), 0) & 0xFFFFF000
+
+    def ring(self):
+        return 1 if self.regions == 0 else self.regions
+
+    def writes(self):
+        return [(R.REG_EXPORT_CTRL, (1 << R.REG_EXPORT_ENABLE_BIT)
+                 | (self.regions << R.REG_EXPORT_REGIONS_LSB)),
+                (R.REG_EXPORT_BASE, self.base), (R.REG_EXPORT_SIZE, self.size),
+                (R.REG_EXPORT_EXP_BASE, self.exp_base)]
+
+
+# Calibration solve on the read-back responses
+def pair_valid(valid, masked, i, j):
+    """Both directions valid, different groups, neither antenna masked."""
+    gi, gj = i // 4, j // 4
+    return gi != gj and valid[gi][gj] and valid[gj][gi] and not masked[i] and not masked[j]
+
+
+def solve_float(response, valid, masked, ref, sweeps, n_subbands):
+    """Float sweeps on complex responses h[i][j][b] (None where unread).
+
+    Returns b [64, S] (NaN for an antenna without a valid pair), the flagged antennas and the
+    number of excluded pairs. Gauss-Seidel in ascending antenna order with the reference at 1.
+    """
+    n_ant = P.NUM_ANT
+    partners = [[j for j in range(n_ant) if j != i and pair_valid(valid, masked, i, j)]
+                for i in range(n_ant)]
+    flagged = [masked[i] or not partners[i] for i in range(n_ant)]
+    result = np.full((n_ant, n_subbands), np.nan + 0j)
+    for b in range(n_subbands):
+        x = np.ones(n_ant, dtype=complex)
+        for _ in range(sweeps):
+            for i in range(n_ant):
+                if i == ref or not partners[i]:
+                    continue
+                numerator, denominator = 0j, 0.0
+                for j in partners[i]:
+                    numerator += x[j] * response[i][j][b] * np.conj(response[j][i][b])
+                    denominator += abs(response[j][i][b]) ** 2
+                if denominator > 0:
+                    x[i] = numerator / denominator
+        for i in range(n_ant):
+            if not flagged[i]:
+                result[i, b] = x[i]
+    return result, flagged
+
+
+def responses_from_words(words, n_subbands):
+    """h[i][j][b] as complex floats from the read-back words[g][k] (list of (data, x, ok))."""
+    n_ant = P.NUM_ANT
+    response = [[[None] * n_subbands for _ in range(n_ant)] for _ in range(n_ant)]
+    for g, slices in words.items():
+        for k, entries in enumerate(slices):
+            for n, (data, x, _) in enumerate(entries):
+                b, a = divmod(n, 4)
+                if b >= n_subbands:
+                    continue
+                for r, (re, im, shift) in enumerate(decode_cal_word(data, x)):
+                    response[4 * g + a][4 * k + r][b] = complex(re, im) * 2.0 ** shift
+    return response
+
+
+def to_cor(value):
+    """int16 I and Q with 13 fraction bits, rounded half up and saturated."""
+    def one(x):
+        return max(-32768, min(32767, int(np.floor(x * (1 << R.COR_FRAC) + 0.5))))
+    return one(value.real), one(value.imag)
+
+
+UNITY = (1 << R.COR_FRAC, 0)
+
+
+def solve_bound(desc):
+    """Cycles from the end of a run's last symbol by which its solve is taken to be finished.
+
+    The calibration unit's document gives no schedule. The figure is about twice the estimate
+    from its memories (two reads of the response RAM per subband, eight terms of a row per
+    cycle), and a case must keep every export start out of the window it spans.
+    """
+    return 4096 + desc["cal_subband"] * (4096 + 1024 * desc["cal_sweeps"])
+
+
+class OptionModel:
+    """Calibration runs, solves, corrections, exports and SINR beats of one case.
+
+    model is a run esm_model.Model of the same case. The order of solves and export starts
+    follows the timeline; a case in which a solve and an export start come too close to tell
+    stops the model.
+    """
+
+    def __init__(self, case, model, solver=None, log=print):
+        import cal_channel
+        self.case = case
+        self.model = model
+        self.cal = cal_channel.CalSettings(case)
+        self.export = ExportSettings(case)
+        self.sinr_enabled = bool(case.config.get("sinr", False))
+        self.sinr_beats = []
+        self.open_position = 0
+        self.solver = solver
+        self.log = log
+        self.corrections = [[UNITY] * R.CAL_MAX_SUBBANDS for _ in range(P.NUM_ANT)]
+        self.cor_sb_prbs = 0
+        self.solved = False
+        self.solves = []
+        self.runs = []
+        self.exports = []
+        self.memory = {}
+        self.counters = {"CAL_DONE": 0, "EXPORT_ABORT": 0, "EXPORT_ERR": 0, "SINR_DROP": 0}
+
+    # Calibration runs
+    def run_calibration(self):
+        """Accumulate, read back and solve every completed run, in time order."""
+        model, settings = self.model, self.cal
+        length = 4 * settings.run_groups()
+        position = 0
+        buffers = [[{"re": None, "im": None, "ok": False} for _ in range(2)]
+                   for _ in range(P.NUM_SLICES)]
+        run = None
+        events = []
+        for readout in model.readouts:
+            if readout["kind"] != P.KIND_CAL:
+                continue
+            slot_index, s = readout["slot"], readout["sym"]
+            info = model.slot_info[slot_index]
+            desc = info["desc"]
+            n_sb = desc["cal_subband"]
+            sb_prbs = desc["cal_sb_prbs"]
+            group, step = divmod(position, 4)
+            if position == 0:
+                run = {"words": {}, "symbols": [], "first": (slot_index, s)}
+            run["symbols"].append((slot_index, s, group, step))
+            k = np.arange(info["n_sc"])
+            subband_of_k = (k // 12) // max(sb_prbs, 1)
+            page = desc["page"][s]
+            pilot_re, pilot_im = info["pilot_re"][page, k], info["pilot_im"][page, k]
+            for port in range(P.NUM_SLICES):
+                symbol = model.demapped(port, slot_index, s)
+                cal_accumulate(buffers[port][group % 2], symbol, pilot_re, pilot_im, step,
+                               subband_of_k, n_sb)
+            if step == 3:
+                run["words"][group] = [cal_readback(buffers[port][group % 2])
+                                       for port in range(P.NUM_SLICES)]
+            position += 1
+            if position == length:
+                done = readout["end"] + R.CAL_ADVANCE_DELAY
+                run.update(desc=desc, end=done, last=(slot_index, s))
+                self.runs.append(run)
+                events.append(("solve", done, run))
+                position = 0
+        if position:
+            self.log(f"options: a calibration run is left open at run symbol {position}")
+        self.open_position = position
+        return events
+
+    def solve(self, run):
+        """Corrections of a run written into the buffer that becomes current."""
+        desc = run["desc"]
+        valid = [[False] * P.NUM_SLICES for _ in range(P.NUM_SLICES)]
+        for g, slices in run["words"].items():
+            for k, entries in enumerate(slices):
+                valid[g][k] = bool(entries[0][2]) if entries else False
+        masked = [bool(m) for m in desc["ant_mask"]]
+        solver = self.solver or cal_solve
+        result = solver(run["words"], valid, masked, desc, self.corrections)
+        run.update(valid=valid, masked=masked, result=result)
+        self.corrections = [list(row) for row in result["cor"]]
+        self.cor_sb_prbs = desc["cal_sb_prbs"]
+        self.solved = True
+        self.counters["CAL_DONE"] += 1
+        self.solves.append(run)
+
+    # Export
+    def occasion_events(self):
+        events = []
+        previous = None
+        for readout in self.model.readouts:
+            if readout["kind"] != P.KIND_PILOT_LAST:
+                continue
+            info = self.model.slot_info[readout["slot"]]
+            slot_number = self.model.inputs.slots[readout["slot"]]["number"]
+            complete = readout["rs"] + 2 * (info["n_sc"] - 1)
+            within = int(previous is not None and previous[0] == slot_number
+                         and previous[1] < readout["sym"])
+            previous = (slot_number, readout["sym"])
+            events.append(("occasion", complete, {"readout": readout, "within": within,
+                                                  "slot_number": slot_number,
+                                                  "n_prb": info["n_prb"]}))
+        return events
+
+    def run_export(self, occasion, start):
+        settings = self.export
+        sequence = len(self.exports)
+        region = sequence % settings.ring()
+        n_export = min(occasion["n_prb"], settings.size)
+        readout = occasion["readout"]
+        estimates = self.model.occasions[readout["occasion"]]["estimates"]
+        for prb in range(n_export):
+            if self.cor_sb_prbs == 0:
+                subband = 0
+            else:
+                subband = min(prb // self.cor_sb_prbs, R.CAL_MAX_SUBBANDS - 1)
+            corrections = [self.corrections[m][subband] for m in range(P.NUM_ANT)]
+            beats, exponents = export_record(estimates, prb, corrections, subband)
+            record = (settings.base + 4096 * (settings.size * region + prb)) & 0xFFFFFFFF
+            for index, beat in enumerate(beats):
+                self.memory[(record + 32 * index) & 0xFFFFFFFF] = beat
+            entry = export_entry(exponents, occasion["slot_number"], occasion["within"],
+                                 readout["hbank"], self.solved, sequence)
+            self.memory[(settings.exp_base + 32 * (settings.size * region + prb)) & 0xFFFFFFFF] = entry
+        self.exports.append({"start": start, "region": region, "prbs": n_export,
+                             "solved": self.solved, "slot": readout["slot"], "sym": readout["sym"],
+                             "sequence": sequence})
+        # One beat per cycle and a few cycles of readback per PRB
+        return start + n_export * (P.NUM_SLICES * 8 + 8) + 64
+
+    def expected_reads(self, counters):
+        """(address, data, name) of the AXI4-Lite reads after the run."""
+        reads = [(R.REG_STATUS, status_word(counters), "STATUS")]
+        if self.cal.enabled:
+            reads.append((R.REG_CAL_CTRL, (1 << R.REG_CAL_ENABLE_BIT)
+                          | ((self.cal.groups & 0x1F) << R.REG_CAL_GROUPS_LSB)
+                          | (int(self.solved) << R.REG_CAL_SOLVED_BIT), "CAL_CTRL"))
+            reads += self.cal_reads()
+        if self.export.enabled:
+            reads += [(address, data, name) for (address, data), name in
+                      zip(self.export.writes(), ("EXPORT_CTRL", "EXPORT_BASE", "EXPORT_SIZE",
+                                                 "EXPORT_EXP_BASE"))]
+        return reads
+
+    def cal_reads(self):
+        """Calibration window: corrections of the current buffer, valid bits, flags and status.
+
+        CAL_VALID word g holds the valid bit of (group g, slice k) in bit k, and the window's
+        correction words are those of the current buffer at word 64 b + antenna.
+        """
+        reads = []
+        for b in range(R.CAL_MAX_SUBBANDS):
+            for i in range(P.NUM_ANT):
+                re, im = self.corrections[i][b]
+                reads.append((R.REG_CAL_COR_BASE + 4 * (64 * b + i), ((im & 0xFFFF) << 16) | (re & 0xFFFF),
+                              f"CAL_COR_{i}_{b}"))
+        last = self.solves[-1]["result"] if self.solves else None
+        valid = self.solves[-1]["valid"] if self.solves else [[False] * 16 for _ in range(16)]
+        for g in range(P.NUM_SLICES):
+            word = sum(int(valid[g][k]) << k for k in range(P.NUM_SLICES))
+            reads.append((R.REG_CAL_VALID_BASE + 4 * g, word, f"CAL_VALID_{g}"))
+        flagged = last["flagged"] if last else [False] * P.NUM_ANT
+        words = [sum(int(flagged[32 * half + i]) << i for i in range(32)) for half in range(2)]
+        reads += [(R.REG_CAL_FLAGGED0, words[0], "CAL_FLAGGED0"),
+                  (R.REG_CAL_FLAGGED1, words[1], "CAL_FLAGGED1")]
+        status = (last["excluded"] if last else 0) << R.REG_CAL_EXCLUDED_LSB
+        status |= self.open_position << R.REG_CAL_RUN_SYMBOL_LSB
+        status |= (len(self.solves) % 2) << R.REG_CAL_BUFFER_BIT
+        status |= int(self.solved) << R.REG_CAL_SOLVED_ANY_BIT
+        reads.append((R.REG_CAL_STATUS, status, "CAL_STATUS"))
+        return reads
+
+    def summary(self):
+        """What the options did, for summary.json."""
+        return {
+            "solves": [{"last_symbol": list(run["last"]), "done_after_cycle": run["end"],
+                        "done_by_cycle": run["end"] + solve_bound(run["desc"]),
+                        "flagged": int(sum(run["result"]["flagged"])),
+                        "excluded": run["result"]["excluded"]} for run in self.solves],
+            "open_run_symbol": getattr(self, "open_position", 0),
+            "exports": self.exports, "export_beats": len(self.memory),
+            "sinr_beats": len(self.sinr_beats)}
+
+    def run_sinr(self):
+        """SINR packets of every occasion in time order; none is dropped without backpressure."""
+        for readout in self.model.readouts:
+            if readout["kind"] != P.KIND_PILOT_LAST:
+                continue
+            info = self.model.slot_info[readout["slot"]]
+            occasion = self.model.occasions[readout["occasion"]]
+            slot_number = self.model.inputs.slots[readout["slot"]]["number"]
+            within = occasion_within_slot(info["desc"]["symt"], readout["sym"])
+            beats = sinr_occasion(occasion, slot_number, within, info["n_prb"])
+            for beat in beats:
+                beat["slot"] = readout["slot"]
+                beat["occasion"] = readout["occasion"]
+            self.sinr_beats += beats
+
+    def run(self):
+        if self.sinr_enabled:
+            self.run_sinr()
+        events = []
+        if self.cal.enabled:
+            events += self.run_calibration()
+        if self.export.enabled:
+            events += self.occasion_events()
+        timed = []
+        for kind, cycle, payload in events:
+            if kind == "solve":
+                timed.append((cycle, cycle + solve_bound(payload["desc"]), kind, payload))
+            else:
+                timed.append((cycle + EXP_START_DELAY, cycle + EXP_START_DELAY, kind, payload))
+        timed.sort(key=lambda item: item[0])
+        busy_until = None
+        for early, late, kind, payload in timed:
+            if kind == "solve":
+                self.log(f"options: calibration solve of the run ending at slot {payload['last'][0]} "
+                         f"symbol {payload['last'][1]}, done between cycles {early} and {late}")
+                self.solve(payload)
+                continue
+            start = early if busy_until is None else max(early, busy_until)
+            for other_early, other_late, other_kind, _ in timed:
+                if other_kind == "solve" and other_early <= start <= other_late:
+                    raise ValueError(f"export start at cycle {start} falls inside the completion window "
+                                     f"{other_early} to {other_late} of a solve")
+            self.log(f"options: export of slot {payload['readout']['slot']} symbol "
+                     f"{payload['readout']['sym']} from cycle {start}, region "
+                     f"{len(self.exports) % self.export.ring()}, "
+                     f"{'calibrated' if self.solved else 'corrections at 1.0'}")
+            busy_until = self.run_export(payload, start)
+        return self
+
+
+# Register list and expected reads
+def option_writes(case):
+    """AXI4-Lite writes that set up the options of a case (control registers, no commit)."""
+    import cal_channel
+    writes = []
+    cal = cal_channel.CalSettings(case)
+    if cal.enabled:
+        writes.append((R.REG_CAL_CTRL, (1 << R.REG_CAL_ENABLE_BIT)
+                       | ((cal.groups & 0x1F) << R.REG_CAL_GROUPS_LSB)))
+    export = ExportSettings(case)
+    if export.enabled:
+        writes += export.writes()
+    return writes
+
+
+STATUS_BITS = {"MISALIGN": R.REG_STATUS_MISALIGN_BIT, "SAT": R.REG_STATUS_SAT_BIT,
+               "RESET_DISCARD": R.REG_STATUS_RESET_DISCARD_BIT,
+               "STROBE_ERR": R.REG_STATUS_STROBE_ERR_BIT, "TAG_ERR": R.REG_STATUS_TAG_ERR_BIT,
+               "INCOMPLETE": R.REG_STATUS_INCOMPLETE_BIT, "FLOOR": R.REG_STATUS_FLOOR_BIT,
+               "LIVE_DROP": R.REG_STATUS_LIVE_DROP_BIT, "NO_FACTOR": R.REG_STATUS_NO_FACTOR_BIT,
+               "BACKLOG_DISCARD": R.REG_STATUS_BACKLOG_DISCARD_BIT,
+               "OUT_SAT": R.REG_STATUS_OUT_SAT_BIT, "SINR_DROP": R.REG_STATUS_SINR_DROP_BIT,
+               "EXPORT_ABORT": R.REG_STATUS_EXPORT_ABORT_BIT,
+               "EXPORT_ERR": R.REG_STATUS_EXPORT_ERR_BIT, "CAL_DONE": R.REG_STATUS_CAL_DONE_BIT}
+
+
+def status_word(counters):
+    """STATUS after a run without clears: a bit for every class that counted."""
+    word = 0
+    for name, value in counters.items():
+        count = sum(value) if isinstance(value, list) else value
+        if count:
+            word |= 1 << STATUS_BITS[name]
+    return word
+
+
+def case_options(case):
+    """Names of the options that a case enables."""
+    names = []
+    if case.config.get("calibration"):
+        names.append("calibration")
+    if case.config.get("export"):
+        names.append("export")
+    if case.config.get("sinr"):
+        names.append("sinr")
+    return names
+
+
+# SINR unit
+QMAX = (1 << 44) - 1
+LT = [int(np.floor(2 ** 16 * np.log2(1 + i / 64) + 0.5)) for i in range(65)]
+
+
+def _round_shift(x, s):
+    if s > 0:
+        return (x + (1 << (s - 1))) >> s
+    return x << -s
+
+
+def _clamp(x, low, high):
+    return max(low, min(high, x))
+
+
+def _sat(x, bits):
+    return _clamp(x, -(1 << (bits - 1)), (1 << (bits - 1)) - 1)
+
+
+def sigma_fields(rho8, gram_exp):
+    """sigma2 mantissa and exponent of the factor record's meta word."""
+    t = max(0, int(rho8).bit_length() - 24)
+    return int(rho8) >> t, _sat(int(gram_exp) - 8 + t, 8)
+
+
+def log2_code(x):
+    """LG(x): base-2 logarithm with 16 fraction bits, table and linear interpolation."""
+    b = int(x).bit_length()
+    shift = b - 1
+    scaled = x << 16
+    f = (scaled >> shift if shift >= 0 else scaled << -shift) - (1 << 16)
+    i, t = f >> 10, f & 1023
+    return (b - 1) * (1 << 16) + LT[i] + (((LT[i + 1] - LT[i]) * t) >> 10)
+
+
+def sinr_codes(record, sigma_mant, sigma_exp):
+    """int16 SINR codes of the 16 layers of one factor record, and q_k."""
+    l_re, l_im = record["l_re"], record["l_im"]
+    shift = [_clamp(-int(c), 0, 31) for c in record["col_exp"]]
+    x_re = [[0] * 16 for _ in range(16)]
+    x_im = [[0] * 16 for _ in range(16)]
+    for k in range(16):
+        x_re[k][k] = 1 << 16
+        for j in range(k + 1, 16):
+            total_re, total_im = 0, 0
+            for m in range(k, j):
+                a_re, a_im = int(l_re[j][m]), int(l_im[j][m])
+                b_re, b_im = x_re[m][k], x_im[m][k]
+                total_re += _round_shift(a_re * b_re - a_im * b_im, shift[m])
+                total_im += _round_shift(a_re * b_im + a_im * b_re, shift[m])
+            x_re[j][k] = _sat(-total_re, 32)
+            x_im[j][k] = _sat(-total_im, 32)
+
+    weight, weight_shift = [], []
+    for j in range(16):
+        weight.append(_round_shift(sigma_mant * int(record["dinv_mant"][j]), 24))
+        exponent = sigma_exp + int(record["dinv_exp"][j]) + 24
+        weight_shift.append(_clamp(-8 - exponent, 0, 95))
+
+    mask = record["mask"]
+    codes, q = [], []
+    for k in range(16):
+        total = 0
+        for j in range(k, 16):
+            norm = x_re[j][k] ** 2 + x_im[j][k] ** 2
+            total += min(_round_shift(weight[j] * norm, weight_shift[j]), QMAX)
+        q_k = min(total, QMAX)
+        q.append(q_k)
+        if not (mask >> k) & 1:
+            codes.append(0)
+        elif q_k == 0:
+            codes.append(32767)
+        elif q_k >= 1 << 40:
+            codes.append(-32768)
+        else:
+            difference = log2_code((1 << 40) - q_k) - log2_code(q_k)
+            codes.append(_sat(_round_shift(difference * 49321, 22), 16))
+    return codes, q
+
+
+def occasion_within_slot(types, symbol):
+    """1 when a pilot symbol lies at least two symbols before the occasion's last symbol."""
+    return int(any(types[s] == P.SYMT_PILOT for s in range(0, max(symbol - 1, 0))))
+
+
+def sinr_occasion(occasion, slot_number, within, n_prb):
+    """Beats of one occasion's packet, PRB order, with a null beat when the last PRB is empty."""
+    beats = []
+    gram_exp = occasion["gram"][2]
+    for prb, record in enumerate(occasion["records"][:n_prb]):
+        mask = record["mask"]
+        tuser_base = ((slot_number & 0x3FF) << P.STU_SLOT_LSB) | (prb << P.STU_PRB_LSB) \
+            | (within << P.STU_OCCASION_BIT)
+        if mask == 0:
+            if prb == n_prb - 1 and beats:
+                previous = beats[-1]["tuser"] & ((1 << P.STU_FLUSH_BIT) - 1)
+                beats.append({"tuser": previous, "tkeep": 0, "tlast": 1, "tdata": 0, "codes": None,
+                              "prb": None})
+            continue
+        sigma_mant, sigma_exp = sigma_fields(record["rho8"], gram_exp[prb])
+        codes, q = sinr_codes(record, sigma_mant, sigma_exp)
+        tdata, tkeep = 0, 0
+        for layer in range(16):
+            if (mask >> layer) & 1:
+                tdata |= (codes[layer] & 0xFFFF) << (16 * layer)
+                tkeep |= 3 << (2 * layer)
+        tuser = tuser_base | ((record["floored"] & 0xFFFF) << P.STU_FLOORED_LSB)
+        beats.append({"tuser": tuser, "tkeep": tkeep, "tlast": int(prb == n_prb - 1),
+                      "tdata": tdata, "codes": codes, "q": q, "prb": prb,
+                      "floored": record["floored"], "mask": mask})
+    return beats
+
+
+# Calibration solve, bit-true
+def _bitlen(x):
+    return int(x).bit_length()
+
+
+def _floor_shift(x, s):
+    return x >> s if s >= 0 else x << -s
+
+
+def cal_pairs(valid, masked, groups_read):
+    """Valid-pair sets V_i, flagged antennas and the excluded-pair count."""
+    n_ant = P.NUM_ANT
+    partners = [[j for j in range(n_ant) if pair_valid(valid, masked, i, j)] for i in range(n_ant)]
+    flagged = [bool(masked[i]) or not partners[i] for i in range(n_ant)]
+    excluded = 0
+    for i in range(n_ant):
+        for j in range(i + 1, n_ant):
+            if i // 4 != j // 4 and not masked[i] and not masked[j] and j not in partners[i]:
+                excluded += 1
+    return partners, flagged, excluded
+
+
+def cal_solve(words, valid, masked, desc, current):
+    """Corrections of one run with the numerics of the calibration unit's document.
+
+    words[g][k] holds slice k's 4 S readback words (data, x, ok) of group g, valid[g][k] the
+    valid bits, current[i][b] the words of the current correction buffer.
+    Returns cor [64][8] as (re, im), flagged, excluded, b [S][64] and the Q rows.
+    """
+    from esm_model import reciprocal
+    n_ant = P.NUM_ANT
+    n_sb = desc["cal_subband"]
+    ref = desc["cal_ref"]
+    sweeps = desc["cal_sweeps"]
+    partners, flagged, excluded = cal_pairs(valid, masked, list(words))
+
+    # Mantissas and exponents per direction and subband
+    mant = {}
+    expo = {}
+    row_exp = [[0] * n_sb for _ in range(P.NUM_SLICES)]
+    for g, slices in words.items():
+        for k, entries in enumerate(slices):
+            for n, (data, x, _) in enumerate(entries):
+                b, a = divmod(n, 4)
+                if b >= n_sb:
+                    continue
+                x = min(x, 63)
+                if g != k and valid[g][k]:
+                    row_exp[k][b] = max(row_exp[k][b], x)
+                for lane, (re, im, _) in enumerate(decode_cal_word(data, x)):
+                    mant[(4 * g + a, 4 * k + lane, b)] = (re, im)
+                    expo[(4 * g + a, 4 * k + lane, b)] = x
+
+    b_values = []
+    q_rows = []
+    for b in range(n_sb):
+        q = [dict() for _ in range(n_ant)]
+        empty = [True] * n_ant
+        for i in range(n_ant):
+            x_i = row_exp[i // 4][b]
+            denominator = 0
+            for j in partners[i]:
+                m_re, m_im = mant[(j, i, b)]
+                denominator += _floor_shift(m_re * m_re + m_im * m_im, 2 * (x_i - expo[(j, i, b)]))
+            if denominator == 0:
+                continue
+            empty[i] = False
+            p_i = _bitlen(denominator)
+            r_i, _ = reciprocal(_floor_shift(denominator, max(p_i - 25, 0)))
+            for j in partners[i]:
+                m1_re, m1_im = mant[(i, j, b)]
+                m2_re, m2_im = mant[(j, i, b)]
+                u_re = _round_shift(m2_re * r_i, 23)
+                u_im = _round_shift(-m2_im * r_i, 23)
+                w_re = m1_re * u_re - m1_im * u_im
+                w_im = m1_re * u_im + m1_im * u_re
+                s = _clamp(p_i + 2 * x_i - expo[(i, j, b)] - expo[(j, i, b)] - 18, -25, 51)
+                q[i][j] = (_sat(_round_shift(w_re, s), 24), _sat(_round_shift(w_im, s), 24))
+
+        # Gauss-Seidel sweeps in ascending antenna order
+        x_re = [1 << 18] * n_ant
+        x_im = [0] * n_ant
+        for _ in range(sweeps):
+            for i in range(n_ant):
+                if i == ref or empty[i]:
+                    continue
+                n_re, n_im = 0, 0
+                for j, (q_re, q_im) in q[i].items():
+                    n_re += q_re * x_re[j] - q_im * x_im[j]
+                    n_im += q_re * x_im[j] + q_im * x_re[j]
+                x_re[i] = _sat(_round_shift(n_re, 18), 24)
+                x_im[i] = _sat(_round_shift(n_im, 18), 24)
+        b_values.append(list(zip(x_re, x_im)))
+        q_rows.append(q)
+
+    cor = [[UNITY] * R.CAL_MAX_SUBBANDS for _ in range(n_ant)]
+    for i in range(n_ant):
+        for b in range(n_sb):
+            if flagged[i]:
+                cor[i][b] = current[i][b]
+            else:
+                re, im = b_values[b][i]
+                cor[i][b] = (_sat(_round_shift(re, 5), 16), _sat(_round_shift(im, 5), 16))
+    return {"cor": cor, "flagged": flagged, "excluded": excluded, "b": b_values, "q": q_rows,
+            "row_exp": row_exp}
