@@ -54,6 +54,8 @@ module esm_top_chk (
 );
 
   `include "esm_tuser.vh"
+  `include "esm_option.vh"
+  `include "esm_build.vh"
 
   // Rising edges since the reset was released, saturating
   logic [1:0] released;
@@ -173,46 +175,168 @@ module esm_top_chk (
       m_axi_awvalid |-> ({20'd0, m_axi_awaddr[11:0]} + ((32'(m_axi_awlen) + 1) << m_axi_awsize))
       <= 32'h1000);
 
-  // WLAST on the last beat of a burst whose address came first
+  // Legal bursts of the export: 32-byte beats, records in bursts of EXP_BURST_BEATS and
+  // single-beat exponent entries
+  a_axi_size :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awsize == 3'd5);
+
+  a_axi_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awlen == 8'd0 || m_axi_awlen == 8'(EXP_BURST_BEATS - 1));
+
+  a_axi_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awaddr[4:0] == 5'd0);
+
+  // No write request or data during the datapath clear
+  a_axi_quiet_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_dp_clear |-> !m_axi_awvalid && !m_axi_wvalid);
+
+  // WLAST on the last beat of every burst. Data may come before its address, as AXI4 allows:
+  // the beat count of such a burst is checked against AWLEN when the address comes.
   int axi_lengths[$];
-  int axi_count;
-  int axi_head;
+  int axi_early_beats[$];
   int axi_beat;
-  int axi_early_bursts;
+  logic fault_axi_wlast;
+  logic fault_axi_early_length;
   wire axi_aw_fire = m_axi_awvalid && m_axi_awready;
   wire axi_w_fire = m_axi_wvalid && m_axi_wready;
-  wire axi_head_known = axi_count > 0 || (axi_aw_fire && axi_early_bursts == 0);
-  wire [31:0] axi_head_length = axi_count > 0 ? 32'(axi_head) : 32'(m_axi_awlen);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       axi_lengths.delete();
-      axi_count <= 0;
-      axi_head <= 0;
+      axi_early_beats.delete();
       axi_beat <= 0;
-      axi_early_bursts <= 0;
+      fault_axi_wlast <= 1'b0;
+      fault_axi_early_length <= 1'b0;
     end else begin
-      automatic int early = axi_early_bursts;
-      if (axi_aw_fire) begin
-        if (early > 0) early--;
-        else axi_lengths.push_back(int'(m_axi_awlen));
-      end
+      automatic int beat = axi_beat;
+      fault_axi_wlast <= 1'b0;
+      fault_axi_early_length <= 1'b0;
+
+      // Data first: bursts whose address is announced take the beat, the others are counted
       if (axi_w_fire) begin
-        axi_beat <= m_axi_wlast ? 0 : axi_beat + 1;
-        if (m_axi_wlast) begin
-          if (axi_lengths.size() > 0) void'(axi_lengths.pop_front());
-          else early++;
+        if (axi_lengths.size() > 0) begin
+          if (m_axi_wlast != (beat == axi_lengths[0])) fault_axi_wlast <= 1'b1;
+          if (m_axi_wlast || beat == axi_lengths[0]) begin
+            void'(axi_lengths.pop_front());
+            beat = 0;
+          end else begin
+            beat++;
+          end
+        end else if (m_axi_wlast) begin
+          axi_early_beats.push_back(beat + 1);
+          beat = 0;
+        end else begin
+          beat++;
         end
       end
-      axi_early_bursts <= early;
-      axi_count <= axi_lengths.size();
-      axi_head <= axi_lengths.size() > 0 ? axi_lengths[0] : 0;
+
+      // Address: match an early burst, or wait for its data
+      if (axi_aw_fire) begin
+        if (axi_early_beats.size() > 0) begin
+          if (axi_early_beats[0] != int'(m_axi_awlen) + 1) fault_axi_early_length <= 1'b1;
+          void'(axi_early_beats.pop_front());
+        end else begin
+          axi_lengths.push_back(int'(m_axi_awlen));
+        end
+      end
+      axi_beat <= beat;
     end
   end
 
   a_axi_wlast :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      axi_w_fire && axi_head_known |-> m_axi_wlast == (32'(axi_beat) == axi_head_length));
+  assert property (@(posedge clk) disable iff (!rst_n) !fault_axi_wlast);
+
+  a_axi_early_length :
+  assert property (@(posedge clk) disable iff (!rst_n) !fault_axi_early_length);
+
+  // Options left out of the build keep their outputs idle
+  generate
+    if (OPT_SINR == 0) begin : g_no_sinr
+      a_sinr_idle :
+      assert property (@(posedge clk) disable iff (!rst_n) m_sinr_tvalid == 1'b0);
+    end
+    if (OPT_EXPORT == 0) begin : g_no_export
+      a_axi_idle :
+      assert property (@(posedge clk) disable iff (!rst_n) !m_axi_awvalid && !m_axi_wvalid);
+    end
+  endgenerate
+
+  // SINR stream: one beat per PRB in increasing order within an occasion, TLAST at its end,
+  // two TKEEP bytes per layer, and the flush null beat only inside an open occasion
+  wire sinr_fire = m_sinr_tvalid && m_sinr_tready;
+  wire sinr_null = m_sinr_tkeep == '0;
+  wire [10:0] sinr_occasion = {m_sinr_tuser[STU_SLOT_LSB+:10], m_sinr_tuser[STU_OCCASION_BIT]};
+  wire [8:0] sinr_prb = m_sinr_tuser[STU_PRB_LSB+:9];
+
+  logic sinr_open;
+  logic [10:0] sinr_open_occasion;
+  logic [8:0] sinr_last_prb;
+  logic fault_sinr_keep;
+  logic fault_sinr_packet;
+  logic fault_sinr_prb_order;
+  logic fault_sinr_null;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sinr_open <= 1'b0;
+      sinr_open_occasion <= '0;
+      sinr_last_prb <= '0;
+      {fault_sinr_keep, fault_sinr_packet, fault_sinr_prb_order, fault_sinr_null} <= '0;
+    end else begin
+      {fault_sinr_keep, fault_sinr_packet, fault_sinr_prb_order, fault_sinr_null} <= '0;
+      if (reg_dp_clear) begin
+        sinr_open <= 1'b0;
+      end else if (sinr_fire) begin
+        for (int l = 0; l < 16; l++) begin
+          if (!(m_sinr_tkeep[2*l+:2] inside {2'b00, 2'b11})) fault_sinr_keep <= 1'b1;
+        end
+        if (sinr_null) begin
+          // Flush null beat closes the open occasion
+          if (!m_sinr_tuser[STU_FLUSH_BIT] || !sinr_open || !m_sinr_tlast ||
+              m_sinr_tdata != '0 || sinr_occasion != sinr_open_occasion) begin
+            fault_sinr_null <= 1'b1;
+          end
+          sinr_open <= 1'b0;
+        end else begin
+          if (m_sinr_tuser[STU_FLUSH_BIT]) fault_sinr_null <= 1'b1;
+          if (sinr_open && sinr_occasion != sinr_open_occasion) fault_sinr_packet <= 1'b1;
+          if (sinr_open && sinr_prb <= sinr_last_prb) fault_sinr_prb_order <= 1'b1;
+          sinr_open <= !m_sinr_tlast;
+          sinr_open_occasion <= sinr_occasion;
+          sinr_last_prb <= sinr_prb;
+        end
+      end
+    end
+  end
+
+  a_sinr_keep_groups :
+  assert property (@(posedge clk) disable iff (!rst_n) !fault_sinr_keep);
+
+  a_sinr_occasion_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) !fault_sinr_packet);
+
+  a_sinr_prb_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !fault_sinr_prb_order);
+
+  a_sinr_null_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) !fault_sinr_null);
+
+  // Cover points of the options
+  c_sinr_flush_null :
+  cover property (@(posedge clk) disable iff (!rst_n) sinr_fire && sinr_null);
+
+  c_sinr_stalled_in_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) m_sinr_tvalid && !m_sinr_tready &&
+      $rose(reg_dp_clear));
+
+  c_axi_empty_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) axi_w_fire && m_axi_wstrb == '0);
+
+  c_axi_error_response :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && m_axi_bready &&
+      m_axi_bresp != 2'b00);
 
   // Layer stream packets and per-symbol order, checked on every accepted beat
   wire layer_fire = m_layer_tvalid && m_layer_tready;

@@ -139,5 +139,8 @@ package esm_tb_pkg;
   `include "esm_tb_axil.sv"
   `include "esm_tb_axi_mem.sv"
   `include "esm_tb_scoreboard.sv"
+  `include "esm_tb_sinr.sv"
+  `include "esm_tb_export.sv"
+  `include "esm_tb_options.sv"
 
 endpackage

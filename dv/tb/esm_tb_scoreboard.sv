@@ -522,6 +522,8 @@ class esm_scoreboard;
   longint status_count[16];
   // Counter values read, by name
   longint counter_read[string];
+  // Counters that the testbench predicts itself
+  bit own_counter[string];
 
   // Read every counter of expected_counters.txt and compare it with the model. After a
   // reset in mid-traffic (exact clear) the model's value is an upper bound, and the
@@ -560,6 +562,7 @@ class esm_scoreboard;
       host.read_ok(address[19:0], value);
       counter_read[name] = longint'(value);
       status_count[bit_index] += longint'(value);
+      if (own_counter.exists(name)) continue;
       if (!exact) begin
         if (bit_index inside {0, 2}) continue;
         compared++;

@@ -13,10 +13,14 @@ class esm_layer_sink;
   longint holdoff_cycles;
   longint holdoff_beat;
 
+  // Name in messages
+  string name = "sink";
+
   // Test controls and results
   bit force_stall;
   bit holding;
   longint accepted;
+  longint first_cycle;
   longint last_cycle;
   longint held_cycles;
   local longint hold_left;
@@ -46,7 +50,7 @@ class esm_layer_sink;
     if (mode == "random") begin
       if (!next_int(setting, pos, setting.len(), value) || value < 1 || value > 100) return 0;
       ready_percent = int'(value);
-      $display("sink: ready in %0d%% of cycles", ready_percent);
+      $display("%s: ready in %0d%% of cycles", name, ready_percent);
       return 1;
     end
     if (mode == "holdoff") begin
@@ -57,44 +61,58 @@ class esm_layer_sink;
       pos = second;
       if (!next_int(setting, pos, setting.len(), value)) return 0;
       holdoff_beat = value;
-      $display("sink: hold-off of %0d cycles after beat %0d", holdoff_cycles, holdoff_beat);
+      $display("%s: hold-off of %0d cycles after beat %0d", name, holdoff_cycles, holdoff_beat);
       return 1;
     end
     return 0;
   endfunction
+
+  // Ready for this cycle from the backpressure mode and the test controls
+  function bit next_ready();
+    bit ready;
+    holding = 0;
+    if (!hold_done && mode == "holdoff" && accepted >= holdoff_beat) begin
+      if (hold_left == 0) begin
+        hold_left = holdoff_cycles;
+        $display("%s: hold-off starts in cycle %0d after %0d beats", name, sys.cycle, accepted);
+      end
+    end
+    if (force_stall) begin
+      ready   = 0;
+      holding = 1;
+    end else if (hold_left > 0) begin
+      ready   = 0;
+      holding = 1;
+      hold_left--;
+      if (hold_left == 0) begin
+        hold_done = 1;
+        $display("%s: hold-off ends in cycle %0d", name, sys.cycle);
+      end
+    end else if (mode == "random") begin
+      ready = rng.percent(ready_percent);
+    end else begin
+      ready = 1;
+    end
+    if (holding) held_cycles++;
+    return ready;
+  endfunction
+
+  // Record an accepted beat
+  task record(esm_beat beat);
+    beat.cycle = longint'(sys.cycle);
+    if (accepted == 0) first_cycle = beat.cycle;
+    beats.put(beat);
+    accepted++;
+    last_cycle = beat.cycle;
+  endtask
 
   task run();
     vif.tready = 1'b0;
     forever begin
       bit ready;
       @(negedge sys.clk);
-      holding = 0;
-      if (!hold_done && mode == "holdoff" && accepted >= holdoff_beat) begin
-        if (hold_left == 0) begin
-          hold_left = holdoff_cycles;
-          $display("sink: hold-off starts in cycle %0d after %0d beats", sys.cycle, accepted);
-        end
-      end
-      if (force_stall) begin
-        ready   = 0;
-        holding = 1;
-      end else if (hold_left > 0) begin
-        ready   = 0;
-        holding = 1;
-        hold_left--;
-        if (hold_left == 0) begin
-          hold_done = 1;
-          $display("sink: hold-off ends in cycle %0d", sys.cycle);
-        end
-      end else if (mode == "random") begin
-        ready = rng.percent(ready_percent);
-      end else begin
-        ready = 1;
-      end
+      ready = next_ready();
       vif.tready = ready;
-      if (holding) held_cycles++;
-
-      // Record an accepted beat
       #SETTLE;
       if (ready && vif.tvalid === 1'b1) begin
         esm_beat beat = new();
@@ -102,36 +120,38 @@ class esm_layer_sink;
         beat.tkeep = vif.tkeep;
         beat.tuser = vif.tuser;
         beat.tlast = vif.tlast;
-        beat.cycle = longint'(sys.cycle);
-        beats.put(beat);
-        accepted++;
-        last_cycle = beat.cycle;
+        record(beat);
       end
     end
   endtask
 endclass
 
-// SINR stream sink, always ready, recording every beat
-class esm_sinr_sink;
-  virtual esm_sinr_if vif;
-  virtual esm_sys_if sys;
-  longint accepted;
-  longint first_cycle;
+// SINR stream sink, with the backpressure modes of the layer sink
+class esm_sinr_sink extends esm_layer_sink;
+  virtual esm_sinr_if sinr_vif;
 
-  function new(virtual esm_sinr_if vif, virtual esm_sys_if sys);
-    this.vif = vif;
-    this.sys = sys;
+  function new(virtual esm_sinr_if vif, virtual esm_sys_if sys, esm_rng rng,
+               mailbox#(esm_beat) beats);
+    super.new(null, sys, rng, beats);
+    sinr_vif = vif;
+    name = "sinr_sink";
   endfunction
 
   task run();
-    vif.tready = 1'b0;
+    sinr_vif.tready = 1'b0;
     forever begin
+      bit ready;
       @(negedge sys.clk);
-      vif.tready = 1'b1;
+      ready = next_ready();
+      sinr_vif.tready = ready;
       #SETTLE;
-      if (vif.tvalid === 1'b1) begin
-        if (accepted == 0) first_cycle = longint'(sys.cycle);
-        accepted++;
+      if (ready && sinr_vif.tvalid === 1'b1) begin
+        esm_beat beat = new();
+        beat.tdata = 512'(sinr_vif.tdata);
+        beat.tkeep = 64'(sinr_vif.tkeep);
+        beat.tuser = 40'(sinr_vif.tuser);
+        beat.tlast = sinr_vif.tlast;
+        record(beat);
       end
     end
   endtask
