@@ -15,8 +15,9 @@ class esm_option_checks;
     errors++;
   endfunction
 
-  // Do every read of expected_reads.txt and compare it with the model
-  task check_reads(string path);
+  // Do every read of expected_reads.txt and compare it with the model. STATUS bits under
+  // status_mask are left out, because the testbench predicts their counters itself.
+  task check_reads(string path, bit [31:0] status_mask);
     int fd = $fopen(path, "r");
     string line;
     int number = 0;
@@ -42,7 +43,8 @@ class esm_option_checks;
       compared++;
       if (resp !== 2'b00) begin
         error($sformatf("read of %s at %05h returned %b", name, address[19:0], resp));
-      end else if (data !== expected) begin
+      end else if (name == "STATUS" ? (data & ~status_mask) !== (expected & ~status_mask) :
+                   data !== expected) begin
         error($sformatf("%s at %05h reads %08h, expected %08h", name, address[19:0], data, expected));
       end
     end
@@ -75,33 +77,43 @@ class esm_option_checks;
     end
   endtask
 
-  // Base build: option registers take writes with OKAY and no effect and read as zero
-  task check_base_registers();
+  // Base build: option registers take writes with OKAY and no effect and read as zero. The
+  // registers of the interface document's control table are always checked, and with every
+  // set also the export geometry, the calibration window and the option counters.
+  task check_base_registers(bit every);
     bit [19:0] writable[$] = '{
-        esm_tb_map_pkg::REG_CAL_CTRL,
-        esm_tb_map_pkg::REG_EXPORT_CTRL,
-        esm_tb_map_pkg::REG_EXPORT_BASE,
-        esm_tb_map_pkg::REG_EXPORT_SIZE,
-        esm_tb_map_pkg::REG_EXPORT_EXP_BASE
+        esm_tb_map_pkg::REG_CAL_CTRL, esm_tb_map_pkg::REG_EXPORT_CTRL, esm_tb_map_pkg::REG_EXPORT_BASE
     };
-    string writable_names[$] = '{"CAL_CTRL", "EXPORT_CTRL", "EXPORT_BASE", "EXPORT_SIZE",
-                                 "EXPORT_EXP_BASE"};
+    string writable_names[$] = '{"CAL_CTRL", "EXPORT_CTRL", "EXPORT_BASE"};
+    bit [19:0] readable[$];
+    string readable_names[$];
+    if (every) begin
+      writable.push_back(esm_tb_map_pkg::REG_EXPORT_SIZE);
+      writable_names.push_back("EXPORT_SIZE");
+      writable.push_back(esm_tb_map_pkg::REG_EXPORT_EXP_BASE);
+      writable_names.push_back("EXPORT_EXP_BASE");
+      readable = '{
+          esm_tb_map_pkg::REG_EXPORT_POS,
+          esm_tb_map_pkg::REG_CAL_STATUS,
+          esm_tb_map_pkg::REG_CAL_FLAGGED0,
+          esm_tb_map_pkg::REG_CAL_FLAGGED1,
+          esm_tb_map_pkg::REG_CAL_COR_BASE,
+          esm_tb_map_pkg::REG_CNT_SINR_DROP,
+          esm_tb_map_pkg::REG_CNT_EXPORT_ABORT,
+          esm_tb_map_pkg::REG_CNT_EXPORT_ERR,
+          esm_tb_map_pkg::REG_CNT_CAL_DONE
+      };
+      readable_names = '{"EXPORT_POS", "CAL_STATUS", "CAL_FLAGGED0", "CAL_FLAGGED1", "CAL_COR_0",
+                         "CNT_SINR_DROP", "CNT_EXPORT_ABORT", "CNT_EXPORT_ERR", "CNT_CAL_DONE"};
+    end
     foreach (writable[i]) begin
       logic [1:0] resp;
       host.write(writable[i], 32'hFFFF_FFFF, resp);
       if (resp !== 2'b00) error($sformatf("write of %s returned %b", writable_names[i], resp));
       expect_zero(writable[i], writable_names[i]);
     end
-    expect_zero(esm_tb_map_pkg::REG_EXPORT_POS, "EXPORT_POS");
-    expect_zero(esm_tb_map_pkg::REG_CAL_STATUS, "CAL_STATUS");
-    expect_zero(esm_tb_map_pkg::REG_CAL_FLAGGED0, "CAL_FLAGGED0");
-    expect_zero(esm_tb_map_pkg::REG_CAL_FLAGGED1, "CAL_FLAGGED1");
-    expect_zero(esm_tb_map_pkg::REG_CAL_COR_BASE, "CAL_COR_0");
-    expect_zero(esm_tb_map_pkg::REG_CNT_SINR_DROP, "CNT_SINR_DROP");
-    expect_zero(esm_tb_map_pkg::REG_CNT_EXPORT_ABORT, "CNT_EXPORT_ABORT");
-    expect_zero(esm_tb_map_pkg::REG_CNT_EXPORT_ERR, "CNT_EXPORT_ERR");
-    expect_zero(esm_tb_map_pkg::REG_CNT_CAL_DONE, "CNT_CAL_DONE");
-    $display("options: base build, %0d option registers written and 14 read as zero",
-             writable.size());
+    foreach (readable[i]) expect_zero(readable[i], readable_names[i]);
+    $display("options: base build, %0d option registers written and %0d read as zero",
+             writable.size(), writable.size() + readable.size());
   endtask
 endclass

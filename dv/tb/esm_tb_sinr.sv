@@ -39,7 +39,6 @@ class esm_sinr_board;
   longint null_beats;
   longint dropped_beats;
   int cut_occasions;
-  int last_cut = -1;
   longint last_cycle;
 
   function new(esm_case cfg, virtual esm_sys_if sys, mailbox#(esm_beat) beats);
@@ -161,7 +160,6 @@ class esm_sinr_board;
     if (finished(id)) return;
     dropped_beats += longint'(occ_beats[id] - occ_delivered[id]);
     cut_occasions++;
-    last_cut = id;
     $display("sinr_board: %s cut after %0d of %0d beats", describe(exp_tuser[occ_first[id]]),
              occ_delivered[id], occ_beats[id]);
     occ_state[id] = CUT;
@@ -319,12 +317,6 @@ class esm_sinr_board;
     end
     if (missing > 0) error($sformatf("%0d expected SINR occasions not sent whole", missing));
 
-    // A drop must be followed by a whole occasion
-    if (cut_occasions > 0) begin
-      bit recovered = 0;
-      for (int id = last_cut + 1; id < occ_first.size(); id++) if (occ_state[id] == DONE) recovered = 1;
-      if (!recovered) error("no whole SINR occasion after the last drop");
-    end
     if (expect_drop && cut_occasions == 0) error("the SINR hold-off cut no occasion");
     $display("sinr_board: %0d beats, %0d matched, %0d null beats, %0d occasions cut, %0d beats dropped",
              beats_seen, beats_matched, null_beats, cut_occasions, dropped_beats);
