@@ -70,15 +70,15 @@ class esm_export_check;
       if ($sscanf(line, "%h %h", address, data) != 2) continue;
       case (address[19:0])
         esm_tb_map_pkg::REG_EXPORT_BASE: begin
-          base = longint'(data & esm_tb_map_pkg::REG_EXPORT_BASE_MASK);
+          base = longint'(32'(data & esm_tb_map_pkg::REG_EXPORT_BASE_MASK));
           seen++;
         end
         esm_tb_map_pkg::REG_EXPORT_SIZE: begin
-          size = longint'(data & esm_tb_map_pkg::REG_EXPORT_SIZE_MASK);
+          size = longint'(32'(data & esm_tb_map_pkg::REG_EXPORT_SIZE_MASK));
           seen++;
         end
         esm_tb_map_pkg::REG_EXPORT_EXP_BASE: begin
-          exp_base = longint'(data & esm_tb_map_pkg::REG_EXPORT_EXP_BASE_MASK);
+          exp_base = longint'(32'(data & esm_tb_map_pkg::REG_EXPORT_EXP_BASE_MASK));
           seen++;
         end
         esm_tb_map_pkg::REG_EXPORT_CTRL: begin

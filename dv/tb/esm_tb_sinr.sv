@@ -158,7 +158,7 @@ class esm_sinr_board;
 
   function void cut(int id);
     if (finished(id)) return;
-    dropped_beats += longint'(occ_beats[id] - occ_delivered[id]);
+    dropped_beats += longint'(occ_beats[id]) - longint'(occ_delivered[id]);
     cut_occasions++;
     $display("sinr_board: %s cut after %0d of %0d beats", describe(exp_tuser[occ_first[id]]),
              occ_delivered[id], occ_beats[id]);

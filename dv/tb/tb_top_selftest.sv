@@ -184,14 +184,15 @@ module tb_top_selftest;
       for (int burst = 0; burst < 8; burst++) begin
         bit [255:0] data[$];
         for (int b = 0; b < 16; b++) data.push_back(record[16*burst+b]);
-        write_burst(32'h0010_0000 + 4096 * (2 * region + p) + 512 * burst, 16, data, resp);
+        write_burst(64'h0010_0000 + 4096 * (2 * region + longint'(p)) + 512 * longint'(burst), 16, data,
+                    resp);
         if (resp != 2'b00) error_responses++;
       end
       entry[127:0] = {4{values.next()}};
       entry[137:128] = 10'(slot);
       entry[144] = 1'(occasion);
       entry[191:160] = 32'(seed);
-      write_burst(32'h0020_0000 + 32 * (2 * region + p), 1, '{entry}, resp);
+      write_burst(64'h0020_0000 + 32 * (2 * region + longint'(p)), 1, '{entry}, resp);
       if (resp != 2'b00) error_responses++;
     end
   endtask
@@ -237,7 +238,8 @@ module tb_top_selftest;
     memory.finish();
     verdict($sformatf("%0d SLVERR responses counted by the memory and by the master",
                       memory.error_responses),
-            memory.error_responses == error_responses && error_responses > 0 && memory.quiet());
+            memory.error_responses == longint'(error_responses) && error_responses > 0 &&
+                memory.quiet());
 
     write_image(memory, {out_dir, "/expected_export.txt"}, -1);
     check = new(out_dir, sys);
@@ -247,7 +249,7 @@ module tb_top_selftest;
     check.compare_relocated(memory, cfg, 0);
     verdict("the written image passes the relocated compare", check.errors == 0);
 
-    write_image(memory, {out_dir, "/expected_export.txt"}, 32'h0010_1000 + 32 * 7);
+    write_image(memory, {out_dir, "/expected_export.txt"}, 64'h0010_1000 + 32 * 7);
     check = new(out_dir, sys);
     void'(check.load({out_dir, "/expected_export.txt"}));
     check.compare_exact(memory);
