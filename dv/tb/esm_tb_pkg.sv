@@ -142,5 +142,6 @@ package esm_tb_pkg;
   `include "esm_tb_sinr.sv"
   `include "esm_tb_export.sv"
   `include "esm_tb_options.sv"
+  `include "esm_tb_option_env.sv"
 
 endpackage

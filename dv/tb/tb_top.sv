@@ -146,21 +146,7 @@ module tb_top;
   esm_axi_mem memory;
   esm_scoreboard board;
   mailbox #(esm_beat) layer_beats;
-
-  // Build options: SINR stream, export image and register reads
-  string sinr_backpressure = "none";
-  string expect_list = "";
-  string reset_at = "layer";
-  longint sinr_reset_beat = -1;
-  longint option_wait = 30000;
-  bit check_sinr;
-  bit check_export;
-  bit check_reads;
-  esm_rng sinr_rng;
-  esm_sinr_board sinr_board;
-  esm_export_check export_check;
-  esm_option_checks options;
-  mailbox #(esm_beat) sinr_beats;
+  esm_option_env option_env;
 
   int errors;
   longint strobe0;
@@ -340,49 +326,19 @@ module tb_top;
     marker.keep_from_slot = keep;
     marker.cycle = longint'(sys.cycle);
     layer_beats.put(marker);
-    sinr_beats.put(marker);
-  endtask
-
-  // Stall before a reset: the layer sink, the SINR sink in mid-occasion, or an export burst
-  // in flight
-  task automatic stall_sink();
-    if (reset_at == "sinr") begin
-      stall_sinr();
-      return;
-    end
-    if (reset_at == "export") begin
-      $display("tb_top: waiting for an export burst in flight");
-      while (!memory.burst_in_flight()) begin
-        if (radio_model.done) $fatal(1, "tb_top: FAIL, no export burst to reset under");
-        @(negedge clk);
-      end
-      $display("tb_top: export burst in flight in cycle %0d, AWVALID %b WVALID %b", sys.cycle,
-               axi.awvalid, axi.wvalid);
-      return;
-    end
-    stall_layer();
-  endtask
-
-  task automatic stall_sinr();
-    if (sinr_reset_beat < 0) sinr_reset_beat = (sinr_board.first_occasion_beats() + 1) / 2;
-    if (sinr_reset_beat < 1) sinr_reset_beat = 1;
-    $display("tb_top: waiting for SINR beat %0d to stall the SINR sink", sinr_reset_beat);
-    while (sinr_sink.accepted < sinr_reset_beat) begin
-      if (radio_model.done) $fatal(1, "tb_top: FAIL, no SINR beat to reset under");
-      @(negedge clk);
-    end
-    sinr_sink.force_stall = 1;
-    wait_cycles(20);
-    $display("tb_top: SINR sink stalled in cycle %0d, TVALID %b", sys.cycle, sinr.tvalid);
+    option_env.reset_marker(marker);
   endtask
 
   function automatic void release_sinks();
     sink.force_stall = 0;
-    sinr_sink.force_stall = 0;
+    option_env.release_sink();
   endfunction
 
-  // Stall the layer sink in mid-traffic
-  task automatic stall_layer();
+  // Stall the sink in mid-traffic, or the SINR sink, or wait for an export burst
+  task automatic stall_sink();
+    bit stalled;
+    option_env.stall(stalled);
+    if (stalled) return;
     if (reset_beat < 0) reset_beat = longint'(board.slot_beats(0)) / 24 * 12 + 5;
     if (reset_beat < 1) begin
       fail("the first slot has no beat to reset under");
@@ -408,18 +364,13 @@ module tb_top;
     longint rise = -1;
     longint waited = 0;
     bit released = 0;
-    longint bursts_at_request;
-    int open_at_request;
-    longint empty_at_request;
 
     stall_sink();
     played_start = radio_model.played;
     host.write_ok(REG_DP_CTRL, 32'(1) << REG_DP_REQUEST_BIT);
     after_write = radio_model.played;
     $display("tb_top: datapath reset requested, response by cycle %0d", sys.cycle);
-    bursts_at_request = memory.bursts;
-    open_at_request = memory.open_bursts() + int'(axi.awvalid === 1'b1);
-    empty_at_request = memory.empty_beats;
+    option_env.reset_requested();
 
     // Release the sink after the hold, and follow the clear of 16 cycles
     forever begin
@@ -428,7 +379,7 @@ module tb_top;
           rise = longint'(sys.cycle);
           $display("tb_top: datapath clear from cycle %0d, sink %s", rise,
                    released ? "released" : "still stalled");
-          check_export_quiet(bursts_at_request, open_at_request, empty_at_request);
+          option_env.clear_started();
         end
         high++;
       end else if (high > 0) begin
@@ -504,11 +455,7 @@ module tb_top;
 
     stall_sink();
     hard_reset(8);
-    if (check_export) begin
-      $display("tb_top: memory image erased with the hard reset, %0d bursts before it",
-               memory.bursts);
-      memory.erase();
-    end
+    option_env.hard_reset();
     sys.rst_n = 1'b1;
     $display("tb_top: hard reset released, access in cycle %0d", sys.cycle);
     fork
@@ -540,59 +487,6 @@ module tb_top;
     if (keep_slot < cfg.slot_number.size() && sys.cycle >= radio_model.strobe_at[keep_slot]) begin
       fail("reprogramming ended after the strobe of the next slot");
     end
-  endtask
-
-  // Export master at the start of the datapath clear: bursts finished, responses taken,
-  // nothing new started, the cut burst ended with WSTRB zero
-  function automatic void check_export_quiet(longint bursts_at_request, int open_at_request,
-                                             longint empty_at_request);
-    if (OPT_EXPORT == 0) return;
-    if (!memory.quiet()) begin
-      fail($sformatf("datapath clear with %0d export bursts and %0d responses open",
-                     memory.open_bursts(), memory.open_responses()));
-    end
-    if (memory.bursts - bursts_at_request > longint'(open_at_request)) begin
-      fail($sformatf("%0d export bursts started after the datapath reset request, %0d were open",
-                     memory.bursts - bursts_at_request, open_at_request));
-    end
-    if (reset_at == "export") begin
-      if (memory.empty_beats == empty_at_request) begin
-        fail("the export burst cut by the datapath reset has no beat with WSTRB zero");
-      end else begin
-        $display("tb_top: %0d export beats with WSTRB zero after the request",
-                 memory.empty_beats - empty_at_request);
-      end
-    end
-  endfunction
-
-  // Wait for the SINR stream and the export to finish, or to stop moving
-  task automatic wait_options();
-    longint idle = 0;
-    longint progress = -1;
-    bit sinr_done;
-    bit export_done;
-    if (!check_sinr && !check_export) return;
-    forever begin
-      longint now = sinr_sink.accepted + memory.beats + memory.responses;
-      if (now != progress) begin
-        progress = now;
-        idle = 0;
-      end
-      sinr_done = !check_sinr || sinr_board.complete();
-      if (!check_export) export_done = 1;
-      else if (!memory.quiet()) export_done = 0;
-      else if (test == "normal") export_done = export_check.done(memory);
-      else export_done = idle >= 5000;
-      if (sinr_done && export_done) break;
-      if (idle >= option_wait) begin
-        $display("tb_top: SINR stream %s, export %s, nothing moved for %0d cycles",
-                 sinr_done ? "done" : "not done", export_done ? "done" : "not done", idle);
-        break;
-      end
-      wait_cycles(100);
-      idle += 100;
-    end
-    $display("tb_top: options settled in cycle %0d", sys.cycle);
   endtask
 
   // Watchdog on the layer stream while beats are due
@@ -666,77 +560,6 @@ module tb_top;
     $display("tb_top: STATUS %04h, BANK_STATUS %08h", status[15:0], bank);
   endtask
 
-  // Expected files of the options: compared when present or named by +expect, and a named
-  // file that is missing fails the test
-  function automatic bit file_exists(string path);
-    int fd = $fopen(path, "r");
-    if (fd == 0) return 0;
-    $fclose(fd);
-    return 1;
-  endfunction
-
-  function automatic bit expected(string item);
-    return find({",", expect_list, ","}, {",", item, ","}) >= 0;
-  endfunction
-
-  function automatic void setup_options();
-    string sinr_path = {case_dir, "/expected_sinr.txt"};
-    string export_path = {case_dir, "/expected_export.txt"};
-    string reads_path = {case_dir, "/expected_reads.txt"};
-    bit sinr_file = file_exists(sinr_path);
-    bit export_file = file_exists(export_path);
-    bit reads_file = file_exists(reads_path);
-    if (expect_list != "" && (OPT_SINR == 0 || OPT_CAL == 0 || OPT_EXPORT == 0)) begin
-      $fatal(1, "tb_top: FAIL, +expect=%s in a build without every option", expect_list);
-    end
-    for (int i = 0; i < expect_list.len(); i++) begin
-      if (!(expect_list[i] inside {["a" : "z"], ","})) begin
-        $fatal(1, "tb_top: bad +expect=%s", expect_list);
-      end
-    end
-    if ((expected("sinr") && !sinr_file) || (expected("export") && !export_file) ||
-        (expected("reads") && !reads_file)) begin
-      $fatal(1, "tb_top: FAIL, +expect=%s and %s%s%sis missing", expect_list,
-             expected("sinr") && !sinr_file ? "expected_sinr.txt " : "",
-             expected("export") && !export_file ? "expected_export.txt " : "",
-             expected("reads") && !reads_file ? "expected_reads.txt " : "");
-    end
-
-    // SINR stream
-    check_sinr = OPT_SINR != 0 && sinr_file;
-    sinr_board = new(cfg, sys, sinr_beats);
-    if (check_sinr) begin
-      if (!sinr_board.load(sinr_path)) begin
-        $fatal(1, "tb_top: FAIL, the expected SINR beats cannot be read");
-      end
-      sinr_board.expect_drop = $test$plusargs("sinr_expect_drop");
-      sinr_board.drops_allowed = sinr_board.expect_drop || $test$plusargs("sinr_allow_drops");
-      sinr_board.flush_allowed = test == "soft_reset";
-      board.own_counter["SINR_DROP"] = 1;
-    end else if (sinr_file) begin
-      $display("tb_top: expected_sinr.txt not used, the build has no SINR unit");
-    end
-
-    // Export image
-    check_export = OPT_EXPORT != 0 && export_file;
-    export_check = new(case_dir, sys);
-    if (check_export) begin
-      if (!export_check.load(export_path)) begin
-        $fatal(1, "tb_top: FAIL, the expected image cannot be read");
-      end
-      export_check.extra_ok = $test$plusargs("export_extra_ok");
-    end else if (export_file) begin
-      $display("tb_top: expected_export.txt not used, the build has no export unit");
-    end
-    if (OPT_EXPORT != 0) board.own_counter["EXPORT_ERR"] = 1;
-
-    // Register reads after the run
-    check_reads = OPT_SINR != 0 && OPT_CAL != 0 && OPT_EXPORT != 0 && reads_file;
-    if (reads_file && !check_reads) $display("tb_top: expected_reads.txt not used in this build");
-    $display("tb_top: options checked: SINR stream %0d, export image %0d, register reads %0d",
-             check_sinr, check_export, check_reads);
-  endfunction
-
   initial begin
     logic [31:0] data;
     longint value;
@@ -768,11 +591,6 @@ module tb_top;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "tb_top: give +case=DIR");
     void'($value$plusargs("test=%s", test));
     void'($value$plusargs("backpressure=%s", backpressure));
-    void'($value$plusargs("sinr_backpressure=%s", sinr_backpressure));
-    void'($value$plusargs("expect=%s", expect_list));
-    void'($value$plusargs("reset_at=%s", reset_at));
-    if ($value$plusargs("sinr_reset_beat=%d", value)) sinr_reset_beat = value;
-    if ($value$plusargs("option_wait=%d", value)) option_wait = value;
     void'($value$plusargs("seed=%d", seed));
     if ($value$plusargs("watchdog=%d", value)) watchdog_limit = value;
     if ($value$plusargs("reset_beat=%d", value)) reset_beat = value;
@@ -781,9 +599,6 @@ module tb_top;
     if ($value$plusargs("spread_limit=%d", value)) spread_limit = value;
     if (!(test inside {"normal", "soft_reset", "hard_reset"}))
       $fatal(1, "tb_top: unknown +test=%s", test);
-    if (!(reset_at inside {"layer", "sinr", "export"})) begin
-      $fatal(1, "tb_top: unknown +reset_at=%s", reset_at);
-    end
     $display(
         "tb_top: test %s, case %s, seed %0d, backpressure %s, build SINR %0d CAL %0d EXPORT %0d",
         test, case_dir, seed, backpressure, OPT_SINR, OPT_CAL, OPT_EXPORT);
@@ -805,18 +620,13 @@ module tb_top;
     if (!board.load()) $fatal(1, "tb_top: FAIL, the expected beats cannot be read");
     sink = new(layer, sys, rng, layer_beats);
     if (!sink.configure(backpressure)) $fatal(1, "tb_top: unknown +backpressure=%s", backpressure);
-    sinr_rng = new(seed + 7919);
-    sinr_beats = new();
-    sinr_sink = new(sinr, sys, sinr_rng, sinr_beats);
-    if (!sinr_sink.configure(sinr_backpressure)) begin
-      $fatal(1, "tb_top: unknown +sinr_backpressure=%s", sinr_backpressure);
-    end
+    option_env = new(sys, axi, sinr, OPT_SINR != 0, OPT_CAL != 0, OPT_EXPORT != 0);
+    if (!option_env.make_sink(seed)) $fatal(1, "tb_top: FAIL, bad SINR sink settings");
+    sinr_sink = option_env.sinr_sink;
     host = new(axil, sys, rng);
     host.idle();
     memory = new(axi, sys, rng);
-    if (!memory.configure()) $fatal(1, "tb_top: FAIL, bad memory settings");
-    options = new(sys, host);
-    setup_options();
+    option_env.setup(case_dir, test, cfg, board, radio_model, host, memory);
 
     // Rules of the scoreboard
     board.strict_order = cfg.order_exact && sink.mode == "none" && test == "normal";
@@ -834,12 +644,8 @@ module tb_top;
       sinr_sink.run();
       memory.run();
       board.run();
+      option_env.run();
     join_none
-    if (check_sinr) begin
-      fork
-        sinr_board.run();
-      join_none
-    end
 
     // Reset and programming
     wait_cycles(10);
@@ -872,46 +678,15 @@ module tb_top;
       default: ;
     endcase
     wait_end();
-    wait_options();
+    option_env.wait_done();
 
     // Final checks
     void'(board.finish());
     board.check_counters(host, test == "normal");
-    if (check_sinr) begin
-      void'(sinr_board.finish());
-      options.check_counter(board, "SINR_DROP", REG_CNT_SINR_DROP, REG_STATUS_SINR_DROP_BIT,
-                            sinr_board.dropped_beats);
-    end else if (sinr_sink.accepted > 0 && OPT_SINR == 0) begin
-      fail($sformatf("%0d SINR beats from cycle %0d in a build without the SINR unit",
-                     sinr_sink.accepted, sinr_sink.first_cycle));
-    end else if (sinr_sink.accepted > 0) begin
-      // The SINR unit has no enable, and the model writes SINR beats only for SINR cases
-      $display("tb_top: %0d SINR beats from cycle %0d not compared, the case has no expected_sinr.txt",
-               sinr_sink.accepted, sinr_sink.first_cycle);
-    end
-    memory.finish();
-    if (OPT_EXPORT != 0) begin
-      options.check_counter(board, "EXPORT_ERR", REG_CNT_EXPORT_ERR, REG_STATUS_EXPORT_ERR_BIT,
-                            memory.error_responses);
-    end
-    if (check_export) begin
-      if (test == "normal") export_check.compare_exact(memory);
-      else export_check.compare_relocated(memory, cfg, keep_slot);
-    end else if (memory.bursts > 0) begin
-      fail("export writes, and the case does not enable export");
-    end
-    if (check_reads && test == "normal") begin
-      options.check_reads({case_dir, "/expected_reads.txt"},
-                          (32'(1) << REG_STATUS_SINR_DROP_BIT) | (32'(1) << REG_STATUS_EXPORT_ERR_BIT));
-    end else if (check_reads) begin
-      $display("tb_top: expected_reads.txt not compared, the model runs without the reset");
-    end
+    option_env.finish(keep_slot);
     check_status();
-    if (OPT_SINR == 0 && OPT_CAL == 0 && OPT_EXPORT == 0) begin
-      options.check_base_registers($test$plusargs("base_registers_all"));
-    end
-    errors += board.errors + host.errors + memory.errors + sinr_board.errors +
-        export_check.errors + options.errors;
+    option_env.base_checks();
+    errors += board.errors + host.errors + option_env.error_count();
     $display("tb_top: %0d beats, %0d errors, sink held %0d cycles, ended in cycle %0d",
              board.beats_seen, errors, sink.held_cycles, sys.cycle);
     if (errors != 0) $fatal(1, "tb_top: FAIL with %0d errors", errors);
