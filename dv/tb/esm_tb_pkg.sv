@@ -139,5 +139,9 @@ package esm_tb_pkg;
   `include "esm_tb_axil.sv"
   `include "esm_tb_axi_mem.sv"
   `include "esm_tb_scoreboard.sv"
+  `include "esm_tb_sinr.sv"
+  `include "esm_tb_export.sv"
+  `include "esm_tb_options.sv"
+  `include "esm_tb_option_env.sv"
 
 endpackage

@@ -146,6 +146,7 @@ module tb_top;
   esm_axi_mem memory;
   esm_scoreboard board;
   mailbox #(esm_beat) layer_beats;
+  esm_option_env option_env;
 
   int errors;
   longint strobe0;
@@ -325,10 +326,19 @@ module tb_top;
     marker.keep_from_slot = keep;
     marker.cycle = longint'(sys.cycle);
     layer_beats.put(marker);
+    option_env.reset_marker(marker);
   endtask
 
-  // Stall the sink in mid-traffic
+  function automatic void release_sinks();
+    sink.force_stall = 0;
+    option_env.release_sink();
+  endfunction
+
+  // Stall the sink in mid-traffic, or the SINR sink, or wait for an export burst
   task automatic stall_sink();
+    bit stalled;
+    option_env.stall(stalled);
+    if (stalled) return;
     if (reset_beat < 0) reset_beat = longint'(board.slot_beats(0)) / 24 * 12 + 5;
     if (reset_beat < 1) begin
       fail("the first slot has no beat to reset under");
@@ -360,6 +370,7 @@ module tb_top;
     host.write_ok(REG_DP_CTRL, 32'(1) << REG_DP_REQUEST_BIT);
     after_write = radio_model.played;
     $display("tb_top: datapath reset requested, response by cycle %0d", sys.cycle);
+    option_env.reset_requested();
 
     // Release the sink after the hold, and follow the clear of 16 cycles
     forever begin
@@ -368,19 +379,20 @@ module tb_top;
           rise = longint'(sys.cycle);
           $display("tb_top: datapath clear from cycle %0d, sink %s", rise,
                    released ? "released" : "still stalled");
+          option_env.clear_started();
         end
         high++;
       end else if (high > 0) begin
         break;
       end
       if (waited == reset_hold) begin
-        sink.force_stall = 0;
+        release_sinks();
         released = 1;
         $display("tb_top: sink released in cycle %0d", sys.cycle);
       end
       if (waited > reset_hold + 5000) begin
         fail("no datapath clear within 5000 cycles of the sink release");
-        sink.force_stall = 0;
+        release_sinks();
         return;
       end
       waited++;
@@ -408,7 +420,7 @@ module tb_top;
         @(negedge clk);
         waited++;
       end
-      sink.force_stall = 0;
+      release_sinks();
       $display("tb_top: sink released in cycle %0d", sys.cycle);
     end
 
@@ -443,6 +455,7 @@ module tb_top;
 
     stall_sink();
     hard_reset(8);
+    option_env.hard_reset();
     sys.rst_n = 1'b1;
     $display("tb_top: hard reset released, access in cycle %0d", sys.cycle);
     fork
@@ -469,7 +482,7 @@ module tb_top;
       watch_from = radio_model.strobe_at[keep_slot];
     end
     reset_marker(keep_slot);
-    sink.force_stall = 0;
+    release_sinks();
     program_case();
     if (keep_slot < cfg.slot_number.size() && sys.cycle >= radio_model.strobe_at[keep_slot]) begin
       fail("reprogramming ended after the strobe of the next slot");
@@ -607,10 +620,13 @@ module tb_top;
     if (!board.load()) $fatal(1, "tb_top: FAIL, the expected beats cannot be read");
     sink = new(layer, sys, rng, layer_beats);
     if (!sink.configure(backpressure)) $fatal(1, "tb_top: unknown +backpressure=%s", backpressure);
-    sinr_sink = new(sinr, sys);
+    option_env = new(sys, axi, sinr, OPT_SINR != 0, OPT_CAL != 0, OPT_EXPORT != 0);
+    if (!option_env.make_sink(seed)) $fatal(1, "tb_top: FAIL, bad SINR sink settings");
+    sinr_sink = option_env.sinr_sink;
     host = new(axil, sys, rng);
     host.idle();
     memory = new(axi, sys, rng);
+    option_env.setup(case_dir, test, cfg, board, radio_model, host, memory);
 
     // Rules of the scoreboard
     board.strict_order = cfg.order_exact && sink.mode == "none" && test == "normal";
@@ -628,6 +644,7 @@ module tb_top;
       sinr_sink.run();
       memory.run();
       board.run();
+      option_env.run();
     join_none
 
     // Reset and programming
@@ -661,21 +678,15 @@ module tb_top;
       default: ;
     endcase
     wait_end();
+    option_env.wait_done();
 
     // Final checks
     void'(board.finish());
     board.check_counters(host, test == "normal");
+    option_env.finish(keep_slot);
     check_status();
-    if (sinr_sink.accepted > 0) begin
-      fail($sformatf(
-           "%0d SINR beats from cycle %0d, and the case has no expected SINR beats",
-           sinr_sink.accepted,
-           sinr_sink.first_cycle
-           ));
-    end
-    memory.finish();
-    if (memory.bursts > 0) fail("export writes, and the case does not enable export");
-    errors += board.errors + host.errors + memory.errors;
+    option_env.base_checks();
+    errors += board.errors + host.errors + option_env.error_count();
     $display("tb_top: %0d beats, %0d errors, sink held %0d cycles, ended in cycle %0d",
              board.beats_seen, errors, sink.held_cycles, sys.cycle);
     if (errors != 0) $fatal(1, "tb_top: FAIL with %0d errors", errors);
