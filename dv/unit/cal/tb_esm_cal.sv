@@ -118,17 +118,14 @@ module tb_esm_cal;
     int lock_mode;
   } run_t;
 
-  typedef struct {
-    int group;
-    int slice;
-    int word;
-    int ok;
-    int exponent;
-    logic [RB_DATA_W-1:0] data;
-  } word_t;
 
   run_t runs[$];
-  word_t words[$];
+  int word_group[$];
+  int word_slice[$];
+  int word_index[$];
+  int word_ok[$];
+  int word_exp[$];
+  logic [RB_DATA_W-1:0] word_data[$];
   string dir;
   int cycle = 0;
   int errors = 0;
@@ -137,6 +134,8 @@ module tb_esm_cal;
   int requests = 0;
   int current_run = 0;
   int readbacks_done = 0;
+  int run_first_request = 0;
+  int run_first_readback = 0;
   int event_file;
 
   always @(posedge clk) begin
@@ -176,61 +175,103 @@ module tb_esm_cal;
   task automatic read_words(input int index);
     int handle;
     int fields;
-    word_t entry;
-    words.delete();
+    int group;
+    int slice;
+    int word;
+    int ok;
+    int exponent;
+    logic [RB_DATA_W-1:0] data;
+    word_group.delete();
+    word_slice.delete();
+    word_index.delete();
+    word_ok.delete();
+    word_exp.delete();
+    word_data.delete();
     handle = $fopen($sformatf("%s/words_%0d.txt", dir, index), "r");
     if (handle == 0) $fatal(1, "tb_esm_cal: cannot open words_%0d.txt", index);
     while (!$feof(handle)) begin
-      fields = $fscanf(handle, "%d %d %d %d %d %h\n", entry.group, entry.slice, entry.word,
-                       entry.ok, entry.exponent, entry.data);
-      if (fields == 6) words.push_back(entry);
-      else if (fields > 0) $fatal(1, "tb_esm_cal: short line in words_%0d.txt", index);
+      fields = $fscanf(handle, "%d %d %d %d %d %h\n", group, slice, word, ok, exponent, data);
+      if (fields == 6) begin
+        word_group.push_back(group);
+        word_slice.push_back(slice);
+        word_index.push_back(word);
+        word_ok.push_back(ok);
+        word_exp.push_back(exponent);
+        word_data.push_back(data);
+      end else if (fields > 0) begin
+        $fatal(1, "tb_esm_cal: short line in words_%0d.txt", index);
+      end
     end
     $fclose(handle);
   endtask
 
   // Readback multiplexer: grant after a short wait, then the words in slice order with gaps
-  initial begin
-    forever begin
-      @(posedge clk);
-      if (cal_rb_req && rst_n) begin
-        automatic int group = requests;
-        automatic run_t run = runs[current_run];
-        if (cal_rb_req_buf !== group[0]) fail($sformatf("request %0d buffer %0d", group, cal_rb_req_buf));
-        if (cal_rb_req_words !== 4 * run.subbands) fail($sformatf("request %0d words %0d", group, cal_rb_req_words));
-        repeat ($urandom_range(0, 6)) @(posedge clk);
-        cal_rb_grant <= 1'b1;
-        @(posedge clk);
-        cal_rb_grant <= 1'b0;
-        requests++;
-        repeat ($urandom_range(2, 6)) @(posedge clk);
-        foreach (words[index]) begin
-          if (words[index].group != group) continue;
-          rb_rsp_valid <= 1'b1;
-          rb_rsp_kind <= RB_KIND_CAL;
-          rb_rsp_slice <= words[index].slice[SLICE_W-1:0];
-          rb_rsp_word <= words[index].word[RB_WORDS_W-1:0];
-          rb_rsp_data <= words[index].data;
-          rb_rsp_exp <= words[index].exponent[EXP_W-1:0];
-          rb_rsp_ok <= words[index].ok[0];
-          rb_rsp_last <= (words[index].slice == NUM_SLICES - 1) &&
-              (words[index].word == 4 * run.subbands - 1);
-          @(posedge clk);
-          rb_rsp_valid <= 1'b0;
-          rb_rsp_last <= 1'b0;
-          // Another client's word in a gap
+  // in which another client's words may pass
+  int rsp_state = 0;
+  int rsp_wait = 0;
+  int rsp_pos = 0;
+  int rsp_group = 0;
+  int rsp_count = 0;
+
+  always @(posedge clk) begin
+    cal_rb_grant <= 1'b0;
+    rb_rsp_valid <= 1'b0;
+    rb_rsp_last <= 1'b0;
+    rb_rsp_kind <= RB_KIND_H;
+    case (rsp_state)
+      0: begin
+        if (cal_rb_req && rst_n) begin
+          rsp_group <= requests - run_first_request;
+          if (int'(cal_rb_req_buf) != (requests - run_first_request) % 2) begin
+            fail($sformatf("request %0d buffer %0d", requests - run_first_request, cal_rb_req_buf));
+          end
+          if (int'(cal_rb_req_words) != 4 * runs[current_run].subbands) begin
+            fail($sformatf("request %0d words %0d", requests, cal_rb_req_words));
+          end
+          rsp_wait <= $urandom_range(0, 6);
+          rsp_state <= 1;
+        end
+      end
+      1: begin
+        if (rsp_wait == 0) begin
+          cal_rb_grant <= 1'b1;
+          requests <= requests + 1;
+          rsp_pos <= rsp_group * NUM_SLICES * 4 * runs[current_run].subbands;
+          rsp_count <= NUM_SLICES * 4 * runs[current_run].subbands;
+          rsp_wait <= $urandom_range(2, 6);
+          rsp_state <= 2;
+        end else begin
+          rsp_wait <= rsp_wait - 1;
+        end
+      end
+      default: begin
+        if (rsp_wait != 0) begin
+          rsp_wait <= rsp_wait - 1;
           if ($urandom_range(0, 7) == 0) begin
             rb_rsp_valid <= 1'b1;
-            rb_rsp_kind <= RB_KIND_H;
             rb_rsp_data <= {RB_DATA_W{1'b1}};
-            @(posedge clk);
-            rb_rsp_valid <= 1'b0;
           end
-          repeat ($urandom_range(0, 2)) @(posedge clk);
+        end else begin
+          rb_rsp_valid <= 1'b1;
+          rb_rsp_kind <= RB_KIND_CAL;
+          rb_rsp_slice <= word_slice[rsp_pos][SLICE_W-1:0];
+          rb_rsp_word <= word_index[rsp_pos][RB_WORDS_W-1:0];
+          rb_rsp_data <= word_data[rsp_pos];
+          rb_rsp_exp <= word_exp[rsp_pos][EXP_W-1:0];
+          rb_rsp_ok <= word_ok[rsp_pos][0];
+          rb_rsp_last <= (rsp_count == 1);
+          if (word_group[rsp_pos] != rsp_group) fail($sformatf("word %0d is not of group %0d", rsp_pos, rsp_group));
+          rsp_pos <= rsp_pos + 1;
+          rsp_count <= rsp_count - 1;
+          rsp_wait <= $urandom_range(0, 2);
+          if (rsp_count == 1) begin
+            rsp_state <= 0;
+            readbacks_done <= readbacks_done + 1;
+            $display("tb_esm_cal: cycle %0d, readback of group %0d delivered", cycle, rsp_group);
+          end
         end
-        readbacks_done++;
       end
-    end
+    endcase
   end
 
   // One calibration symbol of a few REs, the last one marked
@@ -335,14 +376,15 @@ module tb_esm_cal;
 
   // Play one run, return whether a solve is expected
   task automatic play_run(input int index);
-    automatic run_t run = runs[index];
+    run_t run;
     int last_symbol;
     int start_cycle;
     int done_before;
+    run = runs[index];
     read_words(index);
     current_run = index;
-    requests = 0;
-    readbacks_done = 0;
+    run_first_request = requests;
+    run_first_readback = readbacks_done;
     set_descriptor(run);
     reg_cal_groups <= run.groups[REG_CAL_GROUPS_W-1:0];
     reg_cal_enable <= 1'b1;
@@ -359,17 +401,17 @@ module tb_esm_cal;
     done_before = done_count;
     last_symbol = (run.abort_group >= 0) ? 4 * run.abort_group + 3 : 4 * run.groups - 1;
     for (int number = 0; number <= last_symbol; number++) begin
-      if (!cal_run_active || cal_run_step != number % 4 || cal_run_buf != (number / 4) % 2) begin
+      if (!cal_run_active || int'(cal_run_step) != number % 4 || int'(cal_run_buf) != (number / 4) % 2) begin
         fail($sformatf("run %0d symbol %0d: active %0d step %0d buffer %0d", index, number,
                        cal_run_active, cal_run_step, cal_run_buf));
       end
       cal_symbol(number % SYM_PER_SLOT);
       repeat (SYMBOL_GAP) @(posedge clk);
     end
-    while (readbacks_done < last_symbol / 4 + 1) begin
+    while (readbacks_done - run_first_readback < last_symbol / 4 + 1) begin
       @(posedge clk);
       if (cycle - start_cycle > RUN_WATCHDOG) begin
-        fail($sformatf("run %0d readback %0d never finished", index, readbacks_done));
+        fail($sformatf("run %0d readback %0d never finished", index, readbacks_done - run_first_readback));
         return;
       end
     end
@@ -402,13 +444,13 @@ module tb_esm_cal;
         return;
       end
     end
-    $display("tb_esm_cal: cycle %0d, run %0d solved in %0d cycles after its last symbol", cycle,
+    $display("tb_esm_cal: cycle %0d, run %0d solved, %0d cycles after it was armed", cycle,
              index, cycle - start_cycle);
     repeat (4) @(posedge clk);
-    if (cal_cor_sb_prbs != run.sb_prbs) fail($sformatf("subband size %0d", cal_cor_sb_prbs));
+    if (int'(cal_cor_sb_prbs) != run.sb_prbs) fail($sformatf("subband size %0d", cal_cor_sb_prbs));
     if (!cal_cor_solved) fail("solved flag clear after a solve");
-    if (run.lock_mode == 1) dump_all(!cal_cor_buf, 1'b1);
-    else dump_all(cal_cor_buf, 1'b0);
+    if (run.lock_mode == 1) dump_all(int'(!cal_cor_buf), 1'b1);
+    else dump_all(int'(cal_cor_buf), 1'b0);
   endtask
 
   initial begin
@@ -432,7 +474,7 @@ module tb_esm_cal;
     $fdisplay(event_file, "dumps %0d", dump_index);
     $fclose(event_file);
     if (errors == 0) $display("tb_esm_cal: PASS handshakes and timing, %0d dumps, %0d solves", dump_index, done_count);
-    else $display("tb_esm_cal: FAIL, %0d errors", errors);
+    else $fatal(1, "tb_esm_cal: FAIL, %0d errors", errors);
     $finish;
   end
 

@@ -1,0 +1,208 @@
+// Calibration unit checkers
+
+module esm_cal_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic cal_rb_req,
+    input logic cal_rb_req_buf,
+    input logic [5:0] cal_rb_req_words,
+    input logic cal_rb_grant,
+    input logic rb_rsp_valid,
+    input logic rb_rsp_kind,
+    input logic rb_rsp_last,
+    input logic exp_cor_rd_en,
+    input logic exp_cor_rd_buf,
+    input logic exp_cor_lock,
+    input logic exp_cor_lock_buf,
+    input logic reg_cal_rd_en,
+    input logic cal_rd_valid,
+    input logic cal_cor_buf,
+    input logic cal_cor_solved,
+    input logic [8:0] cal_cor_sb_prbs,
+    input logic evt_cal_done,
+    input logic resp_wr_en,
+    input logic solve_resp_rd_en
+);
+
+  localparam int HOST_LIMIT = 32;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Readback request: held with its fields until the grant
+  assert_request_held :
+  assert property (disable iff (!rst_n || reg_dp_clear)
+                   cal_rb_req && !cal_rb_grant |=> cal_rb_req && $stable(cal_rb_req_buf) &&
+                       $stable(cal_rb_req_words))
+  else $error("esm_cal_chk: readback request dropped or changed before its grant");
+
+  assume_grant_requested :
+  assert property (cal_rb_grant |-> cal_rb_req)
+  else $error("esm_cal_chk: grant without a request");
+
+  assert_request_cleared :
+  assert property (reg_dp_clear |=> !cal_rb_req)
+  else $error("esm_cal_chk: readback request survives a datapath reset");
+
+  // Responses of this unit come between a grant and the last word
+  logic outstanding_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) outstanding_q <= 1'b0;
+    else if (reg_dp_clear) outstanding_q <= 1'b0;
+    else if (cal_rb_grant) outstanding_q <= 1'b1;
+    else if (rb_rsp_valid && rb_rsp_kind && rb_rsp_last) outstanding_q <= 1'b0;
+  end
+
+  assume_response_granted :
+  assert property (disable iff (!rst_n || reg_dp_clear) rb_rsp_valid && rb_rsp_kind |-> outstanding_q)
+  else $error("esm_cal_chk: calibration response without a granted request");
+
+  assert_one_readback :
+  assert property (disable iff (!rst_n || reg_dp_clear) $rose(cal_rb_req) |-> !outstanding_q)
+  else $error("esm_cal_chk: readback requested while the previous one is outstanding");
+
+  // The export reads only a buffer it holds
+  assume_export_locked :
+  assert property (exp_cor_rd_en |-> exp_cor_lock && (exp_cor_lock_buf == exp_cor_rd_buf))
+  else $error("esm_cal_chk: correction read of a buffer the export does not hold");
+
+  // Host reads: one at a time, each answered once within 32 cycles
+  logic host_pending_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) host_pending_q <= 1'b0;
+    else if (reg_cal_rd_en) host_pending_q <= 1'b1;
+    else if (cal_rd_valid) host_pending_q <= 1'b0;
+  end
+
+  assume_host_single :
+  assert property (reg_cal_rd_en |-> !host_pending_q)
+  else $error("esm_cal_chk: host read while another is pending");
+
+  assert_host_answer :
+  assert property (reg_cal_rd_en |=> ##[0:HOST_LIMIT] cal_rd_valid)
+  else $error("esm_cal_chk: host read not answered within 32 cycles");
+
+  assert_host_pulse :
+  assert property (cal_rd_valid |-> host_pending_q)
+  else $error("esm_cal_chk: host answer without a read");
+
+  // Buffer, solved flag and subband size change together with the done pulse
+  assert_switch_event :
+  assert property ((!$stable(cal_cor_buf) || !$stable(cal_cor_sb_prbs) || $rose(cal_cor_solved)) |->
+                   evt_cal_done)
+  else $error("esm_cal_chk: correction buffer changed without a done pulse");
+
+  assert_done_switch :
+  assert property (evt_cal_done |-> $changed(cal_cor_buf) && cal_cor_solved)
+  else $error("esm_cal_chk: done pulse without a buffer switch");
+
+  assert_done_pulse :
+  assert property (evt_cal_done |=> !evt_cal_done)
+  else $error("esm_cal_chk: done pulse longer than one cycle");
+
+  // The response RAM is never written while the precompute reads it
+  assert_response_ram_free :
+  assert property (!(resp_wr_en && solve_resp_rd_en))
+  else $error("esm_cal_chk: readback write during the precompute");
+
+endmodule
+
+bind esm_cal esm_cal_chk u_esm_cal_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .cal_rb_req(cal_rb_req),
+    .cal_rb_req_buf(cal_rb_req_buf),
+    .cal_rb_req_words(cal_rb_req_words),
+    .cal_rb_grant(cal_rb_grant),
+    .rb_rsp_valid(rb_rsp_valid),
+    .rb_rsp_kind(rb_rsp_kind),
+    .rb_rsp_last(rb_rsp_last),
+    .exp_cor_rd_en(exp_cor_rd_en),
+    .exp_cor_rd_buf(exp_cor_rd_buf),
+    .exp_cor_lock(exp_cor_lock),
+    .exp_cor_lock_buf(exp_cor_lock_buf),
+    .reg_cal_rd_en(reg_cal_rd_en),
+    .cal_rd_valid(cal_rd_valid),
+    .cal_cor_buf(cal_cor_buf),
+    .cal_cor_solved(cal_cor_solved),
+    .cal_cor_sb_prbs(cal_cor_sb_prbs),
+    .evt_cal_done(evt_cal_done),
+    .resp_wr_en(resp_wr_en),
+    .solve_resp_rd_en(solve_resp_rd_en)
+);
+
+// Run control
+module esm_cal_run_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic symbol_busy,
+    input logic advance,
+    input logic cal_run_active,
+    input logic [1:0] cal_run_step,
+    input logic cal_run_buf
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || reg_dp_clear);
+
+  // The broadcast holds while a calibration symbol is in flight
+  assert_broadcast_stable :
+  assert property (symbol_busy && !advance |=> $stable(cal_run_step) && $stable(cal_run_buf) &&
+                   !$rose(cal_run_active))
+  else $error("esm_cal_run_chk: run state changed within a calibration symbol");
+
+endmodule
+
+bind esm_cal_run esm_cal_run_chk u_esm_cal_run_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .symbol_busy(symbol_busy_q),
+    .advance(advance),
+    .cal_run_active(cal_run_active),
+    .cal_run_step(cal_run_step),
+    .cal_run_buf(cal_run_buf)
+);
+
+// Correction RAM
+module esm_cal_cor_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic write_issue,
+    input logic target,
+    input logic current,
+    input logic exp_cor_lock,
+    input logic exp_cor_lock_buf,
+    input logic exp_cor_rd_en,
+    input logic exp_cor_rd_buf
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // A write goes to the buffer that is not current, never one the export holds or reads
+  assert_write_target :
+  assert property (write_issue |-> (target != current) &&
+                   !(exp_cor_lock && (exp_cor_lock_buf == target)) &&
+                   !(exp_cor_rd_en && (exp_cor_rd_buf == target)))
+  else $error("esm_cal_cor_chk: correction write to a current, held or read buffer");
+
+endmodule
+
+bind esm_cal_cor esm_cal_cor_chk u_esm_cal_cor_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .write_issue(write_issue),
+    .target(target),
+    .current(current_q),
+    .exp_cor_lock(exp_cor_lock),
+    .exp_cor_lock_buf(exp_cor_lock_buf),
+    .exp_cor_rd_en(exp_cor_rd_en),
+    .exp_cor_rd_buf(exp_cor_rd_buf)
+);
