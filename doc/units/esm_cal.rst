@@ -109,10 +109,11 @@ Run control
 
 The unit is idle until ``reg_cal_enable`` is set. It then arms a run: run
 position ``n = 0``, ``cal_run_active`` high, ``cal_run_step = 0`` and
-``cal_run_buf = 0``, with ``G`` taken from ``reg_cal_groups``. Arming waits
-until no calibration symbol is in flight, so that a run never starts in the
-middle of a symbol. The first calibration symbol (an RE of kind ``KIND_CAL``)
-after arming is run symbol 0.
+``cal_run_buf = 0``. Arming waits until no calibration symbol is in flight, so
+that a run never starts in the middle of a symbol. The first calibration
+symbol (an RE of kind ``KIND_CAL``) after arming is run symbol 0, and ``G`` is
+taken from ``reg_cal_groups`` at its first RE (0 and values above 16 count as
+16).
 
 A calibration symbol is in flight from its first calibration RE until
 ``CAL_ADVANCE_DELAY`` (64) cycles after the RE that carries
@@ -140,6 +141,60 @@ A run that completes while the previous solve is still sweeping leaves its
 solve waiting, and while a solve waits no new run is armed. This only happens
 with short runs back to back and many sweeps (see the schedule below), and it
 keeps the waiting solve's responses from being overwritten.
+
+Solve schedule
+--------------
+
+The solve runs on a fixed schedule whatever the data. It precomputes every
+subband first, so that the response RAM is free as early as possible, then
+sweeps the subbands one after the other and hands each subband's 64
+corrections to the writer of the correction RAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Step
+     - Cycles
+     - Work
+   * - Pass 1, per subband
+     - 520
+     - two response words per cycle (one per bank), four lanes each: the
+       squared magnitudes, aligned and added into the 64 denominators
+   * - Reciprocals, per subband
+     - 82
+     - one denominator per cycle through the 13-stage reciprocal unit
+   * - Pass 2, per subband
+     - 978
+     - 120 group pairs of eight words each, four ``Q`` entries (one Q RAM
+       word) per cycle
+   * - Precompute, per subband
+     - 1,582
+     - the three steps above with their hand-over cycles
+   * - Sweep, per subband
+     - 640
+     - 64 rows of eight cycles (eight terms per cycle) and a wait of eight
+       cycles before each group's first row (632 for the first sweep)
+   * - Corrections, per subband
+     - about 130
+     - 64 entries at two cycles each, four for a flagged antenna
+   * - Unused subbands
+     - 128 each
+     - ``COR_UNITY`` for subbands ``S`` to 7
+
+A solve of ``S`` subbands with ``W`` sweeps therefore takes about
+``1,582 S + (640 W + 130) S + 128 (8 - S)`` cycles from the last response word
+to ``evt_cal_done``: 14,448 cycles for ``S = 2``, ``W = 8`` and about 90,500
+cycles for the largest case (``S = 8``, ``W = 15``), measured by
+``make test TESTS=cal_basic_s1`` for the first. The response RAM is read only
+during the first ``1,582 S`` cycles (at most 12,656). The next run's first
+readback comes at least four calibration symbols after the solve started,
+which is at least 17,424 cycles (1024 points, cadence 1, the shortest legal
+CP), so the precompute never meets a new run's readback.
+
+The wait before a group's first row lets the previous group's results reach
+the ``b`` registers, because the group's first row reads them in its last
+two cycles. The four rows within a group do not read each other's results.
 
 Readback
 --------
@@ -318,3 +373,70 @@ also one whose reverse direction turns out invalid or whose transmitting
 antenna is masked. A large exponent there costs precision in the other rows
 of the slice (two bits of ``D`` per bit of exponent difference) but no
 saturation.
+
+Checkers
+--------
+
+``dv/checkers/esm_cal_chk.sv`` binds three checkers. ``esm_cal_chk`` checks
+the readback request (held with its fields until the grant, dropped by a
+datapath reset, never made while a readback is outstanding), assumes that the
+multiplexer grants only a request and sends calibration words only after a
+grant, assumes that the export reads only a buffer it holds and that the host
+makes one read at a time, checks that every host read is answered once within
+32 cycles, that the buffer, the solved flag and the subband size change only
+with ``evt_cal_done`` and that the response RAM is never written during the
+precompute. ``esm_cal_run_chk`` checks that the broadcast does not change while
+a calibration symbol is in flight. ``esm_cal_cor_chk`` checks that the writer
+never writes the current buffer or a buffer that the export holds or reads.
+
+Tests
+-----
+
+The unit testbench ``dv/unit/cal/tb_esm_cal.sv`` plays calibration symbols of
+a few REs, answers every readback request as the readback multiplexer would
+(a grant after a random wait, then the words in slice order with random gaps
+in which words of another kind pass), reads the whole calibration window
+through the host port and reads a whole correction buffer at the export port,
+one read per cycle, after reset and after every solve. ``gen_cal.py`` makes
+the responses from per-antenna transmit and receive chains (each within
+``+-3`` dB, so the ratio spreads over ``+-6`` dB), a symmetric coupling whose
+pair magnitudes span 40 dB, noise, masked antennas, buffers read back with the
+ok flag clear, and random data in the transmitting group's own words and in
+failed buffers. ``check_cal.py`` compares every window word and every export
+read with ``cal_model.py``, the bit-true model written from this document,
+and measures the corrections of every unflagged antenna against the float64
+Gauss-Seidel solve of the same responses with the same sweeps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Content
+   * - ``cal_basic_s1``
+     - three runs, two subbands, eight sweeps, reference 9; run 2 with a
+       whole group read back as failed (flagged antennas keep the previous
+       correction); the export holds run 1's buffer through runs 2 and 3,
+       so run 3's solve waits for the release
+   * - ``cal_ref0_clear_s2``
+     - reference 0, eight subbands, three sweeps; a run abandoned by a
+       datapath reset and one abandoned by clearing ``ENABLE``, then a
+       complete run
+   * - ``cal_half_groups_s3``
+     - eight groups (the other 32 antennas flagged), one subband, 15
+       sweeps, large exponents
+   * - ``cal_basic_vl_s4``
+     - the first case with another seed, in Verilator
+
+Limits
+------
+
+* A run that ends while the previous solve is still sweeping waits, and no
+  run is armed meanwhile. With runs of one group, eight subbands and many
+  sweeps, calibration symbols can therefore be skipped.
+* The export must lock a buffer before it reads it and must lock only the
+  current buffer. The writer checks the lock before every write, but a lock
+  taken on the target buffer after its writing began would see a partly
+  written buffer.
+* The row exponent ``X`` includes directions whose reverse is invalid and
+  masked transmitters (see Accuracy).

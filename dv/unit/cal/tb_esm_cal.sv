@@ -136,6 +136,7 @@ module tb_esm_cal;
   int readbacks_done = 0;
   int run_first_request = 0;
   int run_first_readback = 0;
+  int last_delivery = 0;
   int event_file;
 
   always @(posedge clk) begin
@@ -267,6 +268,7 @@ module tb_esm_cal;
           if (rsp_count == 1) begin
             rsp_state <= 0;
             readbacks_done <= readbacks_done + 1;
+            last_delivery <= cycle;
             $display("tb_esm_cal: cycle %0d, readback of group %0d delivered", cycle, rsp_group);
           end
         end
@@ -444,8 +446,8 @@ module tb_esm_cal;
         return;
       end
     end
-    $display("tb_esm_cal: cycle %0d, run %0d solved, %0d cycles after it was armed", cycle,
-             index, cycle - start_cycle);
+    $display("tb_esm_cal: cycle %0d, run %0d solved, %0d cycles after its last response word",
+             cycle, index, cycle - last_delivery);
     repeat (4) @(posedge clk);
     if (int'(cal_cor_sb_prbs) != run.sb_prbs) fail($sformatf("subband size %0d", cal_cor_sb_prbs));
     if (!cal_cor_solved) fail("solved flag clear after a solve");
