@@ -419,9 +419,11 @@ Gauss-Seidel solve of the same responses with the same sweeps.
        correction); the export holds run 1's buffer through runs 2 and 3,
        so run 3's solve waits for the release
    * - ``cal_ref0_clear_s2``
-     - reference 0, eight subbands, three sweeps; a run abandoned by a
-       datapath reset and one abandoned by clearing ``ENABLE``, then a
-       complete run
+     - reference 0, eight subbands, three sweeps: a run abandoned by a
+       datapath reset, a complete run, a solve abandoned by a datapath reset
+       during its sweeps, a run abandoned by clearing ``ENABLE``, and a
+       complete run with a whole group failed, whose flagged antennas must
+       show the first solve's corrections
    * - ``cal_half_groups_s3``
      - eight groups (the other 32 antennas flagged), one subband, 15
        sweeps, large exponents

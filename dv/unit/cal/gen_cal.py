@@ -29,9 +29,16 @@ CASES = {
             {"groups": 16, "subbands": 8, "sweeps": 3, "ref": 0, "sb_prbs": 34, "mask": [17, 62],
              "bad": [[0, 15]], "abort_group": 5, "abort_kind": 0, "lock": "none"},
             {"groups": 16, "subbands": 8, "sweeps": 3, "ref": 0, "sb_prbs": 34, "mask": [17, 62],
+             "bad": [[0, 15]], "abort_group": -1, "abort_kind": 0, "lock": "none"},
+            {"groups": 16, "subbands": 8, "sweeps": 3, "ref": 0, "sb_prbs": 34, "mask": [17, 62],
+             "bad": [[0, 15]], "abort_group": 15, "abort_kind": 2, "lock": "none"},
+            {"groups": 16, "subbands": 8, "sweeps": 3, "ref": 0, "sb_prbs": 34, "mask": [17, 62],
              "bad": [[0, 15]], "abort_group": 2, "abort_kind": 1, "lock": "none"},
             {"groups": 16, "subbands": 8, "sweeps": 3, "ref": 0, "sb_prbs": 34, "mask": [17, 62],
-             "bad": [[0, 15], [6, 1]], "abort_group": -1, "abort_kind": 0, "lock": "none"},
+             "bad": [[0, 15], [6, 1], [11, 0], [11, 1], [11, 2], [11, 3], [11, 4], [11, 5],
+                     [11, 6], [11, 7], [11, 8], [11, 9], [11, 10], [11, 12], [11, 13], [11, 14],
+                     [11, 15]],
+             "abort_group": -1, "abort_kind": 0, "lock": "none"},
         ]},
     "half_groups": {
         "level": 2.0 ** 45, "snr_db": 35.0, "runs": [

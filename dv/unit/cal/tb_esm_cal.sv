@@ -16,6 +16,7 @@ module tb_esm_cal;
   localparam int RUN_WATCHDOG = 400000;
   localparam int RELEASE_DELAY = 60000;
   localparam int CLEAR_CYCLES = 16;
+  localparam int SOLVE_ABORT_DELAY = 15000;
   localparam int WINDOW_WORDS = 1024;
   localparam int ENTRIES = 512;
 
@@ -418,9 +419,10 @@ module tb_esm_cal;
       end
     end
     if (run.abort_group >= 0) begin
+      if (run.abort_kind == 2) repeat (SOLVE_ABORT_DELAY) @(posedge clk);
       $display("tb_esm_cal: cycle %0d, run %0d abandoned after group %0d by %s", cycle, index,
-               run.abort_group, run.abort_kind == 0 ? "a datapath reset" : "clearing ENABLE");
-      if (run.abort_kind == 0) begin
+               run.abort_group, run.abort_kind == 1 ? "clearing ENABLE" : "a datapath reset");
+      if (run.abort_kind != 1) begin
         reg_dp_clear <= 1'b1;
         repeat (CLEAR_CYCLES) @(posedge clk);
         reg_dp_clear <= 1'b0;
