@@ -45,6 +45,8 @@ module esm_cal_pre (
   localparam integer U_W = 26;
   localparam integer W_W = 51;
   localparam integer RND_W = 52;
+  localparam integer SPLIT_W = 26;
+  localparam integer HIGH_W = MANT_W + U_W - SPLIT_W;
   localparam integer SHIFT_W = 9;
   localparam integer WIDE_W = 77;
   localparam integer SHIFT_MIN = -25;
@@ -219,7 +221,7 @@ module esm_cal_pre (
   assign pre_resp_rd_addr = pass1_issue ? {band_q, p1_tx, p1_rx, p1_half} :
       {band_q, read_tx, read_rx, block_phase[0]};
 
-  // Pass 1 pipeline: squares, alignment, pair sum, accumulation
+  // Pass 1 pipeline: operand register, squares, alignment, pair sum, accumulation
   reg p1_valid_r1;
   reg [3:0] p1_tx_r1;
   reg [3:0] p1_rx_r1;
@@ -228,20 +230,26 @@ module esm_cal_pre (
   reg p1_valid_r3;
   reg p1_valid_r4;
   reg p1_valid_r5;
+  reg p1_valid_r6;
   reg [3:0] p1_rx_r2;
   reg [3:0] p1_rx_r3;
   reg [3:0] p1_rx_r4;
   reg [3:0] p1_rx_r5;
-  reg [TERM_W-1:0] square_i_r2[0:2*LANES-1];
-  reg [TERM_W-1:0] square_q_r2[0:2*LANES-1];
+  reg [3:0] p1_rx_r6;
+  reg signed [MANT_W-1:0] mant_i_r2[0:2*LANES-1];
+  reg signed [MANT_W-1:0] mant_q_r2[0:2*LANES-1];
   reg [7:0] align_r2[0:2*LANES-1];
   reg [2*LANES-1:0] use_r2;
-  reg [TERM_W:0] magnitude_r3[0:2*LANES-1];
+  reg [TERM_W-1:0] square_i_r3[0:2*LANES-1];
+  reg [TERM_W-1:0] square_q_r3[0:2*LANES-1];
   reg [7:0] align_r3[0:2*LANES-1];
   reg [2*LANES-1:0] use_r3;
-  reg [TERM_W-1:0] term_r4[0:2*LANES-1];
-  reg [TERM_W:0] pair_r5[0:LANES-1];
-  reg [D_W-1:0] held_r5[0:LANES-1];
+  reg [TERM_W:0] magnitude_r4[0:2*LANES-1];
+  reg [7:0] align_r4[0:2*LANES-1];
+  reg [2*LANES-1:0] use_r4;
+  reg [TERM_W-1:0] term_r5[0:2*LANES-1];
+  reg [TERM_W:0] pair_r6[0:LANES-1];
+  reg [D_W-1:0] held_r6[0:LANES-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,18 +258,21 @@ module esm_cal_pre (
       p1_valid_r3 <= 1'b0;
       p1_valid_r4 <= 1'b0;
       p1_valid_r5 <= 1'b0;
+      p1_valid_r6 <= 1'b0;
     end else if (reg_dp_clear) begin
       p1_valid_r1 <= 1'b0;
       p1_valid_r2 <= 1'b0;
       p1_valid_r3 <= 1'b0;
       p1_valid_r4 <= 1'b0;
       p1_valid_r5 <= 1'b0;
+      p1_valid_r6 <= 1'b0;
     end else begin
       p1_valid_r1 <= pass1_issue;
       p1_valid_r2 <= p1_valid_r1;
       p1_valid_r3 <= p1_valid_r2;
       p1_valid_r4 <= p1_valid_r3;
       p1_valid_r5 <= p1_valid_r4;
+      p1_valid_r6 <= p1_valid_r5;
     end
   end
 
@@ -278,8 +289,6 @@ module esm_cal_pre (
       /* verilator lint_off UNUSEDSIGNAL */
       wire [RESP_WORD_W-1:0] word = (BANK == 0) ? resp_rd_data0 : resp_rd_data1;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [MANT_W-1:0] mant_i = word[LANE*CAL_RESP_W+CAL_RESP_RE_LSB+:MANT_W];
-      wire signed [MANT_W-1:0] mant_q = word[LANE*CAL_RESP_W+CAL_RESP_IM_LSB+:MANT_W];
       wire [X_W-1:0] word_x = word[RESP_WORD_W-1-:X_W];
       // The gap is at most 63 for a pair that is used
       /* verilator lint_off UNUSEDSIGNAL */
@@ -287,28 +296,32 @@ module esm_cal_pre (
       /* verilator lint_on UNUSEDSIGNAL */
       wire [5:0] tx_ant = {p1_tx_r1, p1_half_r1, BANK[0]};
       wire [5:0] rx_ant = {p1_rx_r1, LANE[1:0]};
-      wire signed [2*MANT_W-1:0] product_i = mant_i * mant_i;
-      wire signed [2*MANT_W-1:0] product_q = mant_q * mant_q;
+      wire signed [2*MANT_W-1:0] product_i = mant_i_r2[slot] * mant_i_r2[slot];
+      wire signed [2*MANT_W-1:0] product_q = mant_q_r2[slot] * mant_q_r2[slot];
 
-      // Square and align to the slice's row exponent
+      // Register the operands, square and align to the slice's row exponent
       always @(posedge clk) begin
-        square_i_r2[slot] <= product_i[TERM_W-1:0];
-        square_q_r2[slot] <= product_q[TERM_W-1:0];
+        mant_i_r2[slot] <= word[LANE*CAL_RESP_W+CAL_RESP_RE_LSB+:MANT_W];
+        mant_q_r2[slot] <= word[LANE*CAL_RESP_W+CAL_RESP_IM_LSB+:MANT_W];
         align_r2[slot] <= {1'b0, x_gap[X_W-1:0], 1'b0};
         use_r2[slot] <= p1_pair_ok && !sol_mask[tx_ant] && !sol_mask[rx_ant];
-        magnitude_r3[slot] <= {1'b0, square_i_r2[slot]} + {1'b0, square_q_r2[slot]};
+        square_i_r3[slot] <= product_i[TERM_W-1:0];
+        square_q_r3[slot] <= product_q[TERM_W-1:0];
         align_r3[slot] <= align_r2[slot];
         use_r3[slot] <= use_r2[slot];
-        if (!use_r3[slot] || align_r3[slot] >= 8'd48) term_r4[slot] <= {TERM_W{1'b0}};
-        else term_r4[slot] <= magnitude_r3[slot][TERM_W-1:0] >> align_r3[slot];
+        magnitude_r4[slot] <= {1'b0, square_i_r3[slot]} + {1'b0, square_q_r3[slot]};
+        align_r4[slot] <= align_r3[slot];
+        use_r4[slot] <= use_r3[slot];
+        if (!use_r4[slot] || align_r4[slot] >= 8'd48) term_r5[slot] <= {TERM_W{1'b0}};
+        else term_r5[slot] <= magnitude_r4[slot][TERM_W-1:0] >> align_r4[slot];
       end
     end
 
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_p1_lane
       // Pair the two banks and fetch the slice's running sum
       always @(posedge clk) begin
-        pair_r5[lane] <= {1'b0, term_r4[lane]} + {1'b0, term_r4[LANES+lane]};
-        held_r5[lane] <= denom_q[{p1_rx_r4, lane[1:0]}];
+        pair_r6[lane] <= {1'b0, term_r5[lane]} + {1'b0, term_r5[LANES+lane]};
+        held_r6[lane] <= denom_q[{p1_rx_r5, lane[1:0]}];
       end
     end
   endgenerate
@@ -321,15 +334,16 @@ module esm_cal_pre (
     p1_rx_r3 <= p1_rx_r2;
     p1_rx_r4 <= p1_rx_r3;
     p1_rx_r5 <= p1_rx_r4;
+    p1_rx_r6 <= p1_rx_r5;
   end
 
   // Accumulate the denominators
   always @(posedge clk) begin
     if (state_q == ST_IDLE) begin
       for (ant = 0; ant < NUM_ANT; ant = ant + 1) denom_q[ant] <= {D_W{1'b0}};
-    end else if (p1_valid_r5) begin
+    end else if (p1_valid_r6) begin
       for (ant = 0; ant < LANES; ant = ant + 1) begin
-        denom_q[{p1_rx_r5, ant[1:0]}] <= held_r5[ant] + {{(D_W - TERM_W - 1) {1'b0}}, pair_r5[ant]};
+        denom_q[{p1_rx_r6, ant[1:0]}] <= held_r6[ant] + {{(D_W - TERM_W - 1) {1'b0}}, pair_r6[ant]};
       end
     end
   end
@@ -459,6 +473,7 @@ module esm_cal_pre (
   reg c_valid_c5;
   reg c_valid_c6;
   reg c_valid_c7;
+  reg c_valid_c8;
   reg [5:0] c_row_c1;
   reg [5:0] c_row_c2;
   reg [5:0] c_row_c3;
@@ -466,6 +481,7 @@ module esm_cal_pre (
   reg [5:0] c_row_c5;
   reg [5:0] c_row_c6;
   reg [5:0] c_row_c7;
+  reg [5:0] c_row_c8;
   reg [3:0] c_col_c1;
   reg [3:0] c_col_c2;
   reg [3:0] c_col_c3;
@@ -473,7 +489,8 @@ module esm_cal_pre (
   reg [3:0] c_col_c5;
   reg [3:0] c_col_c6;
   reg [3:0] c_col_c7;
-  reg [Q_WORD_W-1:0] q_word_c7;
+  reg [3:0] c_col_c8;
+  reg [Q_WORD_W-1:0] q_word_c8;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -484,6 +501,7 @@ module esm_cal_pre (
       c_valid_c5 <= 1'b0;
       c_valid_c6 <= 1'b0;
       c_valid_c7 <= 1'b0;
+      c_valid_c8 <= 1'b0;
     end else if (reg_dp_clear) begin
       c_valid_c1 <= 1'b0;
       c_valid_c2 <= 1'b0;
@@ -492,6 +510,7 @@ module esm_cal_pre (
       c_valid_c5 <= 1'b0;
       c_valid_c6 <= 1'b0;
       c_valid_c7 <= 1'b0;
+      c_valid_c8 <= 1'b0;
     end else begin
       c_valid_c1 <= pass2_compute;
       c_valid_c2 <= c_valid_c1;
@@ -500,6 +519,7 @@ module esm_cal_pre (
       c_valid_c5 <= c_valid_c4;
       c_valid_c6 <= c_valid_c5;
       c_valid_c7 <= c_valid_c6;
+      c_valid_c8 <= c_valid_c7;
     end
   end
 
@@ -511,6 +531,7 @@ module esm_cal_pre (
     c_row_c5 <= c_row_c4;
     c_row_c6 <= c_row_c5;
     c_row_c7 <= c_row_c6;
+    c_row_c8 <= c_row_c7;
     c_col_c1 <= col_group;
     c_col_c2 <= c_col_c1;
     c_col_c3 <= c_col_c2;
@@ -518,6 +539,7 @@ module esm_cal_pre (
     c_col_c5 <= c_col_c4;
     c_col_c6 <= c_col_c5;
     c_col_c7 <= c_col_c6;
+    c_col_c8 <= c_col_c7;
   end
 
   generate
@@ -558,12 +580,19 @@ module esm_cal_pre (
       reg signed [MANT_W+U_W-1:0] iq_c4;
       reg signed [MANT_W+U_W-1:0] qi_c4;
       reg signed [SHIFT_W-1:0] shift_c4;
-      reg signed [W_W-1:0] w_i_c5;
-      reg signed [W_W-1:0] w_q_c5;
+      reg signed [SPLIT_W:0] low_i_c5;
+      reg signed [SPLIT_W:0] low_q_c5;
+      reg signed [HIGH_W-1:0] high_ii_c5;
+      reg signed [HIGH_W-1:0] high_qq_c5;
+      reg signed [HIGH_W-1:0] high_iq_c5;
+      reg signed [HIGH_W-1:0] high_qi_c5;
       reg signed [SHIFT_W-1:0] shift_c5;
-      reg signed [RND_W-1:0] r_i_c6;
-      reg signed [RND_W-1:0] r_q_c6;
+      reg signed [W_W-1:0] w_i_c6;
+      reg signed [W_W-1:0] w_q_c6;
       reg signed [SHIFT_W-1:0] shift_c6;
+      reg signed [RND_W-1:0] r_i_c7;
+      reg signed [RND_W-1:0] r_q_c7;
+      reg signed [SHIFT_W-1:0] shift_c7;
 
       wire signed [2*MANT_W:0] scaled_i = m2_i_c1 * $signed({1'b0, recip_c1});
       wire signed [2*MANT_W:0] scaled_q = m2_q_c1 * $signed({1'b0, recip_c1});
@@ -572,15 +601,20 @@ module esm_cal_pre (
       wire signed [2*MANT_W+1:0] round_i = {scaled_i_c2[2*MANT_W], scaled_i_c2} + ROUND_HALF;
       wire signed [2*MANT_W+1:0] round_q = (-{scaled_q_c2[2*MANT_W], scaled_q_c2}) + ROUND_HALF;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [SHIFT_W-1:0] shift_right = shift_c5[SHIFT_W-1:0];
-      wire signed [RND_W-1:0] half = (shift_c5 > 0) ? ($signed({{(RND_W - 1) {1'b0}}, 1'b1}) <<< (shift_right - 1'b1)) :
+      wire [SHIFT_W-1:0] shift_right = shift_c6[SHIFT_W-1:0];
+      wire signed [RND_W-1:0] half = (shift_c6 > 0) ? ($signed({{(RND_W - 1) {1'b0}}, 1'b1}) <<< (shift_right - 1'b1)) :
           {RND_W{1'b0}};
-      wire signed [WIDE_W-1:0] wide_i = (shift_c6 > 0) ?
-          ($signed({{(WIDE_W - RND_W) {r_i_c6[RND_W-1]}}, r_i_c6}) >>> shift_c6[SHIFT_W-1:0]) :
-          ($signed({{(WIDE_W - RND_W) {r_i_c6[RND_W-1]}}, r_i_c6}) <<< (-shift_c6));
-      wire signed [WIDE_W-1:0] wide_q = (shift_c6 > 0) ?
-          ($signed({{(WIDE_W - RND_W) {r_q_c6[RND_W-1]}}, r_q_c6}) >>> shift_c6[SHIFT_W-1:0]) :
-          ($signed({{(WIDE_W - RND_W) {r_q_c6[RND_W-1]}}, r_q_c6}) <<< (-shift_c6));
+      wire signed [WIDE_W-1:0] wide_i = (shift_c7 > 0) ?
+          ($signed({{(WIDE_W - RND_W) {r_i_c7[RND_W-1]}}, r_i_c7}) >>> shift_c7[SHIFT_W-1:0]) :
+          ($signed({{(WIDE_W - RND_W) {r_i_c7[RND_W-1]}}, r_i_c7}) <<< (-shift_c7));
+      wire signed [WIDE_W-1:0] wide_q = (shift_c7 > 0) ?
+          ($signed({{(WIDE_W - RND_W) {r_q_c7[RND_W-1]}}, r_q_c7}) >>> shift_c7[SHIFT_W-1:0]) :
+          ($signed({{(WIDE_W - RND_W) {r_q_c7[RND_W-1]}}, r_q_c7}) <<< (-shift_c7));
+      // Upper halves with the borrow or carry of the lower halves
+      wire signed [HIGH_W:0] high_i = $signed({high_ii_c5[HIGH_W-1], high_ii_c5}) -
+          $signed({high_qq_c5[HIGH_W-1], high_qq_c5}) - $signed({{HIGH_W{1'b0}}, low_i_c5[SPLIT_W]});
+      wire signed [HIGH_W:0] high_q = $signed({high_iq_c5[HIGH_W-1], high_iq_c5}) +
+          $signed({high_qi_c5[HIGH_W-1], high_qi_c5}) + $signed({{HIGH_W{1'b0}}, low_q_c5[SPLIT_W]});
       wire signed [WIDE_W-1:0] q_max = (1 <<< (Q_W - 1)) - 1;
       wire signed [WIDE_W-1:0] q_min = -(1 <<< (Q_W - 1));
       wire [Q_W-1:0] sat_i = (wide_i > q_max) ? q_max[Q_W-1:0] : ((wide_i < q_min) ? q_min[Q_W-1:0] : wide_i[Q_W-1:0]);
@@ -611,21 +645,28 @@ module esm_cal_pre (
         iq_c4 <= m1_i_c3 * u_q_c3;
         qi_c4 <= m1_q_c3 * u_i_c3;
         shift_c4 <= shift_c3;
-        w_i_c5 <= $signed({ii_c4[MANT_W+U_W-1], ii_c4}) - $signed({qq_c4[MANT_W+U_W-1], qq_c4});
-        w_q_c5 <= $signed({iq_c4[MANT_W+U_W-1], iq_c4}) + $signed({qi_c4[MANT_W+U_W-1], qi_c4});
+        low_i_c5 <= $signed({1'b0, ii_c4[SPLIT_W-1:0]}) - $signed({1'b0, qq_c4[SPLIT_W-1:0]});
+        low_q_c5 <= $signed({1'b0, iq_c4[SPLIT_W-1:0]}) + $signed({1'b0, qi_c4[SPLIT_W-1:0]});
+        high_ii_c5 <= ii_c4[MANT_W+U_W-1:SPLIT_W];
+        high_qq_c5 <= qq_c4[MANT_W+U_W-1:SPLIT_W];
+        high_iq_c5 <= iq_c4[MANT_W+U_W-1:SPLIT_W];
+        high_qi_c5 <= qi_c4[MANT_W+U_W-1:SPLIT_W];
         shift_c5 <= shift_c4;
-        r_i_c6 <= $signed({w_i_c5[W_W-1], w_i_c5}) + half;
-        r_q_c6 <= $signed({w_q_c5[W_W-1], w_q_c5}) + half;
+        w_i_c6 <= {high_i, low_i_c5[SPLIT_W-1:0]};
+        w_q_c6 <= {high_q, low_q_c5[SPLIT_W-1:0]};
         shift_c6 <= shift_c5;
-        q_word_c7[lane*2*Q_W+:2*Q_W] <= {sat_q, sat_i};
+        r_i_c7 <= $signed({w_i_c6[W_W-1], w_i_c6}) + half;
+        r_q_c7 <= $signed({w_q_c6[W_W-1], w_q_c6}) + half;
+        shift_c7 <= shift_c6;
+        q_word_c8[lane*2*Q_W+:2*Q_W] <= {sat_q, sat_i};
       end
     end
   endgenerate
 
-  assign pre_q_wr_en = c_valid_c7;
-  assign pre_q_wr_bank = c_col_c7[0];
-  assign pre_q_wr_addr = {band_q, c_row_c7, c_col_c7[3:1]};
-  assign pre_q_wr_data = q_word_c7;
+  assign pre_q_wr_en = c_valid_c8;
+  assign pre_q_wr_bank = c_col_c8[0];
+  assign pre_q_wr_addr = {band_q, c_row_c8, c_col_c8[3:1]};
+  assign pre_q_wr_data = q_word_c8;
   assign pre_nonzero = nonzero_q;
   assign pre_busy = (state_q != ST_IDLE);
   assign pre_done = done_q;
