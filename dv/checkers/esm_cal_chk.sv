@@ -22,7 +22,9 @@ module esm_cal_chk (
     input logic [8:0] cal_cor_sb_prbs,
     input logic evt_cal_done,
     input logic resp_wr_en,
-    input logic solve_resp_rd_en
+    input logic solve_resp_rd_en,
+    input logic solve_pending,
+    input logic cal_run_active
 );
 
   localparam int HOST_LIMIT = 32;
@@ -107,6 +109,11 @@ module esm_cal_chk (
   assert property (!(resp_wr_en && solve_resp_rd_en))
   else $error("esm_cal_chk: readback write during the precompute");
 
+  // No run is armed while a finished run's solve waits
+  assert_no_arm_pending :
+  assert property (disable iff (!rst_n || reg_dp_clear) solve_pending |=> !$rose(cal_run_active))
+  else $error("esm_cal_chk: run armed while a solve waits");
+
 endmodule
 
 bind esm_cal esm_cal_chk u_esm_cal_chk (
@@ -131,7 +138,9 @@ bind esm_cal esm_cal_chk u_esm_cal_chk (
     .cal_cor_sb_prbs(cal_cor_sb_prbs),
     .evt_cal_done(evt_cal_done),
     .resp_wr_en(resp_wr_en),
-    .solve_resp_rd_en(solve_resp_rd_en)
+    .solve_resp_rd_en(solve_resp_rd_en),
+    .solve_pending(pending_q),
+    .cal_run_active(cal_run_active)
 );
 
 // Run control

@@ -130,10 +130,7 @@ module esm_cal (
   wire solve_cor_copy;
   wire cor_ready;
   wire solve_busy;
-  // Read by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire solve_resp_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire solve_done;
   wire [PAIRS-1:0] solve_valid;
   wire [NUM_ANT-1:0] solve_flagged;
@@ -182,6 +179,7 @@ module esm_cal (
       .rb_rsp_ok(rb_rsp_ok),
       .rb_rsp_last(rb_rsp_last),
       .solve_hold(pending_q || run_complete),
+      .solve_resp_busy(solve_resp_busy),
       .resp_wr_en(resp_wr_en),
       .resp_wr_bank(resp_wr_bank),
       .resp_wr_addr(resp_wr_addr),

@@ -27,6 +27,7 @@ module esm_cal_run (
     rb_rsp_ok,
     rb_rsp_last,
     solve_hold,
+    solve_resp_busy,
     resp_wr_en,
     resp_wr_bank,
     resp_wr_addr,
@@ -93,6 +94,7 @@ module esm_cal_run (
   input rb_rsp_ok;
   input rb_rsp_last;
   input solve_hold;
+  input solve_resp_busy;
   output resp_wr_en;
   output resp_wr_bank;
   output [RESP_ADDR_W-1:0] resp_wr_addr;
@@ -117,6 +119,7 @@ module esm_cal_run (
   reg [DELAY_W-1:0] delay_q;
   reg complete_wait_q;
   reg request_q;
+  reg request_due_q;
   reg request_buf_q;
   reg [RB_WORDS_W-1:0] request_words_q;
   reg readback_busy_q;
@@ -219,10 +222,13 @@ module esm_cal_run (
     end
   end
 
-  // Readback request, held until the grant
+  // Readback request, raised once the precompute has left the response RAM and held until the grant
+  wire readback_abandon = readback_busy_q && (abandon || (complete_wait_q && !reg_cal_enable));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_q <= 1'b0;
+      request_due_q <= 1'b0;
       request_buf_q <= 1'b0;
       request_words_q <= {RB_WORDS_W{1'b0}};
       readback_busy_q <= 1'b0;
@@ -231,24 +237,29 @@ module esm_cal_run (
       complete_q <= 1'b0;
     end else if (reg_dp_clear) begin
       request_q <= 1'b0;
+      request_due_q <= 1'b0;
       readback_busy_q <= 1'b0;
       readback_drop_q <= 1'b0;
       complete_q <= 1'b0;
     end else begin
       complete_q <= 1'b0;
       if (group_done && !abandon) begin
-        request_q <= 1'b1;
+        request_due_q <= 1'b1;
         request_buf_q <= pos_q[2];
         request_words_q <= {subbands_used[RB_WORDS_W-3:0], 2'b00};
         readback_busy_q <= 1'b1;
         readback_drop_q <= 1'b0;
         readback_group_q <= pos_q[POS_W-1:2];
+      end else if (request_due_q && readback_abandon) begin
+        request_due_q <= 1'b0;
+        readback_busy_q <= 1'b0;
+      end else if (request_due_q && !solve_resp_busy) begin
+        request_due_q <= 1'b0;
+        request_q <= 1'b1;
       end else if (request_q && cal_rb_grant) begin
         request_q <= 1'b0;
       end
-      if (readback_busy_q && (abandon || (complete_wait_q && !reg_cal_enable))) begin
-        readback_drop_q <= 1'b1;
-      end
+      if (readback_abandon && !request_due_q) readback_drop_q <= 1'b1;
       if (rsp_valid_s1 && rsp_last_s1) begin
         readback_busy_q <= 1'b0;
         readback_drop_q <= 1'b0;

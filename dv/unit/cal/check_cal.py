@@ -109,7 +109,8 @@ def main():
         solved = True
         shown = {"valid": resp.valid.copy(), "flags": flags, "excluded": excluded}
         export_buffer = previous if run["lock"] == "hold" else current
-        expected.append(snapshot(export_buffer))
+        if run["lock"] != "nowait":
+            expected.append(snapshot(export_buffer))
         print(f"check_cal: run {index}, {sum(flags)} flagged, {excluded} excluded pairs, "
               f"buffer {current}")
 

@@ -11,8 +11,11 @@ import numpy as np
 NUM_ANT = 64
 GROUPS = 16
 
-# Scenarios: each run lists groups, subbands, sweeps, reference, subband size, masked
-# antennas, pairs (group, slice) read back with the ok flag clear, the abort point and the lock
+# Scenarios: symbols are 400 cycles apart unless the case gives symbol_gap (4,400 is about the
+# shortest real symbol, 1024 points at cadence 1). Each run lists groups, subbands, sweeps, reference, subband size, masked
+# antennas, pairs (group, slice) read back with the ok flag clear, the abort point and what the
+# export does: nothing special, hold the current buffer through the run, release it while the
+# solve waits, or not wait for the solve at all
 CASES = {
     "basic": {
         "level": 2.0 ** 34, "snr_db": 40.0, "runs": [
@@ -39,6 +42,15 @@ CASES = {
                      [11, 6], [11, 7], [11, 8], [11, 9], [11, 10], [11, 12], [11, 13], [11, 14],
                      [11, 15]],
              "abort_group": -1, "abort_kind": 0, "lock": "none"},
+        ]},
+    "back_to_back": {
+        "level": 2.0 ** 30, "snr_db": 40.0, "symbol_gap": 4400, "runs": [
+            {"groups": 16, "subbands": 8, "sweeps": 15, "ref": 33, "sb_prbs": 35, "mask": [2],
+             "bad": [[5, 9]], "abort_group": -1, "abort_kind": 0, "lock": "nowait"},
+            {"groups": 1, "subbands": 8, "sweeps": 15, "ref": 1, "sb_prbs": 35, "mask": [2],
+             "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "none"},
+            {"groups": 2, "subbands": 8, "sweeps": 2, "ref": 1, "sb_prbs": 35, "mask": [2],
+             "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "none"},
         ]},
     "half_groups": {
         "level": 2.0 ** 45, "snr_db": 35.0, "runs": [
@@ -126,10 +138,11 @@ def main():
         for index, run in enumerate(case["runs"]):
             words = run_words(rng, run, bands, case["level"])
             mask = sum(1 << ant for ant in run["mask"])
-            lock = {"none": 0, "hold": 1, "release": 2}[run["lock"]]
+            lock = {"none": 0, "hold": 1, "release": 2, "nowait": 3}[run["lock"]]
             config.write(f"{run['groups']} {run['subbands']} {run['sweeps']} {run['ref']} "
                          f"{run['sb_prbs']} {mask >> 32:08x} {mask & 0xFFFFFFFF:08x} "
-                         f"{run['abort_group']} {run['abort_kind']} {lock}\n")
+                         f"{run['abort_group']} {run['abort_kind']} {lock} "
+                         f"{case.get('symbol_gap', 400)}\n")
             with open(os.path.join(args.out, f"words_{index}.txt"), "w") as out:
                 for g, k, w, ok, x, lanes in words:
                     out.write(f"{g} {k} {w} {ok} {x} {pack_lanes(lanes):064x}\n")

@@ -10,7 +10,6 @@ module tb_esm_cal;
   `include "esm_regmap.vh"
   `include "esm_option.vh"
 
-  localparam int SYMBOL_GAP = 400;
   localparam int SYMBOL_RES = 8;
   localparam int HOST_LIMIT = 32;
   localparam int RUN_WATCHDOG = 400000;
@@ -117,6 +116,7 @@ module tb_esm_cal;
     int abort_group;
     int abort_kind;
     int lock_mode;
+    int symbol_gap;
   } run_t;
 
 
@@ -131,6 +131,7 @@ module tb_esm_cal;
   int cycle = 0;
   int errors = 0;
   int done_count = 0;
+  int done_expected = 0;
   int dump_index = 0;
   int requests = 0;
   int current_run = 0;
@@ -164,10 +165,10 @@ module tb_esm_cal;
     if (handle == 0) $fatal(1, "tb_esm_cal: cannot open %s/config.txt", dir);
     fields = $fscanf(handle, "%d\n", count);
     for (int index = 0; index < count; index++) begin
-      fields = $fscanf(handle, "%d %d %d %d %d %h %h %d %d %d\n", run.groups, run.subbands,
+      fields = $fscanf(handle, "%d %d %d %d %d %h %h %d %d %d %d\n", run.groups, run.subbands,
                        run.sweeps, run.ref_ant, run.sb_prbs, mask_hi, mask_lo,
-                       run.abort_group, run.abort_kind, run.lock_mode);
-      if (fields != 10) $fatal(1, "tb_esm_cal: config line %0d has %0d fields", index, fields);
+                       run.abort_group, run.abort_kind, run.lock_mode, run.symbol_gap);
+      if (fields != 11) $fatal(1, "tb_esm_cal: config line %0d has %0d fields", index, fields);
       run.mask = {mask_hi, mask_lo};
       runs.push_back(run);
     end
@@ -382,7 +383,6 @@ module tb_esm_cal;
     run_t run;
     int last_symbol;
     int start_cycle;
-    int done_before;
     run = runs[index];
     read_words(index);
     current_run = index;
@@ -401,15 +401,18 @@ module tb_esm_cal;
     end
     $display("tb_esm_cal: cycle %0d, run %0d armed, %0d groups, %0d subbands, %0d sweeps, reference %0d",
              cycle, index, run.groups, run.subbands, run.sweeps, run.ref_ant);
-    done_before = done_count;
     last_symbol = (run.abort_group >= 0) ? 4 * run.abort_group + 3 : 4 * run.groups - 1;
     for (int number = 0; number <= last_symbol; number++) begin
       if (!cal_run_active || int'(cal_run_step) != number % 4 || int'(cal_run_buf) != (number / 4) % 2) begin
         fail($sformatf("run %0d symbol %0d: active %0d step %0d buffer %0d", index, number,
                        cal_run_active, cal_run_step, cal_run_buf));
       end
+      // A group's readback must be in before the group two later starts accumulating
+      if (number % 4 == 0 && number >= 8 && readbacks_done - run_first_readback < number / 4 - 1) begin
+        fail($sformatf("run %0d: readback of group %0d late for symbol %0d", index, number / 4 - 2, number));
+      end
       cal_symbol(number % SYM_PER_SLOT);
-      repeat (SYMBOL_GAP) @(posedge clk);
+      repeat (run.symbol_gap) @(posedge clk);
     end
     while (readbacks_done - run_first_readback < last_symbol / 4 + 1) begin
       @(posedge clk);
@@ -431,17 +434,22 @@ module tb_esm_cal;
         repeat (CLEAR_CYCLES) @(posedge clk);
       end
       repeat (200) @(posedge clk);
-      if (done_count != done_before) fail($sformatf("run %0d finished a solve after it was abandoned", index));
+      if (done_count > done_expected) fail($sformatf("run %0d finished a solve after it was abandoned", index));
+      return;
+    end
+    done_expected++;
+    if (run.lock_mode == 3) begin
+      $display("tb_esm_cal: cycle %0d, run %0d complete, its solve is not awaited", cycle, index);
       return;
     end
     if (run.lock_mode == 2) begin
       // The solve targets the locked buffer and must wait for its release
       repeat (RELEASE_DELAY) @(posedge clk);
-      if (done_count != done_before) fail($sformatf("run %0d switched while its target was locked", index));
+      if (done_count >= done_expected) fail($sformatf("run %0d switched while its target was locked", index));
       $display("tb_esm_cal: cycle %0d, lock released", cycle);
       exp_cor_lock <= 1'b0;
     end
-    while (done_count == done_before) begin
+    while (done_count < done_expected) begin
       @(posedge clk);
       if (cycle - start_cycle > RUN_WATCHDOG) begin
         fail($sformatf("run %0d: no solve within %0d cycles", index, RUN_WATCHDOG));
