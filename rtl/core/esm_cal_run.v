@@ -126,6 +126,7 @@ module esm_cal_run (
   reg readback_drop_q;
   reg [CAL_GROUP_W-1:0] readback_group_q;
   reg complete_q;
+  reg complete_s2;
   reg [PAIRS-1:0] valid_q;
   reg [X_W-1:0] xmax_q[0:X_ENTRIES-1];
   reg [NUM_ANT-1:0] mask_q;
@@ -216,7 +217,7 @@ module esm_cal_run (
         armed_q <= 1'b1;
         pos_q <= {POS_W{1'b0}};
       end
-      if (complete_wait_q && (!reg_cal_enable || (rsp_valid_s1 && rsp_last_s1))) begin
+      if (complete_wait_q && (!reg_cal_enable || complete_q)) begin
         complete_wait_q <= 1'b0;
       end
     end
@@ -235,14 +236,17 @@ module esm_cal_run (
       readback_drop_q <= 1'b0;
       readback_group_q <= {CAL_GROUP_W{1'b0}};
       complete_q <= 1'b0;
+      complete_s2 <= 1'b0;
     end else if (reg_dp_clear) begin
       request_q <= 1'b0;
       request_due_q <= 1'b0;
       readback_busy_q <= 1'b0;
       readback_drop_q <= 1'b0;
       complete_q <= 1'b0;
+      complete_s2 <= 1'b0;
     end else begin
-      complete_q <= 1'b0;
+      complete_q <= complete_s2;
+      complete_s2 <= 1'b0;
       if (group_done && !abandon) begin
         request_due_q <= 1'b1;
         request_buf_q <= pos_q[2];
@@ -263,7 +267,7 @@ module esm_cal_run (
       if (rsp_valid_s1 && rsp_last_s1) begin
         readback_busy_q <= 1'b0;
         readback_drop_q <= 1'b0;
-        complete_q <= complete_wait_q && reg_cal_enable;
+        complete_s2 <= complete_wait_q && reg_cal_enable;
       end
     end
   end
@@ -307,13 +311,36 @@ module esm_cal_run (
     rsp_last_s1 <= rb_rsp_last;
   end
 
-  // Valid bits and row exponents of the run
+  // Valid bits and row exponents of the run: the largest exponent of a band's four words is
+  // folded into the table after its last word, in two stages
   wire rsp_keep = rsp_valid_s1 && !readback_drop_q;
   wire [CAL_SB_W-1:0] rsp_band = rsp_word_s1[CAL_SB_W+1:2];
   wire [7:0] pair_index = {readback_group_q, rsp_slice_s1};
   wire [6:0] x_index = {rsp_slice_s1, rsp_band};
-  wire x_update = rsp_keep && rsp_ok_s1 && (readback_group_q != rsp_slice_s1) &&
-      (rsp_exp_s1 > xmax_q[x_index]);
+  wire [X_W-1:0] word_x = rsp_ok_s1 ? rsp_exp_s1 : {X_W{1'b0}};
+  reg [X_W-1:0] band_max_q;
+  wire [X_W-1:0] band_x = ((rsp_word_s1[1:0] != 2'b00) && (band_max_q > word_x)) ? band_max_q : word_x;
+  reg x_update_s2;
+  reg [6:0] x_index_s2;
+  reg [X_W-1:0] x_value_s2;
+  reg [X_W-1:0] x_stored_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_update_s2 <= 1'b0;
+    end else if (reg_dp_clear) begin
+      x_update_s2 <= 1'b0;
+    end else begin
+      x_update_s2 <= rsp_keep && (rsp_word_s1[1:0] == 2'b11) && (readback_group_q != rsp_slice_s1);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_keep) band_max_q <= band_x;
+    x_index_s2 <= x_index;
+    x_value_s2 <= band_x;
+    x_stored_s2 <= xmax_q[x_index];
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -322,10 +349,12 @@ module esm_cal_run (
     end else if (arm && !reg_dp_clear) begin
       valid_q <= {PAIRS{1'b0}};
       for (entry = 0; entry < X_ENTRIES; entry = entry + 1) xmax_q[entry] <= {X_W{1'b0}};
-    end else if (rsp_keep) begin
-      if (rsp_word_s1 == {RB_WORDS_W{1'b0}}) valid_q[pair_index] <= rsp_ok_s1;
-      else valid_q[pair_index] <= valid_q[pair_index] && rsp_ok_s1;
-      if (x_update) xmax_q[x_index] <= rsp_exp_s1;
+    end else begin
+      if (rsp_keep) begin
+        if (rsp_word_s1 == {RB_WORDS_W{1'b0}}) valid_q[pair_index] <= rsp_ok_s1;
+        else valid_q[pair_index] <= valid_q[pair_index] && rsp_ok_s1;
+      end
+      if (x_update_s2 && (x_value_s2 > x_stored_s2)) xmax_q[x_index_s2] <= x_value_s2;
     end
   end
 
