@@ -200,7 +200,11 @@ Readback
 --------
 
 The request for group ``g`` carries ``cal_rb_req_buf = g % 2`` and
-``cal_rb_req_words = 4 S``. The multiplexer answers with ``4 S`` words from
+``cal_rb_req_words = 4 S``. It is raised in the cycle after the advance,
+unless the precompute of the previous run is still reading the response RAM,
+in which case it waits for the precompute to end. With real symbol lengths
+this never happens (see the schedule above), and the guard keeps a late
+readback from overwriting responses that are still being read. The multiplexer answers with ``4 S`` words from
 each slice ``k`` in order, slice 0 first. Word ``e = 4 b + a`` of slice ``k``
 holds the responses ``h(4 g + a -> 4 k + l)`` of subband ``b`` for ``l`` = 0
 to 3. The unit writes every word into the response RAM, and sets the valid
@@ -215,7 +219,10 @@ request is made while one is outstanding.
 
 While the words arrive, the unit keeps ``X[k][b]``, the largest exponent of a
 word that slice ``k`` received in subband ``b`` from another group with the ok
-flag set. It is cleared when a run is armed and used by the precompute.
+flag set. It is cleared when a run is armed and used by the precompute. The
+largest exponent of a band's four words is folded into the table two cycles
+after the band's last word, and the run is reported complete one cycle after
+that, so the solve always sees the whole table.
 
 Memories
 --------
@@ -429,6 +436,10 @@ Gauss-Seidel solve of the same responses with the same sweeps.
        sweeps, large exponents
    * - ``cal_basic_vl_s4``
      - the first case with another seed, in Verilator
+   * - ``cal_back_to_back_s5``
+     - symbols 4,400 cycles apart: a run of 16 groups with eight subbands
+       and 15 sweeps, then runs of one and two groups; the second run's
+       solve waits for the first, and no run is armed while it waits
 
 Limits
 ------
