@@ -331,7 +331,7 @@ module esm_cal (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       register_valid_q <= 1'b0;
-      register_data_q <= 32'd0;
+      register_data_q  <= 32'd0;
     end else begin
       register_valid_q <= reg_cal_rd_en && reg_cal_rd_word[WORD_W-1];
       if (reg_cal_rd_en) register_data_q <= window_word;
@@ -339,7 +339,7 @@ module esm_cal (
   end
 
   assign cal_rd_valid = register_valid_q || host_rd_valid;
-  assign cal_rd_data = register_valid_q ? register_data_q : host_rd_data;
+  assign cal_rd_data  = register_valid_q ? register_data_q : host_rd_data;
   assign evt_cal_done = cor_switched;
 
 endmodule

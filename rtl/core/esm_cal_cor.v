@@ -105,11 +105,11 @@ module esm_cal_cor (
       host_valid_q <= 1'b0;
     end else begin
       host_read_s1 <= host_issue;
-      host_buf_s1 <= current_q;
+      host_buf_s1  <= current_q;
       host_valid_q <= host_read_s1;
       if (host_rd_en) begin
         host_pending_q <= 1'b1;
-        host_index_q <= host_rd_index;
+        host_index_q   <= host_rd_index;
       end else if (host_issue) begin
         host_pending_q <= 1'b0;
       end
@@ -118,7 +118,7 @@ module esm_cal_cor (
 
   // Write one entry at a time, fetching the previous correction of a flagged antenna
   wire [COR_W-1:0] host_copy_data;
-  reg [COR_W-1:0] host_data_q;
+  reg  [COR_W-1:0] host_data_q;
   wire [COR_W-1:0] current_value = written_q[host_buf_s1] ? host_copy_data : COR_UNITY;
 
   always @(posedge clk or negedge rst_n) begin
@@ -221,7 +221,7 @@ module esm_cal_cor (
 
   always @(posedge clk) begin
     export_read_s1 <= exp_cor_rd_en;
-    export_buf_s1 <= exp_cor_rd_buf;
+    export_buf_s1  <= exp_cor_rd_buf;
     if (export_read_s1) begin
       export_data_s2 <= written_q[export_buf_s1] ? export_rdata[export_buf_s1] : COR_UNITY;
     end

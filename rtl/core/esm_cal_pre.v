@@ -131,21 +131,21 @@ module esm_cal_pre (
     if (!rst_n) begin
       state_q <= ST_IDLE;
       count_q <= 11'd0;
-      band_q <= {CAL_SB_W{1'b0}};
-      done_q <= 1'b0;
+      band_q  <= {CAL_SB_W{1'b0}};
+      done_q  <= 1'b0;
     end else if (reg_dp_clear) begin
       state_q <= ST_IDLE;
       count_q <= 11'd0;
-      done_q <= 1'b0;
+      done_q  <= 1'b0;
     end else begin
-      done_q <= 1'b0;
+      done_q  <= 1'b0;
       count_q <= count_q + 1'b1;
       case (state_q)
         ST_IDLE: begin
           count_q <= 11'd0;
           if (pre_start) begin
             state_q <= ST_PASS1;
-            band_q <= pre_band;
+            band_q  <= pre_band;
           end
         end
         ST_PASS1: begin
@@ -170,7 +170,7 @@ module esm_cal_pre (
           if (count_q == PASS2_LAST) begin
             state_q <= ST_IDLE;
             count_q <= 11'd0;
-            done_q <= 1'b1;
+            done_q  <= 1'b1;
           end
         end
         default: state_q <= ST_IDLE;
@@ -327,14 +327,14 @@ module esm_cal_pre (
   endgenerate
 
   always @(posedge clk) begin
-    p1_tx_r1 <= p1_tx;
-    p1_rx_r1 <= p1_rx;
+    p1_tx_r1   <= p1_tx;
+    p1_rx_r1   <= p1_rx;
     p1_half_r1 <= p1_half;
-    p1_rx_r2 <= p1_rx_r1;
-    p1_rx_r3 <= p1_rx_r2;
-    p1_rx_r4 <= p1_rx_r3;
-    p1_rx_r5 <= p1_rx_r4;
-    p1_rx_r6 <= p1_rx_r5;
+    p1_rx_r2   <= p1_rx_r1;
+    p1_rx_r3   <= p1_rx_r2;
+    p1_rx_r4   <= p1_rx_r3;
+    p1_rx_r5   <= p1_rx_r4;
+    p1_rx_r6   <= p1_rx_r5;
   end
 
   // Accumulate the denominators
@@ -407,7 +407,7 @@ module esm_cal_pre (
     pivot_q3 <= pivot_full[PIVOT_W-1:0];
     pivot_ant_q3 <= recip_ant_q2;
     if (recip_valid_q2) begin
-      length_q[recip_ant_q2] <= recip_length_q2;
+      length_q[recip_ant_q2]  <= recip_length_q2;
       nonzero_q[recip_ant_q2] <= (recip_length_q2 != {LEN_W{1'b0}});
     end
     if (recip_resp_valid) recip_q[recip_resp_ant] <= recip_resp_value;
@@ -555,9 +555,15 @@ module esm_cal_pre (
           partner_word[compute_row[1:0]*CAL_RESP_W+CAL_RESP_IM_LSB+:MANT_W];
       wire [X_W-1:0] x1 = row_word[RESP_WORD_W-1-:X_W];
       wire [X_W-1:0] x2 = partner_word[RESP_WORD_W-1-:X_W];
-      wire signed [SHIFT_W-1:0] shift_raw = $signed({3'b000, length_q[row_ant]}) +
-          $signed({2'b00, row_x[row_group], 1'b0}) - $signed({3'b000, x1}) -
-          $signed({3'b000, x2}) - Q_FRAC_SHIFT;
+      wire signed [SHIFT_W-1:0] shift_raw = $signed(
+          {3'b000, length_q[row_ant]}
+      ) + $signed(
+          {2'b00, row_x[row_group], 1'b0}
+      ) - $signed(
+          {3'b000, x1}
+      ) - $signed(
+          {3'b000, x2}
+      ) - Q_FRAC_SHIFT;
 
       reg signed [MANT_W-1:0] m1_i_c1;
       reg signed [MANT_W-1:0] m1_q_c1;
@@ -602,19 +608,34 @@ module esm_cal_pre (
       wire signed [2*MANT_W+1:0] round_q = (-{scaled_q_c2[2*MANT_W], scaled_q_c2}) + ROUND_HALF;
       /* verilator lint_on UNUSEDSIGNAL */
       wire [SHIFT_W-1:0] shift_right = shift_c6[SHIFT_W-1:0];
-      wire signed [RND_W-1:0] half = (shift_c6 > 0) ? ($signed({{(RND_W - 1) {1'b0}}, 1'b1}) <<< (shift_right - 1'b1)) :
-          {RND_W{1'b0}};
-      wire signed [WIDE_W-1:0] wide_i = (shift_c7 > 0) ?
-          ($signed({{(WIDE_W - RND_W) {r_i_c7[RND_W-1]}}, r_i_c7}) >>> shift_c7[SHIFT_W-1:0]) :
-          ($signed({{(WIDE_W - RND_W) {r_i_c7[RND_W-1]}}, r_i_c7}) <<< (-shift_c7));
-      wire signed [WIDE_W-1:0] wide_q = (shift_c7 > 0) ?
-          ($signed({{(WIDE_W - RND_W) {r_q_c7[RND_W-1]}}, r_q_c7}) >>> shift_c7[SHIFT_W-1:0]) :
-          ($signed({{(WIDE_W - RND_W) {r_q_c7[RND_W-1]}}, r_q_c7}) <<< (-shift_c7));
+      wire signed [RND_W-1:0] half = (shift_c6 > 0) ? ($signed(
+          {{(RND_W - 1) {1'b0}}, 1'b1}
+      ) <<< (shift_right - 1'b1)) : {RND_W{1'b0}};
+      wire signed [WIDE_W-1:0] wide_i = (shift_c7 > 0) ? ($signed(
+          {{(WIDE_W - RND_W) {r_i_c7[RND_W-1]}}, r_i_c7}
+      ) >>> shift_c7[SHIFT_W-1:0]) : ($signed(
+          {{(WIDE_W - RND_W) {r_i_c7[RND_W-1]}}, r_i_c7}
+      ) <<< (-shift_c7));
+      wire signed [WIDE_W-1:0] wide_q = (shift_c7 > 0) ? ($signed(
+          {{(WIDE_W - RND_W) {r_q_c7[RND_W-1]}}, r_q_c7}
+      ) >>> shift_c7[SHIFT_W-1:0]) : ($signed(
+          {{(WIDE_W - RND_W) {r_q_c7[RND_W-1]}}, r_q_c7}
+      ) <<< (-shift_c7));
       // Upper halves with the borrow or carry of the lower halves
-      wire signed [HIGH_W:0] high_i = $signed({high_ii_c5[HIGH_W-1], high_ii_c5}) -
-          $signed({high_qq_c5[HIGH_W-1], high_qq_c5}) - $signed({{HIGH_W{1'b0}}, low_i_c5[SPLIT_W]});
-      wire signed [HIGH_W:0] high_q = $signed({high_iq_c5[HIGH_W-1], high_iq_c5}) +
-          $signed({high_qi_c5[HIGH_W-1], high_qi_c5}) + $signed({{HIGH_W{1'b0}}, low_q_c5[SPLIT_W]});
+      wire signed [HIGH_W:0] high_i = $signed(
+          {high_ii_c5[HIGH_W-1], high_ii_c5}
+      ) - $signed(
+          {high_qq_c5[HIGH_W-1], high_qq_c5}
+      ) - $signed(
+          {{HIGH_W{1'b0}}, low_i_c5[SPLIT_W]}
+      );
+      wire signed [HIGH_W:0] high_q = $signed(
+          {high_iq_c5[HIGH_W-1], high_iq_c5}
+      ) + $signed(
+          {high_qi_c5[HIGH_W-1], high_qi_c5}
+      ) + $signed(
+          {{HIGH_W{1'b0}}, low_q_c5[SPLIT_W]}
+      );
       wire signed [WIDE_W-1:0] q_max = (1 <<< (Q_W - 1)) - 1;
       wire signed [WIDE_W-1:0] q_min = -(1 <<< (Q_W - 1));
       wire [Q_W-1:0] sat_i = (wide_i > q_max) ? q_max[Q_W-1:0] : ((wide_i < q_min) ? q_min[Q_W-1:0] : wide_i[Q_W-1:0]);
@@ -622,10 +643,10 @@ module esm_cal_pre (
 
       // Select the pair, scale the reverse response by the reciprocal, multiply, align
       always @(posedge clk) begin
-        m1_i_c1 <= entry_ok ? m1_i : {MANT_W{1'b0}};
-        m1_q_c1 <= entry_ok ? m1_q : {MANT_W{1'b0}};
-        m2_i_c1 <= m2_i;
-        m2_q_c1 <= m2_q;
+        m1_i_c1  <= entry_ok ? m1_i : {MANT_W{1'b0}};
+        m1_q_c1  <= entry_ok ? m1_q : {MANT_W{1'b0}};
+        m2_i_c1  <= m2_i;
+        m2_q_c1  <= m2_q;
         recip_c1 <= recip_q[row_ant];
         if (shift_raw < SHIFT_LOW) shift_c1 <= SHIFT_LOW;
         else if (shift_raw > SHIFT_HIGH) shift_c1 <= SHIFT_HIGH;

@@ -215,7 +215,7 @@ module esm_cal_run (
         pos_q <= pos_q + 1'b1;
       end else if (arm) begin
         armed_q <= 1'b1;
-        pos_q <= {POS_W{1'b0}};
+        pos_q   <= {POS_W{1'b0}};
       end
       if (complete_wait_q && (!reg_cal_enable || complete_q)) begin
         complete_wait_q <= 1'b0;
@@ -245,7 +245,7 @@ module esm_cal_run (
       complete_q <= 1'b0;
       complete_s2 <= 1'b0;
     end else begin
-      complete_q <= complete_s2;
+      complete_q  <= complete_s2;
       complete_s2 <= 1'b0;
       if (group_done && !abandon) begin
         request_due_q <= 1'b1;
@@ -255,7 +255,7 @@ module esm_cal_run (
         readback_drop_q <= 1'b0;
         readback_group_q <= pos_q[POS_W-1:2];
       end else if (request_due_q && readback_abandon) begin
-        request_due_q <= 1'b0;
+        request_due_q   <= 1'b0;
         readback_busy_q <= 1'b0;
       end else if (request_due_q && !solve_resp_busy) begin
         request_due_q <= 1'b0;
@@ -337,8 +337,8 @@ module esm_cal_run (
 
   always @(posedge clk) begin
     if (rsp_keep) band_max_q <= band_x;
-    x_index_s2 <= x_index;
-    x_value_s2 <= band_x;
+    x_index_s2  <= x_index;
+    x_value_s2  <= band_x;
     x_stored_s2 <= xmax_q[x_index];
   end
 

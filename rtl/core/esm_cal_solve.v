@@ -166,7 +166,7 @@ module esm_cal_solve (
               sweep_start_q <= 1'b1;
               state_q <= ST_SWEEP;
             end else begin
-              band_q <= band_q + 1'b1;
+              band_q  <= band_q + 1'b1;
               state_q <= ST_PRE_WAIT;
             end
           end
@@ -178,11 +178,11 @@ module esm_cal_solve (
         ST_SWEEP: begin
           if (sw_done) begin
             if (last_band) begin
-              band_q <= subbands_q;
+              band_q  <= subbands_q;
               unity_q <= {(ANT_W + 1) {1'b0}};
               state_q <= ST_UNITY;
             end else begin
-              band_q <= band_q + 1'b1;
+              band_q  <= band_q + 1'b1;
               state_q <= ST_SWEEP_WAIT;
             end
           end
@@ -194,11 +194,11 @@ module esm_cal_solve (
         ST_UNITY: begin
           if (band_q == CAL_MAX_SUBBANDS[CAL_SB_W:0]) begin
             state_q <= ST_IDLE;
-            done_q <= 1'b1;
+            done_q  <= 1'b1;
           end else if (unity_take) begin
             if (unity_q == NUM_ANT[ANT_W:0] - 1'b1) begin
               unity_q <= {(ANT_W + 1) {1'b0}};
-              band_q <= band_q + 1'b1;
+              band_q  <= band_q + 1'b1;
             end else begin
               unity_q <= unity_q + 1'b1;
             end
@@ -251,7 +251,8 @@ module esm_cal_solve (
       excluded_q <= {REG_CAL_EXCLUDED_W{1'b0}};
     end else if ((state_q != ST_IDLE) && (scan_q != 8'hff)) begin
       scan_q <= scan_q + 1'b1;
-      if (scan_excluded) excluded_q <= excluded_q + {{(REG_CAL_EXCLUDED_W - 6) {1'b0}}, scan_product};
+      if (scan_excluded)
+        excluded_q <= excluded_q + {{(REG_CAL_EXCLUDED_W - 6) {1'b0}}, scan_product};
     end
   end
 

@@ -156,7 +156,7 @@ module esm_cal_sweep (
           if (stream_take) stream_q <= stream_q + 1'b1;
           if ((stream_q == NUM_ANT[ANT_W:0]) && (!cor_valid_q || cor_ready)) begin
             state_q <= ST_IDLE;
-            done_q <= 1'b1;
+            done_q  <= 1'b1;
           end
         end
         default: state_q <= ST_IDLE;
@@ -164,7 +164,7 @@ module esm_cal_sweep (
     end
   end
 
-  assign sw_q_rd_en = issue;
+  assign sw_q_rd_en   = issue;
   assign sw_q_rd_addr = {band_q, row_q, pair_index};
 
   // Track rows down the pipeline
@@ -179,8 +179,8 @@ module esm_cal_sweep (
   end
 
   always @(posedge clk) begin
-    pipe_last_q <= {pipe_last_q[PIPE_STAGES-2:0], last_phase};
-    pipe_first_q <= {pipe_first_q[PIPE_STAGES-2:0], phase_q == 3'd0};
+    pipe_last_q   <= {pipe_last_q[PIPE_STAGES-2:0], last_phase};
+    pipe_first_q  <= {pipe_first_q[PIPE_STAGES-2:0], phase_q == 3'd0};
     pipe_row_q[0] <= row_q;
     for (stage = 1; stage < PIPE_STAGES; stage = stage + 1) begin
       pipe_row_q[stage] <= pipe_row_q[stage-1];
@@ -303,10 +303,12 @@ module esm_cal_sweep (
   // Stream the corrections: sat(round_shift(b, 5), 16)
   wire [ANT_W-1:0] stream_ant = stream_q[ANT_W-1:0];
   localparam signed [B_W:0] COR_HALF = 25'sd16;
-  wire signed [B_W:0] cor_re_round = ($signed({b_re_q[stream_ant][B_W-1], b_re_q[stream_ant]}) +
-      COR_HALF) >>> COR_SHIFT;
-  wire signed [B_W:0] cor_im_round = ($signed({b_im_q[stream_ant][B_W-1], b_im_q[stream_ant]}) +
-      COR_HALF) >>> COR_SHIFT;
+  wire signed [B_W:0] cor_re_round = ($signed(
+      {b_re_q[stream_ant][B_W-1], b_re_q[stream_ant]}
+  ) + COR_HALF) >>> COR_SHIFT;
+  wire signed [B_W:0] cor_im_round = ($signed(
+      {b_im_q[stream_ant][B_W-1], b_im_q[stream_ant]}
+  ) + COR_HALF) >>> COR_SHIFT;
   localparam signed [B_W:0] COR_MAX = 25'sd32767;
   localparam signed [B_W:0] COR_MIN = -25'sd32768;
   wire [COR_PART_W-1:0] cor_re = (cor_re_round > COR_MAX) ? COR_MAX[COR_PART_W-1:0] :
@@ -317,13 +319,13 @@ module esm_cal_sweep (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cor_valid_q <= 1'b0;
-      cor_ant_q <= {ANT_W{1'b0}};
+      cor_ant_q   <= {ANT_W{1'b0}};
       cor_value_q <= {COR_W{1'b0}};
     end else if (reg_dp_clear) begin
       cor_valid_q <= 1'b0;
     end else if (stream_take) begin
       cor_valid_q <= 1'b1;
-      cor_ant_q <= stream_ant;
+      cor_ant_q   <= stream_ant;
       cor_value_q <= {cor_im, cor_re};
     end else if (cor_ready) begin
       cor_valid_q <= 1'b0;
