@@ -372,8 +372,15 @@ the slice, ``Q`` has a step of ``2^-18`` and ``b`` the same, so the error
 before the final rounding is far below the step of the int16 correction. The
 largest error comes from that final rounding, about ``2^-13 / |c|``. A
 correction below 0.1 in magnitude, which a partly converged solution can
-have, loses accuracy in the int16 format whatever the solver does. The unit
-tests report the worst phase and magnitude errors they measured.
+have, loses accuracy in the int16 format whatever the solver does, and one
+below about 0.015 can miss the target on that rounding alone.
+
+``make test TESTS=cal_model_scan`` runs the model on 12 random settings
+(levels from ``2^16`` to ``2^50``, 15 to 45 dB SNR, 1 to 15 sweeps). It
+measured at most 0.0122 degrees and 0.0021 dB for ``b`` before the final
+rounding and at most 0.2168 degrees and 0.0253 dB for the int16 corrections.
+The RTL tests report their own worst errors (0.0190 degrees and 0.0032 dB in
+``cal_basic_s1``).
 
 ``X`` takes the largest exponent over every direction with its ok flag set,
 also one whose reverse direction turns out invalid or whose transmitting
@@ -436,6 +443,8 @@ Gauss-Seidel solve of the same responses with the same sweeps.
        sweeps, large exponents
    * - ``cal_basic_vl_s4``
      - the first case with another seed, in Verilator
+   * - ``cal_model_scan``
+     - the model alone against float64 on 12 random settings (see Accuracy)
    * - ``cal_back_to_back_s5``
      - symbols 4,400 cycles apart: a run of 16 groups with eight subbands
        and 15 sweeps, then runs of one and two groups; the second run's
