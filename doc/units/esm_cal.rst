@@ -120,10 +120,10 @@ A calibration symbol is in flight from its first calibration RE until
 ``RECTL_SYM_LAST_BIT``. At that cycle the run position advances and the
 broadcast changes to ``u = (n + 1) % 4`` and buffer ``((n + 1) / 4) % 2``.
 When the finished symbol had ``u = 3``, the unit requests the readback of
-group ``n / 4`` in the same cycle. After symbol ``4 G - 1`` the run is
-complete: ``cal_run_active`` drops, the solve starts when the last response
-word of the last group has arrived, and the unit arms the next run at once if
-``reg_cal_enable`` is still set.
+group ``n / 4``. After symbol ``4 G - 1`` the run is complete:
+``cal_run_active`` drops, the solve starts four cycles after the last response
+word of the last group, and the unit arms the next run in the cycle after the
+solve started if ``reg_cal_enable`` is still set.
 
 For every calibration RE of the run the unit copies the descriptor fields it
 needs (antenna mask, reference antenna, sweeps, ``S`` and ``SB_PRBS``) from
@@ -184,7 +184,7 @@ corrections to the writer of the correction RAM.
 
 A solve of ``S`` subbands with ``W`` sweeps therefore takes about
 ``1,582 S + (640 W + 130) S + 128 (8 - S)`` cycles from the last response word
-to ``evt_cal_done``: 14,448 cycles for ``S = 2``, ``W = 8`` and about 90,500
+to ``evt_cal_done``: 14,449 cycles for ``S = 2``, ``W = 8`` and about 90,500
 cycles for the largest case (``S = 8``, ``W = 15``), measured by
 ``make test TESTS=cal_basic_s1`` for the first. The response RAM is read only
 during the first ``1,582 S`` cycles (at most 12,656). The next run's first
@@ -387,6 +387,15 @@ also one whose reverse direction turns out invalid or whose transmitting
 antenna is masked. A large exponent there costs precision in the other rows
 of the slice (two bits of ``D`` per bit of exponent difference) but no
 saturation.
+
+Synthesis
+---------
+
+``make synth UNIT=esm_cal`` met the clock by the estimate of the layout with
+8 ps of slack, with 169,807 cells, 27,050 registers and 164,018 um2, of which
+the 392 SRAM macros of the response and Q RAMs (3.2 Mbit) and the correction
+RAM take about 139,000 um2. The worst paths are the sweep's adder tree after
+the multipliers and the 24 x 26 bit products of the precompute.
 
 Checkers
 --------
