@@ -24,7 +24,9 @@ module esm_cal_chk (
     input logic resp_wr_en,
     input logic solve_resp_rd_en,
     input logic solve_pending,
-    input logic cal_run_active
+    input logic cal_run_active,
+    input logic solve_start,
+    input logic solve_done
 );
 
   localparam int HOST_LIMIT = 32;
@@ -114,6 +116,20 @@ module esm_cal_chk (
   assert property (disable iff (!rst_n || reg_dp_clear) solve_pending |=> !$rose(cal_run_active))
   else $error("esm_cal_chk: run armed while a solve waits");
 
+  // A solve keeps its results until its buffer is current
+  logic switch_pending_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) switch_pending_q <= 1'b0;
+    else if (reg_dp_clear) switch_pending_q <= 1'b0;
+    else if (solve_done) switch_pending_q <= 1'b1;
+    else if (evt_cal_done) switch_pending_q <= 1'b0;
+  end
+
+  assert_start_after_switch :
+  assert property (disable iff (!rst_n || reg_dp_clear)
+                   solve_start |-> !switch_pending_q && !solve_done)
+  else $error("esm_cal_chk: solve started before the previous solve's buffer switch");
+
 endmodule
 
 bind esm_cal esm_cal_chk u_esm_cal_chk (
@@ -140,7 +156,9 @@ bind esm_cal esm_cal_chk u_esm_cal_chk (
     .resp_wr_en(resp_wr_en),
     .solve_resp_rd_en(solve_resp_rd_en),
     .solve_pending(pending_q),
-    .cal_run_active(cal_run_active)
+    .cal_run_active(cal_run_active),
+    .solve_start(solve_start),
+    .solve_done(solve_done)
 );
 
 // Run control

@@ -229,7 +229,8 @@ module esm_cal_cor (
 
   assign cor_ready = (state_q == WR_IDLE);
   assign cor_switched = switched_q;
-  assign cor_busy = (state_q != WR_IDLE) || finish_q;
+  // Busy from the solver's done pulse on, so the next solve cannot start before the switch
+  assign cor_busy = (state_q != WR_IDLE) || finish_q || solve_done;
   assign cal_cor_rd_data = export_data_s2;
   assign host_rd_valid = host_valid_q;
   assign host_rd_data = host_data_q;

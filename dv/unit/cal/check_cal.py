@@ -82,6 +82,7 @@ def main():
         return window, export_buffer, export
 
     expected.append(snapshot(0))
+    states = [expected[0][0]]
     worst_phase = 0.0
     worst_mag = 0.0
     measured = 0
@@ -109,12 +110,37 @@ def main():
         solved = True
         shown = {"valid": resp.valid.copy(), "flags": flags, "excluded": excluded}
         export_buffer = previous if run["lock"] == "hold" else current
+        states.append(snapshot(current)[0])
         if run["lock"] != "nowait":
             expected.append(snapshot(export_buffer))
         print(f"check_cal: run {index}, {sum(flags)} flagged, {excluded} excluded pairs, "
               f"buffer {current}")
 
+    # After the final hard reset every correction reads 1.0 and nothing is reported
+    buffers = [[[unity] * cm.NUM_ANT for _ in range(8)] for _ in range(2)]
+    current = 0
+    solved = False
+    shown = {"valid": np.zeros((16, 16), dtype=bool), "flags": [False] * 64, "excluded": 0}
+    expected.append(snapshot(0))
+
     errors = 0
+    background = os.path.join(args.dir, "background.txt")
+    checked = 0
+    with open(background) as handle:
+        for line in handle:
+            before, after, word, data = line.split()
+            before, after, word, data = int(before), int(after), int(word), int(data, 16)
+            if before != after or before >= len(states):
+                continue
+            checked += 1
+            if data != states[before][word]:
+                errors += 1
+                print(f"check_cal: background read of word {word} after {before} solves: "
+                      f"got {data:08x}, expected {states[before][word]:08x}")
+    print(f"check_cal: {checked} host reads during runs and solves checked")
+    if checked == 0:
+        print("check_cal: no host read during runs and solves")
+        errors += 1
     for dump, (window, export_buffer, export) in enumerate(expected):
         window_path = os.path.join(args.dir, f"window_{dump}.txt")
         export_path = os.path.join(args.dir, f"export_{dump}.txt")

@@ -306,8 +306,13 @@ module tb_esm_cal;
   endtask
 
   // Host read of one window word, answered within 32 cycles by one pulse
+  bit host_in_use = 1'b0;
+  bit background_on = 1'b0;
+  int background_file;
+
   task automatic host_read(input int word, output logic [31:0] data);
     int wait_cycles = 0;
+    host_in_use = 1'b1;
     reg_cal_rd_en <= 1'b1;
     reg_cal_rd_word <= word[9:0];
     @(posedge clk);
@@ -318,17 +323,38 @@ module tb_esm_cal;
       if (wait_cycles > HOST_LIMIT) begin
         fail($sformatf("host read of word %0d not answered", word));
         data = 'x;
+        host_in_use = 1'b0;
         return;
       end
     end
     data = cal_rd_data;
     @(posedge clk);
     if (cal_rd_valid) fail($sformatf("host read of word %0d answered twice", word));
+    host_in_use = 1'b0;
   endtask
+
+  // Host reads of corrections and valid bits while runs and solves go on, logged with the
+  // number of finished solves before and after each read
+  initial begin : background
+    logic [31:0] data;
+    int word;
+    int solves_seen;
+    forever begin
+      repeat ($urandom_range(20, 80)) @(posedge clk);
+      if (background_on && !host_in_use) begin
+        word = ($urandom_range(0, 7) == 0) ? 512 + $urandom_range(0, 17) : $urandom_range(0, 511);
+        solves_seen = done_count;
+        host_read(word, data);
+        $fdisplay(background_file, "%0d %0d %0d %08x", solves_seen, done_count, word, data);
+      end
+    end
+  end
 
   task automatic dump_window();
     int handle;
     logic [31:0] data;
+    background_on = 1'b0;
+    while (host_in_use) @(posedge clk);
     handle = $fopen($sformatf("%s/window_%0d.txt", dir, dump_index), "w");
     for (int word = 0; word < WINDOW_WORDS; word++) begin
       host_read(word, data);
@@ -376,6 +402,7 @@ module tb_esm_cal;
     dump_window();
     dump_export(export_buffer, keep_lock);
     dump_index++;
+    background_on = 1'b1;
   endtask
 
   // Play one run, return whether a solve is expected
@@ -469,6 +496,7 @@ module tb_esm_cal;
     if (!$value$plusargs("STIM=%s", dir)) $fatal(1, "tb_esm_cal: +STIM is required");
     read_config();
     event_file = $fopen({dir, "/events.txt"}, "w");
+    background_file = $fopen({dir, "/background.txt"}, "w");
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
@@ -483,8 +511,20 @@ module tb_esm_cal;
       play_run(index);
       if (errors > 20) break;
     end
+    // The hard reset returns every correction to 1.0
+    background_on = 1'b0;
+    while (host_in_use) @(posedge clk);
+    $display("tb_esm_cal: cycle %0d, hard reset", cycle);
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    if (cal_cor_solved || cal_cor_buf) fail("buffer or solved flag survives the hard reset");
+    dump_all(0, 1'b0);
+    background_on = 1'b0;
     $fdisplay(event_file, "dumps %0d", dump_index);
     $fclose(event_file);
+    $fclose(background_file);
     if (errors == 0) $display("tb_esm_cal: PASS handshakes and timing, %0d dumps, %0d solves", dump_index, done_count);
     else $fatal(1, "tb_esm_cal: FAIL, %0d errors", errors);
     $finish;
