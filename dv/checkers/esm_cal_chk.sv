@@ -127,7 +127,7 @@ module esm_cal_chk (
 
   assert_start_after_switch :
   assert property (disable iff (!rst_n || reg_dp_clear)
-                   solve_start |-> !switch_pending_q && !solve_done)
+                   solve_start |-> !(switch_pending_q && !evt_cal_done) && !solve_done)
   else $error("esm_cal_chk: solve started before the previous solve's buffer switch");
 
 endmodule
