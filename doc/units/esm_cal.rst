@@ -407,8 +407,9 @@ multiplexer grants only a request and sends calibration words only after a
 grant, assumes that the export reads only a buffer it holds and that the host
 makes one read at a time, checks that every host read is answered once within
 32 cycles, that the buffer, the solved flag and the subband size change only
-with ``evt_cal_done`` and that the response RAM is never written during the
-precompute. ``esm_cal_run_chk`` checks that the broadcast does not change while
+with ``evt_cal_done``, that the response RAM is never written during the
+precompute, that no run is armed while a solve waits and that a waiting solve
+starts no earlier than the previous solve's buffer switch. ``esm_cal_run_chk`` checks that the broadcast does not change while
 a calibration symbol is in flight. ``esm_cal_cor_chk`` checks that the writer
 never writes the current buffer or a buffer that the export holds or reads.
 
@@ -420,7 +421,10 @@ a few REs, answers every readback request as the readback multiplexer would
 (a grant after a random wait, then the words in slice order with random gaps
 in which words of another kind pass), reads the whole calibration window
 through the host port and reads a whole correction buffer at the export port,
-one read per cycle, after reset and after every solve. ``gen_cal.py`` makes
+one read per cycle, after reset, after every solve and after a final hard
+reset. Between these it reads random correction and valid words through the
+host port while runs and solves go on, and each answer is compared with the
+state after the number of solves finished at the time. ``gen_cal.py`` makes
 the responses from per-antenna transmit and receive chains (each within
 ``+-3`` dB, so the ratio spreads over ``+-6`` dB), a symmetric coupling whose
 pair magnitudes span 40 dB, noise, masked antennas, buffers read back with the
