@@ -137,6 +137,9 @@ its grant, as the handshake requires, and its response words are dropped.
 pending request, because the multiplexer is cleared with it. The corrections
 and the current buffer are kept.
 
+Once a run is complete, clearing ``reg_cal_enable`` no longer affects it: its
+solve runs or waits as usual.
+
 A run that completes while the previous solve is still sweeping leaves its
 solve waiting, and while a solve waits no new run is armed. This only happens
 with short runs back to back and many sweeps (see the schedule below), and it
@@ -475,3 +478,9 @@ Limits
   written buffer.
 * The row exponent ``X`` includes directions whose reverse is invalid and
   masked transmitters (see Accuracy).
+* A read-back exponent above 63 is clamped to 63. The accumulation sums have
+  at most 64 bits, so the exponent stays below 41.
+* A subband count of 0 is taken as 1 and one above 8 as 8. The commit check
+  rejects both.
+* Each correction entry takes two cycles to write (four for a flagged
+  antenna), which the schedule above includes.
