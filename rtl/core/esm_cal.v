@@ -196,7 +196,9 @@ module esm_cal (
       .run_busy(run_busy)
   );
 
-  // Response RAM banks: a readback write wins over a precompute read, which the checker rules out
+  // Bank the response RAM
+  // A readback write wins over a precompute read in one cycle. The request guard and the
+  // checker keep the two apart.
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_resp_bank
@@ -284,7 +286,7 @@ module esm_cal (
       .cal_cor_sb_prbs(cal_cor_sb_prbs)
   );
 
-  // Results of the last solve
+  // Keep the results of the last solve
   reg [PAIRS-1:0] shown_valid_q;
   reg [NUM_ANT-1:0] shown_flagged_q;
   reg [REG_CAL_EXCLUDED_W-1:0] shown_excluded_q;
@@ -301,7 +303,7 @@ module esm_cal (
     end
   end
 
-  // Host window: corrections from the host copy, registers answered in the next cycle
+  // Answer the host window
   wire busy = run_busy || pending_q || solve_busy || cor_busy;
   reg [31:0] status_word;
   reg [31:0] window_word;

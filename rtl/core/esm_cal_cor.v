@@ -86,7 +86,8 @@ module esm_cal_cor (
   wire target_locked = exp_cor_lock && (exp_cor_lock_buf == target);
   wire export_on_target = exp_cor_rd_en && (exp_cor_rd_buf == target);
 
-  // Host reads take the host copy first; the writer waits for a free cycle
+  // Give host reads the host copy first
+  // The writer waits for a free cycle, at most one per read.
   reg host_pending_q;
   reg [ENTRY_W-1:0] host_index_q;
   reg host_valid_q;
@@ -176,7 +177,7 @@ module esm_cal_cor (
     if (host_read_s1) host_data_q <= current_value;
   end
 
-  // Host copy: both buffers, buffer c at 512 c + 64 sb + ant
+  // Keep both buffers in the host copy, buffer c at 512 c + 64 sb + ant
   wire host_ce = host_issue || copy_issue || write_issue;
   wire [ENTRY_W:0] host_addr = host_issue ? {current_q, host_index_q} :
       (copy_issue ? {current_q, entry_q} : {target, entry_q});
@@ -193,7 +194,8 @@ module esm_cal_cor (
       .rdata(host_copy_data)
   );
 
-  // Export copy: one RAM per buffer, read by the export, written when neither locked nor read
+  // Keep one export copy per buffer
+  // A buffer is written only while the export neither holds nor reads it.
   reg export_read_s1;
   reg export_buf_s1;
   reg [COR_W-1:0] export_data_s2;
@@ -229,7 +231,7 @@ module esm_cal_cor (
 
   assign cor_ready = (state_q == WR_IDLE);
   assign cor_switched = switched_q;
-  // Busy from the solver's done pulse on, so the next solve cannot start before the switch
+  // Count the done pulse as busy so that the next solve starts after the switch
   assign cor_busy = (state_q != WR_IDLE) || finish_q || solve_done;
   assign cal_cor_rd_data = export_data_s2;
   assign host_rd_valid = host_valid_q;

@@ -112,7 +112,7 @@ module esm_cal_pre (
   integer group;
   integer bit_index;
 
-  // Row exponents of this subband
+  // Select the row exponents of this subband
   always @(*) begin
     for (group = 0; group < GROUPS; group = group + 1) begin
       row_x[group] = sol_xmax[(group*CAL_MAX_SUBBANDS+{29'd0, band_q})*X_W+:X_W];
@@ -178,13 +178,14 @@ module esm_cal_pre (
     end
   end
 
-  // Pass 1 order: transmit group, bank pair, then receive slice, so that a slice's
-  // denominators are updated only every 16 cycles
+  // Order pass 1 by transmit group, bank pair, then receive slice
+  // A slice's denominators are then updated only every 16 cycles, so their read-modify-write
+  // needs no forwarding.
   wire [3:0] p1_tx = count_q[8:5];
   wire p1_half = count_q[4];
   wire [3:0] p1_rx = count_q[3:0];
 
-  // Pass 2 reads: W1 words (G, K) in phases 0 and 1, W2 words (K, G) in phases 2 and 3
+  // Read W1 words (G, K) in phases 0 and 1 and W2 words (K, G) in phases 2 and 3
   reg [3:0] pair_g;
   reg [3:0] pair_k;
   reg [3:0] pair_g_q;
@@ -221,7 +222,7 @@ module esm_cal_pre (
   assign pre_resp_rd_addr = pass1_issue ? {band_q, p1_tx, p1_rx, p1_half} :
       {band_q, read_tx, read_rx, block_phase[0]};
 
-  // Pass 1 pipeline: operand register, squares, alignment, pair sum, accumulation
+  // Track pass 1 down its pipeline
   reg p1_valid_r1;
   reg [3:0] p1_tx_r1;
   reg [3:0] p1_rx_r1;
@@ -348,7 +349,7 @@ module esm_cal_pre (
     end
   end
 
-  // Reciprocals: select, measure, reduce to 25 bits, then the shared reciprocal unit
+  // Reduce each denominator to 25 bits for the reciprocal unit
   reg recip_valid_q1;
   reg recip_valid_q2;
   reg [5:0] recip_ant_q1;
@@ -428,7 +429,7 @@ module esm_cal_pre (
       .resp_bitlen(recip_resp_bitlen)
   );
 
-  // Pass 2 buffers: slot a holds W1[a], slot 4 + a holds W2[a], two blocks in turn
+  // Buffer two blocks in turn, W1[a] in slot a and W2[a] in slot 4 + a
   reg [RESP_WORD_W-1:0] block_q[0:15];
   reg read_valid_r1;
   reg [3:0] read_slot_r1;
@@ -447,7 +448,7 @@ module esm_cal_pre (
     end
   end
 
-  // Pass 2 compute: phase e makes row 4G + e (e < 4) or 4K + e - 4 against the other group
+  // Compute row 4G + e in phase e < 4 and row 4K + e - 4 in the other phases
   wire compute_select = ~block_index[0];
   wire [2:0] compute_row = block_phase[2:0];
   reg [3:0] done_g_q;
@@ -621,7 +622,7 @@ module esm_cal_pre (
       ) >>> shift_c7[SHIFT_W-1:0]) : ($signed(
           {{(WIDE_W - RND_W) {r_q_c7[RND_W-1]}}, r_q_c7}
       ) <<< (-shift_c7));
-      // Upper halves with the borrow or carry of the lower halves
+      // Add the upper halves with the borrow or carry of the lower halves
       wire signed [HIGH_W:0] high_i = $signed(
           {high_ii_c5[HIGH_W-1], high_ii_c5}
       ) - $signed(

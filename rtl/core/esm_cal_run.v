@@ -154,7 +154,7 @@ module esm_cal_run (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [DESC_SUBBAND_W-1:0] re_subbands = re_desc[DESC_CAL_SUBBAND_LSB+:DESC_SUBBAND_W];
 
-  // Run position, advance and completion
+  // Find the advance and the end of the run
   wire advance = (delay_q == {{(DELAY_W - 1) {1'b0}}, 1'b1});
   wire advance_run = advance && symbol_counted_q && armed_q;
   wire groups_full = (groups_q == {REG_CAL_GROUPS_W{1'b0}}) || (groups_q > NUM_SLICES[REG_CAL_GROUPS_W-1:0]);
@@ -223,7 +223,7 @@ module esm_cal_run (
     end
   end
 
-  // Readback request, raised once the precompute has left the response RAM and held until the grant
+  // Request the readback once the precompute has left the response RAM, hold until the grant
   wire readback_abandon = readback_busy_q && (abandon || (complete_wait_q && !reg_cal_enable));
 
   always @(posedge clk or negedge rst_n) begin
@@ -311,8 +311,9 @@ module esm_cal_run (
     rsp_last_s1 <= rb_rsp_last;
   end
 
-  // Valid bits and row exponents of the run: the largest exponent of a band's four words is
-  // folded into the table after its last word, in two stages
+  // Collect the valid bits and row exponents of the run
+  // The largest exponent of a band's four words is folded into the table in two stages after
+  // the band's last word.
   wire rsp_keep = rsp_valid_s1 && !readback_drop_q;
   wire [CAL_SB_W-1:0] rsp_band = rsp_word_s1[CAL_SB_W+1:2];
   wire [7:0] pair_index = {readback_group_q, rsp_slice_s1};
@@ -365,7 +366,7 @@ module esm_cal_run (
     end
   endgenerate
 
-  // Response RAM write: bank a % 2, address 512 b + 32 g + 2 k + a / 2
+  // Write bank a % 2 at address 512 b + 32 g + 2 k + a / 2
   assign resp_wr_en = rsp_keep;
   assign resp_wr_bank = rsp_word_s1[0];
   assign resp_wr_addr = {rsp_band, readback_group_q, rsp_slice_s1, rsp_word_s1[1]};

@@ -118,7 +118,7 @@ module esm_cal_solve (
   wire last_band = (band_q + 1'b1 == subbands_q);
   wire unity_take = (state_q == ST_UNITY) && cor_ready && (band_q != CAL_MAX_SUBBANDS[CAL_SB_W:0]);
 
-  // Walk the subbands: every precompute first, then the sweeps, then unity for unused subbands
+  // Precompute every subband, then sweep each, then write unity for the unused ones
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
@@ -209,7 +209,7 @@ module esm_cal_solve (
     end
   end
 
-  // Flagged antennas and the excluded-pair count of the latched run
+  // Find the flagged antennas and count the excluded pairs
   reg [2:0] live_count[0:GROUPS-1];
   reg [GROUPS-1:0] partner;
   reg [NUM_ANT-1:0] flagged;
@@ -299,7 +299,7 @@ module esm_cal_solve (
       .sw_done(sw_done)
   );
 
-  // Q RAM banks, written by the precompute and read by the sweeps
+  // Bank the Q RAM
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_q_bank

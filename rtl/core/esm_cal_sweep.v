@@ -91,7 +91,7 @@ module esm_cal_sweep (
   integer ant;
   integer stage;
 
-  // Rows of a new group wait until every earlier row is written back
+  // Hold a group's first row until every earlier row is written back
   wire pipe_busy = |pipe_valid_q;
   wire group_start = (row_q[1:0] == 2'b00) && (phase_q == 3'd0);
   wire issue = (state_q == ST_ROWS) && !(group_start && pipe_busy);
@@ -187,7 +187,7 @@ module esm_cal_sweep (
     end
   end
 
-  // Products of eight terms per cycle, the own group's columns forced to zero
+  // Multiply eight terms per cycle, the row's own group forced to zero
   reg [TERMS*B_W-1:0] b_re_sel_q;
   reg [TERMS*B_W-1:0] b_im_sel_q;
   reg [TERMS-1:0] own_q;
@@ -300,7 +300,7 @@ module esm_cal_sweep (
     end
   end
 
-  // Stream the corrections: sat(round_shift(b, 5), 16)
+  // Round the corrections and stream them out
   wire [ANT_W-1:0] stream_ant = stream_q[ANT_W-1:0];
   localparam signed [B_W:0] COR_HALF = 25'sd16;
   wire signed [B_W:0] cor_re_round = ($signed(
