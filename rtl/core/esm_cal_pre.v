@@ -646,8 +646,8 @@ module esm_cal_pre (
       always @(posedge clk) begin
         m1_i_c1  <= entry_ok ? m1_i : {MANT_W{1'b0}};
         m1_q_c1  <= entry_ok ? m1_q : {MANT_W{1'b0}};
-        m2_i_c1  <= m2_i;
-        m2_q_c1  <= m2_q;
+        m2_i_c1  <= entry_ok ? m2_i : {MANT_W{1'b0}};
+        m2_q_c1  <= entry_ok ? m2_q : {MANT_W{1'b0}};
         recip_c1 <= recip_q[row_ant];
         if (shift_raw < SHIFT_LOW) shift_c1 <= SHIFT_LOW;
         else if (shift_raw > SHIFT_HIGH) shift_c1 <= SHIFT_HIGH;
