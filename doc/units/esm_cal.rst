@@ -459,6 +459,9 @@ Gauss-Seidel solve of the same responses with the same sweeps.
        sweeps, large exponents
    * - ``cal_basic_vl_s4``
      - the first case with another seed, in Verilator
+   * - ``cal_random_init_s6``
+     - the eight-group case with another seed, the unit started from a
+       random two-state initial state
    * - ``cal_model_scan``
      - the model alone against float64 on 12 random settings (see Accuracy)
    * - ``cal_back_to_back_s5``
