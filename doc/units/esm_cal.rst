@@ -107,7 +107,8 @@ Ports
 Run control
 -----------
 
-The unit is idle until ``reg_cal_enable`` is set. It then arms a run: run
+The unit is idle until you set ``CAL_CTRL.ENABLE`` (``reg_cal_enable``). It
+then arms a run: run
 position ``n = 0``, ``cal_run_active`` high, ``cal_run_step = 0`` and
 ``cal_run_buf = 0``. Arming waits until no calibration symbol is in flight, so
 that a run never starts in the middle of a symbol. The first calibration
@@ -130,7 +131,7 @@ needs (antenna mask, reference antenna, sweeps, ``S`` and ``SB_PRBS``) from
 the bank that the tag names, so the solve uses the descriptor of the run's
 last calibration symbol.
 
-Clearing ``reg_cal_enable`` abandons the run: the broadcast goes idle at once
+When you clear ``reg_cal_enable`` the run is abandoned: the broadcast goes idle at once
 and no solve follows. A request that was made keeps ``cal_rb_req`` up until
 its grant, as the handshake requires, and its response words are dropped.
 ``reg_dp_clear`` abandons a run and any solve in the same way and also drops a
@@ -419,7 +420,8 @@ never writes the current buffer or a buffer that the export holds or reads.
 Tests
 -----
 
-The unit testbench ``dv/unit/cal/tb_esm_cal.sv`` plays calibration symbols of
+You run the unit tests with ``make test TESTS=cal_``. The testbench
+``dv/unit/cal/tb_esm_cal.sv`` plays calibration symbols of
 a few REs, answers every readback request as the readback multiplexer would
 (a grant after a random wait, then the words in slice order with random gaps
 in which words of another kind pass), reads the whole calibration window
