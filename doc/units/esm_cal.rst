@@ -420,7 +420,7 @@ never writes the current buffer or a buffer that the export holds or reads.
 Tests
 -----
 
-You run the unit tests with ``make test TESTS=cal_``. The testbench
+You run the unit tests with ``make test TESTS='^cal_'``. The testbench
 ``dv/unit/cal/tb_esm_cal.sv`` plays calibration symbols of
 a few REs, answers every readback request as the readback multiplexer would
 (a grant after a random wait, then the words in slice order with random gaps
