@@ -107,45 +107,108 @@ Ports
 Run control
 -----------
 
-The unit is idle until ``reg_cal_enable`` is set. It then arms a run: run
+The unit is idle until you set ``CAL_CTRL.ENABLE`` (``reg_cal_enable``). It
+then arms a run: run
 position ``n = 0``, ``cal_run_active`` high, ``cal_run_step = 0`` and
-``cal_run_buf = 0``, with ``G`` taken from ``reg_cal_groups``. Arming waits
-until no calibration symbol is in flight, so that a run never starts in the
-middle of a symbol. The first calibration symbol (an RE of kind ``KIND_CAL``)
-after arming is run symbol 0.
+``cal_run_buf = 0``. Arming waits until no calibration symbol is in flight, so
+that a run never starts in the middle of a symbol. The first calibration
+symbol (an RE of kind ``KIND_CAL``) after arming is run symbol 0, and ``G`` is
+taken from ``reg_cal_groups`` at its first RE (0 and values above 16 count as
+16).
 
 A calibration symbol is in flight from its first calibration RE until
 ``CAL_ADVANCE_DELAY`` (64) cycles after the RE that carries
 ``RECTL_SYM_LAST_BIT``. At that cycle the run position advances and the
 broadcast changes to ``u = (n + 1) % 4`` and buffer ``((n + 1) / 4) % 2``.
 When the finished symbol had ``u = 3``, the unit requests the readback of
-group ``n / 4`` in the same cycle. After symbol ``4 G - 1`` the run is
-complete: ``cal_run_active`` drops, the solve starts when the last response
-word of the last group has arrived, and the unit arms the next run at once if
-``reg_cal_enable`` is still set.
+group ``n / 4``. After symbol ``4 G - 1`` the run is complete:
+``cal_run_active`` drops, the solve starts four cycles after the last response
+word of the last group, and the unit arms the next run in the cycle after the
+solve started if ``reg_cal_enable`` is still set.
 
 For every calibration RE of the run the unit copies the descriptor fields it
 needs (antenna mask, reference antenna, sweeps, ``S`` and ``SB_PRBS``) from
 the bank that the tag names, so the solve uses the descriptor of the run's
 last calibration symbol.
 
-Clearing ``reg_cal_enable`` abandons the run: the broadcast goes idle at once
+When you clear ``reg_cal_enable`` the run is abandoned: the broadcast goes idle at once
 and no solve follows. A request that was made keeps ``cal_rb_req`` up until
 its grant, as the handshake requires, and its response words are dropped.
 ``reg_dp_clear`` abandons a run and any solve in the same way and also drops a
 pending request, because the multiplexer is cleared with it. The corrections
 and the current buffer are kept.
 
+Once a run is complete, clearing ``reg_cal_enable`` no longer affects it: its
+solve runs or waits as usual.
+
 A run that completes while the previous solve is still sweeping leaves its
 solve waiting, and while a solve waits no new run is armed. This only happens
 with short runs back to back and many sweeps (see the schedule below), and it
 keeps the waiting solve's responses from being overwritten.
 
+Solve schedule
+--------------
+
+The solve runs on a fixed schedule whatever the data. It precomputes every
+subband first, so that the response RAM is free as early as possible, then
+sweeps the subbands one after the other and hands each subband's 64
+corrections to the writer of the correction RAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Step
+     - Cycles
+     - Work
+   * - Pass 1, per subband
+     - 520
+     - two response words per cycle (one per bank), four lanes each: the
+       squared magnitudes, aligned and added into the 64 denominators
+   * - Reciprocals, per subband
+     - 82
+     - one denominator per cycle through the 13-stage reciprocal unit
+   * - Pass 2, per subband
+     - 978
+     - 120 group pairs of eight words each, four ``Q`` entries (one Q RAM
+       word) per cycle
+   * - Precompute, per subband
+     - 1,582
+     - the three steps above with their hand-over cycles
+   * - Sweep, per subband
+     - 640
+     - 64 rows of eight cycles (eight terms per cycle) and a wait of eight
+       cycles before each group's first row (632 for the first sweep)
+   * - Corrections, per subband
+     - about 130
+     - 64 entries at two cycles each, four for a flagged antenna
+   * - Unused subbands
+     - 128 each
+     - ``COR_UNITY`` for subbands ``S`` to 7
+
+A solve of ``S`` subbands with ``W`` sweeps therefore takes about
+``1,582 S + (640 W + 130) S + 128 (8 - S)`` cycles from the last response word
+to ``evt_cal_done``: 14,449 cycles for ``S = 2``, ``W = 8`` and about 90,500
+cycles for the largest case (``S = 8``, ``W = 15``), measured by
+``make test TESTS=cal_basic_s1`` for the first. The response RAM is read only
+during the first ``1,582 S`` cycles (at most 12,656). The next run's first
+readback comes at least four calibration symbols after the solve started,
+which is at least 17,424 cycles (1024 points, cadence 1, the shortest legal
+CP), so the precompute never meets a new run's readback.
+
+The wait before a group's first row lets the previous group's results reach
+the ``b`` registers, because the group's first row reads them in its last
+two cycles. The four rows within a group do not read each other's results.
+
 Readback
 --------
 
 The request for group ``g`` carries ``cal_rb_req_buf = g % 2`` and
-``cal_rb_req_words = 4 S``. The multiplexer answers with ``4 S`` words from
+``cal_rb_req_words = 4 S``. It is raised in the cycle after the advance,
+unless the precompute of the previous run is still reading the response RAM,
+in which case it waits for the precompute to end. With real symbol lengths
+this never happens (see the schedule above), and the guard keeps a late
+readback from overwriting responses that are still being read. The multiplexer answers with ``4 S`` words from
 each slice ``k`` in order, slice 0 first. Word ``e = 4 b + a`` of slice ``k``
 holds the responses ``h(4 g + a -> 4 k + l)`` of subband ``b`` for ``l`` = 0
 to 3. The unit writes every word into the response RAM, and sets the valid
@@ -160,7 +223,10 @@ request is made while one is outstanding.
 
 While the words arrive, the unit keeps ``X[k][b]``, the largest exponent of a
 word that slice ``k`` received in subband ``b`` from another group with the ok
-flag set. It is cleared when a run is armed and used by the precompute.
+flag set. It is cleared when a run is armed and used by the precompute. The
+largest exponent of a band's four words is folded into the table two cycles
+after the band's last word, and the run is reported complete one cycle after
+that, so the solve always sees the whole table.
 
 Memories
 --------
@@ -310,11 +376,116 @@ the slice, ``Q`` has a step of ``2^-18`` and ``b`` the same, so the error
 before the final rounding is far below the step of the int16 correction. The
 largest error comes from that final rounding, about ``2^-13 / |c|``. A
 correction below 0.1 in magnitude, which a partly converged solution can
-have, loses accuracy in the int16 format whatever the solver does. The unit
-tests report the worst phase and magnitude errors they measured.
+have, loses accuracy in the int16 format whatever the solver does, and one
+below about 0.015 can miss the target on that rounding alone.
+
+``make test TESTS=cal_model_scan`` runs the model on 12 random settings
+(levels from ``2^16`` to ``2^50``, 15 to 45 dB SNR, 1 to 15 sweeps). It
+measured at most 0.0122 degrees and 0.0021 dB for ``b`` before the final
+rounding and at most 0.2168 degrees and 0.0253 dB for the int16 corrections.
+The RTL tests report their own worst errors (0.0190 degrees and 0.0032 dB in
+``cal_basic_s1``).
 
 ``X`` takes the largest exponent over every direction with its ok flag set,
 also one whose reverse direction turns out invalid or whose transmitting
 antenna is masked. A large exponent there costs precision in the other rows
 of the slice (two bits of ``D`` per bit of exponent difference) but no
 saturation.
+
+Synthesis
+---------
+
+``make synth UNIT=esm_cal`` met the clock by the estimate of the layout with
+8 ps of slack, with 169,807 cells, 27,050 registers and 164,018 um2, of which
+the 392 SRAM macros of the response and Q RAMs (3.2 Mbit) and the correction
+RAM take about 139,000 um2. The worst paths are the sweep's adder tree after
+the multipliers and the 24 x 26 bit products of the precompute.
+
+Checkers
+--------
+
+``dv/checkers/esm_cal_chk.sv`` binds three checkers. ``esm_cal_chk`` checks
+the readback request (held with its fields until the grant, dropped by a
+datapath reset, never made while a readback is outstanding), assumes that the
+multiplexer grants only a request and sends calibration words only after a
+grant, assumes that the export reads only a buffer it holds and that the host
+makes one read at a time, checks that every host read is answered once within
+32 cycles, that the buffer, the solved flag and the subband size change only
+with ``evt_cal_done``, that the response RAM is never written during the
+precompute, that no run is armed while a solve waits and that a waiting solve
+starts no earlier than the previous solve's buffer switch. ``esm_cal_run_chk`` checks that the broadcast does not change while
+a calibration symbol is in flight. ``esm_cal_cor_chk`` checks that the writer
+never writes the current buffer or a buffer that the export holds or reads.
+
+Tests
+-----
+
+You run the unit tests with ``make test TESTS='^cal_'``. The testbench
+``dv/unit/cal/tb_esm_cal.sv`` plays calibration symbols of
+a few REs, answers every readback request as the readback multiplexer would
+(a grant after a random wait, then the words in slice order with random gaps
+in which words of another kind pass), reads the whole calibration window
+through the host port and reads a whole correction buffer at the export port,
+one read per cycle, after reset, after every solve and after a final hard
+reset. Between these it reads random correction and valid words through the
+host port while runs and solves go on, and each answer is compared with the
+state after the number of solves finished at the time. ``gen_cal.py`` makes
+the responses from per-antenna transmit and receive chains (each within
+``+-3`` dB, so the ratio spreads over ``+-6`` dB), a symmetric coupling whose
+pair magnitudes span 40 dB, noise, masked antennas, buffers read back with the
+ok flag clear, and random data in the transmitting group's own words and in
+failed buffers. ``check_cal.py`` compares every window word and every export
+read with ``cal_model.py``, the bit-true model written from this document,
+and measures the corrections of every unflagged antenna against the float64
+Gauss-Seidel solve of the same responses with the same sweeps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Content
+   * - ``cal_basic_s1``
+     - three runs, two subbands, eight sweeps, reference 9; run 2 with a
+       whole group read back as failed (flagged antennas keep the previous
+       correction); the export holds run 1's buffer through runs 2 and 3,
+       so run 3's solve waits for the release
+   * - ``cal_ref0_clear_s2``
+     - reference 0, eight subbands, three sweeps: a run abandoned by a
+       datapath reset, a complete run, a solve abandoned by a datapath reset
+       during its sweeps, a run abandoned by clearing ``ENABLE``, and a
+       complete run with a whole group failed, whose flagged antennas must
+       show the first solve's corrections
+   * - ``cal_half_groups_s3``
+     - eight groups (the other 32 antennas flagged), one subband, 15
+       sweeps, large exponents
+   * - ``cal_basic_vl_s4``
+     - the first case with another seed, in Verilator
+   * - ``cal_random_init_s6``
+     - the eight-group case with another seed, the unit started from a
+       random two-state initial state
+   * - ``cal_model_scan``
+     - the model alone against float64 on 12 random settings (see Accuracy)
+   * - ``cal_back_to_back_s5``
+     - symbols 4,400 cycles apart: a run of 16 groups with eight subbands
+       and 15 sweeps, then runs of one and two groups; the second run's
+       solve waits for the first, and no run is armed while it waits
+
+Limits
+------
+
+* A run that ends while the previous solve is still sweeping waits, and no
+  run is armed meanwhile. With runs of one group, eight subbands and many
+  sweeps, calibration symbols can therefore be skipped.
+* The export must lock a buffer before it reads it and must lock only the
+  current buffer. The writer checks the lock before every write, but a lock
+  taken on the target buffer after its writing began would see a partly
+  written buffer.
+* The row exponent ``X`` includes directions whose reverse is invalid and
+  masked transmitters (see Accuracy).
+* A read-back exponent above 63 is clamped to 63. The accumulation sums have
+  at most 64 bits, so the exponent stays below 41.
+* A subband count of 0 is taken as 1 and one above 8 as 8. The commit check
+  rejects both.
+* Each correction entry takes two cycles to write (four for a flagged
+  antenna), which the schedule above includes.

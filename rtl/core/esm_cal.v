@@ -130,10 +130,7 @@ module esm_cal (
   wire solve_cor_copy;
   wire cor_ready;
   wire solve_busy;
-  // Read by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire solve_resp_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire solve_done;
   wire [PAIRS-1:0] solve_valid;
   wire [NUM_ANT-1:0] solve_flagged;
@@ -182,6 +179,7 @@ module esm_cal (
       .rb_rsp_ok(rb_rsp_ok),
       .rb_rsp_last(rb_rsp_last),
       .solve_hold(pending_q || run_complete),
+      .solve_resp_busy(solve_resp_busy),
       .resp_wr_en(resp_wr_en),
       .resp_wr_bank(resp_wr_bank),
       .resp_wr_addr(resp_wr_addr),
@@ -198,7 +196,9 @@ module esm_cal (
       .run_busy(run_busy)
   );
 
-  // Response RAM banks: a readback write wins over a precompute read, which the checker rules out
+  // Bank the response RAM
+  // A readback write wins over a precompute read in one cycle. The request guard and the
+  // checker keep the two apart.
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_resp_bank
@@ -286,7 +286,7 @@ module esm_cal (
       .cal_cor_sb_prbs(cal_cor_sb_prbs)
   );
 
-  // Results of the last solve
+  // Keep the results of the last solve
   reg [PAIRS-1:0] shown_valid_q;
   reg [NUM_ANT-1:0] shown_flagged_q;
   reg [REG_CAL_EXCLUDED_W-1:0] shown_excluded_q;
@@ -303,7 +303,7 @@ module esm_cal (
     end
   end
 
-  // Host window: corrections from the host copy, registers answered in the next cycle
+  // Answer the host window
   wire busy = run_busy || pending_q || solve_busy || cor_busy;
   reg [31:0] status_word;
   reg [31:0] window_word;
@@ -333,7 +333,7 @@ module esm_cal (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       register_valid_q <= 1'b0;
-      register_data_q <= 32'd0;
+      register_data_q  <= 32'd0;
     end else begin
       register_valid_q <= reg_cal_rd_en && reg_cal_rd_word[WORD_W-1];
       if (reg_cal_rd_en) register_data_q <= window_word;
@@ -341,7 +341,7 @@ module esm_cal (
   end
 
   assign cal_rd_valid = register_valid_q || host_rd_valid;
-  assign cal_rd_data = register_valid_q ? register_data_q : host_rd_data;
+  assign cal_rd_data  = register_valid_q ? register_data_q : host_rd_data;
   assign evt_cal_done = cor_switched;
 
 endmodule

@@ -86,7 +86,8 @@ module esm_cal_cor (
   wire target_locked = exp_cor_lock && (exp_cor_lock_buf == target);
   wire export_on_target = exp_cor_rd_en && (exp_cor_rd_buf == target);
 
-  // Host reads take the host copy first; the writer waits for a free cycle
+  // Give host reads the host copy first
+  // The writer waits for a free cycle, at most one per read.
   reg host_pending_q;
   reg [ENTRY_W-1:0] host_index_q;
   reg host_valid_q;
@@ -105,11 +106,11 @@ module esm_cal_cor (
       host_valid_q <= 1'b0;
     end else begin
       host_read_s1 <= host_issue;
-      host_buf_s1 <= current_q;
+      host_buf_s1  <= current_q;
       host_valid_q <= host_read_s1;
       if (host_rd_en) begin
         host_pending_q <= 1'b1;
-        host_index_q <= host_rd_index;
+        host_index_q   <= host_rd_index;
       end else if (host_issue) begin
         host_pending_q <= 1'b0;
       end
@@ -118,7 +119,7 @@ module esm_cal_cor (
 
   // Write one entry at a time, fetching the previous correction of a flagged antenna
   wire [COR_W-1:0] host_copy_data;
-  reg [COR_W-1:0] host_data_q;
+  reg  [COR_W-1:0] host_data_q;
   wire [COR_W-1:0] current_value = written_q[host_buf_s1] ? host_copy_data : COR_UNITY;
 
   always @(posedge clk or negedge rst_n) begin
@@ -176,7 +177,7 @@ module esm_cal_cor (
     if (host_read_s1) host_data_q <= current_value;
   end
 
-  // Host copy: both buffers, buffer c at 512 c + 64 sb + ant
+  // Keep both buffers in the host copy, buffer c at 512 c + 64 sb + ant
   wire host_ce = host_issue || copy_issue || write_issue;
   wire [ENTRY_W:0] host_addr = host_issue ? {current_q, host_index_q} :
       (copy_issue ? {current_q, entry_q} : {target, entry_q});
@@ -193,7 +194,8 @@ module esm_cal_cor (
       .rdata(host_copy_data)
   );
 
-  // Export copy: one RAM per buffer, read by the export, written when neither locked nor read
+  // Keep one export copy per buffer
+  // A buffer is written only while the export neither holds nor reads it.
   reg export_read_s1;
   reg export_buf_s1;
   reg [COR_W-1:0] export_data_s2;
@@ -221,7 +223,7 @@ module esm_cal_cor (
 
   always @(posedge clk) begin
     export_read_s1 <= exp_cor_rd_en;
-    export_buf_s1 <= exp_cor_rd_buf;
+    export_buf_s1  <= exp_cor_rd_buf;
     if (export_read_s1) begin
       export_data_s2 <= written_q[export_buf_s1] ? export_rdata[export_buf_s1] : COR_UNITY;
     end
@@ -229,7 +231,8 @@ module esm_cal_cor (
 
   assign cor_ready = (state_q == WR_IDLE);
   assign cor_switched = switched_q;
-  assign cor_busy = (state_q != WR_IDLE) || finish_q;
+  // Count the done pulse as busy so that the next solve starts after the switch
+  assign cor_busy = (state_q != WR_IDLE) || finish_q || solve_done;
   assign cal_cor_rd_data = export_data_s2;
   assign host_rd_valid = host_valid_q;
   assign host_rd_data = host_data_q;

@@ -27,6 +27,7 @@ module esm_cal_run (
     rb_rsp_ok,
     rb_rsp_last,
     solve_hold,
+    solve_resp_busy,
     resp_wr_en,
     resp_wr_bank,
     resp_wr_addr,
@@ -93,6 +94,7 @@ module esm_cal_run (
   input rb_rsp_ok;
   input rb_rsp_last;
   input solve_hold;
+  input solve_resp_busy;
   output resp_wr_en;
   output resp_wr_bank;
   output [RESP_ADDR_W-1:0] resp_wr_addr;
@@ -117,12 +119,14 @@ module esm_cal_run (
   reg [DELAY_W-1:0] delay_q;
   reg complete_wait_q;
   reg request_q;
+  reg request_due_q;
   reg request_buf_q;
   reg [RB_WORDS_W-1:0] request_words_q;
   reg readback_busy_q;
   reg readback_drop_q;
   reg [CAL_GROUP_W-1:0] readback_group_q;
   reg complete_q;
+  reg complete_s2;
   reg [PAIRS-1:0] valid_q;
   reg [X_W-1:0] xmax_q[0:X_ENTRIES-1];
   reg [NUM_ANT-1:0] mask_q;
@@ -150,7 +154,7 @@ module esm_cal_run (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [DESC_SUBBAND_W-1:0] re_subbands = re_desc[DESC_CAL_SUBBAND_LSB+:DESC_SUBBAND_W];
 
-  // Run position, advance and completion
+  // Find the advance and the end of the run
   wire advance = (delay_q == {{(DELAY_W - 1) {1'b0}}, 1'b1});
   wire advance_run = advance && symbol_counted_q && armed_q;
   wire groups_full = (groups_q == {REG_CAL_GROUPS_W{1'b0}}) || (groups_q > NUM_SLICES[REG_CAL_GROUPS_W-1:0]);
@@ -211,48 +215,59 @@ module esm_cal_run (
         pos_q <= pos_q + 1'b1;
       end else if (arm) begin
         armed_q <= 1'b1;
-        pos_q <= {POS_W{1'b0}};
+        pos_q   <= {POS_W{1'b0}};
       end
-      if (complete_wait_q && (!reg_cal_enable || (rsp_valid_s1 && rsp_last_s1))) begin
+      if (complete_wait_q && (!reg_cal_enable || complete_q)) begin
         complete_wait_q <= 1'b0;
       end
     end
   end
 
-  // Readback request, held until the grant
+  // Request the readback once the precompute has left the response RAM, hold until the grant
+  wire readback_abandon = readback_busy_q && (abandon || (complete_wait_q && !reg_cal_enable));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_q <= 1'b0;
+      request_due_q <= 1'b0;
       request_buf_q <= 1'b0;
       request_words_q <= {RB_WORDS_W{1'b0}};
       readback_busy_q <= 1'b0;
       readback_drop_q <= 1'b0;
       readback_group_q <= {CAL_GROUP_W{1'b0}};
       complete_q <= 1'b0;
+      complete_s2 <= 1'b0;
     end else if (reg_dp_clear) begin
       request_q <= 1'b0;
+      request_due_q <= 1'b0;
       readback_busy_q <= 1'b0;
       readback_drop_q <= 1'b0;
       complete_q <= 1'b0;
+      complete_s2 <= 1'b0;
     end else begin
-      complete_q <= 1'b0;
+      complete_q  <= complete_s2;
+      complete_s2 <= 1'b0;
       if (group_done && !abandon) begin
-        request_q <= 1'b1;
+        request_due_q <= 1'b1;
         request_buf_q <= pos_q[2];
         request_words_q <= {subbands_used[RB_WORDS_W-3:0], 2'b00};
         readback_busy_q <= 1'b1;
         readback_drop_q <= 1'b0;
         readback_group_q <= pos_q[POS_W-1:2];
+      end else if (request_due_q && readback_abandon) begin
+        request_due_q   <= 1'b0;
+        readback_busy_q <= 1'b0;
+      end else if (request_due_q && !solve_resp_busy) begin
+        request_due_q <= 1'b0;
+        request_q <= 1'b1;
       end else if (request_q && cal_rb_grant) begin
         request_q <= 1'b0;
       end
-      if (readback_busy_q && (abandon || (complete_wait_q && !reg_cal_enable))) begin
-        readback_drop_q <= 1'b1;
-      end
+      if (readback_abandon && !request_due_q) readback_drop_q <= 1'b1;
       if (rsp_valid_s1 && rsp_last_s1) begin
         readback_busy_q <= 1'b0;
         readback_drop_q <= 1'b0;
-        complete_q <= complete_wait_q && reg_cal_enable;
+        complete_s2 <= complete_wait_q && reg_cal_enable;
       end
     end
   end
@@ -296,13 +311,37 @@ module esm_cal_run (
     rsp_last_s1 <= rb_rsp_last;
   end
 
-  // Valid bits and row exponents of the run
+  // Collect the valid bits and row exponents of the run
+  // The largest exponent of a band's four words is folded into the table in two stages after
+  // the band's last word.
   wire rsp_keep = rsp_valid_s1 && !readback_drop_q;
   wire [CAL_SB_W-1:0] rsp_band = rsp_word_s1[CAL_SB_W+1:2];
   wire [7:0] pair_index = {readback_group_q, rsp_slice_s1};
   wire [6:0] x_index = {rsp_slice_s1, rsp_band};
-  wire x_update = rsp_keep && rsp_ok_s1 && (readback_group_q != rsp_slice_s1) &&
-      (rsp_exp_s1 > xmax_q[x_index]);
+  wire [X_W-1:0] word_x = rsp_ok_s1 ? rsp_exp_s1 : {X_W{1'b0}};
+  reg [X_W-1:0] band_max_q;
+  wire [X_W-1:0] band_x = ((rsp_word_s1[1:0] != 2'b00) && (band_max_q > word_x)) ? band_max_q : word_x;
+  reg x_update_s2;
+  reg [6:0] x_index_s2;
+  reg [X_W-1:0] x_value_s2;
+  reg [X_W-1:0] x_stored_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_update_s2 <= 1'b0;
+    end else if (reg_dp_clear) begin
+      x_update_s2 <= 1'b0;
+    end else begin
+      x_update_s2 <= rsp_keep && (rsp_word_s1[1:0] == 2'b11) && (readback_group_q != rsp_slice_s1);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_keep) band_max_q <= band_x;
+    x_index_s2  <= x_index;
+    x_value_s2  <= band_x;
+    x_stored_s2 <= xmax_q[x_index];
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -311,10 +350,12 @@ module esm_cal_run (
     end else if (arm && !reg_dp_clear) begin
       valid_q <= {PAIRS{1'b0}};
       for (entry = 0; entry < X_ENTRIES; entry = entry + 1) xmax_q[entry] <= {X_W{1'b0}};
-    end else if (rsp_keep) begin
-      if (rsp_word_s1 == {RB_WORDS_W{1'b0}}) valid_q[pair_index] <= rsp_ok_s1;
-      else valid_q[pair_index] <= valid_q[pair_index] && rsp_ok_s1;
-      if (x_update) xmax_q[x_index] <= rsp_exp_s1;
+    end else begin
+      if (rsp_keep) begin
+        if (rsp_word_s1 == {RB_WORDS_W{1'b0}}) valid_q[pair_index] <= rsp_ok_s1;
+        else valid_q[pair_index] <= valid_q[pair_index] && rsp_ok_s1;
+      end
+      if (x_update_s2 && (x_value_s2 > x_stored_s2)) xmax_q[x_index_s2] <= x_value_s2;
     end
   end
 
@@ -325,7 +366,7 @@ module esm_cal_run (
     end
   endgenerate
 
-  // Response RAM write: bank a % 2, address 512 b + 32 g + 2 k + a / 2
+  // Write bank a % 2 at address 512 b + 32 g + 2 k + a / 2
   assign resp_wr_en = rsp_keep;
   assign resp_wr_bank = rsp_word_s1[0];
   assign resp_wr_addr = {rsp_band, readback_group_q, rsp_slice_s1, rsp_word_s1[1]};

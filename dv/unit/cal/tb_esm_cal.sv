@@ -10,12 +10,12 @@ module tb_esm_cal;
   `include "esm_regmap.vh"
   `include "esm_option.vh"
 
-  localparam int SYMBOL_GAP = 400;
   localparam int SYMBOL_RES = 8;
   localparam int HOST_LIMIT = 32;
   localparam int RUN_WATCHDOG = 400000;
   localparam int RELEASE_DELAY = 60000;
   localparam int CLEAR_CYCLES = 16;
+  localparam int SOLVE_ABORT_DELAY = 15000;
   localparam int WINDOW_WORDS = 1024;
   localparam int ENTRIES = 512;
 
@@ -116,27 +116,29 @@ module tb_esm_cal;
     int abort_group;
     int abort_kind;
     int lock_mode;
+    int symbol_gap;
   } run_t;
 
-  typedef struct {
-    int group;
-    int slice;
-    int word;
-    int ok;
-    int exponent;
-    logic [RB_DATA_W-1:0] data;
-  } word_t;
 
   run_t runs[$];
-  word_t words[$];
+  int word_group[$];
+  int word_slice[$];
+  int word_index[$];
+  int word_ok[$];
+  int word_exp[$];
+  logic [RB_DATA_W-1:0] word_data[$];
   string dir;
   int cycle = 0;
   int errors = 0;
   int done_count = 0;
+  int done_expected = 0;
   int dump_index = 0;
   int requests = 0;
   int current_run = 0;
   int readbacks_done = 0;
+  int run_first_request = 0;
+  int run_first_readback = 0;
+  int last_delivery = 0;
   int event_file;
 
   always @(posedge clk) begin
@@ -163,10 +165,10 @@ module tb_esm_cal;
     if (handle == 0) $fatal(1, "tb_esm_cal: cannot open %s/config.txt", dir);
     fields = $fscanf(handle, "%d\n", count);
     for (int index = 0; index < count; index++) begin
-      fields = $fscanf(handle, "%d %d %d %d %d %h %h %d %d %d\n", run.groups, run.subbands,
+      fields = $fscanf(handle, "%d %d %d %d %d %h %h %d %d %d %d\n", run.groups, run.subbands,
                        run.sweeps, run.ref_ant, run.sb_prbs, mask_hi, mask_lo,
-                       run.abort_group, run.abort_kind, run.lock_mode);
-      if (fields != 10) $fatal(1, "tb_esm_cal: config line %0d has %0d fields", index, fields);
+                       run.abort_group, run.abort_kind, run.lock_mode, run.symbol_gap);
+      if (fields != 11) $fatal(1, "tb_esm_cal: config line %0d has %0d fields", index, fields);
       run.mask = {mask_hi, mask_lo};
       runs.push_back(run);
     end
@@ -176,61 +178,104 @@ module tb_esm_cal;
   task automatic read_words(input int index);
     int handle;
     int fields;
-    word_t entry;
-    words.delete();
+    int group;
+    int slice;
+    int word;
+    int ok;
+    int exponent;
+    logic [RB_DATA_W-1:0] data;
+    word_group.delete();
+    word_slice.delete();
+    word_index.delete();
+    word_ok.delete();
+    word_exp.delete();
+    word_data.delete();
     handle = $fopen($sformatf("%s/words_%0d.txt", dir, index), "r");
     if (handle == 0) $fatal(1, "tb_esm_cal: cannot open words_%0d.txt", index);
     while (!$feof(handle)) begin
-      fields = $fscanf(handle, "%d %d %d %d %d %h\n", entry.group, entry.slice, entry.word,
-                       entry.ok, entry.exponent, entry.data);
-      if (fields == 6) words.push_back(entry);
-      else if (fields > 0) $fatal(1, "tb_esm_cal: short line in words_%0d.txt", index);
+      fields = $fscanf(handle, "%d %d %d %d %d %h\n", group, slice, word, ok, exponent, data);
+      if (fields == 6) begin
+        word_group.push_back(group);
+        word_slice.push_back(slice);
+        word_index.push_back(word);
+        word_ok.push_back(ok);
+        word_exp.push_back(exponent);
+        word_data.push_back(data);
+      end else if (fields > 0) begin
+        $fatal(1, "tb_esm_cal: short line in words_%0d.txt", index);
+      end
     end
     $fclose(handle);
   endtask
 
   // Readback multiplexer: grant after a short wait, then the words in slice order with gaps
-  initial begin
-    forever begin
-      @(posedge clk);
-      if (cal_rb_req && rst_n) begin
-        automatic int group = requests;
-        automatic run_t run = runs[current_run];
-        if (cal_rb_req_buf !== group[0]) fail($sformatf("request %0d buffer %0d", group, cal_rb_req_buf));
-        if (cal_rb_req_words !== 4 * run.subbands) fail($sformatf("request %0d words %0d", group, cal_rb_req_words));
-        repeat ($urandom_range(0, 6)) @(posedge clk);
-        cal_rb_grant <= 1'b1;
-        @(posedge clk);
-        cal_rb_grant <= 1'b0;
-        requests++;
-        repeat ($urandom_range(2, 6)) @(posedge clk);
-        foreach (words[index]) begin
-          if (words[index].group != group) continue;
-          rb_rsp_valid <= 1'b1;
-          rb_rsp_kind <= RB_KIND_CAL;
-          rb_rsp_slice <= words[index].slice[SLICE_W-1:0];
-          rb_rsp_word <= words[index].word[RB_WORDS_W-1:0];
-          rb_rsp_data <= words[index].data;
-          rb_rsp_exp <= words[index].exponent[EXP_W-1:0];
-          rb_rsp_ok <= words[index].ok[0];
-          rb_rsp_last <= (words[index].slice == NUM_SLICES - 1) &&
-              (words[index].word == 4 * run.subbands - 1);
-          @(posedge clk);
-          rb_rsp_valid <= 1'b0;
-          rb_rsp_last <= 1'b0;
-          // Another client's word in a gap
+  // in which another client's words may pass
+  int rsp_state = 0;
+  int rsp_wait = 0;
+  int rsp_pos = 0;
+  int rsp_group = 0;
+  int rsp_count = 0;
+
+  always @(posedge clk) begin
+    cal_rb_grant <= 1'b0;
+    rb_rsp_valid <= 1'b0;
+    rb_rsp_last <= 1'b0;
+    rb_rsp_kind <= RB_KIND_H;
+    case (rsp_state)
+      0: begin
+        if (cal_rb_req && rst_n) begin
+          rsp_group <= requests - run_first_request;
+          if (int'(cal_rb_req_buf) != (requests - run_first_request) % 2) begin
+            fail($sformatf("request %0d buffer %0d", requests - run_first_request, cal_rb_req_buf));
+          end
+          if (int'(cal_rb_req_words) != 4 * runs[current_run].subbands) begin
+            fail($sformatf("request %0d words %0d", requests, cal_rb_req_words));
+          end
+          rsp_wait <= $urandom_range(0, 6);
+          rsp_state <= 1;
+        end
+      end
+      1: begin
+        if (rsp_wait == 0) begin
+          cal_rb_grant <= 1'b1;
+          requests <= requests + 1;
+          rsp_pos <= rsp_group * NUM_SLICES * 4 * runs[current_run].subbands;
+          rsp_count <= NUM_SLICES * 4 * runs[current_run].subbands;
+          rsp_wait <= $urandom_range(2, 6);
+          rsp_state <= 2;
+        end else begin
+          rsp_wait <= rsp_wait - 1;
+        end
+      end
+      default: begin
+        if (rsp_wait != 0) begin
+          rsp_wait <= rsp_wait - 1;
           if ($urandom_range(0, 7) == 0) begin
             rb_rsp_valid <= 1'b1;
-            rb_rsp_kind <= RB_KIND_H;
             rb_rsp_data <= {RB_DATA_W{1'b1}};
-            @(posedge clk);
-            rb_rsp_valid <= 1'b0;
           end
-          repeat ($urandom_range(0, 2)) @(posedge clk);
+        end else begin
+          rb_rsp_valid <= 1'b1;
+          rb_rsp_kind <= RB_KIND_CAL;
+          rb_rsp_slice <= word_slice[rsp_pos][SLICE_W-1:0];
+          rb_rsp_word <= word_index[rsp_pos][RB_WORDS_W-1:0];
+          rb_rsp_data <= word_data[rsp_pos];
+          rb_rsp_exp <= word_exp[rsp_pos][EXP_W-1:0];
+          rb_rsp_ok <= word_ok[rsp_pos][0];
+          rb_rsp_last <= (rsp_count == 1);
+          if (word_group[rsp_pos] != rsp_group) fail($sformatf("word %0d is not of group %0d", rsp_pos, rsp_group));
+          rsp_pos <= rsp_pos + 1;
+          rsp_count <= rsp_count - 1;
+          rsp_wait <= $urandom_range(0, 2);
+          if (rsp_count == 1) begin
+            rsp_state <= 0;
+            readbacks_done <= readbacks_done + 1;
+            last_delivery <= cycle;
+            $display("tb_esm_cal: cycle %0d, readback of group %0d delivered", cycle, rsp_group);
+          end
         end
-        readbacks_done++;
       end
-    end
+    endcase
   end
 
   // One calibration symbol of a few REs, the last one marked
@@ -261,8 +306,13 @@ module tb_esm_cal;
   endtask
 
   // Host read of one window word, answered within 32 cycles by one pulse
+  bit host_in_use = 1'b0;
+  bit background_on = 1'b0;
+  int background_file;
+
   task automatic host_read(input int word, output logic [31:0] data);
     int wait_cycles = 0;
+    host_in_use = 1'b1;
     reg_cal_rd_en <= 1'b1;
     reg_cal_rd_word <= word[9:0];
     @(posedge clk);
@@ -273,17 +323,38 @@ module tb_esm_cal;
       if (wait_cycles > HOST_LIMIT) begin
         fail($sformatf("host read of word %0d not answered", word));
         data = 'x;
+        host_in_use = 1'b0;
         return;
       end
     end
     data = cal_rd_data;
     @(posedge clk);
     if (cal_rd_valid) fail($sformatf("host read of word %0d answered twice", word));
+    host_in_use = 1'b0;
   endtask
+
+  // Host reads of corrections and valid bits while runs and solves go on, logged with the
+  // number of finished solves before and after each read
+  initial begin : background
+    logic [31:0] data;
+    int word;
+    int solves_seen;
+    forever begin
+      repeat ($urandom_range(20, 80)) @(posedge clk);
+      if (background_on && !host_in_use) begin
+        word = ($urandom_range(0, 7) == 0) ? 512 + $urandom_range(0, 17) : $urandom_range(0, 511);
+        solves_seen = done_count;
+        host_read(word, data);
+        $fdisplay(background_file, "%0d %0d %0d %08x", solves_seen, done_count, word, data);
+      end
+    end
+  end
 
   task automatic dump_window();
     int handle;
     logic [31:0] data;
+    background_on = 1'b0;
+    while (host_in_use) @(posedge clk);
     handle = $fopen($sformatf("%s/window_%0d.txt", dir, dump_index), "w");
     for (int word = 0; word < WINDOW_WORDS; word++) begin
       host_read(word, data);
@@ -331,18 +402,19 @@ module tb_esm_cal;
     dump_window();
     dump_export(export_buffer, keep_lock);
     dump_index++;
+    background_on = 1'b1;
   endtask
 
   // Play one run, return whether a solve is expected
   task automatic play_run(input int index);
-    automatic run_t run = runs[index];
+    run_t run;
     int last_symbol;
     int start_cycle;
-    int done_before;
+    run = runs[index];
     read_words(index);
     current_run = index;
-    requests = 0;
-    readbacks_done = 0;
+    run_first_request = requests;
+    run_first_readback = readbacks_done;
     set_descriptor(run);
     reg_cal_groups <= run.groups[REG_CAL_GROUPS_W-1:0];
     reg_cal_enable <= 1'b1;
@@ -356,27 +428,31 @@ module tb_esm_cal;
     end
     $display("tb_esm_cal: cycle %0d, run %0d armed, %0d groups, %0d subbands, %0d sweeps, reference %0d",
              cycle, index, run.groups, run.subbands, run.sweeps, run.ref_ant);
-    done_before = done_count;
     last_symbol = (run.abort_group >= 0) ? 4 * run.abort_group + 3 : 4 * run.groups - 1;
     for (int number = 0; number <= last_symbol; number++) begin
-      if (!cal_run_active || cal_run_step != number % 4 || cal_run_buf != (number / 4) % 2) begin
+      if (!cal_run_active || int'(cal_run_step) != number % 4 || int'(cal_run_buf) != (number / 4) % 2) begin
         fail($sformatf("run %0d symbol %0d: active %0d step %0d buffer %0d", index, number,
                        cal_run_active, cal_run_step, cal_run_buf));
       end
+      // A group's readback must be in before the group two later starts accumulating
+      if (number % 4 == 0 && number >= 8 && readbacks_done - run_first_readback < number / 4 - 1) begin
+        fail($sformatf("run %0d: readback of group %0d late for symbol %0d", index, number / 4 - 2, number));
+      end
       cal_symbol(number % SYM_PER_SLOT);
-      repeat (SYMBOL_GAP) @(posedge clk);
+      repeat (run.symbol_gap) @(posedge clk);
     end
-    while (readbacks_done < last_symbol / 4 + 1) begin
+    while (readbacks_done - run_first_readback < last_symbol / 4 + 1) begin
       @(posedge clk);
       if (cycle - start_cycle > RUN_WATCHDOG) begin
-        fail($sformatf("run %0d readback %0d never finished", index, readbacks_done));
+        fail($sformatf("run %0d readback %0d never finished", index, readbacks_done - run_first_readback));
         return;
       end
     end
     if (run.abort_group >= 0) begin
+      if (run.abort_kind == 2) repeat (SOLVE_ABORT_DELAY) @(posedge clk);
       $display("tb_esm_cal: cycle %0d, run %0d abandoned after group %0d by %s", cycle, index,
-               run.abort_group, run.abort_kind == 0 ? "a datapath reset" : "clearing ENABLE");
-      if (run.abort_kind == 0) begin
+               run.abort_group, run.abort_kind == 1 ? "clearing ENABLE" : "a datapath reset");
+      if (run.abort_kind != 1) begin
         reg_dp_clear <= 1'b1;
         repeat (CLEAR_CYCLES) @(posedge clk);
         reg_dp_clear <= 1'b0;
@@ -385,36 +461,42 @@ module tb_esm_cal;
         repeat (CLEAR_CYCLES) @(posedge clk);
       end
       repeat (200) @(posedge clk);
-      if (done_count != done_before) fail($sformatf("run %0d finished a solve after it was abandoned", index));
+      if (done_count > done_expected) fail($sformatf("run %0d finished a solve after it was abandoned", index));
+      return;
+    end
+    done_expected++;
+    if (run.lock_mode == 3) begin
+      $display("tb_esm_cal: cycle %0d, run %0d complete, its solve is not awaited", cycle, index);
       return;
     end
     if (run.lock_mode == 2) begin
       // The solve targets the locked buffer and must wait for its release
       repeat (RELEASE_DELAY) @(posedge clk);
-      if (done_count != done_before) fail($sformatf("run %0d switched while its target was locked", index));
+      if (done_count >= done_expected) fail($sformatf("run %0d switched while its target was locked", index));
       $display("tb_esm_cal: cycle %0d, lock released", cycle);
       exp_cor_lock <= 1'b0;
     end
-    while (done_count == done_before) begin
+    while (done_count < done_expected) begin
       @(posedge clk);
       if (cycle - start_cycle > RUN_WATCHDOG) begin
         fail($sformatf("run %0d: no solve within %0d cycles", index, RUN_WATCHDOG));
         return;
       end
     end
-    $display("tb_esm_cal: cycle %0d, run %0d solved in %0d cycles after its last symbol", cycle,
-             index, cycle - start_cycle);
+    $display("tb_esm_cal: cycle %0d, run %0d solved, %0d cycles after its last response word",
+             cycle, index, cycle - last_delivery);
     repeat (4) @(posedge clk);
-    if (cal_cor_sb_prbs != run.sb_prbs) fail($sformatf("subband size %0d", cal_cor_sb_prbs));
+    if (int'(cal_cor_sb_prbs) != run.sb_prbs) fail($sformatf("subband size %0d", cal_cor_sb_prbs));
     if (!cal_cor_solved) fail("solved flag clear after a solve");
-    if (run.lock_mode == 1) dump_all(!cal_cor_buf, 1'b1);
-    else dump_all(cal_cor_buf, 1'b0);
+    if (run.lock_mode == 1) dump_all(int'(!cal_cor_buf), 1'b1);
+    else dump_all(int'(cal_cor_buf), 1'b0);
   endtask
 
   initial begin
     if (!$value$plusargs("STIM=%s", dir)) $fatal(1, "tb_esm_cal: +STIM is required");
     read_config();
     event_file = $fopen({dir, "/events.txt"}, "w");
+    background_file = $fopen({dir, "/background.txt"}, "w");
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
@@ -429,10 +511,22 @@ module tb_esm_cal;
       play_run(index);
       if (errors > 20) break;
     end
+    // The hard reset returns every correction to 1.0
+    background_on = 1'b0;
+    while (host_in_use) @(posedge clk);
+    $display("tb_esm_cal: cycle %0d, hard reset", cycle);
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    if (cal_cor_solved || cal_cor_buf) fail("buffer or solved flag survives the hard reset");
+    dump_all(0, 1'b0);
+    background_on = 1'b0;
     $fdisplay(event_file, "dumps %0d", dump_index);
     $fclose(event_file);
+    $fclose(background_file);
     if (errors == 0) $display("tb_esm_cal: PASS handshakes and timing, %0d dumps, %0d solves", dump_index, done_count);
-    else $display("tb_esm_cal: FAIL, %0d errors", errors);
+    else $fatal(1, "tb_esm_cal: FAIL, %0d errors", errors);
     $finish;
   end
 
