@@ -118,7 +118,6 @@ module esm_cal (
   wire [DESC_SUBBAND_W-1:0] run_subbands;
   wire [DESC_SB_PRBS_W-1:0] run_sb_prbs;
   wire [REG_CAL_RUN_SYMBOL_W-1:0] run_symbol;
-  wire run_busy;
   wire solve_resp_rd_en;
   wire [ADDR_W-1:0] solve_resp_rd_addr;
   wire [RESP_WORD_W-1:0] resp_rd_data0;
@@ -192,8 +191,7 @@ module esm_cal (
       .run_sweeps(run_sweeps),
       .run_subbands(run_subbands),
       .run_sb_prbs(run_sb_prbs),
-      .run_symbol(run_symbol),
-      .run_busy(run_busy)
+      .run_symbol(run_symbol)
   );
 
   // Bank the response RAM
@@ -304,7 +302,8 @@ module esm_cal (
   end
 
   // Answer the host window
-  wire busy = run_busy || pending_q || solve_busy || cor_busy;
+  // Busy while a finished run waits for its solve, solves or writes its corrections
+  wire busy = pending_q || solve_busy || cor_busy;
   reg [31:0] status_word;
   reg [31:0] window_word;
   reg register_valid_q;

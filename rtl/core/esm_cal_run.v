@@ -40,8 +40,7 @@ module esm_cal_run (
     run_sweeps,
     run_subbands,
     run_sb_prbs,
-    run_symbol,
-    run_busy
+    run_symbol
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -108,10 +107,8 @@ module esm_cal_run (
   output [DESC_SUBBAND_W-1:0] run_subbands;
   output [DESC_SB_PRBS_W-1:0] run_sb_prbs;
   output [REG_CAL_RUN_SYMBOL_W-1:0] run_symbol;
-  output run_busy;
 
   reg armed_q;
-  reg started_q;
   reg [POS_W-1:0] pos_q;
   reg [REG_CAL_GROUPS_W-1:0] groups_q;
   reg symbol_busy_q;
@@ -171,7 +168,6 @@ module esm_cal_run (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed_q <= 1'b0;
-      started_q <= 1'b0;
       pos_q <= {POS_W{1'b0}};
       groups_q <= {REG_CAL_GROUPS_W{1'b0}};
       symbol_busy_q <= 1'b0;
@@ -180,7 +176,6 @@ module esm_cal_run (
       complete_wait_q <= 1'b0;
     end else if (reg_dp_clear) begin
       armed_q <= 1'b0;
-      started_q <= 1'b0;
       pos_q <= {POS_W{1'b0}};
       symbol_busy_q <= 1'b0;
       symbol_counted_q <= 1'b0;
@@ -191,7 +186,6 @@ module esm_cal_run (
       if (cal_re && !symbol_busy_q) begin
         symbol_busy_q <= 1'b1;
         symbol_counted_q <= armed_q && reg_cal_enable;
-        if (armed_q && reg_cal_enable) started_q <= 1'b1;
         if (armed_q && (pos_q == {POS_W{1'b0}})) groups_q <= reg_cal_groups;
       end
       if (cal_re_last) delay_q <= ADVANCE_LOAD;
@@ -204,11 +198,9 @@ module esm_cal_run (
       // Advance, finish or abandon the run
       if (abandon) begin
         armed_q <= 1'b0;
-        started_q <= 1'b0;
         pos_q <= {POS_W{1'b0}};
       end else if (run_done) begin
         armed_q <= 1'b0;
-        started_q <= 1'b0;
         pos_q <= {POS_W{1'b0}};
         complete_wait_q <= 1'b1;
       end else if (advance_run) begin
@@ -386,6 +378,5 @@ module esm_cal_run (
   assign run_subbands = subbands_used;
   assign run_sb_prbs = sb_prbs_q;
   assign run_symbol = {1'b0, pos_q};
-  assign run_busy = started_q || readback_busy_q || complete_wait_q;
 
 endmodule
