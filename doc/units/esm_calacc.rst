@@ -312,6 +312,12 @@ with ``calacc_ref.py``, a reference written from the specification on Python
 integers. The testbench also fails when a buffer's words leave the FIFO after
 the next group has started writing that buffer.
 
+A datapath reset of 16 cycles falls 48 cycles after the last RE of a group,
+while that group's buffer is being read (no RE is in flight then). The
+testbench drops the open requests, checks that the FIFO, the sequencer, the
+reads in flight and the ok flags are back at their reset values, and goes on
+with the later runs, whose words are checked as before.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 76
@@ -324,6 +330,3 @@ the next group has started writing that buffer.
      - seed 5, simulator
    * - ``calacc_unit_vl``
      - seed 3, Verilator
-
-The datapath reset of the accumulator and the readback is not exercised by
-these tests.

@@ -27,57 +27,80 @@ def main():
     res = stim["res"]
     h_words = {int(key): value for key, value in stim["h_words"].items()}
 
-    requests = []
-    pops = []
+    events = []
     with open(os.path.join(args.dir, "calacc_out.txt")) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split()
-            if fields[0] == "REQ" and len(fields) == 6:
-                requests.append([int(value) for value in fields[1:]])
-            elif fields[0] == "POP" and len(fields) == 5:
-                pops.append((int(fields[1]), int(fields[2], 16), int(fields[3]), int(fields[4])))
+            if fields and fields[0] == "REQ" and len(fields) == 6:
+                events.append(("REQ", [int(value) for value in fields[1:]]))
+            elif fields and fields[0] == "POP" and len(fields) == 5:
+                events.append(("POP", (int(fields[1]), int(fields[2], 16), int(fields[3]), int(fields[4]))))
+            elif fields and fields[0] == "CLR" and len(fields) == 2:
+                events.append(("CLR", int(fields[1])))
             else:
                 print(f"check_calacc: line {number} not understood: {line.strip()}")
                 sys.exit(1)
 
     model = Accumulator()
     applied = 0
-    expected = []
-    for cycle, kind, bank, prb, words in requests:
+    queue = []
+    errors = 0
+    exponents = set()
+    requests = 0
+    pops = 0
+    checked = 0
+    dropped = 0
+    cal_words = 0
+
+    def replay(cycle):
+        nonlocal applied
         while applied < len(res) and res[applied]["cycle"] < cycle:
             model.take(res[applied])
             applied += 1
-        if kind == RB_KIND_H:
-            for word in range(8):
-                value = h_words[(bank << 12) | (prb << 3) | word]
-                expected.append((f"H bank {bank} PRB {prb} word {word}", value & ((1 << 256) - 1),
-                                 value >> 256, 1))
-        else:
-            for entry in range(words):
-                data, exponent, ok = model.read(bank, entry)
-                expected.append((f"buffer {bank} entry {entry} (request in cycle {cycle})", data, exponent, ok))
 
-    errors = 0
-    exponents = set()
-    for index, (what, data, exponent, ok) in enumerate(expected):
-        if index >= len(pops):
-            print(f"check_calacc: {len(expected) - len(pops)} words never popped, first {what}")
-            errors += 1
-            break
-        cycle, got_data, got_exp, got_ok = pops[index]
-        if (got_data, got_exp, got_ok) != (data, exponent, ok):
-            errors += 1
-            if errors <= 10:
-                print(f"check_calacc: {what}, popped in cycle {cycle}: data {got_data:064x} exp {got_exp}"
-                      f" ok {got_ok}, expected {data:064x} exp {exponent} ok {ok}")
-        if not what.startswith("H"):
-            exponents.add(exponent)
-    if len(pops) > len(expected):
-        print(f"check_calacc: {len(pops) - len(expected)} words popped beyond the requests")
+    for kind_of_event, value in events:
+        if kind_of_event == "REQ":
+            cycle, kind, bank, prb, words = value
+            requests += 1
+            replay(cycle)
+            if kind == RB_KIND_H:
+                for word in range(8):
+                    data = h_words[(bank << 12) | (prb << 3) | word]
+                    queue.append((f"H bank {bank} PRB {prb} word {word}", data & ((1 << 256) - 1),
+                                  data >> 256, 1))
+            else:
+                for entry in range(words):
+                    data, exponent, ok = model.read(bank, entry)
+                    queue.append((f"buffer {bank} entry {entry} (request in cycle {cycle})", data, exponent, ok))
+        elif kind_of_event == "CLR":
+            # The reset drops every open request and clears the ok flags
+            replay(value)
+            model.ok = [0, 0]
+            dropped += len(queue)
+            queue = []
+        else:
+            pops += 1
+            cycle, got_data, got_exp, got_ok = value
+            if not queue:
+                print(f"check_calacc: word popped in cycle {cycle} beyond the requests")
+                errors += 1
+                continue
+            what, data, exponent, ok = queue.pop(0)
+            checked += 1
+            if not what.startswith("H"):
+                exponents.add(exponent)
+                cal_words += 1
+            if (got_data, got_exp, got_ok) != (data, exponent, ok):
+                errors += 1
+                if errors <= 10:
+                    print(f"check_calacc: {what}, popped in cycle {cycle}: data {got_data:064x} exp {got_exp}"
+                          f" ok {got_ok}, expected {data:064x} exp {exponent} ok {ok}")
+    if queue:
+        print(f"check_calacc: {len(queue)} words never popped, first {queue[0][0]}")
         errors += 1
-    cal_words = sum(1 for item in expected if not item[0].startswith("H"))
-    print(f"check_calacc: {len(requests)} requests, {len(expected)} words ({cal_words} buffer words,"
-          f" exponents {min(exponents, default=0)} to {max(exponents, default=0)}), {len(pops)} popped")
+    print(f"check_calacc: {requests} requests, {checked} words checked ({cal_words} buffer words,"
+          f" exponents {min(exponents, default=0)} to {max(exponents, default=0)}), {dropped} dropped"
+          f" by the datapath reset")
     if errors or not cal_words:
         print(f"check_calacc: FAIL with {errors} errors")
         sys.exit(1)

@@ -8,7 +8,8 @@ full-band run with large samples and exponents, symbols with a cleared ok
 flag, and REs that the accumulator must ignore (an inactive run and a pilot
 symbol). Readback requests for calibration buffers and H PRBs come with the
 cycle from which the testbench may issue them and, for a buffer, the cycle by
-which its words must have left the FIFO.
+which its words must have left the FIFO. A datapath reset falls while the
+words of one buffer read are in flight, between two runs.
 """
 
 import argparse
@@ -22,6 +23,9 @@ TAG_SC, TAG_PRB, TAG_SYM, TAG_KIND, TAG_SLOT, TAG_DBANK = 0, 4, 13, 17, 20, 30
 KIND_PILOT_LAST, KIND_CAL = 3, 4
 RECTL_RE, RECTL_PILOT = 0, 24
 RB_KIND_H, RB_KIND_CAL = 0, 1
+
+CLEAR_AFTER = 48
+CLEAR_CYCLES = 16
 
 # Record layouts shared with the testbench
 RE_HEX = 84
@@ -121,6 +125,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     stim = Stimulus(rng)
     cal_reads = []
+    clear_cycle = 0
 
     # A calibration symbol outside a run and a pilot symbol inside one are ignored
     stim.symbol(3, KIND_CAL, 0, 0, 0, 0, (2, 2))
@@ -170,6 +175,11 @@ def main():
             cal_reads.append(dict(buf=g % 2, words=words, after=last, group=(number, g)))
         runs.append(groups)
 
+        # Reset the datapath while the last group's words are read, keeping REs clear of it
+        if number == 0:
+            clear_cycle = last + CLEAR_AFTER
+            stim.cycle = max(stim.cycle, clear_cycle + CLEAR_CYCLES + 40)
+
         # Abandon a run after two symbols, then start a new one over its buffer
         if number == 0:
             stim.group(nprb, 1, 0, plan["dbank"], fields, steps=2)
@@ -197,8 +207,10 @@ def main():
     for _ in range(48):
         bank = int(rng.integers(0, 2))
         prb = int(rng.integers(0, 273))
-        stim.requests.append(dict(earliest=int(rng.integers(60, end)), latest=0, kind=RB_KIND_H, bank=bank,
-                                  prb=prb, words=8))
+        earliest = int(rng.integers(60, end))
+        if clear_cycle - CLEAR_AFTER - 250 <= earliest <= clear_cycle:
+            earliest = clear_cycle + CLEAR_CYCLES + 1
+        stim.requests.append(dict(earliest=earliest, latest=0, kind=RB_KIND_H, bank=bank, prb=prb, words=8))
         for w in range(8):
             key = (bank << 12) | (prb << 3) | w
             if key not in h_words:
@@ -234,6 +246,7 @@ def main():
             handle.write(f"@{key:x}\n{h_words[key]:0{H_HEX}x}\n")
     with open(os.path.join(args.out, "calacc_count.hex"), "w") as handle:
         handle.write(f"{len(stim.res):08x}\n{len(stim.requests):08x}\n{stim.cycle:08x}\n")
+        handle.write(f"{clear_cycle:08x}\n{CLEAR_CYCLES:08x}\n")
     res = [dict(cycle=re["cycle"], kind=re["kind"], active=re["active"], step=re["step"], buf=re["buf"],
                 re=re["re"], prb=re["prb"], ok=re["ok"], y=re["y"], exp=re["exp"], pilot=re["pilot"],
                 subbands=re["fields"][0], sb_prbs=re["fields"][1], symbol=re["symbol"]) for re in stim.res]

@@ -121,7 +121,10 @@ module tb_esm_calacc;
   logic [RE_RECORD_W-1:0] re_records[MAX_RES];
   logic [REQ_RECORD_W-1:0] req_records[MAX_REQS];
   logic [HRAM_W-1:0] hram[0:8191];
-  logic [31:0] count_mem[3];
+  logic [31:0] count_mem[5];
+  int unsigned clear_start = 0;
+  int unsigned clear_cycles = 0;
+  bit clear_done = 1'b0;
   int unsigned cycle_count = 0;
   int errors = 0;
   int out_file;
@@ -154,10 +157,11 @@ module tb_esm_calacc;
 
   always @(negedge clk) h_busy <= ($urandom_range(99) < 50);
 
+  // A datapath reset drops the reads in flight, as the estimator does
   always @(posedge clk) begin
-    h_read_r1 <= che_rbrd_grant;
+    h_read_r1 <= che_rbrd_grant && !reg_dp_clear;
     h_key_r1 <= {rbs_hrd_bank, rbs_hrd_prb, rbs_hrd_word};
-    che_rbrd_valid <= h_read_r1;
+    che_rbrd_valid <= h_read_r1 && !reg_dp_clear;
     {che_rbrd_exp, che_rbrd_word} <= h_read_r1 ? hram[h_key_r1] : {HRAM_W{1'bx}};
     if (che_rbrd_grant) h_reads++;
     if (rbs_hrd_req && h_busy) h_deferred++;
@@ -196,16 +200,49 @@ module tb_esm_calacc;
     res_done = 1'b1;
   endtask
 
-  // Issue each request from its cycle on, as the readback multiplexer would
+  // Check that the readback and the accumulator are back in their reset state
+  task automatic check_reset_state();
+    if (rb_valid || u_rbslice.count_q != 5'd0 || u_rbslice.credit_q != 5'd16 ||
+        u_rbslice.hq_count_q != 2'd0 || u_rbslice.cal_left_q != 6'd0 || u_rbslice.req_valid_q ||
+        u_rbslice.h_flight_q != 2'd0 || u_rbslice.cal_flight_q != 4'd0 || u_calacc.ok_q != 2'b00 ||
+        u_calacc.take_s1 || u_calacc.acc_valid_q != 4'd0 || cac_rd_valid || che_rbrd_valid)
+      fail("the readback or the accumulator is not in its reset state after the datapath reset");
+  endtask
+
+  // Issue each request from its cycle on, as the readback multiplexer would, and
+  // apply the datapath reset in its cycle
   task automatic issue_requests(input int total);
     int index;
     int h_words;
     int cal_words;
+    int clear_left;
     logic [REQ_RECORD_W-1:0] rec;
     index = 0;
-    while (index < total) begin
+    clear_left = 0;
+    while (index < total || (clear_cycles != 0 && !clear_done)) begin
       @(negedge clk);
       rb_req_valid = 1'b0;
+      if (clear_cycles != 0 && cycle_count == clear_start) begin
+        $display("tb_esm_calacc: datapath reset in cycle %0d with %0d words in the FIFO and %0d requests open",
+                 cycle_count, u_rbslice.count_q, pending_words.size());
+        $fdisplay(out_file, "CLR %0d", cycle_count);
+        reg_dp_clear = 1'b1;
+        clear_left = clear_cycles + 1;
+        pending_words.delete();
+        pending_kind.delete();
+        pending_latest.delete();
+      end
+      if (reg_dp_clear) begin
+        clear_left--;
+        if (clear_left == 0) begin
+          reg_dp_clear = 1'b0;
+          @(negedge clk);
+          check_reset_state();
+          clear_done = 1'b1;
+        end
+        continue;
+      end
+      if (index >= total) continue;
       rec = req_records[index];
       h_words = 0;
       cal_words = 0;
@@ -247,7 +284,7 @@ module tb_esm_calacc;
 
   always @(posedge clk) begin
     if (rst_n && rb_valid && u_rbslice.count_q == 5'd16) fifo_full_cycles++;
-    if (rst_n && rb_pop) begin
+    if (rst_n && rb_pop && !reg_dp_clear) begin
       if (!rb_valid) fail("pop without a valid head");
       $fdisplay(out_file, "POP %0d %h %0d %0d", cycle_count, rb_data, rb_exp, rb_ok);
       pops++;
@@ -279,6 +316,8 @@ module tb_esm_calacc;
     res_total = count_mem[0];
     req_total = count_mem[1];
     last_cycle = count_mem[2];
+    clear_start = count_mem[3];
+    clear_cycles = count_mem[4];
     out_file = $fopen({stim_dir, "/calacc_out.txt"}, "w");
     $display("tb_esm_calacc: %0d REs and %0d requests from %s", res_total, req_total, stim_dir);
     repeat (5) @(negedge clk);
@@ -292,6 +331,7 @@ module tb_esm_calacc;
     repeat (20) @(negedge clk);
     if (pending_words.size() != 0) fail($sformatf("%0d requests not answered", pending_words.size()));
     if (rb_valid) fail("the FIFO holds words that no request asked for");
+    if (clear_cycles != 0 && !clear_done) fail("the datapath reset was not applied");
     $fclose(out_file);
     $display("tb_esm_calacc: %0d words popped, %0d H reads with %0d cycles deferred, FIFO full in %0d cycles",
              pops, h_reads, h_deferred, fifo_full_cycles);
