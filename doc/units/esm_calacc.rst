@@ -99,14 +99,14 @@ internal ports are the following.
      - in
      - 1, ``CAL_STEP_W``, 1
      - run position
-   * - ``rbs_crd_req``, ``rbs_crd_buf``, ``rbs_crd_entry``
+   * - ``rbs_crd_valid``, ``rbs_crd_buf``, ``rbs_crd_entry``
      - in
      - 1, 1, 5
-     - read request for one entry, held until granted
+     - read command for one entry (pulse)
    * - ``cac_rd_grant``
      - out
      - 1
-     - the request is read in this cycle
+     - the oldest waiting command is read in this cycle
    * - ``cac_rd_valid``, ``cac_rd_data``, ``cac_rd_exp``, ``cac_rd_ok``
      - out
      - 1, ``RB_DATA_W``, ``EXP_W``, 1
@@ -141,9 +141,12 @@ scheduler's readout order, every PRB from 0 up in subcarrier order.
 The read of an entry and its write are two cycles apart, and an RE of the
 same entry comes at the earliest four REs (eight cycles) later, so the sum
 needs no forwarding. The bound checker asserts that no entry is read while
-its sum is still in the pipeline. A read request is granted in any cycle in
-which the accumulation does not read, so it gets at least every second cycle
-during a symbol and every cycle between symbols. The normalizing read takes
+its sum is still in the pipeline. Read commands wait in a queue of two and
+the oldest is read in any cycle in which the accumulation does not read, so
+reads get at least every second cycle during a symbol and every cycle between
+symbols. The sender must never have more than two commands waiting, counting
+a command as taken at its grant, which depends on the accumulator's
+registers only. The normalizing read takes
 four cycles: RAM read, the OR over the eight values of every bit that differs
 from the bit above it, the position of the highest such bit above bit 22
 (which is ``x``), and the arithmetic shift.
@@ -173,11 +176,13 @@ Slice readback
 a queue of two, and the sequencer reads the eight words of the queue head
 from the estimator's readback port (``rbs_hrd_*``, ``che_rbrd_*``) in word
 order. A calibration request sets the buffer and a count, and the sequencer
-reads entries 0 to ``words - 1`` from the accumulator. A read is requested
-only while the FIFO has a free place that no earlier read has claimed (a
-credit counter of 16, less one per read, plus one per pop), so a 32-word
-calibration request is read as the FIFO drains. The two kinds are never read
-at the same time, so the words enter the FIFO in request order.
+reads entries 0 to ``words - 1`` from the accumulator. A command is sent
+only while the FIFO has a free place that no earlier command has claimed (a
+credit of 16, less one per command, plus one per pop) and the port's queue
+has room (a credit of 2, less one per command, plus one per grant), so a
+32-word calibration request is read as the FIFO drains. Commands of one kind
+are sent only when every word of the other kind has returned, so the words
+enter the FIFO in request order.
 
 .. list-table::
    :header-rows: 1
@@ -187,10 +192,10 @@ at the same time, so the words enter the FIFO in request order.
      - Dir
      - Width
      - Description
-   * - ``rbs_hrd_req``, ``rbs_hrd_bank``, ``rbs_hrd_prb``, ``rbs_hrd_word``
+   * - ``rbs_hrd_valid``, ``rbs_hrd_bank``, ``rbs_hrd_prb``, ``rbs_hrd_word``
      - out
      - 1, 1, ``PRB_W``, 3
-     - H RAM read request, held until granted
+     - H RAM read command
    * - ``che_rbrd_grant``, ``che_rbrd_valid``, ``che_rbrd_word``,
        ``che_rbrd_exp``
      - in
@@ -199,14 +204,16 @@ at the same time, so the words enter the FIFO in request order.
    * - ``rbs_crd_*``, ``cac_rd_*``
      - out, in
      - see the accumulator
-     - accumulator read port
+     - accumulator read commands and words
 
 The FIFO holds ``RB_FIFO_DEPTH`` (16) words in two register arrays (16 x 256
 data bits and 16 x 9 exponent and ok bits) and keeps a copy of the head entry
 in the output registers. With the H RAM free, the first word of an H request
-is at the head 5 cycles after ``rb_req_valid``, and the first word of a
-calibration request 7 cycles after it. After that the FIFO fills at one word
-per free read cycle.
+is at the head 6 cycles after ``rb_req_valid``, and the first word of a
+calibration request 8 cycles after it. After that the FIFO fills at one word
+per free read cycle. Every output of the two modules comes from registers or
+from registers through a few gates, and no path runs from an input to an
+output within a cycle.
 
 A datapath reset empties the FIFO, drops every queued request and returns the
 credit to 16, and the accumulator and the estimator drop the reads in
@@ -305,7 +312,8 @@ with full-scale samples and FFT exponents from 8 to 15, symbols
 with a cleared ok flag, REs with random extra gaps, and REs to be ignored (a
 calibration symbol outside a run and a pilot symbol inside one). It also
 writes 48 H requests against random H RAM contents. The testbench models the
-H RAM port as busy in half of the cycles at random, issues each request when
+H RAM port as a queue of two commands that is busy in half of the cycles at
+random, issues each request when
 the outstanding rules allow, and pops the FIFO at rates of 100, 50 and 15 %
 in turn. ``check_calacc.py`` compares every popped word, exponent and ok flag
 with ``calacc_ref.py``, a reference written from the specification on Python

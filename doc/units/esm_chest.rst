@@ -82,14 +82,14 @@ Ports
      - 1, 3, ``8*CPLX_W``, ``EXP_W``
      - the eight words of the requested PRB, word 0 ``HRAM_RD_LAT`` (2)
        cycles after the request, on consecutive cycles
-   * - ``rbs_hrd_req``, ``rbs_hrd_bank``, ``rbs_hrd_prb``, ``rbs_hrd_word``
+   * - ``rbs_hrd_valid``, ``rbs_hrd_bank``, ``rbs_hrd_prb``, ``rbs_hrd_word``
      - in
      - 1, 1, ``PRB_W``, 3
-     - readback read of one H RAM word, held until granted
+     - readback command for one H RAM word (pulse)
    * - ``che_rbrd_grant``
      - out
      - 1
-     - the readback word is read in this cycle
+     - the oldest waiting command is read in this cycle
    * - ``che_rbrd_valid``, ``che_rbrd_word``, ``che_rbrd_exp``
      - out
      - 1, ``8*CPLX_W``, ``EXP_W``
@@ -174,14 +174,16 @@ cycles of a PILOT_LAST PRB and the matched filter reads it only for data
 symbols, which the scheduler keeps apart. If both meet in one cycle the write
 is done, the read returns the written word, and the bound checker fails.
 
-The slice readback reads single words through the readback port. A readback
-read is granted only in a cycle in which the estimator does not write and the
-matched filter does not read the H RAM, so it never delays either of them,
-and the request waits otherwise. The grant is combinational from the request
-and two registers (``che_h_valid`` and the matched filter's read run). A
-readback read changes the RAM's read data in a cycle in which
-``che_hrd_valid`` is low, so ``che_hrd_word`` differs from earlier builds only
-in cycles without ``che_hrd_valid``.
+The slice readback reads single words through the readback port. The
+estimator keeps up to two commands, with their RAM addresses, in a queue and
+reads the oldest in a cycle in which it does not write and the matched filter
+does not read the H RAM, so a readback never delays either of them. The
+sender must never have more than two commands waiting, counting a command as
+taken at its grant. The grant depends on the estimator's registers only, so no
+path runs from the command inputs to an output within a cycle. A readback
+read changes the RAM's read data in a cycle in which ``che_hrd_valid`` is
+low, so ``che_hrd_word`` differs from earlier builds only in cycles without
+``che_hrd_valid``.
 
 Numerics
 --------
@@ -335,8 +337,9 @@ cycles in the middle of a PRB of its last pilot symbol. The testbench drops
 the PRBs of that occasion, checks that the estimator's control state is back
 at its reset values after the reset, and checks every later occasion as
 usual. Throughout the run, including the matched filter's H RAM reads at the
-end, the testbench requests readback reads of written words at random. It
-checks that each is granted only in a cycle without an H RAM write or a
-matched-filter read, that each returns the written word ``HRAM_RD_LAT``
-cycles after its grant, and that both kinds of conflict occurred. The
+end, the testbench sends readback commands for written words at random,
+keeping at most two waiting. It checks that each is read only in a cycle
+without an H RAM write or a matched-filter read, that each returns the written
+word ``HRAM_RD_LAT`` cycles after its grant, and that both kinds of conflict
+occurred. The
 matched filter's words keep their exact cycles.

@@ -12,6 +12,8 @@ module esm_calacc_chk (
     input logic [3:0] acc_valid,
     input logic [23:0] addr_pipe,
     input logic acc_write,
+    input logic rd_command,
+    input logic [1:0] rd_queued,
     input logic rd_grant,
     input logic rd_valid,
     input logic [7:0] rd_exp
@@ -47,6 +49,11 @@ module esm_calacc_chk (
       acc_read |-> !(acc_valid[2] && addr_pipe[12+:6] == read_addr) &&
           !(acc_valid[3] && addr_pipe[18+:6] == read_addr));
 
+  // The read command queue never overflows
+  a_command_room :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      rd_command |-> rd_queued < 2'd2 || rd_grant);
+
   // A readback read takes only cycles that the accumulation leaves free
   a_grant_free :
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear) rd_grant |-> !acc_read);
@@ -75,6 +82,8 @@ bind esm_calacc esm_calacc_chk u_esm_calacc_chk (
     .acc_valid(acc_valid_q),
     .addr_pipe(addr_q),
     .acc_write(acc_write),
+    .rd_command(rbs_crd_valid),
+    .rd_queued(rb_count_q),
     .rd_grant(cac_rd_grant),
     .rd_valid(cac_rd_valid),
     .rd_exp(cac_rd_exp)

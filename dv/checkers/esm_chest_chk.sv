@@ -15,6 +15,8 @@ module esm_chest_chk (
     input logic che_hrd_valid,
     input logic [2:0] che_hrd_idx,
     input logic hram_read,
+    input logic rb_command,
+    input logic [1:0] rb_queued,
     input logic rb_read,
     input logic che_rbrd_valid,
     input logic despread_arm,
@@ -92,6 +94,11 @@ module esm_chest_chk (
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
       mf_h_rd_en |-> ##2 che_hrd_valid && che_hrd_idx == 3'd0);
 
+  // The readback command queue never overflows
+  a_rb_command_room :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      rb_command |-> rb_queued < 2'd2 || rb_read);
+
   // A readback read takes only cycles that the output words and the matched filter leave free
   a_rb_read_free :
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
@@ -144,6 +151,8 @@ bind esm_chest esm_chest_chk u_esm_chest_chk (
     .che_hrd_valid(che_hrd_valid),
     .che_hrd_idx(che_hrd_idx),
     .hram_read(rd_run_q),
+    .rb_command(rbs_hrd_valid),
+    .rb_queued(rb_count_q),
     .rb_read(rb_read),
     .che_rbrd_valid(che_rbrd_valid),
     .despread_arm(despread_arm),

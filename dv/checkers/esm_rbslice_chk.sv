@@ -19,12 +19,10 @@ module esm_rbslice_chk (
     input logic rb_pop,
     input logic h_valid,
     input logic cal_valid,
-    input logic hrd_req,
-    input logic hrd_grant,
-    input logic [12:0] hrd_addr,
-    input logic crd_req,
-    input logic crd_grant,
-    input logic [5:0] crd_addr
+    input logic [1:0] h_port,
+    input logic [2:0] h_open,
+    input logic [1:0] cal_port,
+    input logic [2:0] cal_open
 );
 
   // Requests stay within what the readback bus promises
@@ -59,14 +57,14 @@ module esm_rbslice_chk (
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear) !(h_valid && cal_valid));
 
-  // A read request holds until it is taken
-  a_hrd_hold :
+  // Each port holds at most two commands and returns every word it takes
+  a_h_port_range :
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
-      hrd_req && !hrd_grant |=> hrd_req && $stable(hrd_addr));
+      h_port <= 2'd2 && h_open <= 3'd4);
 
-  a_crd_hold :
+  a_cal_port_range :
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
-      crd_req && !crd_grant |=> crd_req && $stable(crd_addr));
+      cal_port <= 2'd2 && cal_open <= 3'd6);
 
 endmodule
 
@@ -89,10 +87,8 @@ bind esm_rbslice esm_rbslice_chk u_esm_rbslice_chk (
     .rb_pop(rb_pop),
     .h_valid(che_rbrd_valid),
     .cal_valid(cac_rd_valid),
-    .hrd_req(rbs_hrd_req),
-    .hrd_grant(che_rbrd_grant),
-    .hrd_addr({rbs_hrd_bank, rbs_hrd_prb, rbs_hrd_word}),
-    .crd_req(rbs_crd_req),
-    .crd_grant(cac_rd_grant),
-    .crd_addr({rbs_crd_buf, rbs_crd_entry})
+    .h_port(h_port_q),
+    .h_open(h_open_q),
+    .cal_port(cal_port_q),
+    .cal_open(cal_open_q)
 );

@@ -15,7 +15,7 @@ module esm_calacc (
     cal_run_active,
     cal_run_step,
     cal_run_buf,
-    rbs_crd_req,
+    rbs_crd_valid,
     rbs_crd_buf,
     rbs_crd_entry,
     cac_rd_grant,
@@ -62,7 +62,7 @@ module esm_calacc (
   input wire cal_run_buf;
 
   // Normalizing read port
-  input wire rbs_crd_req;
+  input wire rbs_crd_valid;
   input wire rbs_crd_buf;
   input wire [ENTRY_W-1:0] rbs_crd_entry;
   output wire cac_rd_grant;
@@ -268,7 +268,11 @@ module esm_calacc (
   // Read, add and write back
   // ---------------------------------------------------------------------------
   wire [WORD_W-1:0] ram_rdata;
-  wire rb_read = rbs_crd_req && !acc_read;
+  reg [1:0] rb_count_q;
+  reg [2*ADDR_W-1:0] rb_addr_q;
+  wire rb_read = rb_count_q != 2'd0 && !acc_read;
+  wire [1:0] rb_slot = rb_count_q - {1'b0, rb_read};
+  wire [ADDR_W-1:0] rb_addr = rb_addr_q[ADDR_W-1:0];
   reg [VALUES*(HALF_W+1)-1:0] low_s5;
   reg [VALUES*HALF_W-1:0] old_high_s5;
   reg [VALUES*HALF_W-1:0] add_high_s5;
@@ -303,7 +307,7 @@ module esm_calacc (
   ) u_sums (
       .clk  (clk),
       .ren  (acc_read || rb_read),
-      .raddr(acc_read ? acc_read_addr : {rbs_crd_buf, rbs_crd_entry}),
+      .raddr(acc_read ? acc_read_addr : rb_addr),
       .rdata(ram_rdata),
       .wen  (acc_write),
       .waddr(acc_write_addr),
@@ -311,6 +315,22 @@ module esm_calacc (
   );
 
   assign cac_rd_grant = rb_read;
+
+  // Queue up to two read commands, read in the cycles the accumulation leaves free
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_count_q <= 2'd0;
+    end else if (reg_dp_clear) begin
+      rb_count_q <= 2'd0;
+    end else begin
+      rb_count_q <= rb_slot + {1'b0, rbs_crd_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rb_read) rb_addr_q[ADDR_W-1:0] <= rb_addr_q[ADDR_W+:ADDR_W];
+    if (rbs_crd_valid) rb_addr_q[rb_slot[0]*ADDR_W+:ADDR_W] <= {rbs_crd_buf, rbs_crd_entry};
+  end
 
   // ---------------------------------------------------------------------------
   // Normalized read
@@ -367,7 +387,7 @@ module esm_calacc (
   end
 
   always @(posedge clk) begin
-    rb_ok_r1 <= ok_q[rbs_crd_buf];
+    rb_ok_r1 <= ok_q[rb_addr[ADDR_W-1]];
     rb_ok_r2 <= rb_ok_r1;
     values_r2 <= ram_rdata;
     scan_r2 <= sign_change[CAL_ACC_W-2:SCAN_LSB];

@@ -29,7 +29,7 @@ module esm_chest #(
     che_hrd_idx,
     che_hrd_word,
     che_hrd_exp,
-    rbs_hrd_req,
+    rbs_hrd_valid,
     rbs_hrd_bank,
     rbs_hrd_prb,
     rbs_hrd_word,
@@ -84,8 +84,8 @@ module esm_chest #(
   output wire [LINK_LANES*CPLX_W-1:0] che_hrd_word;
   output wire [EXP_W-1:0] che_hrd_exp;
 
-  // Readback read port, served in cycles the H RAM is otherwise idle
-  input wire rbs_hrd_req;
+  // Readback read commands, served in cycles the H RAM is otherwise idle
+  input wire rbs_hrd_valid;
   input wire rbs_hrd_bank;
   input wire [PRB_W-1:0] rbs_hrd_prb;
   input wire [2:0] rbs_hrd_word;
@@ -711,12 +711,32 @@ module esm_chest #(
     end
   end
 
-  // Take a readback read only where neither the output words nor the matched filter use the RAM
-  wire rb_read = rbs_hrd_req && !out_valid && !rd_run_q;
+  // Queue up to two readback commands, each with its RAM address
+  reg [1:0] rb_count_q;
+  reg [2*(PRB_W+4)-1:0] rb_addr_q;
   wire [PRB_W:0] rb_base = {1'b0, rbs_hrd_prb} + (rbs_hrd_bank ? BANK_PRBS : {(PRB_W + 1) {1'b0}});
+
+  // Take a readback read only where neither the output words nor the matched filter use the RAM
+  wire rb_read = rb_count_q != 2'd0 && !out_valid && !rd_run_q;
+  wire [1:0] rb_slot = rb_count_q - {1'b0, rb_read};
   wire [PRB_W+3:0] hram_addr = out_valid ? {wr_base, out_idx} :
-      rd_run_q ? {rd_base_q, rd_word_q} : {rb_base, rbs_hrd_word};
+      rd_run_q ? {rd_base_q, rd_word_q} : rb_addr_q[PRB_W+3:0];
   reg rb_read_r1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_count_q <= 2'd0;
+    end else if (reg_dp_clear) begin
+      rb_count_q <= 2'd0;
+    end else begin
+      rb_count_q <= rb_slot + {1'b0, rbs_hrd_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rb_read) rb_addr_q[PRB_W+3:0] <= rb_addr_q[PRB_W+4+:PRB_W+4];
+    if (rbs_hrd_valid) rb_addr_q[rb_slot[0]*(PRB_W+4)+:PRB_W+4] <= {rb_base, rbs_hrd_word};
+  end
 
   esm_ram_sp #(
       .DEPTH(HRAM_DEPTH),

@@ -11,7 +11,7 @@ module esm_rbslice #(
     rb_req_bank,
     rb_req_prb,
     rb_req_words,
-    rbs_hrd_req,
+    rbs_hrd_valid,
     rbs_hrd_bank,
     rbs_hrd_prb,
     rbs_hrd_word,
@@ -19,7 +19,7 @@ module esm_rbslice #(
     che_rbrd_valid,
     che_rbrd_word,
     che_rbrd_exp,
-    rbs_crd_req,
+    rbs_crd_valid,
     rbs_crd_buf,
     rbs_crd_entry,
     cac_rd_grant,
@@ -53,8 +53,8 @@ module esm_rbslice #(
   input wire [PRB_W-1:0] rb_req_prb;
   input wire [RB_WORDS_W-1:0] rb_req_words;
 
-  // Estimator readback port
-  output wire rbs_hrd_req;
+  // Estimator readback commands
+  output wire rbs_hrd_valid;
   output wire rbs_hrd_bank;
   output wire [PRB_W-1:0] rbs_hrd_prb;
   output wire [2:0] rbs_hrd_word;
@@ -63,8 +63,8 @@ module esm_rbslice #(
   input wire [RB_DATA_W-1:0] che_rbrd_word;
   input wire [EXP_W-1:0] che_rbrd_exp;
 
-  // Accumulator read port
-  output wire rbs_crd_req;
+  // Accumulator read commands
+  output wire rbs_crd_valid;
   output wire rbs_crd_buf;
   output wire [ENTRY_W-1:0] rbs_crd_entry;
   input wire cac_rd_grant;
@@ -84,8 +84,8 @@ module esm_rbslice #(
   localparam integer COUNT_W = 5;
   localparam integer SIDE_W = EXP_W + 1;
   localparam [COUNT_W-1:0] FIFO_WORDS = RB_FIFO_DEPTH[COUNT_W-1:0];
-  localparam integer H_LAT = 2;
-  localparam integer CAL_LAT = 4;
+  localparam integer OPEN_W = 3;
+  localparam [1:0] PORT_QUEUE = 2'd2;
 
   // ---------------------------------------------------------------------------
   // Request intake
@@ -125,65 +125,77 @@ module esm_rbslice #(
   reg [1:0] hq_bank_q;
   reg [2*PRB_W-1:0] hq_prb_q;
   reg [2:0] h_word_q;
-  reg [H_LAT-1:0] h_flight_q;
+  reg [1:0] h_port_q;
+  reg [OPEN_W-1:0] h_open_q;
   reg [RB_WORDS_W-1:0] cal_left_q;
   reg [ENTRY_W-1:0] cal_entry_q;
   reg cal_buf_q;
-  reg [CAL_LAT-1:0] cal_flight_q;
+  reg [1:0] cal_port_q;
+  reg [OPEN_W-1:0] cal_open_q;
   reg [COUNT_W-1:0] credit_q;
   reg [COUNT_W-1:0] count_q;
 
   wire pop = rb_pop && rb_valid;
   wire has_credit = credit_q != {COUNT_W{1'b0}};
-  wire cal_busy = cal_left_q != {RB_WORDS_W{1'b0}} || cal_flight_q != {CAL_LAT{1'b0}};
-  wire h_busy = hq_count_q != 2'd0 || h_flight_q != {H_LAT{1'b0}};
+  wire cal_busy = cal_left_q != {RB_WORDS_W{1'b0}} || cal_open_q != {OPEN_W{1'b0}};
+  wire h_busy = hq_count_q != 2'd0 || h_open_q != {OPEN_W{1'b0}};
 
-  // Serve one kind at a time, so that the words return in request order
-  assign rbs_hrd_req   = hq_count_q != 2'd0 && has_credit && !cal_busy;
-  assign rbs_hrd_bank  = hq_bank_q[0];
-  assign rbs_hrd_prb   = hq_prb_q[PRB_W-1:0];
-  assign rbs_hrd_word  = h_word_q;
-  assign rbs_crd_req   = cal_left_q != {RB_WORDS_W{1'b0}} && has_credit && !h_busy;
-  assign rbs_crd_buf   = cal_buf_q;
+  // Send a command only against a free FIFO place and a free place in the port's queue,
+  // and serve one kind at a time, so that the words return in request order
+  assign rbs_hrd_valid = hq_count_q != 2'd0 && has_credit && h_port_q != 2'd0 && !cal_busy;
+  assign rbs_hrd_bank = hq_bank_q[0];
+  assign rbs_hrd_prb = hq_prb_q[PRB_W-1:0];
+  assign rbs_hrd_word = h_word_q;
+  assign rbs_crd_valid = cal_left_q != {RB_WORDS_W{1'b0}} && has_credit && cal_port_q != 2'd0 &&
+      !h_busy;
+  assign rbs_crd_buf = cal_buf_q;
   assign rbs_crd_entry = cal_entry_q;
 
-  wire h_read = rbs_hrd_req && che_rbrd_grant;
-  wire cal_read = rbs_crd_req && cac_rd_grant;
-  wire h_done = h_read && h_word_q == 3'd7;
+  wire h_done = rbs_hrd_valid && h_word_q == 3'd7;
   wire [1:0] hq_slot = hq_count_q - {1'b0, h_done};
+  wire [OPEN_W-1:0] h_sent = {{(OPEN_W - 1) {1'b0}}, rbs_hrd_valid};
+  wire [OPEN_W-1:0] h_back = {{(OPEN_W - 1) {1'b0}}, che_rbrd_valid};
+  wire [OPEN_W-1:0] cal_sent = {{(OPEN_W - 1) {1'b0}}, rbs_crd_valid};
+  wire [OPEN_W-1:0] cal_back = {{(OPEN_W - 1) {1'b0}}, cac_rd_valid};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hq_count_q <= 2'd0;
       h_word_q <= 3'd0;
-      h_flight_q <= {H_LAT{1'b0}};
+      h_port_q <= PORT_QUEUE;
+      h_open_q <= {OPEN_W{1'b0}};
       cal_left_q <= {RB_WORDS_W{1'b0}};
       cal_entry_q <= {ENTRY_W{1'b0}};
       cal_buf_q <= 1'b0;
-      cal_flight_q <= {CAL_LAT{1'b0}};
+      cal_port_q <= PORT_QUEUE;
+      cal_open_q <= {OPEN_W{1'b0}};
       credit_q <= FIFO_WORDS;
     end else if (reg_dp_clear) begin
       hq_count_q <= 2'd0;
       h_word_q <= 3'd0;
-      h_flight_q <= {H_LAT{1'b0}};
+      h_port_q <= PORT_QUEUE;
+      h_open_q <= {OPEN_W{1'b0}};
       cal_left_q <= {RB_WORDS_W{1'b0}};
       cal_entry_q <= {ENTRY_W{1'b0}};
-      cal_flight_q <= {CAL_LAT{1'b0}};
+      cal_port_q <= PORT_QUEUE;
+      cal_open_q <= {OPEN_W{1'b0}};
       credit_q <= FIFO_WORDS;
     end else begin
       hq_count_q <= hq_slot + {1'b0, new_h};
-      if (h_read) h_word_q <= h_word_q + 1'b1;
-      h_flight_q <= {h_flight_q[H_LAT-2:0], h_read};
+      if (rbs_hrd_valid) h_word_q <= h_word_q + 1'b1;
+      h_port_q <= h_port_q - {1'b0, rbs_hrd_valid} + {1'b0, che_rbrd_grant};
+      h_open_q <= h_open_q + h_sent - h_back;
       if (new_cal) begin
         cal_left_q  <= req_words_q;
         cal_entry_q <= {ENTRY_W{1'b0}};
         cal_buf_q   <= req_bank_q;
-      end else if (cal_read) begin
+      end else if (rbs_crd_valid) begin
         cal_left_q  <= cal_left_q - 1'b1;
         cal_entry_q <= cal_entry_q + 1'b1;
       end
-      cal_flight_q <= {cal_flight_q[CAL_LAT-2:0], cal_read};
-      credit_q <= credit_q - {{(COUNT_W - 1) {1'b0}}, h_read || cal_read} +
+      cal_port_q <= cal_port_q - {1'b0, rbs_crd_valid} + {1'b0, cac_rd_grant};
+      cal_open_q <= cal_open_q + cal_sent - cal_back;
+      credit_q <= credit_q - {{(COUNT_W - 1) {1'b0}}, rbs_hrd_valid || rbs_crd_valid} +
           {{(COUNT_W - 1) {1'b0}}, pop};
     end
   end

@@ -163,7 +163,7 @@ module esm_slice #(
   wire [          EXP_W-1:0] che_hrd_exp;
 
   // Readback ports of the estimator and the accumulator
-  wire                       rbs_hrd_req;
+  wire                       rbs_hrd_valid;
   wire                       rbs_hrd_bank;
   wire [          PRB_W-1:0] rbs_hrd_prb;
   wire [                2:0] rbs_hrd_word;
@@ -171,7 +171,7 @@ module esm_slice #(
   wire                       che_rbrd_valid;
   wire [       8*CPLX_W-1:0] che_rbrd_word;
   wire [          EXP_W-1:0] che_rbrd_exp;
-  wire                       rbs_crd_req;
+  wire                       rbs_crd_valid;
   wire                       rbs_crd_buf;
   wire [    CAL_ENTRY_W-1:0] rbs_crd_entry;
   wire                       cac_rd_grant;
@@ -295,7 +295,7 @@ module esm_slice #(
       .che_hrd_idx     (che_hrd_idx),
       .che_hrd_word    (che_hrd_word),
       .che_hrd_exp     (che_hrd_exp),
-      .rbs_hrd_req     (rbs_hrd_req),
+      .rbs_hrd_valid   (rbs_hrd_valid),
       .rbs_hrd_bank    (rbs_hrd_bank),
       .rbs_hrd_prb     (rbs_hrd_prb),
       .rbs_hrd_word    (rbs_hrd_word),
@@ -323,7 +323,7 @@ module esm_slice #(
           .cal_run_active (cal_run_active),
           .cal_run_step   (cal_run_step),
           .cal_run_buf    (cal_run_buf),
-          .rbs_crd_req    (rbs_crd_req),
+          .rbs_crd_valid  (rbs_crd_valid),
           .rbs_crd_buf    (rbs_crd_buf),
           .rbs_crd_entry  (rbs_crd_entry),
           .cac_rd_grant   (cac_rd_grant),
@@ -335,7 +335,7 @@ module esm_slice #(
     end else begin : g_no_calacc
       /* verilator lint_off UNUSEDSIGNAL */
       // Without calibration the run position and the accumulator requests go nowhere
-      wire unused_cal = cal_run_active ^ (^cal_run_step) ^ cal_run_buf ^ rbs_crd_req ^ rbs_crd_buf ^
+      wire unused_cal = cal_run_active ^ (^cal_run_step) ^ cal_run_buf ^ rbs_crd_valid ^ rbs_crd_buf ^
           (^rbs_crd_entry);
       /* verilator lint_on UNUSEDSIGNAL */
 
@@ -361,7 +361,7 @@ module esm_slice #(
           .rb_req_bank   (rb_req_bank),
           .rb_req_prb    (rb_req_prb),
           .rb_req_words  (rb_req_words),
-          .rbs_hrd_req   (rbs_hrd_req),
+          .rbs_hrd_valid (rbs_hrd_valid),
           .rbs_hrd_bank  (rbs_hrd_bank),
           .rbs_hrd_prb   (rbs_hrd_prb),
           .rbs_hrd_word  (rbs_hrd_word),
@@ -369,7 +369,7 @@ module esm_slice #(
           .che_rbrd_valid(che_rbrd_valid),
           .che_rbrd_word (che_rbrd_word),
           .che_rbrd_exp  (che_rbrd_exp),
-          .rbs_crd_req   (rbs_crd_req),
+          .rbs_crd_valid (rbs_crd_valid),
           .rbs_crd_buf   (rbs_crd_buf),
           .rbs_crd_entry (rbs_crd_entry),
           .cac_rd_grant  (cac_rd_grant),
@@ -391,11 +391,11 @@ module esm_slice #(
           cac_rd_grant ^ cac_rd_valid ^ (^cac_rd_data) ^ (^cac_rd_exp) ^ cac_rd_ok;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign rbs_hrd_req   = 1'b0;
+      assign rbs_hrd_valid = 1'b0;
       assign rbs_hrd_bank  = 1'b0;
       assign rbs_hrd_prb   = {PRB_W{1'b0}};
       assign rbs_hrd_word  = 3'd0;
-      assign rbs_crd_req   = 1'b0;
+      assign rbs_crd_valid = 1'b0;
       assign rbs_crd_buf   = 1'b0;
       assign rbs_crd_entry = {CAL_ENTRY_W{1'b0}};
       assign rb_valid      = 1'b0;

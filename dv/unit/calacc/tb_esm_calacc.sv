@@ -35,7 +35,7 @@ module tb_esm_calacc;
   logic rb_req_bank = 1'b0;
   logic [PRB_W-1:0] rb_req_prb = '0;
   logic [RB_WORDS_W-1:0] rb_req_words = '0;
-  logic rbs_hrd_req;
+  logic rbs_hrd_valid;
   logic rbs_hrd_bank;
   logic [PRB_W-1:0] rbs_hrd_prb;
   logic [2:0] rbs_hrd_word;
@@ -43,7 +43,7 @@ module tb_esm_calacc;
   logic che_rbrd_valid;
   logic [RB_DATA_W-1:0] che_rbrd_word;
   logic [EXP_W-1:0] che_rbrd_exp;
-  logic rbs_crd_req;
+  logic rbs_crd_valid;
   logic rbs_crd_buf;
   logic [ENTRY_W-1:0] rbs_crd_entry;
   logic cac_rd_grant;
@@ -74,7 +74,7 @@ module tb_esm_calacc;
       .cal_run_active(cal_run_active),
       .cal_run_step(cal_run_step),
       .cal_run_buf(cal_run_buf),
-      .rbs_crd_req(rbs_crd_req),
+      .rbs_crd_valid(rbs_crd_valid),
       .rbs_crd_buf(rbs_crd_buf),
       .rbs_crd_entry(rbs_crd_entry),
       .cac_rd_grant(cac_rd_grant),
@@ -95,7 +95,7 @@ module tb_esm_calacc;
       .rb_req_bank(rb_req_bank),
       .rb_req_prb(rb_req_prb),
       .rb_req_words(rb_req_words),
-      .rbs_hrd_req(rbs_hrd_req),
+      .rbs_hrd_valid(rbs_hrd_valid),
       .rbs_hrd_bank(rbs_hrd_bank),
       .rbs_hrd_prb(rbs_hrd_prb),
       .rbs_hrd_word(rbs_hrd_word),
@@ -103,7 +103,7 @@ module tb_esm_calacc;
       .che_rbrd_valid(che_rbrd_valid),
       .che_rbrd_word(che_rbrd_word),
       .che_rbrd_exp(che_rbrd_exp),
-      .rbs_crd_req(rbs_crd_req),
+      .rbs_crd_valid(rbs_crd_valid),
       .rbs_crd_buf(rbs_crd_buf),
       .rbs_crd_entry(rbs_crd_entry),
       .cac_rd_grant(cac_rd_grant),
@@ -148,23 +148,46 @@ module tb_esm_calacc;
     $error("tb_esm_calacc: %s", text);
   endtask
 
-  // Behavioural H RAM port, busy in random cycles, words two cycles after the read
+  // Behavioural H RAM port: a queue of two commands, read in the cycles that are not busy,
+  // words two cycles after the read, and a datapath reset drops what is in flight
   logic h_busy;
+  logic [1:0] h_count_q;
+  logic [12:0] h_addr0_q;
+  logic [12:0] h_addr1_q;
   logic h_read_r1;
   logic [12:0] h_key_r1;
+  logic [1:0] h_slot;
 
-  assign che_rbrd_grant = rbs_hrd_req && !h_busy;
+  assign che_rbrd_grant = h_count_q != 2'd0 && !h_busy;
+  assign h_slot = h_count_q - {1'b0, che_rbrd_grant};
 
   always @(negedge clk) h_busy <= ($urandom_range(99) < 50);
 
-  // A datapath reset drops the reads in flight, as the estimator does
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h_count_q <= 2'd0;
+      h_read_r1 <= 1'b0;
+      che_rbrd_valid <= 1'b0;
+    end else if (reg_dp_clear) begin
+      h_count_q <= 2'd0;
+      h_read_r1 <= 1'b0;
+      che_rbrd_valid <= 1'b0;
+    end else begin
+      if (rbs_hrd_valid && h_slot == 2'd2) fail("command into a full H RAM port queue");
+      h_count_q <= h_slot + {1'b0, rbs_hrd_valid};
+      h_read_r1 <= che_rbrd_grant;
+      che_rbrd_valid <= h_read_r1;
+    end
+  end
+
   always @(posedge clk) begin
-    h_read_r1 <= che_rbrd_grant && !reg_dp_clear;
-    h_key_r1 <= {rbs_hrd_bank, rbs_hrd_prb, rbs_hrd_word};
-    che_rbrd_valid <= h_read_r1 && !reg_dp_clear;
+    if (che_rbrd_grant) h_addr0_q <= h_addr1_q;
+    if (rbs_hrd_valid && h_slot == 2'd0) h_addr0_q <= {rbs_hrd_bank, rbs_hrd_prb, rbs_hrd_word};
+    if (rbs_hrd_valid && h_slot == 2'd1) h_addr1_q <= {rbs_hrd_bank, rbs_hrd_prb, rbs_hrd_word};
+    h_key_r1 <= h_addr0_q;
     {che_rbrd_exp, che_rbrd_word} <= h_read_r1 ? hram[h_key_r1] : {HRAM_W{1'bx}};
-    if (che_rbrd_grant) h_reads++;
-    if (rbs_hrd_req && h_busy) h_deferred++;
+    if (rst_n && che_rbrd_grant) h_reads++;
+    if (rst_n && h_count_q != 2'd0 && h_busy) h_deferred++;
   end
 
   // Drive every RE in its cycle with the run position and both banks' subband fields
@@ -204,8 +227,9 @@ module tb_esm_calacc;
   task automatic check_reset_state();
     if (rb_valid || u_rbslice.count_q != 5'd0 || u_rbslice.credit_q != 5'd16 ||
         u_rbslice.hq_count_q != 2'd0 || u_rbslice.cal_left_q != 6'd0 || u_rbslice.req_valid_q ||
-        u_rbslice.h_flight_q != 2'd0 || u_rbslice.cal_flight_q != 4'd0 || u_calacc.ok_q != 2'b00 ||
-        u_calacc.take_s1 || u_calacc.acc_valid_q != 4'd0 || cac_rd_valid || che_rbrd_valid)
+        u_rbslice.h_open_q != 3'd0 || u_rbslice.cal_open_q != 3'd0 ||
+        u_rbslice.h_port_q != 2'd2 || u_rbslice.cal_port_q != 2'd2 || u_calacc.rb_count_q != 2'd0 ||
+        u_calacc.ok_q != 2'b00 || u_calacc.take_s1 || u_calacc.acc_valid_q != 4'd0 || cac_rd_valid || che_rbrd_valid)
       fail("the readback or the accumulator is not in its reset state after the datapath reset");
   endtask
 

@@ -40,7 +40,7 @@ module tb_esm_chest;
   logic [2:0] che_hrd_idx;
   logic [WORD_BITS-1:0] che_hrd_word;
   logic [EXP_W-1:0] che_hrd_exp;
-  logic rbs_hrd_req = 1'b0;
+  logic rbs_hrd_valid = 1'b0;
   logic rbs_hrd_bank = 1'b0;
   logic [PRB_W-1:0] rbs_hrd_prb = '0;
   logic [2:0] rbs_hrd_word = 3'd0;
@@ -80,7 +80,7 @@ module tb_esm_chest;
       .che_hrd_idx(che_hrd_idx),
       .che_hrd_word(che_hrd_word),
       .che_hrd_exp(che_hrd_exp),
-      .rbs_hrd_req(rbs_hrd_req),
+      .rbs_hrd_valid(rbs_hrd_valid),
       .rbs_hrd_bank(rbs_hrd_bank),
       .rbs_hrd_prb(rbs_hrd_prb),
       .rbs_hrd_word(rbs_hrd_word),
@@ -116,7 +116,6 @@ module tb_esm_chest;
   int readback_words = 0;
   int deferred_by_write = 0;
   int deferred_by_mf = 0;
-  bit rb_taken = 1'b0;
 
   // Count cycles from reset release
   always @(posedge clk) if (rst_n) cycle_count <= cycle_count + 1;
@@ -221,26 +220,35 @@ module tb_esm_chest;
     else if (mf_busy_left > 0) mf_busy_left <= mf_busy_left - 1;
   end
 
-  // Request readback reads of written words at random and check every returned word
+  // Send readback commands for written words at random and check every returned word
   typedef struct {
     int unsigned cycle;
     logic [WORD_BITS+EXP_W-1:0] word;
   } rb_expect_t;
   rb_expect_t rb_expected[$];
+  logic [PRB_W+3:0] rb_sent[$];
 
+  // Follow the estimator's command queue: reads leave its head, new commands join its tail
   always @(posedge clk) begin
-    if (che_rbrd_grant) rb_taken = 1'b1;
-    if (reg_dp_clear) rb_expected.delete();
-    if (rst_n && !reg_dp_clear) begin
-      if (rbs_hrd_req && che_h_valid) deferred_by_write++;
-      if (rbs_hrd_req && mf_busy_left > 0) deferred_by_mf++;
+    if (reg_dp_clear) begin
+      rb_expected.delete();
+      rb_sent.delete();
+    end else if (rst_n) begin
+      if (rb_sent.size() > 0 && che_h_valid) deferred_by_write++;
+      if (rb_sent.size() > 0 && mf_busy_left > 0) deferred_by_mf++;
       if (che_rbrd_grant) begin
-        if (!rbs_hrd_req) fail("readback read without a request");
-        if (che_h_valid) fail($sformatf("readback read beside an H RAM write in cycle %0d", cycle_count));
-        if (mf_busy_left > 0)
-          fail($sformatf("readback read beside a matched-filter read in cycle %0d", cycle_count));
-        rb_expected.push_back('{cycle_count + HRAM_RD_LAT, written[{rbs_hrd_bank, rbs_hrd_prb, rbs_hrd_word}]});
+        if (rb_sent.size() == 0) begin
+          fail("readback read without a command");
+        end else begin
+          automatic logic [PRB_W+3:0] key = rb_sent.pop_front();
+          if (che_h_valid)
+            fail($sformatf("readback read beside an H RAM write in cycle %0d", cycle_count));
+          if (mf_busy_left > 0)
+            fail($sformatf("readback read beside a matched-filter read in cycle %0d", cycle_count));
+          rb_expected.push_back('{cycle_count + HRAM_RD_LAT, written[key]});
+        end
       end
+      if (rbs_hrd_valid) rb_sent.push_back({rbs_hrd_bank, rbs_hrd_prb, rbs_hrd_word});
       if (che_rbrd_valid) begin
         if (rb_expected.size() == 0) begin
           fail($sformatf("readback word without a read in cycle %0d", cycle_count));
@@ -256,19 +264,18 @@ module tb_esm_chest;
     end
   end
 
+  // Keep at most two commands in the estimator's queue
   initial begin
     @(posedge rst_n);
     forever begin
       @(negedge clk);
-      if (rb_taken || !rbs_hrd_req || reg_dp_clear) begin
-        rbs_hrd_req = 1'b0;
-        if (readback_on && !reg_dp_clear && written_keys.size() > 0 && $urandom_range(2) == 0) begin
-          automatic logic [PRB_W+3:0] key = written_keys[$urandom_range(written_keys.size() - 1)];
-          rbs_hrd_req = 1'b1;
-          {rbs_hrd_bank, rbs_hrd_prb, rbs_hrd_word} = key;
-        end
+      rbs_hrd_valid = 1'b0;
+      if (readback_on && !reg_dp_clear && written_keys.size() > 0 && rb_sent.size() < 2 &&
+          $urandom_range(2) == 0) begin
+        automatic logic [PRB_W+3:0] key = written_keys[$urandom_range(written_keys.size() - 1)];
+        rbs_hrd_valid = 1'b1;
+        {rbs_hrd_bank, rbs_hrd_prb, rbs_hrd_word} = key;
       end
-      rb_taken = 1'b0;
     end
   end
 
