@@ -99,9 +99,10 @@ module esm_calacc (
   reg [RE_W-1:0] re_s1;
   reg [PRB_W-1:0] prb_s1;
   reg [3:0] sc_s1;
-  reg dbank_s1;
   reg [CAL_STEP_W-1:0] step_s1;
   reg buf_s1;
+  reg [DESC_SUBBAND_W-1:0] subbands_s1;
+  reg [DESC_SB_PRBS_W-1:0] sb_prbs_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,19 +123,24 @@ module esm_calacc (
     re_s1 <= dmp_pilot_ctl[RECTL_RE_LSB+:RE_W];
     prb_s1 <= dmp_pilot_tag[TAG_PRB_LSB+:PRB_W];
     sc_s1 <= dmp_pilot_tag[TAG_SC_LSB+:4];
-    dbank_s1 <= dmp_pilot_tag[TAG_DBANK_BIT];
     step_s1 <= cal_run_step;
     buf_s1 <= cal_run_buf;
+  end
+
+  // Take the subband fields from the RE's descriptor bank
+  always @(posedge clk) begin
+    if (dmp_pilot_tag[TAG_DBANK_BIT]) begin
+      subbands_s1 <= reg_desc1[DESC_CAL_SUBBAND_LSB+:DESC_SUBBAND_W];
+      sb_prbs_s1  <= reg_desc1[DESC_CAL_SB_PRBS_LSB+:DESC_SB_PRBS_W];
+    end else begin
+      subbands_s1 <= reg_desc0[DESC_CAL_SUBBAND_LSB+:DESC_SUBBAND_W];
+      sb_prbs_s1  <= reg_desc0[DESC_CAL_SB_PRBS_LSB+:DESC_SB_PRBS_W];
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Subband, transmitting antenna and entry
   // ---------------------------------------------------------------------------
-  wire [DESC_SUBBAND_W-1:0] subbands = dbank_s1 ? reg_desc1[DESC_CAL_SUBBAND_LSB+:DESC_SUBBAND_W] :
-      reg_desc0[DESC_CAL_SUBBAND_LSB+:DESC_SUBBAND_W];
-  wire [DESC_SB_PRBS_W-1:0] sb_prbs = dbank_s1 ? reg_desc1[DESC_CAL_SB_PRBS_LSB+:DESC_SB_PRBS_W] :
-      reg_desc0[DESC_CAL_SB_PRBS_LSB+:DESC_SB_PRBS_W];
-
   reg [CAL_SB_W:0] sb_q;
   reg [DESC_SB_PRBS_W-1:0] sb_prb_q;
   reg [CAL_SB_W:0] sb_now;
@@ -148,7 +154,7 @@ module esm_calacc (
       sb_now = {(CAL_SB_W + 1) {1'b0}};
       sb_prb_now = {DESC_SB_PRBS_W{1'b0}};
     end else if (sc_s1 == 4'd0) begin
-      if (sb_prb_q + 1'b1 == sb_prbs) begin
+      if (sb_prb_q + 1'b1 == sb_prbs_s1) begin
         sb_now = (sb_q == SUBBAND_LIMIT) ? sb_q : sb_q + 1'b1;
         sb_prb_now = {DESC_SB_PRBS_W{1'b0}};
       end else begin
@@ -171,7 +177,7 @@ module esm_calacc (
   end
 
   wire [1:0] tx_ant = re_s1[1:0] - step_s1;
-  wire in_subband = {1'b0, sb_now} < {1'b0, subbands} && sb_now != SUBBAND_LIMIT;
+  wire in_subband = {1'b0, sb_now} < {1'b0, subbands_s1} && sb_now != SUBBAND_LIMIT;
   wire first_of_entry = step_s1 == {CAL_STEP_W{1'b0}} && sb_prb_now == {DESC_SB_PRBS_W{1'b0}} &&
       sc_s1 < 4'd4;
 
