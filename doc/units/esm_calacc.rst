@@ -129,16 +129,18 @@ Cycle ``t`` is the cycle in which the RE is on ``dmp_pilot_*``.
    * - ``t + 3``
      - entry read from the sum RAM, products complete
    * - ``t + 4``
-     - products shifted by the exponents, low 32 bits of each sum added
+     - products shifted by the exponents, low 28 bits of each sum added
        (or the old sum replaced by zero for the first RE of an entry)
    * - ``t + 5``
-     - high 32 bits added with the carry, entry written
+     - high 36 bits added with the carry
+   * - ``t + 6``
+     - entry written
 
 The subband counter restarts at PRB 0 and steps at the first RE of each PRB
 whose PRB count within the subband reaches ``SB_PRBS``. It relies on the
 scheduler's readout order, every PRB from 0 up in subcarrier order.
 
-The read of an entry and its write are two cycles apart, and an RE of the
+The read of an entry and its write are three cycles apart, and an RE of the
 same entry comes at the earliest four REs (eight cycles) later, so the sum
 needs no forwarding. The bound checker asserts that no entry is read while
 its sum is still in the pipeline. Read commands wait in a queue of two and

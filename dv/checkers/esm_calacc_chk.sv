@@ -9,8 +9,8 @@ module esm_calacc_chk (
     input logic [11:0] re_index,
     input logic acc_read,
     input logic [5:0] read_addr,
-    input logic [3:0] acc_valid,
-    input logic [23:0] addr_pipe,
+    input logic [4:0] acc_valid,
+    input logic [29:0] addr_pipe,
     input logic acc_write,
     input logic rd_command,
     input logic [1:0] rd_queued,
@@ -47,7 +47,8 @@ module esm_calacc_chk (
   a_no_read_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
       acc_read |-> !(acc_valid[2] && addr_pipe[12+:6] == read_addr) &&
-          !(acc_valid[3] && addr_pipe[18+:6] == read_addr));
+          !(acc_valid[3] && addr_pipe[18+:6] == read_addr) &&
+          !(acc_valid[4] && addr_pipe[24+:6] == read_addr));
 
   // The read command queue never overflows
   a_command_room :

@@ -72,7 +72,8 @@ module esm_calacc (
   output reg cac_rd_ok;
 
   localparam integer VALUES = 2 * ANT_PER_SLICE;
-  localparam integer HALF_W = CAL_ACC_W / 2;
+  localparam integer LOW_W = 28;
+  localparam integer HIGH_W = CAL_ACC_W - LOW_W;
   localparam integer PROD_W = 2 * IQ_W + 1;
   localparam integer SHIFTED_W = PROD_W + 15;
   localparam integer WORD_W = VALUES * CAL_ACC_W;
@@ -196,32 +197,34 @@ module esm_calacc (
   end
 
   // Carry the entry beside the multipliers
-  reg [3:0] acc_valid_q;
-  reg [4*ADDR_W-1:0] addr_q;
-  reg [2:0] clear_q;
+  reg [4:0] acc_valid_q;
+  reg [5*ADDR_W-1:0] addr_q;
+  reg [1:0] clear_q;
+  reg [VALUES-1:0] clear_s4;
   reg [2*ANT_PER_SLICE*FFT_EXP_W-1:0] exp_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_valid_q <= 4'b0000;
+      acc_valid_q <= 5'b00000;
     end else if (reg_dp_clear) begin
-      acc_valid_q <= 4'b0000;
+      acc_valid_q <= 5'b00000;
     end else begin
-      acc_valid_q <= {acc_valid_q[2:0], take_s1 && in_subband};
+      acc_valid_q <= {acc_valid_q[3:0], take_s1 && in_subband};
     end
   end
 
   always @(posedge clk) begin
-    addr_q  <= {addr_q[3*ADDR_W-1:0], buf_s1, sb_now[CAL_SB_W-1:0], tx_ant};
-    clear_q <= {clear_q[1:0], first_of_entry};
-    exp_q   <= {exp_q[ANT_PER_SLICE*FFT_EXP_W-1:0], exp_s1};
+    addr_q <= {addr_q[4*ADDR_W-1:0], buf_s1, sb_now[CAL_SB_W-1:0], tx_ant};
+    clear_q <= {clear_q[0], first_of_entry};
+    clear_s4 <= {VALUES{clear_q[1]}};
+    exp_q <= {exp_q[ANT_PER_SLICE*FFT_EXP_W-1:0], exp_s1};
   end
 
   // Stage names of the entry pipeline
   wire acc_read = acc_valid_q[1];
   wire [ADDR_W-1:0] acc_read_addr = addr_q[ADDR_W+:ADDR_W];
-  wire acc_write = acc_valid_q[3];
-  wire [ADDR_W-1:0] acc_write_addr = addr_q[3*ADDR_W+:ADDR_W];
+  wire acc_write = acc_valid_q[4];
+  wire [ADDR_W-1:0] acc_write_addr = addr_q[4*ADDR_W+:ADDR_W];
 
   // ---------------------------------------------------------------------------
   // Products y * conj(p) << e
@@ -279,31 +282,33 @@ module esm_calacc (
   wire rb_read = rb_count_q != 2'd0 && !acc_read;
   wire [1:0] rb_slot = rb_count_q - {1'b0, rb_read};
   wire [ADDR_W-1:0] rb_addr = rb_addr_q[ADDR_W-1:0];
-  reg [VALUES*(HALF_W+1)-1:0] low_s5;
-  reg [VALUES*HALF_W-1:0] old_high_s5;
-  reg [VALUES*HALF_W-1:0] add_high_s5;
-  wire [WORD_W-1:0] write_word;
+  reg [VALUES*(LOW_W+1)-1:0] low_s5;
+  reg [VALUES*HIGH_W-1:0] old_high_s5;
+  reg [VALUES*(SHIFTED_W-LOW_W)-1:0] add_high_s5;
+  reg [WORD_W-1:0] write_s6;
 
   // An entry recurs every fourth RE, at least eight cycles after its read, and
-  // its write follows the read by two cycles, so the sum needs no forwarding.
+  // its write follows the read by three cycles, so the sum needs no forwarding.
+  // The low part is kept short because it starts from the RAM's read data.
   generate
     for (value = 0; value < VALUES; value = value + 1) begin : g_add
-      wire [CAL_ACC_W-1:0] old_value = clear_q[2] ? {CAL_ACC_W{1'b0}} :
+      wire [CAL_ACC_W-1:0] old_value = clear_s4[value] ? {CAL_ACC_W{1'b0}} :
           ram_rdata[value*CAL_ACC_W+:CAL_ACC_W];
-      wire signed [SHIFTED_W-1:0] addend = shifted_s4[value*SHIFTED_W+:SHIFTED_W];
-      wire [CAL_ACC_W-1:0] addend_wide = {{(CAL_ACC_W - SHIFTED_W) {addend[SHIFTED_W-1]}}, addend};
-      wire [HALF_W-1:0] high_sum = old_high_s5[value*HALF_W+:HALF_W] +
-          add_high_s5[value*HALF_W+:HALF_W] + {{(HALF_W - 1) {1'b0}}, low_s5[value*(HALF_W+1)+HALF_W]};
+      wire [SHIFTED_W-1:0] addend = shifted_s4[value*SHIFTED_W+:SHIFTED_W];
+      wire [SHIFTED_W-LOW_W-1:0] add_high = add_high_s5[value*(SHIFTED_W-LOW_W)+:SHIFTED_W-LOW_W];
+      wire [HIGH_W-1:0] add_high_wide = {
+        {(CAL_ACC_W - SHIFTED_W) {add_high[SHIFTED_W-LOW_W-1]}}, add_high
+      };
+      wire [HIGH_W-1:0] high_sum = old_high_s5[value*HIGH_W+:HIGH_W] + add_high_wide +
+          {{(HIGH_W - 1) {1'b0}}, low_s5[value*(LOW_W+1)+LOW_W]};
 
-      // Add the low halves, then the high halves with the carry
+      // Add the low parts, then the high parts with the carry
       always @(posedge clk) begin
-        low_s5[value*(HALF_W+1)+:HALF_W+1] <= {1'b0, old_value[HALF_W-1:0]} +
-            {1'b0, addend_wide[HALF_W-1:0]};
-        old_high_s5[value*HALF_W+:HALF_W] <= old_value[CAL_ACC_W-1:HALF_W];
-        add_high_s5[value*HALF_W+:HALF_W] <= addend_wide[CAL_ACC_W-1:HALF_W];
+        low_s5[value*(LOW_W+1)+:LOW_W+1] <= {1'b0, old_value[LOW_W-1:0]} + {1'b0, addend[LOW_W-1:0]};
+        old_high_s5[value*HIGH_W+:HIGH_W] <= old_value[CAL_ACC_W-1:LOW_W];
+        add_high_s5[value*(SHIFTED_W-LOW_W)+:SHIFTED_W-LOW_W] <= addend[SHIFTED_W-1:LOW_W];
+        write_s6[value*CAL_ACC_W+:CAL_ACC_W] <= {high_sum, low_s5[value*(LOW_W+1)+:LOW_W]};
       end
-
-      assign write_word[value*CAL_ACC_W+:CAL_ACC_W] = {high_sum, low_s5[value*(HALF_W+1)+:HALF_W]};
     end
   endgenerate
 
@@ -317,7 +322,7 @@ module esm_calacc (
       .rdata(ram_rdata),
       .wen  (acc_write),
       .waddr(acc_write_addr),
-      .wdata(write_word)
+      .wdata(write_s6)
   );
 
   assign cac_rd_grant = rb_read;

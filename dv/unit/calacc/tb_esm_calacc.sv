@@ -229,7 +229,7 @@ module tb_esm_calacc;
         u_rbslice.hq_count_q != 2'd0 || u_rbslice.cal_left_q != 6'd0 || u_rbslice.req_valid_q ||
         u_rbslice.h_open_q != 3'd0 || u_rbslice.cal_open_q != 3'd0 ||
         u_rbslice.h_port_q != 2'd2 || u_rbslice.cal_port_q != 2'd2 || u_calacc.rb_count_q != 2'd0 ||
-        u_calacc.ok_q != 2'b00 || u_calacc.take_s1 || u_calacc.acc_valid_q != 4'd0 || cac_rd_valid || che_rbrd_valid)
+        u_calacc.ok_q != 2'b00 || u_calacc.take_s1 || u_calacc.acc_valid_q != 5'd0 || cac_rd_valid || che_rbrd_valid)
       fail("the readback or the accumulator is not in its reset state after the datapath reset");
   endtask
 
