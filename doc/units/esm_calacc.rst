@@ -221,42 +221,6 @@ A datapath reset empties the FIFO, drops every queued request and returns the
 credit to 16, and the accumulator and the estimator drop the reads in
 flight. The sum RAM keeps its contents.
 
-Synthesis
----------
-
-Both modules were synthesized alone at the slow corner against the clock of
-``syn/esm.sdc``. The slack is that of the synthesis estimate of the layout,
-as in the synthesis document.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 28 10 10 10 10 16
-
-   * - Unit
-     - Make target
-     - Slack (ps)
-     - Cells
-     - Registers
-     - Area (um2)
-     - Latest path
-   * - esm_calacc
-     - ``make synth UNIT=esm_calacc``
-     - 1
-     - 18,231
-     - 3,953
-     - 4,627
-     - high 36 bits of a sum (``old_high_s5`` to ``write_s6``)
-   * - esm_rbslice
-     - ``make synth UNIT=esm_rbslice``
-     - 80
-     - 16,362
-     - 4,589
-     - 2,426
-     - ``rb_pop`` to the head registers
-
-The estimator with its readback port (``make synth UNIT=esm_chest``) has a
-slack of 15 ps, on a smoothing sum, away from the readback logic.
-
 Numerics
 --------
 
@@ -376,3 +340,39 @@ with the later runs, whose words are checked as before.
      - seed 5, simulator
    * - ``calacc_unit_vl``
      - seed 3, Verilator
+
+Synthesis
+---------
+
+Both modules were synthesized alone at the slow corner against the clock of
+``syn/esm.sdc``. The slack is that of the synthesis estimate of the layout,
+as in the synthesis document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 10 10 10 10 16
+
+   * - Unit
+     - Make target
+     - Slack (ps)
+     - Cells
+     - Registers
+     - Area (um2)
+     - Latest path
+   * - esm_calacc
+     - ``make synth UNIT=esm_calacc``
+     - 1
+     - 18,231
+     - 3,953
+     - 4,627
+     - high 36 bits of a sum (``old_high_s5`` to ``write_s6``)
+   * - esm_rbslice
+     - ``make synth UNIT=esm_rbslice``
+     - 80
+     - 16,362
+     - 4,589
+     - 2,426
+     - ``rb_pop`` to the head registers
+
+The estimator with its readback port (``make synth UNIT=esm_chest``) has a
+slack of 15 ps, on a smoothing sum, away from the readback logic.
