@@ -220,7 +220,7 @@ module esm_calacc (
     exp_q <= {exp_q[ANT_PER_SLICE*FFT_EXP_W-1:0], exp_s1};
   end
 
-  // Stage names of the entry pipeline
+  // Name the stages of the entry pipeline
   wire acc_read = acc_valid_q[1];
   wire [ADDR_W-1:0] acc_read_addr = addr_q[ADDR_W+:ADDR_W];
   wire acc_write = acc_valid_q[4];
@@ -389,7 +389,7 @@ module esm_calacc (
     end
   end
 
-  // Shift of the highest change above bit 22
+  // Find the shift from the highest change above bit 22
   always @(*) begin
     shift_now = {SHIFT_W{1'b0}};
     for (bit_index = 0; bit_index < SCAN_W; bit_index = bit_index + 1) begin
