@@ -15,7 +15,7 @@ module esm_calacc (
     cal_run_active,
     cal_run_step,
     cal_run_buf,
-    rbs_crd_req,
+    rbs_crd_valid,
     rbs_crd_buf,
     rbs_crd_entry,
     cac_rd_grant,
@@ -62,7 +62,7 @@ module esm_calacc (
   input wire cal_run_buf;
 
   // Normalizing read port
-  input wire rbs_crd_req;
+  input wire rbs_crd_valid;
   input wire rbs_crd_buf;
   input wire [ENTRY_W-1:0] rbs_crd_entry;
   output wire cac_rd_grant;
@@ -72,7 +72,8 @@ module esm_calacc (
   output reg cac_rd_ok;
 
   localparam integer VALUES = 2 * ANT_PER_SLICE;
-  localparam integer HALF_W = CAL_ACC_W / 2;
+  localparam integer LOW_W = 28;
+  localparam integer HIGH_W = CAL_ACC_W - LOW_W;
   localparam integer PROD_W = 2 * IQ_W + 1;
   localparam integer SHIFTED_W = PROD_W + 15;
   localparam integer WORD_W = VALUES * CAL_ACC_W;
@@ -99,9 +100,10 @@ module esm_calacc (
   reg [RE_W-1:0] re_s1;
   reg [PRB_W-1:0] prb_s1;
   reg [3:0] sc_s1;
-  reg dbank_s1;
   reg [CAL_STEP_W-1:0] step_s1;
   reg buf_s1;
+  reg [DESC_SUBBAND_W-1:0] subbands_s1;
+  reg [DESC_SB_PRBS_W-1:0] sb_prbs_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,19 +124,24 @@ module esm_calacc (
     re_s1 <= dmp_pilot_ctl[RECTL_RE_LSB+:RE_W];
     prb_s1 <= dmp_pilot_tag[TAG_PRB_LSB+:PRB_W];
     sc_s1 <= dmp_pilot_tag[TAG_SC_LSB+:4];
-    dbank_s1 <= dmp_pilot_tag[TAG_DBANK_BIT];
     step_s1 <= cal_run_step;
     buf_s1 <= cal_run_buf;
+  end
+
+  // Take the subband fields from the RE's descriptor bank
+  always @(posedge clk) begin
+    if (dmp_pilot_tag[TAG_DBANK_BIT]) begin
+      subbands_s1 <= reg_desc1[DESC_CAL_SUBBAND_LSB+:DESC_SUBBAND_W];
+      sb_prbs_s1  <= reg_desc1[DESC_CAL_SB_PRBS_LSB+:DESC_SB_PRBS_W];
+    end else begin
+      subbands_s1 <= reg_desc0[DESC_CAL_SUBBAND_LSB+:DESC_SUBBAND_W];
+      sb_prbs_s1  <= reg_desc0[DESC_CAL_SB_PRBS_LSB+:DESC_SB_PRBS_W];
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Subband, transmitting antenna and entry
   // ---------------------------------------------------------------------------
-  wire [DESC_SUBBAND_W-1:0] subbands = dbank_s1 ? reg_desc1[DESC_CAL_SUBBAND_LSB+:DESC_SUBBAND_W] :
-      reg_desc0[DESC_CAL_SUBBAND_LSB+:DESC_SUBBAND_W];
-  wire [DESC_SB_PRBS_W-1:0] sb_prbs = dbank_s1 ? reg_desc1[DESC_CAL_SB_PRBS_LSB+:DESC_SB_PRBS_W] :
-      reg_desc0[DESC_CAL_SB_PRBS_LSB+:DESC_SB_PRBS_W];
-
   reg [CAL_SB_W:0] sb_q;
   reg [DESC_SB_PRBS_W-1:0] sb_prb_q;
   reg [CAL_SB_W:0] sb_now;
@@ -148,7 +155,7 @@ module esm_calacc (
       sb_now = {(CAL_SB_W + 1) {1'b0}};
       sb_prb_now = {DESC_SB_PRBS_W{1'b0}};
     end else if (sc_s1 == 4'd0) begin
-      if (sb_prb_q + 1'b1 == sb_prbs) begin
+      if (sb_prb_q + 1'b1 == sb_prbs_s1) begin
         sb_now = (sb_q == SUBBAND_LIMIT) ? sb_q : sb_q + 1'b1;
         sb_prb_now = {DESC_SB_PRBS_W{1'b0}};
       end else begin
@@ -171,7 +178,7 @@ module esm_calacc (
   end
 
   wire [1:0] tx_ant = re_s1[1:0] - step_s1;
-  wire in_subband = {1'b0, sb_now} < {1'b0, subbands} && sb_now != SUBBAND_LIMIT;
+  wire in_subband = {1'b0, sb_now} < {1'b0, subbands_s1} && sb_now != SUBBAND_LIMIT;
   wire first_of_entry = step_s1 == {CAL_STEP_W{1'b0}} && sb_prb_now == {DESC_SB_PRBS_W{1'b0}} &&
       sc_s1 < 4'd4;
 
@@ -190,32 +197,34 @@ module esm_calacc (
   end
 
   // Carry the entry beside the multipliers
-  reg [3:0] acc_valid_q;
-  reg [4*ADDR_W-1:0] addr_q;
-  reg [2:0] clear_q;
+  reg [4:0] acc_valid_q;
+  reg [5*ADDR_W-1:0] addr_q;
+  reg [1:0] clear_q;
+  reg [VALUES-1:0] clear_s4;
   reg [2*ANT_PER_SLICE*FFT_EXP_W-1:0] exp_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_valid_q <= 4'b0000;
+      acc_valid_q <= 5'b00000;
     end else if (reg_dp_clear) begin
-      acc_valid_q <= 4'b0000;
+      acc_valid_q <= 5'b00000;
     end else begin
-      acc_valid_q <= {acc_valid_q[2:0], take_s1 && in_subband};
+      acc_valid_q <= {acc_valid_q[3:0], take_s1 && in_subband};
     end
   end
 
   always @(posedge clk) begin
-    addr_q  <= {addr_q[3*ADDR_W-1:0], buf_s1, sb_now[CAL_SB_W-1:0], tx_ant};
-    clear_q <= {clear_q[1:0], first_of_entry};
-    exp_q   <= {exp_q[ANT_PER_SLICE*FFT_EXP_W-1:0], exp_s1};
+    addr_q <= {addr_q[4*ADDR_W-1:0], buf_s1, sb_now[CAL_SB_W-1:0], tx_ant};
+    clear_q <= {clear_q[0], first_of_entry};
+    clear_s4 <= {VALUES{clear_q[1]}};
+    exp_q <= {exp_q[ANT_PER_SLICE*FFT_EXP_W-1:0], exp_s1};
   end
 
-  // Stage names of the entry pipeline
+  // Name the stages of the entry pipeline
   wire acc_read = acc_valid_q[1];
   wire [ADDR_W-1:0] acc_read_addr = addr_q[ADDR_W+:ADDR_W];
-  wire acc_write = acc_valid_q[3];
-  wire [ADDR_W-1:0] acc_write_addr = addr_q[3*ADDR_W+:ADDR_W];
+  wire acc_write = acc_valid_q[4];
+  wire [ADDR_W-1:0] acc_write_addr = addr_q[4*ADDR_W+:ADDR_W];
 
   // ---------------------------------------------------------------------------
   // Products y * conj(p) << e
@@ -268,32 +277,38 @@ module esm_calacc (
   // Read, add and write back
   // ---------------------------------------------------------------------------
   wire [WORD_W-1:0] ram_rdata;
-  wire rb_read = rbs_crd_req && !acc_read;
-  reg [VALUES*(HALF_W+1)-1:0] low_s5;
-  reg [VALUES*HALF_W-1:0] old_high_s5;
-  reg [VALUES*HALF_W-1:0] add_high_s5;
-  wire [WORD_W-1:0] write_word;
+  reg [1:0] rb_count_q;
+  reg [2*ADDR_W-1:0] rb_addr_q;
+  wire rb_read = rb_count_q != 2'd0 && !acc_read;
+  wire [1:0] rb_slot = rb_count_q - {1'b0, rb_read};
+  wire [ADDR_W-1:0] rb_addr = rb_addr_q[ADDR_W-1:0];
+  reg [VALUES*(LOW_W+1)-1:0] low_s5;
+  reg [VALUES*HIGH_W-1:0] old_high_s5;
+  reg [VALUES*(SHIFTED_W-LOW_W)-1:0] add_high_s5;
+  reg [WORD_W-1:0] write_s6;
 
   // An entry recurs every fourth RE, at least eight cycles after its read, and
-  // its write follows the read by two cycles, so the sum needs no forwarding.
+  // its write follows the read by three cycles, so the sum needs no forwarding.
+  // The low part is kept short because it starts from the RAM's read data.
   generate
     for (value = 0; value < VALUES; value = value + 1) begin : g_add
-      wire [CAL_ACC_W-1:0] old_value = clear_q[2] ? {CAL_ACC_W{1'b0}} :
+      wire [CAL_ACC_W-1:0] old_value = clear_s4[value] ? {CAL_ACC_W{1'b0}} :
           ram_rdata[value*CAL_ACC_W+:CAL_ACC_W];
-      wire signed [SHIFTED_W-1:0] addend = shifted_s4[value*SHIFTED_W+:SHIFTED_W];
-      wire [CAL_ACC_W-1:0] addend_wide = {{(CAL_ACC_W - SHIFTED_W) {addend[SHIFTED_W-1]}}, addend};
-      wire [HALF_W-1:0] high_sum = old_high_s5[value*HALF_W+:HALF_W] +
-          add_high_s5[value*HALF_W+:HALF_W] + {{(HALF_W - 1) {1'b0}}, low_s5[value*(HALF_W+1)+HALF_W]};
+      wire [SHIFTED_W-1:0] addend = shifted_s4[value*SHIFTED_W+:SHIFTED_W];
+      wire [SHIFTED_W-LOW_W-1:0] add_high = add_high_s5[value*(SHIFTED_W-LOW_W)+:SHIFTED_W-LOW_W];
+      wire [HIGH_W-1:0] add_high_wide = {
+        {(CAL_ACC_W - SHIFTED_W) {add_high[SHIFTED_W-LOW_W-1]}}, add_high
+      };
+      wire [HIGH_W-1:0] high_sum = old_high_s5[value*HIGH_W+:HIGH_W] + add_high_wide +
+          {{(HIGH_W - 1) {1'b0}}, low_s5[value*(LOW_W+1)+LOW_W]};
 
-      // Add the low halves, then the high halves with the carry
+      // Add the low parts, then the high parts with the carry
       always @(posedge clk) begin
-        low_s5[value*(HALF_W+1)+:HALF_W+1] <= {1'b0, old_value[HALF_W-1:0]} +
-            {1'b0, addend_wide[HALF_W-1:0]};
-        old_high_s5[value*HALF_W+:HALF_W] <= old_value[CAL_ACC_W-1:HALF_W];
-        add_high_s5[value*HALF_W+:HALF_W] <= addend_wide[CAL_ACC_W-1:HALF_W];
+        low_s5[value*(LOW_W+1)+:LOW_W+1] <= {1'b0, old_value[LOW_W-1:0]} + {1'b0, addend[LOW_W-1:0]};
+        old_high_s5[value*HIGH_W+:HIGH_W] <= old_value[CAL_ACC_W-1:LOW_W];
+        add_high_s5[value*(SHIFTED_W-LOW_W)+:SHIFTED_W-LOW_W] <= addend[SHIFTED_W-1:LOW_W];
+        write_s6[value*CAL_ACC_W+:CAL_ACC_W] <= {high_sum, low_s5[value*(LOW_W+1)+:LOW_W]};
       end
-
-      assign write_word[value*CAL_ACC_W+:CAL_ACC_W] = {high_sum, low_s5[value*(HALF_W+1)+:HALF_W]};
     end
   endgenerate
 
@@ -303,14 +318,30 @@ module esm_calacc (
   ) u_sums (
       .clk  (clk),
       .ren  (acc_read || rb_read),
-      .raddr(acc_read ? acc_read_addr : {rbs_crd_buf, rbs_crd_entry}),
+      .raddr(acc_read ? acc_read_addr : rb_addr),
       .rdata(ram_rdata),
       .wen  (acc_write),
       .waddr(acc_write_addr),
-      .wdata(write_word)
+      .wdata(write_s6)
   );
 
   assign cac_rd_grant = rb_read;
+
+  // Queue up to two read commands, read in the cycles the accumulation leaves free
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_count_q <= 2'd0;
+    end else if (reg_dp_clear) begin
+      rb_count_q <= 2'd0;
+    end else begin
+      rb_count_q <= rb_slot + {1'b0, rbs_crd_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rb_read) rb_addr_q[ADDR_W-1:0] <= rb_addr_q[ADDR_W+:ADDR_W];
+    if (rbs_crd_valid) rb_addr_q[rb_slot[0]*ADDR_W+:ADDR_W] <= {rbs_crd_buf, rbs_crd_entry};
+  end
 
   // ---------------------------------------------------------------------------
   // Normalized read
@@ -358,7 +389,7 @@ module esm_calacc (
     end
   end
 
-  // Shift of the highest change above bit 22
+  // Find the shift from the highest change above bit 22
   always @(*) begin
     shift_now = {SHIFT_W{1'b0}};
     for (bit_index = 0; bit_index < SCAN_W; bit_index = bit_index + 1) begin
@@ -367,7 +398,7 @@ module esm_calacc (
   end
 
   always @(posedge clk) begin
-    rb_ok_r1 <= ok_q[rbs_crd_buf];
+    rb_ok_r1 <= ok_q[rb_addr[ADDR_W-1]];
     rb_ok_r2 <= rb_ok_r1;
     values_r2 <= ram_rdata;
     scan_r2 <= sign_change[CAL_ACC_W-2:SCAN_LSB];

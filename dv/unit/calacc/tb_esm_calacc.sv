@@ -35,7 +35,7 @@ module tb_esm_calacc;
   logic rb_req_bank = 1'b0;
   logic [PRB_W-1:0] rb_req_prb = '0;
   logic [RB_WORDS_W-1:0] rb_req_words = '0;
-  logic rbs_hrd_req;
+  logic rbs_hrd_valid;
   logic rbs_hrd_bank;
   logic [PRB_W-1:0] rbs_hrd_prb;
   logic [2:0] rbs_hrd_word;
@@ -43,7 +43,7 @@ module tb_esm_calacc;
   logic che_rbrd_valid;
   logic [RB_DATA_W-1:0] che_rbrd_word;
   logic [EXP_W-1:0] che_rbrd_exp;
-  logic rbs_crd_req;
+  logic rbs_crd_valid;
   logic rbs_crd_buf;
   logic [ENTRY_W-1:0] rbs_crd_entry;
   logic cac_rd_grant;
@@ -74,7 +74,7 @@ module tb_esm_calacc;
       .cal_run_active(cal_run_active),
       .cal_run_step(cal_run_step),
       .cal_run_buf(cal_run_buf),
-      .rbs_crd_req(rbs_crd_req),
+      .rbs_crd_valid(rbs_crd_valid),
       .rbs_crd_buf(rbs_crd_buf),
       .rbs_crd_entry(rbs_crd_entry),
       .cac_rd_grant(cac_rd_grant),
@@ -95,7 +95,7 @@ module tb_esm_calacc;
       .rb_req_bank(rb_req_bank),
       .rb_req_prb(rb_req_prb),
       .rb_req_words(rb_req_words),
-      .rbs_hrd_req(rbs_hrd_req),
+      .rbs_hrd_valid(rbs_hrd_valid),
       .rbs_hrd_bank(rbs_hrd_bank),
       .rbs_hrd_prb(rbs_hrd_prb),
       .rbs_hrd_word(rbs_hrd_word),
@@ -103,7 +103,7 @@ module tb_esm_calacc;
       .che_rbrd_valid(che_rbrd_valid),
       .che_rbrd_word(che_rbrd_word),
       .che_rbrd_exp(che_rbrd_exp),
-      .rbs_crd_req(rbs_crd_req),
+      .rbs_crd_valid(rbs_crd_valid),
       .rbs_crd_buf(rbs_crd_buf),
       .rbs_crd_entry(rbs_crd_entry),
       .cac_rd_grant(cac_rd_grant),
@@ -121,7 +121,10 @@ module tb_esm_calacc;
   logic [RE_RECORD_W-1:0] re_records[MAX_RES];
   logic [REQ_RECORD_W-1:0] req_records[MAX_REQS];
   logic [HRAM_W-1:0] hram[0:8191];
-  logic [31:0] count_mem[3];
+  logic [31:0] count_mem[5];
+  int unsigned clear_start = 0;
+  int unsigned clear_cycles = 0;
+  bit clear_done = 1'b0;
   int unsigned cycle_count = 0;
   int errors = 0;
   int out_file;
@@ -145,22 +148,46 @@ module tb_esm_calacc;
     $error("tb_esm_calacc: %s", text);
   endtask
 
-  // Behavioural H RAM port, busy in random cycles, words two cycles after the read
+  // Behavioural H RAM port: a queue of two commands, read in the cycles that are not busy,
+  // words two cycles after the read, and a datapath reset drops what is in flight
   logic h_busy;
+  logic [1:0] h_count_q;
+  logic [12:0] h_addr0_q;
+  logic [12:0] h_addr1_q;
   logic h_read_r1;
   logic [12:0] h_key_r1;
+  logic [1:0] h_slot;
 
-  assign che_rbrd_grant = rbs_hrd_req && !h_busy;
+  assign che_rbrd_grant = h_count_q != 2'd0 && !h_busy;
+  assign h_slot = h_count_q - {1'b0, che_rbrd_grant};
 
   always @(negedge clk) h_busy <= ($urandom_range(99) < 50);
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h_count_q <= 2'd0;
+      h_read_r1 <= 1'b0;
+      che_rbrd_valid <= 1'b0;
+    end else if (reg_dp_clear) begin
+      h_count_q <= 2'd0;
+      h_read_r1 <= 1'b0;
+      che_rbrd_valid <= 1'b0;
+    end else begin
+      if (rbs_hrd_valid && h_slot == 2'd2) fail("command into a full H RAM port queue");
+      h_count_q <= h_slot + {1'b0, rbs_hrd_valid};
+      h_read_r1 <= che_rbrd_grant;
+      che_rbrd_valid <= h_read_r1;
+    end
+  end
+
   always @(posedge clk) begin
-    h_read_r1 <= che_rbrd_grant;
-    h_key_r1 <= {rbs_hrd_bank, rbs_hrd_prb, rbs_hrd_word};
-    che_rbrd_valid <= h_read_r1;
+    if (che_rbrd_grant) h_addr0_q <= h_addr1_q;
+    if (rbs_hrd_valid && h_slot == 2'd0) h_addr0_q <= {rbs_hrd_bank, rbs_hrd_prb, rbs_hrd_word};
+    if (rbs_hrd_valid && h_slot == 2'd1) h_addr1_q <= {rbs_hrd_bank, rbs_hrd_prb, rbs_hrd_word};
+    h_key_r1 <= h_addr0_q;
     {che_rbrd_exp, che_rbrd_word} <= h_read_r1 ? hram[h_key_r1] : {HRAM_W{1'bx}};
-    if (che_rbrd_grant) h_reads++;
-    if (rbs_hrd_req && h_busy) h_deferred++;
+    if (rst_n && che_rbrd_grant) h_reads++;
+    if (rst_n && h_count_q != 2'd0 && h_busy) h_deferred++;
   end
 
   // Drive every RE in its cycle with the run position and both banks' subband fields
@@ -196,16 +223,50 @@ module tb_esm_calacc;
     res_done = 1'b1;
   endtask
 
-  // Issue each request from its cycle on, as the readback multiplexer would
+  // Check that the readback and the accumulator are back in their reset state
+  task automatic check_reset_state();
+    if (rb_valid || u_rbslice.count_q != 5'd0 || u_rbslice.credit_q != 5'd16 ||
+        u_rbslice.hq_count_q != 2'd0 || u_rbslice.cal_left_q != 6'd0 || u_rbslice.req_valid_q ||
+        u_rbslice.h_open_q != 3'd0 || u_rbslice.cal_open_q != 3'd0 ||
+        u_rbslice.h_port_q != 2'd2 || u_rbslice.cal_port_q != 2'd2 || u_calacc.rb_count_q != 2'd0 ||
+        u_calacc.ok_q != 2'b00 || u_calacc.take_s1 || u_calacc.acc_valid_q != 5'd0 || cac_rd_valid || che_rbrd_valid)
+      fail("the readback or the accumulator is not in its reset state after the datapath reset");
+  endtask
+
+  // Issue each request from its cycle on, as the readback multiplexer would, and
+  // apply the datapath reset in its cycle
   task automatic issue_requests(input int total);
     int index;
     int h_words;
     int cal_words;
+    int clear_left;
     logic [REQ_RECORD_W-1:0] rec;
     index = 0;
-    while (index < total) begin
+    clear_left = 0;
+    while (index < total || (clear_cycles != 0 && !clear_done)) begin
       @(negedge clk);
       rb_req_valid = 1'b0;
+      if (clear_cycles != 0 && cycle_count == clear_start) begin
+        $display("tb_esm_calacc: datapath reset in cycle %0d with %0d words in the FIFO and %0d requests open",
+                 cycle_count, u_rbslice.count_q, pending_words.size());
+        $fdisplay(out_file, "CLR %0d", cycle_count);
+        reg_dp_clear = 1'b1;
+        clear_left = clear_cycles + 1;
+        pending_words.delete();
+        pending_kind.delete();
+        pending_latest.delete();
+      end
+      if (reg_dp_clear) begin
+        clear_left--;
+        if (clear_left == 0) begin
+          reg_dp_clear = 1'b0;
+          @(negedge clk);
+          check_reset_state();
+          clear_done = 1'b1;
+        end
+        continue;
+      end
+      if (index >= total) continue;
       rec = req_records[index];
       h_words = 0;
       cal_words = 0;
@@ -247,7 +308,7 @@ module tb_esm_calacc;
 
   always @(posedge clk) begin
     if (rst_n && rb_valid && u_rbslice.count_q == 5'd16) fifo_full_cycles++;
-    if (rst_n && rb_pop) begin
+    if (rst_n && rb_pop && !reg_dp_clear) begin
       if (!rb_valid) fail("pop without a valid head");
       $fdisplay(out_file, "POP %0d %h %0d %0d", cycle_count, rb_data, rb_exp, rb_ok);
       pops++;
@@ -279,6 +340,8 @@ module tb_esm_calacc;
     res_total = count_mem[0];
     req_total = count_mem[1];
     last_cycle = count_mem[2];
+    clear_start = count_mem[3];
+    clear_cycles = count_mem[4];
     out_file = $fopen({stim_dir, "/calacc_out.txt"}, "w");
     $display("tb_esm_calacc: %0d REs and %0d requests from %s", res_total, req_total, stim_dir);
     repeat (5) @(negedge clk);
@@ -292,6 +355,7 @@ module tb_esm_calacc;
     repeat (20) @(negedge clk);
     if (pending_words.size() != 0) fail($sformatf("%0d requests not answered", pending_words.size()));
     if (rb_valid) fail("the FIFO holds words that no request asked for");
+    if (clear_cycles != 0 && !clear_done) fail("the datapath reset was not applied");
     $fclose(out_file);
     $display("tb_esm_calacc: %0d words popped, %0d H reads with %0d cycles deferred, FIFO full in %0d cycles",
              pops, h_reads, h_deferred, fifo_full_cycles);
