@@ -9,6 +9,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import channel  # noqa: E402
 import esm_model  # noqa: E402
+import esm_options  # noqa: E402
 import run_case  # noqa: E402
 from hdl import P  # noqa: E402
 
@@ -60,6 +61,11 @@ def commit_failures(case):
         codes.append(15)
     if 4 * c * (case.cp[0] + n) + c <= readout + 24 * case.n_prb + 128 + c:
         codes.append(16)
+    # Calibration subbands cover the carrier, the last one not empty
+    if "C" in types:
+        subbands, size = case.cal_subband, case.cal_sb_prbs
+        if not 1 <= subbands <= 8 or size == 0 or not (subbands - 1) * size < case.n_prb <= subbands * size:
+            codes.append(17)
     # A leading port's marker needs a CP of at least 64 / c + 1 samples
     if min(case.cp) < P.PORT_SKEW_MAX // c + 1:
         codes.append("CP")
@@ -76,6 +82,12 @@ def main():
         model = esm_model.Model(run_case.model_inputs(case, stimulus, layout), log=lambda *_: None)
         beats = model.run()
         problems = []
+        if esm_options.case_options(case):
+            options = esm_options.OptionModel(case, model, log=lambda *_: None).run()
+            model.counters.update(options.counters)
+            expected_solves = case.expect.get("cal_solves")
+            if expected_solves is not None and len(options.solves) != expected_solves:
+                problems.append(f"{len(options.solves)} calibration solves, expected {expected_solves}")
 
         failing = commit_failures(case)
         if failing:
