@@ -3,7 +3,6 @@
 import numpy as np
 
 import fixed
-from fixed import EXP_EMPTY
 from hdl import P, load
 
 R = load(("esm_regmap", "esm_option"))

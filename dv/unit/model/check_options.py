@@ -12,7 +12,6 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 import esm_model  # noqa: E402
 import esm_options  # noqa: E402
 import float_options  # noqa: E402
-from hdl import P  # noqa: E402
 
 failures = 0
 
