@@ -270,6 +270,7 @@ class OptionModel:
             subband_of_k = (k // 12) // max(sb_prbs, 1)
             page = desc["page"][s]
             pilot_re, pilot_im = info["pilot_re"][page, k], info["pilot_im"][page, k]
+            # Accumulate the symbol in every slice, then read the group back after its last step
             for port in range(P.NUM_SLICES):
                 symbol = model.demapped(port, slot_index, s)
                 cal_accumulate(buffers[port][group % 2], symbol, pilot_re, pilot_im, step,
@@ -277,6 +278,7 @@ class OptionModel:
             if step == 3:
                 run["words"][group] = [cal_readback(buffers[port][group % 2])
                                        for port in range(P.NUM_SLICES)]
+            # Close the run after its last symbol and queue its solve
             position += 1
             if position == length:
                 done = readout["end"] + R.CAL_ADVANCE_DELAY
@@ -432,6 +434,7 @@ class OptionModel:
                 timed.append((cycle, cycle + solve_bound(payload["desc"]), kind, payload))
             else:
                 timed.append((cycle + EXP_START_DELAY, cycle + EXP_START_DELAY, kind, payload))
+        # Take solves and export starts in time order
         timed.sort(key=lambda item: item[0])
         busy_until = None
         for early, late, kind, payload in timed:
@@ -540,6 +543,7 @@ def sinr_codes(record, sigma_mant, sigma_exp):
     """int16 SINR codes of the 16 layers of one factor record, and q_k."""
     l_re, l_im = record["l_re"], record["l_im"]
     shift = [_clamp(-int(c), 0, 31) for c in record["col_exp"]]
+    # Invert L column by column
     x_re = [[0] * 16 for _ in range(16)]
     x_im = [[0] * 16 for _ in range(16)]
     for k in range(16):
@@ -554,12 +558,14 @@ def sinr_codes(record, sigma_mant, sigma_exp):
             x_re[j][k] = _sat(-total_re, 32)
             x_im[j][k] = _sat(-total_im, 32)
 
+    # Weight sigma2 / D_j of every row
     weight, weight_shift = [], []
     for j in range(16):
         weight.append(_round_shift(sigma_mant * int(record["dinv_mant"][j]), 24))
         exponent = sigma_exp + int(record["dinv_exp"][j]) + 24
         weight_shift.append(_clamp(-8 - exponent, 0, 95))
 
+    # Sum the weighted norms of each column and convert to the dB code
     mask = record["mask"]
     codes, q = [], []
     for k in range(16):
@@ -672,6 +678,7 @@ def cal_solve(words, valid, masked, desc, current):
     for b in range(n_sb):
         q = [dict() for _ in range(n_ant)]
         empty = [True] * n_ant
+        # Build Q row by row from the denominator's reciprocal
         for i in range(n_ant):
             x_i = row_exp[i // 4][b]
             denominator = 0
@@ -709,6 +716,7 @@ def cal_solve(words, valid, masked, desc, current):
         b_values.append(list(zip(x_re, x_im)))
         q_rows.append(q)
 
+    # Round to corrections, keeping the current word of a flagged antenna
     cor = [[UNITY] * R.CAL_MAX_SUBBANDS for _ in range(n_ant)]
     for i in range(n_ant):
         for b in range(n_sb):
