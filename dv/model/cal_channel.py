@@ -32,7 +32,8 @@ class CalSettings:
         self.ref_unity = bool(config.get("ref_unity", True))
 
     def run_groups(self):
-        return 16 if self.groups % 16 == 0 else self.groups
+        """G of a run: 0 and values above 16 count as 16."""
+        return 16 if self.groups == 0 or self.groups > 16 else self.groups
 
     def subband_of_prb(self, n_prb):
         """Subband of every PRB."""

@@ -209,11 +209,13 @@ UNITY = (1 << R.COR_FRAC, 0)
 def solve_bound(desc):
     """Cycles from the end of a run's last symbol by which its solve is taken to be finished.
 
-    The calibration unit's document gives no schedule. The figure is about twice the estimate
-    from its memories (two reads of the response RAM per subband, eight terms of a row per
-    cycle), and a case must keep every export start out of the window it spans.
+    The calibration unit's solve schedule gives about 1,582 S + (640 W + 130) S + 128 (8 - S)
+    cycles from the last response word. The readback of the last group (64 S words and the
+    multiplexer's gaps) comes before it, and a tenth is added for the schedule's rounding.
     """
-    return 4096 + desc["cal_subband"] * (4096 + 1024 * desc["cal_sweeps"])
+    subbands, sweeps = desc["cal_subband"], desc["cal_sweeps"]
+    solve = 1582 * subbands + (640 * sweeps + 130) * subbands + 128 * (8 - subbands)
+    return 1024 + 64 * subbands + (11 * solve) // 10
 
 
 class OptionModel:
@@ -282,6 +284,9 @@ class OptionModel:
             position += 1
             if position == length:
                 done = readout["end"] + R.CAL_ADVANCE_DELAY
+                if self.runs and done <= self.runs[-1]["end"] + solve_bound(self.runs[-1]["desc"]):
+                    raise ValueError(f"the run ending at slot {slot_index} symbol {s} may end while the "
+                                     f"solve before it still sweeps; not modelled")
                 run.update(desc=desc, end=done, last=(slot_index, s))
                 self.runs.append(run)
                 events.append(("solve", done, run))
