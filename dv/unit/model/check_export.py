@@ -111,6 +111,18 @@ def check_case(case, limit_db):
         print(f"check_export: {case.name}: region {region}: occasion {sequence} (slot {number}, symbols "
               f"{symbols}), {'calibrated' if export['solved'] else 'unit corrections'}, error against "
               f"float64 {ratio:.2f} dB")
+    # A solve that finishes while an export runs must not reach that export
+    overlaps = 0
+    for export in options.exports:
+        end = export["start"] + 129 * export["prbs"]
+        for run in options.solves:
+            if export["start"] < run["end"] and run["end"] + esm_options.solve_bound(run["desc"]) < end:
+                overlaps += 1
+                print(f"check_export: {case.name}: the solve of the run ending at slot {run['last'][0]} "
+                      f"symbol {run['last'][1]} finishes inside export {export['sequence']}")
+    if case.expect.get("export_overlaps_solve") and not overlaps:
+        print(f"check_export: {case.name}: no solve finishes inside an export")
+        passed = False
     print(f"check_export: {case.name}: worst region {worst:.2f} dB, bound {-limit_db} dB")
     return passed and worst <= -limit_db, worst
 
