@@ -13,7 +13,7 @@ EXP_START_DELAY = 214
 
 # Slice accumulation
 def cal_products(symbol, pilot_re, pilot_im):
-    """Exact (y * conj(p)) * 2^e of the four receive antennas, [r, k] as Python-int safe int64."""
+    """Exact (y * conj(p)) * 2^e of the four receive antennas, [r, k]. Every term is below 2^47."""
     y_re, y_im = fixed.as_int(symbol["y_re"]), fixed.as_int(symbol["y_im"])
     p_re, p_im = fixed.as_int(pilot_re)[None, :], fixed.as_int(pilot_im)[None, :]
     shift = fixed.as_int(symbol["exp"])[:, None]
@@ -84,7 +84,7 @@ def sat16(x):
     return max(-32768, min(32767, x))
 
 
-def export_record(estimates, prb, corrections, subband):
+def export_record(estimates, prb, corrections):
     """The 128 beats and the 16 exponents of one PRB's record.
 
     estimates holds the sixteen slices' h_re, h_im [4, 16, n_prb] and exp [n_prb];
@@ -155,8 +155,8 @@ def pair_valid(valid, masked, i, j):
 def solve_float(response, valid, masked, ref, sweeps, n_subbands):
     """Float sweeps on complex responses h[i][j][b] (None where unread).
 
-    Returns b [64, S] (NaN for an antenna without a valid pair), the flagged antennas and the
-    number of excluded pairs. Gauss-Seidel in ascending antenna order with the reference at 1.
+    Returns b [64, S] (NaN for an antenna without a valid pair) and the flagged antennas.
+    Gauss-Seidel in ascending antenna order with the reference at 1.
     """
     n_ant = P.NUM_ANT
     partners = [[j for j in range(n_ant) if j != i and pair_valid(valid, masked, i, j)]
@@ -196,13 +196,6 @@ def responses_from_words(words, n_subbands):
     return response
 
 
-def to_cor(value):
-    """int16 I and Q with 13 fraction bits, rounded half up and saturated."""
-    def one(x):
-        return max(-32768, min(32767, int(np.floor(x * (1 << R.COR_FRAC) + 0.5))))
-    return one(value.real), one(value.imag)
-
-
 UNITY = (1 << R.COR_FRAC, 0)
 
 
@@ -222,8 +215,8 @@ class OptionModel:
     """Calibration runs, solves, corrections, exports and SINR beats of one case.
 
     model is a run esm_model.Model of the same case. The order of solves and export starts
-    follows the timeline; a case in which a solve and an export start come too close to tell
-    stops the model.
+    follows the timeline, and a case in which a solve and an export start come too close to
+    tell stops the model.
     """
 
     def __init__(self, case, model, solver=None, log=print):
@@ -344,7 +337,7 @@ class OptionModel:
             else:
                 subband = min(prb // self.cor_sb_prbs, R.CAL_MAX_SUBBANDS - 1)
             corrections = [self.corrections[m][subband] for m in range(P.NUM_ANT)]
-            beats, exponents = export_record(estimates, prb, corrections, subband)
+            beats, exponents = export_record(estimates, prb, corrections)
             record = (settings.base + 4096 * (settings.size * region + prb)) & 0xFFFFFFFF
             for index, beat in enumerate(beats):
                 self.memory[(record + 32 * index) & 0xFFFFFFFF] = beat

@@ -131,7 +131,7 @@ def export_rounding(rng):
         estimates = [{"h_re": h_re, "h_im": h_im, "exp": np.array([int(rng.integers(-20, 20))])}] * 16
         corrections = [(int(rng.integers(-32768, 32768)), int(rng.integers(-32768, 32768)))
                        for _ in range(64)]
-        beats, exponents = esm_options.export_record(estimates, 0, corrections, 0)
+        beats, exponents = esm_options.export_record(estimates, 0, corrections)
         for beat_index in (0, 77, 127):
             k, w = divmod(beat_index, 8)
             c = complex(*corrections[4 * k + w // 2]) / 8192
