@@ -91,6 +91,34 @@ def sinr_records(rng):
           f"1,000), worst error {worst:.4f} dB against float64, limit 0.05 dB")
 
 
+def sinr_limits(rng):
+    """No regularization gives 32767, and a regularization far above the Gram a low SINR."""
+    h = random_gram(rng, 4, 10.0) * 2 ** 10
+    gram = h.conj().T @ h
+    full = np.zeros((16, 16), dtype=complex)
+    full[:4, :4] = gram
+    e_g = int(np.ceil(np.log2(np.max(np.abs(full))))) - 26
+    rows, cols = np.triu_indices(16)
+    g_re = np.array([int(round(full[r, c].real / 2 ** e_g)) for r, c in zip(rows, cols)])
+    g_im = np.array([int(round(full[r, c].imag / 2 ** e_g)) for r, c in zip(rows, cols)])
+
+    # Run both ends through the factor and the SINR arithmetic
+    results = []
+    for mantissa, exponent in ((0, 0), (60000, int(np.log2(np.trace(gram).real)) + 4)):
+        record = esm_model.ldl_factor(g_re, g_im, e_g, 0, 0, 0, 0xF, False, 1, 0x4000, mantissa, exponent, 0)
+        sigma_mant, sigma_exp = esm_options.sigma_fields(record["rho8"], e_g)
+        codes, _ = esm_options.sinr_codes(record, sigma_mant, sigma_exp)
+        rho = record["rho8"] * 2.0 ** (e_g - 8)
+        results.append((codes, rho))
+    unbounded = results[0][0][:4] == [32767] * 4 and results[0][0][4:] == [0] * 12
+    codes, rho = results[1]
+    reference = float_options.sinr_float(np.linalg.cholesky(gram).conj().T, rho, 0xF)
+    error = max(abs(codes[l] / 256 - 10 * np.log10(reference[l])) for l in range(4))
+    check("SINR limits", unbounded and error < 0.05,
+          f"zero regularization {'gives' if unbounded else 'does NOT give'} 32767, a regularization "
+          f"far above the Gram gives {min(codes[:4]) / 256:.1f} dB, {error:.4f} dB from float64")
+
+
 def solve_range(rng):
     """Solver on direct responses with 40 dB spread between antennas, against float sweeps."""
     masked = [False] * 64
@@ -157,6 +185,7 @@ def main():
     else:
         readback_words(rng)
         sinr_records(rng)
+        sinr_limits(rng)
         solve_range(rng)
         export_rounding(rng)
     print("check_options: PASS" if failures == 0 else f"check_options: FAIL ({failures})")
