@@ -3,7 +3,6 @@
 import numpy as np
 
 import fixed
-from fixed import EXP_EMPTY
 from hdl import P, load
 
 R = load(("esm_regmap", "esm_option"))
@@ -14,7 +13,7 @@ EXP_START_DELAY = 214
 
 # Slice accumulation
 def cal_products(symbol, pilot_re, pilot_im):
-    """Exact (y * conj(p)) * 2^e of the four receive antennas, [r, k] as Python-int safe int64."""
+    """Exact (y * conj(p)) * 2^e of the four receive antennas, [r, k]. Every term is below 2^47."""
     y_re, y_im = fixed.as_int(symbol["y_re"]), fixed.as_int(symbol["y_im"])
     p_re, p_im = fixed.as_int(pilot_re)[None, :], fixed.as_int(pilot_im)[None, :]
     shift = fixed.as_int(symbol["exp"])[:, None]
@@ -85,7 +84,7 @@ def sat16(x):
     return max(-32768, min(32767, x))
 
 
-def export_record(estimates, prb, corrections, subband):
+def export_record(estimates, prb, corrections):
     """The 128 beats and the 16 exponents of one PRB's record.
 
     estimates holds the sixteen slices' h_re, h_im [4, 16, n_prb] and exp [n_prb];
@@ -156,8 +155,8 @@ def pair_valid(valid, masked, i, j):
 def solve_float(response, valid, masked, ref, sweeps, n_subbands):
     """Float sweeps on complex responses h[i][j][b] (None where unread).
 
-    Returns b [64, S] (NaN for an antenna without a valid pair), the flagged antennas and the
-    number of excluded pairs. Gauss-Seidel in ascending antenna order with the reference at 1.
+    Returns b [64, S] (NaN for an antenna without a valid pair) and the flagged antennas.
+    Gauss-Seidel in ascending antenna order with the reference at 1.
     """
     n_ant = P.NUM_ANT
     partners = [[j for j in range(n_ant) if j != i and pair_valid(valid, masked, i, j)]
@@ -197,32 +196,27 @@ def responses_from_words(words, n_subbands):
     return response
 
 
-def to_cor(value):
-    """int16 I and Q with 13 fraction bits, rounded half up and saturated."""
-    def one(x):
-        return max(-32768, min(32767, int(np.floor(x * (1 << R.COR_FRAC) + 0.5))))
-    return one(value.real), one(value.imag)
-
-
 UNITY = (1 << R.COR_FRAC, 0)
 
 
 def solve_bound(desc):
     """Cycles from the end of a run's last symbol by which its solve is taken to be finished.
 
-    The calibration unit's document gives no schedule. The figure is about twice the estimate
-    from its memories (two reads of the response RAM per subband, eight terms of a row per
-    cycle), and a case must keep every export start out of the window it spans.
+    The calibration unit's solve schedule gives about 1,582 S + (640 W + 130) S + 128 (8 - S)
+    cycles from the last response word. The readback of the last group (64 S words and the
+    multiplexer's gaps) comes before it, and a tenth is added for the schedule's rounding.
     """
-    return 4096 + desc["cal_subband"] * (4096 + 1024 * desc["cal_sweeps"])
+    subbands, sweeps = desc["cal_subband"], desc["cal_sweeps"]
+    solve = 1582 * subbands + (640 * sweeps + 130) * subbands + 128 * (8 - subbands)
+    return 1024 + 64 * subbands + (11 * solve) // 10
 
 
 class OptionModel:
     """Calibration runs, solves, corrections, exports and SINR beats of one case.
 
     model is a run esm_model.Model of the same case. The order of solves and export starts
-    follows the timeline; a case in which a solve and an export start come too close to tell
-    stops the model.
+    follows the timeline, and a case in which a solve and an export start come too close to
+    tell stops the model.
     """
 
     def __init__(self, case, model, solver=None, log=print):
@@ -271,6 +265,7 @@ class OptionModel:
             subband_of_k = (k // 12) // max(sb_prbs, 1)
             page = desc["page"][s]
             pilot_re, pilot_im = info["pilot_re"][page, k], info["pilot_im"][page, k]
+            # Accumulate the symbol in every slice, then read the group back after its last step
             for port in range(P.NUM_SLICES):
                 symbol = model.demapped(port, slot_index, s)
                 cal_accumulate(buffers[port][group % 2], symbol, pilot_re, pilot_im, step,
@@ -278,9 +273,13 @@ class OptionModel:
             if step == 3:
                 run["words"][group] = [cal_readback(buffers[port][group % 2])
                                        for port in range(P.NUM_SLICES)]
+            # Close the run after its last symbol and queue its solve
             position += 1
             if position == length:
                 done = readout["end"] + R.CAL_ADVANCE_DELAY
+                if self.runs and done <= self.runs[-1]["end"] + solve_bound(self.runs[-1]["desc"]):
+                    raise ValueError(f"the run ending at slot {slot_index} symbol {s} may end while the "
+                                     f"solve before it still sweeps; not modelled")
                 run.update(desc=desc, end=done, last=(slot_index, s))
                 self.runs.append(run)
                 events.append(("solve", done, run))
@@ -338,7 +337,7 @@ class OptionModel:
             else:
                 subband = min(prb // self.cor_sb_prbs, R.CAL_MAX_SUBBANDS - 1)
             corrections = [self.corrections[m][subband] for m in range(P.NUM_ANT)]
-            beats, exponents = export_record(estimates, prb, corrections, subband)
+            beats, exponents = export_record(estimates, prb, corrections)
             record = (settings.base + 4096 * (settings.size * region + prb)) & 0xFFFFFFFF
             for index, beat in enumerate(beats):
                 self.memory[(record + 32 * index) & 0xFFFFFFFF] = beat
@@ -433,6 +432,7 @@ class OptionModel:
                 timed.append((cycle, cycle + solve_bound(payload["desc"]), kind, payload))
             else:
                 timed.append((cycle + EXP_START_DELAY, cycle + EXP_START_DELAY, kind, payload))
+        # Take solves and export starts in time order
         timed.sort(key=lambda item: item[0])
         busy_until = None
         for early, late, kind, payload in timed:
@@ -541,6 +541,7 @@ def sinr_codes(record, sigma_mant, sigma_exp):
     """int16 SINR codes of the 16 layers of one factor record, and q_k."""
     l_re, l_im = record["l_re"], record["l_im"]
     shift = [_clamp(-int(c), 0, 31) for c in record["col_exp"]]
+    # Invert L column by column
     x_re = [[0] * 16 for _ in range(16)]
     x_im = [[0] * 16 for _ in range(16)]
     for k in range(16):
@@ -555,12 +556,14 @@ def sinr_codes(record, sigma_mant, sigma_exp):
             x_re[j][k] = _sat(-total_re, 32)
             x_im[j][k] = _sat(-total_im, 32)
 
+    # Weight sigma2 / D_j of every row
     weight, weight_shift = [], []
     for j in range(16):
         weight.append(_round_shift(sigma_mant * int(record["dinv_mant"][j]), 24))
         exponent = sigma_exp + int(record["dinv_exp"][j]) + 24
         weight_shift.append(_clamp(-8 - exponent, 0, 95))
 
+    # Sum the weighted norms of each column and convert to the dB code
     mask = record["mask"]
     codes, q = [], []
     for k in range(16):
@@ -673,6 +676,7 @@ def cal_solve(words, valid, masked, desc, current):
     for b in range(n_sb):
         q = [dict() for _ in range(n_ant)]
         empty = [True] * n_ant
+        # Build Q row by row from the denominator's reciprocal
         for i in range(n_ant):
             x_i = row_exp[i // 4][b]
             denominator = 0
@@ -710,6 +714,7 @@ def cal_solve(words, valid, masked, desc, current):
         b_values.append(list(zip(x_re, x_im)))
         q_rows.append(q)
 
+    # Round to corrections, keeping the current word of a flagged antenna
     cor = [[UNITY] * R.CAL_MAX_SUBBANDS for _ in range(n_ant)]
     for i in range(n_ant):
         for b in range(n_sb):
