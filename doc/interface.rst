@@ -84,7 +84,8 @@ Ports
    * - ``m_sinr_tlast``, ``m_sinr_tvalid``, ``m_sinr_tready``
      - out, out, in
      - 1
-     - TLAST on the last PRB of an occasion. Idle in the base build.
+     - TLAST on the last beat of an occasion, or a null beat that closes
+       it. Idle in the base build.
    * - ``s_axil_aw*``, ``w*``, ``b*``, ``ar*``, ``r*``
      - 
      - 20 address, 32 data
@@ -167,7 +168,7 @@ SINR TUSER
      - occasion within the slot
    * - flush
      - 20
-     - null beat at a datapath reset
+     - null beat closing a packet at a datapath reset
    * - floored
      - 36:21
      - per-layer pivot floor flags

@@ -559,11 +559,31 @@ calibration or export is.
 SINR unit
 ~~~~~~~~~
 
-The SINR unit reads each factor after its occasion, forms L^-1 and the
-diagonal of the regularized inverse, and sends one beat per PRB that has at
-least one layer (16 layers, pivot-floor flags in TUSER) on the SINR stream
-before the factor bank is reused. If the SINR stream is held off that long,
-the rest of the occasion is dropped and counted.
+The SINR unit reads every factor record of an occasion from the factor RAM
+after the LDL^H engine has counted it, forms ``L^-1`` and the diagonal
+``d_k`` of the inverse of the regularized Gram matrix ``A = G + sigma2 I``,
+and reports for every active layer the regularized zero-forcing SINR
+``1 / (sigma2 d_k) - 1`` as an int16 in units of 1/256 dB, saturated. A
+SINR that is not positive is reported as -32768. ``sigma2`` is the
+regularization that the LDL^H engine added to the diagonal, and it travels
+in the meta word of the factor record with the slot number, the occasion
+within the slot and the number of PRBs. The unit document fixes the
+arithmetic bit by bit.
+
+The stream carries one beat per PRB that has at least one layer, in PRB
+order, with the floored flags of its factor in TUSER (a PRB with a floored
+pivot still gets its beat). The beats of an occasion form one packet, and
+TLAST is set on the beat of the occasion's last PRB. When that PRB has no
+layer, a null beat (TKEEP zero, TLAST) closes the packet. The unit sustains
+one 16-layer PRB every 24 cycles.
+
+The SINR reads of the factor RAM take only cycles in which the detection
+engine does not read the array and no record word waits to be written, so
+they never delay either. Backpressure on the SINR stream stops the reads.
+If the stream is held off until the LDL^H engine starts the next occasion in
+the same bank, the PRBs not yet read are dropped, the bank is not read
+again, an open packet is closed by a null beat, the drop is counted once per
+occasion in ``CNT_SINR_DROP``, and the next occasion starts normally.
 
 Readback bus
 ~~~~~~~~~~~~

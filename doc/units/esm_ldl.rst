@@ -107,6 +107,27 @@ Ports
      - 1, 4, 512
      - factor record word ``idx``, words 0 to 13 on consecutive cycles from
        ``FAC_RD_LAT`` (2) cycles after the request
+   * - ``sinr_fac_rd_valid``
+     - in
+     - 1
+     - SINR factor word read request, held until granted
+   * - ``sinr_fac_rd_bank``, ``sinr_fac_rd_prb``, ``sinr_fac_rd_idx``
+     - in
+     - 1, ``PRB_W``, 4
+     - factor bank, PRB and word of the SINR request
+   * - ``ldl_sinr_rd_ready``
+     - out
+     - 1
+     - the SINR request is granted in this cycle
+   * - ``ldl_sinr_valid``, ``ldl_sinr_idx``, ``ldl_sinr_word``
+     - out
+     - 1, 4, 512
+     - the granted word, two cycles after the grant
+   * - ``ldl_ready_start``
+     - out
+     - 1
+     - pulse in the cycle in which ``ldl_ready_bank`` and
+       ``ldl_ready_count`` take a new occasion
    * - ``ldl_ready_bank``
      - out
      - 1
@@ -283,6 +304,21 @@ exponent. ``D^-1`` is given in 1 / (store units squared), so that
      - 1 as written (the read port clears it for a record that is not
        valid, see Factor RAM), and the OR of the incomplete flags of the 17
        Gram words
+   * - 13
+     - ``FAC_SIGMA_MANT_LSB``, ``FAC_SIGMA_EXP_LSB``
+     - the regularization ``sigma2``: uint24 mantissa ``floor_shift(rho8,
+       t)`` and int8 exponent ``sat(eG - 8 + t, 8)``, with
+       ``t = max(0, bitlen(rho8) - 24)``, in store units squared
+   * - 13
+     - ``FAC_SLOT_LSB``, ``FAC_OCCASION_BIT``, ``FAC_NPRB_LSB``
+     - slot number of the Gram tag, occasion within the slot and ``n_PRB``
+       of the descriptor
+
+The occasion within the slot is 1 when the descriptor has a pilot symbol at
+least two symbols before the Gram tag's symbol, and 0 otherwise, because the
+pilot symbol just before belongs to the same occasion. The engine writes
+word 13 without these four fields, and ``esm_ldl`` adds them on the record
+bus from a per-engine register loaded when the engine starts the PRB.
 
 Masked rows and columns of ``L`` are zero, so the active sub-block is
 factored exactly as if it were alone. ``evt_floor`` pulses with word 13 of a
@@ -366,6 +402,16 @@ leaves in cycle ``t + 15``. A read of a record that was not written since the
 last reset, clear or start of an occasion in its bank therefore returns
 VALID = 0, and so does a read of a PRB index of 273 or more. The other words
 and bits are returned as the array holds them.
+
+The SINR unit has a second, low-priority read port that reads one word at a
+time. A request for word ``w`` is granted in a cycle in which the detection
+read port does not read array ``w mod 2``, that array's write queue is empty,
+``reg_dp_clear`` is low, and no occasion starts in the requested bank. The
+word leaves two cycles after the grant on ``ldl_sinr_word``, with
+``FAC_VALID_BIT`` as stored. A detection request is never refused or delayed
+by a SINR read, because it reads the arrays only from the next cycle on, and
+a queued record word is never delayed, because a SINR read needs an empty
+queue.
 
 While ``reg_dp_clear`` is high, the engines, the normalizer, the reciprocal
 unit and the read port stop, the grid count restarts, the ready count and

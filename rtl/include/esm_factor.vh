@@ -20,3 +20,11 @@ localparam integer FAC_MASK_LSB = 128;
 localparam integer FAC_FLOORED_LSB = 144;
 localparam integer FAC_VALID_BIT = 160;
 localparam integer FAC_INCOMPLETE_BIT = 161;
+
+// Regularization and occasion fields for the SINR unit
+localparam integer FAC_SIGMA_MANT_LSB = 168;
+localparam integer FAC_SIGMA_MANT_W = 24;
+localparam integer FAC_SIGMA_EXP_LSB = 192;
+localparam integer FAC_SLOT_LSB = 200;
+localparam integer FAC_OCCASION_BIT = 210;
+localparam integer FAC_NPRB_LSB = 211;

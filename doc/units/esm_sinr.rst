@@ -1,0 +1,308 @@
+SINR unit (esm_sinr)
+====================
+
+The SINR unit reports the post-equalization SINR of every layer of every PRB
+of a pilot occasion. It reads each factor record from the factor RAM once the
+LDL^H engine has counted it, inverts the unit lower triangular ``L``, forms
+the diagonal of the inverse of the regularized Gram matrix and sends one beat
+per PRB that has at least one layer on the SINR stream.
+
+For the regularized Gram matrix ``A = G + sigma2 I = L D L^H`` that the
+LDL^H engine factored, with ``sigma2`` the regularization it added to the
+diagonal, the SINR of layer ``k`` is that of regularized zero-forcing::
+
+   SINR_k = 1 / (sigma2 d_k) - 1,   d_k = [A^-1]_kk = sum over j >= k of |X_jk|^2 / D_j
+
+where ``X = L^-1``. The unit computes ``q_k = sigma2 d_k`` exactly as below
+and reports ``10 log10((1 - q_k) / q_k)`` in units of 1/256 dB.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Job
+   * - ``esm_sinr``
+     - occasion tracking, factor reader, engine array, collector, drop event
+   * - ``esm_sinr_engine``
+     - one PRB at a time: L and X RAMs, one complex MAC, weighted norms
+   * - ``esm_sinr_log``
+     - pipelined conversion of ``q_k`` to the dB code
+   * - ``esm_sinr_out``
+     - beat queue, SINR stream, null beats, flush and quiet
+
+``SINR_ENGINES`` (34) engines work in parallel, each on its own PRB with one
+three-stage complex multiplier, so one PRB per 24 cycles is sustained while
+an engine needs about 760 cycles for a PRB. The reader hands the PRBs of an
+occasion to the engines in round-robin order and the collector takes the
+results back in the same order, so beats leave in PRB order.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 12 50
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock, asynchronous active-low reset
+   * - ``reg_dp_clear``
+     - in
+     - 1
+     - synchronous clear of all state
+   * - ``reg_flush_req``
+     - in
+     - 1
+     - datapath reset requested: close the stream and report quiet
+   * - ``ldl_ready_start``
+     - in
+     - 1
+     - pulse: an occasion started in bank ``ldl_ready_bank`` and its count
+       restarted at 0
+   * - ``ldl_ready_bank``, ``ldl_ready_count``
+     - in
+     - 1, 10
+     - factor bank of the latest occasion and its number of written PRBs
+   * - ``sinr_fac_rd_valid``
+     - out
+     - 1
+     - factor word read request
+   * - ``sinr_fac_rd_bank``, ``sinr_fac_rd_prb``, ``sinr_fac_rd_idx``
+     - out
+     - 1, 9, 4
+     - bank, PRB and word of the request, held until granted
+   * - ``ldl_sinr_rd_ready``
+     - in
+     - 1
+     - the request is granted in this cycle
+   * - ``ldl_sinr_valid``, ``ldl_sinr_idx``, ``ldl_sinr_word``
+     - in
+     - 1, 4, 512
+     - the granted word, two cycles after the grant
+   * - ``m_sinr_tdata``
+     - out
+     - 256
+     - layer ``l`` SINR code in bits ``16l+15:16l``
+   * - ``m_sinr_tkeep``
+     - out
+     - 32
+     - bits ``2l`` and ``2l+1`` set for the layers of the PRB's mask
+   * - ``m_sinr_tuser``
+     - out
+     - 37
+     - slot, PRB, occasion, flush, floored flags (``esm_tuser.vh``)
+   * - ``m_sinr_tlast``, ``m_sinr_tvalid``
+     - out
+     - 1
+     - last beat of an occasion's packet, beat valid
+   * - ``m_sinr_tready``
+     - in
+     - 1
+     - the sink takes the beat
+   * - ``sinr_quiet``
+     - out
+     - 1
+     - the stream is closed and idle after a flush
+   * - ``evt_sinr_drop``
+     - out
+     - 1
+     - pulse once per occasion whose reading was cut by the rewrite of its
+       bank
+
+Numerics
+--------
+
+All values are integers, and ``round_shift``, ``floor_shift``, ``sat`` and
+``bitlen`` are the operators of the numerics document. ``round_shift(x, s)``
+for ``s < 0`` is ``x * 2^-s``, and ``clamp(x, lo, hi)`` limits ``x`` to
+``[lo, hi]``. Every step below is exact unless a rounding is named.
+
+Inputs from the factor record
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Symbol
+     - Field
+   * - ``l_jm``
+     - L entry ``(j, m)``, ``j > m``, int24 I and Q (words 0 to 11)
+   * - ``c_m``
+     - int8 column exponent of L column ``m``, ``m`` = 0 to 14
+   * - ``r_j``, ``e_j``
+     - ``D^-1`` mantissa (uint24) and int8 exponent of layer ``j`` (word 12)
+   * - ``sm``, ``se``
+     - ``sigma2`` mantissa (uint24) and int8 exponent (meta word)
+   * - ``mask``, ``floored``
+     - layer mask and floored flags (meta word)
+   * - ``slot``, ``occ``, ``n_prb``
+     - slot number, occasion within the slot and number of PRBs of the
+       occasion (meta word)
+
+Masked rows and columns of ``L`` are zero and masked layers carry ``r_j =
+0``, so a masked layer contributes nothing to any other layer.
+
+Inverse of L
+~~~~~~~~~~~~
+
+``X`` has 16 fraction bits and int32 I and Q. With ``sh_m = clamp(-c_m, 0,
+31)``, for every column ``k`` from 0 to 14:
+
+* ``x_kk = 2^16`` (real);
+* for ``j = k+1`` to 15, in that order,
+  ``x_jk = sat(-sum over m = k to j-1 of P_jmk, 32)`` per component, where
+  ``P_jmk`` is the complex product ``l_jm * x_mk``, formed exactly and
+  rounded once per component with ``round_shift(., sh_m)``. The sum is exact
+  and saturated once.
+
+Column 15 has only ``x_15,15 = 2^16``.
+
+Weights
+~~~~~~~
+
+For every layer ``j``:
+
+* ``wm_j = round_shift(sm * r_j, 24)`` (0 to ``2^24``);
+* ``we_j = se + e_j + 24``;
+* ``sw_j = clamp(-8 - we_j, 0, 95)``.
+
+``wm_j * 2^we_j`` is ``sigma2 / D_j`` in store units.
+
+Diagonal of the inverse
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``q_k`` is an unsigned fixed-point value with 40 fraction bits, limited to
+``QMAX = 2^44 - 1``. For every pair ``j >= k``:
+
+* ``n_jk = Re(x_jk)^2 + Im(x_jk)^2`` (``n_kk = 2^32``);
+* ``T_jk = min(round_shift(wm_j * n_jk, sw_j), QMAX)``;
+
+and ``q_k = min(sum over j = k to 15 of T_jk, QMAX)``. The value of ``q_k``
+is ``q_k * 2^-40``. The clamp of ``sw_j`` at 0 is reached only for
+``sigma2 / D_j`` of ``2^14`` or more, where ``q_k`` is at ``QMAX`` anyway.
+
+Logarithm
+~~~~~~~~~
+
+``LG(x)`` is the base-2 logarithm of an integer ``x`` from 1 to ``2^44`` with
+16 fraction bits. With ``b = bitlen(x)``:
+
+#. ``f = floor_shift(x * 2^16, b - 1) - 2^16`` (0 to ``2^16 - 1``);
+#. ``i = floor_shift(f, 10)`` (0 to 63) and ``t = f mod 2^10``;
+#. ``LG(x) = (b - 1) * 2^16 + LT[i] + floor_shift((LT[i+1] - LT[i]) * t, 10)``,
+
+with the 65-entry table ``LT[i] = floor(2^16 log2(1 + i / 64) + 0.5)``, ``i``
+from 0 to 64 (``LT[0] = 0``, ``LT[64] = 65536``). The interpolation error
+is below ``5 * 10^-5`` in ``log2``, about 0.0002 dB.
+
+SINR code
+~~~~~~~~~
+
+The code of an active layer ``k`` is an int16 in units of 1/256 dB:
+
+* ``q_k = 0`` gives 32767 (no regularization, SINR unbounded);
+* ``q_k >= 2^40`` gives -32768 (``1 / (sigma2 d_k) - 1`` not positive);
+* otherwise, with ``u = 2^40 - q_k`` and ``v = q_k``,
+  ``code = sat(round_shift((LG(u) - LG(v)) * 49321, 22), 16)``.
+
+49321 is ``10 log10(2) * 2^14`` rounded, so a code is
+``10 log10((1 - q) / q) * 256`` to within about one unit. The codes of
+inactive layers are 0 and their TKEEP bits are clear.
+
+Stream
+------
+
+The unit sends one beat per PRB ``p < n_prb`` whose mask is not empty, in PRB
+order, with the TUSER fields of the interface document (slot, PRB,
+occasion, floored flags, flush clear). The beats of one occasion form one
+packet. TLAST is set on the beat of PRB ``n_prb - 1``. If that PRB has an
+empty mask and the packet is open, a null beat closes it instead. A null
+beat has TDATA and TKEEP zero, TLAST set, floored flags zero, and the slot,
+PRB and occasion of the beat before it.
+
+Occasions and drops
+-------------------
+
+``ldl_ready_start`` marks the start of an occasion. The unit follows at most
+two occasions: the one it is reading and the latest one. The reader reads
+PRB ``p`` of its occasion when ``p`` is below the occasion's count, which is
+``ldl_ready_count`` while the occasion is the latest one and the count seen
+just before the next start afterwards. The occasion is finished when all
+``n_prb`` PRBs are read. ``n_prb`` comes from the record of the first PRB
+read.
+
+When an occasion starts in the bank of the occasion that is still being
+read, the rest of that occasion is dropped: no word of the bank is read from
+the cycle of the start on, the PRB whose words were partly read is dropped
+with the others, ``evt_sinr_drop`` pulses once, an open packet is closed by
+a null beat after the beats of the PRBs already read, and the next occasion
+starts normally. The factor RAM refuses a SINR read of a bank in the cycle
+in which that bank's occasion starts, and the reader stops in the next
+cycle, so the bank is never read after its rewrite has started.
+
+Factor reads
+------------
+
+The reader reads the 14 words of a PRB one at a time in word order
+(``sinr_fac_rd_idx`` 0 to 13, array ``idx mod 2``). The factor RAM grants a
+read only in a cycle in which the detection engine does not read that array
+and that array's write queue is empty, so detection loads never wait and
+record writes are never delayed. During a detection burst the reader falls
+into step with the alternating arrays and loses at most one cycle.
+
+The reader starts a PRB only when its next engine is idle and the collector
+has room for the result, so backpressure on the stream stops the reads and
+never loses a result. When the stream is held off long enough, the LDL^H
+engine overtakes the reader and the drop above follows.
+
+Engine
+------
+
+An engine receives the 14 words of its PRB from the reader, writes words 0
+to 11 into its L RAM (12 x 480 bits) and keeps words 12 and 13 in flops.
+It then runs a fixed schedule:
+
+#. the rows ``j`` = 1 to 15 of ``X`` in order, and within a row the columns
+   ``k`` = 0 to ``j-1``, each an accumulation of the products ``m = k`` to
+   ``j-1`` issued one per cycle (680 products in all);
+#. ``B_j`` idle cycles before row ``j`` (``B = 0, 0, 10, 8, 5, 1`` for
+   ``j`` = 0 to 5, 0 after), so that ``x_j-1,k`` is written into the X RAM
+   before the product that reads it is issued;
+#. after the last product, the 16 diagonal terms ``T_kk``.
+
+Every finished ``x_jk`` is written into the X RAM (120 x 64 bits) and
+passes through the weighted norm pipeline into ``q_k``. After the norm
+pipeline has drained the engine reports done and holds ``q`` until the
+collector takes it.
+
+Datapath reset
+--------------
+
+The flush is taken from a register, one cycle after ``reg_flush_req`` rises.
+From then on the reader starts no read and the collector takes no result. A
+beat on the stream stays valid until it is accepted, and beats not yet on
+the stream are discarded. If a packet is open after that, one null beat with
+the flush flag closes it. Then ``sinr_quiet`` is set. ``reg_dp_clear``
+clears every register of the unit, and no TVALID is raised while
+``rst_n`` or ``reg_dp_clear`` is asserted.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/sinr``) drives ``esm_sinr`` together with the
+factor RAM of ``esm_ldl_fram``, whose write port takes records produced by
+the bit-true model's ``ldl_factor`` and ``pack_factor`` from random
+regularized Gram matrices, and whose detection port makes random loads. A
+Python reference written from this document gives the expected beats, which
+are compared exactly, and every code of a PRB without a floored pivot is
+compared with the float64 SINR of the same regularized Gram matrix.
