@@ -145,7 +145,15 @@ module esm_ldl_fram_chk #(
     input logic even_write,
     input logic even_empty,
     input logic even_final,
-    input logic record_written
+    input logic record_written,
+    input logic read_even,
+    input logic read_odd,
+    input logic odd_write,
+    input logic odd_empty,
+    input logic sinr_read_even,
+    input logic sinr_read_odd,
+    input logic sinr_fac_rd_bank,
+    input logic ldl_sinr_valid
 );
 
   default clocking cb @(posedge clk);
@@ -174,6 +182,32 @@ module esm_ldl_fram_chk #(
   assert property ((valid1_q & ~$past(valid1_q)) != '0 |-> $past(set1) && $onehot(valid1_q & ~$past(valid1_q)))
   else $error("esm_ldl_fram_chk: bank 1 valid bit set without a record write");
 
+  // SINR reads take only cycles that neither a detection read nor a queued
+  // write wants, so detection loads never wait and writes are never delayed
+  assert_sinr_even_free :
+  assert property (sinr_read_even |-> !read_even && !even_write && even_empty)
+  else $error("esm_ldl_fram_chk: SINR read of the even array competes with a detection read or write");
+
+  assert_sinr_odd_free :
+  assert property (sinr_read_odd |-> !read_odd && !odd_write && odd_empty)
+  else $error("esm_ldl_fram_chk: SINR read of the odd array competes with a detection read or write");
+
+  assert_even_write_not_delayed :
+  assert property (!even_empty && !read_even |-> even_write)
+  else $error("esm_ldl_fram_chk: a queued even record word waits for a SINR read");
+
+  assert_odd_write_not_delayed :
+  assert property (!odd_empty && !read_odd |-> odd_write)
+  else $error("esm_ldl_fram_chk: a queued odd record word waits for a SINR read");
+
+  assert_sinr_not_rewritten :
+  assert property ((sinr_read_even || sinr_read_odd) |-> !(occasion_start && occasion_bank == sinr_fac_rd_bank))
+  else $error("esm_ldl_fram_chk: SINR read of a bank whose occasion starts");
+
+  assert_sinr_latency :
+  assert property ((sinr_read_even || sinr_read_odd) |-> ##2 ldl_sinr_valid)
+  else $error("esm_ldl_fram_chk: SINR word not returned two cycles after its grant");
+
   // Word 12 of a record is never written after its word 13
   assert_word_order :
   assert property (record_written |-> even_empty || !even_final || even_write)
@@ -196,7 +230,15 @@ bind esm_ldl_fram esm_ldl_fram_chk #(
     .even_write(even_write),
     .even_empty(even_empty),
     .even_final(even_head[FINAL_BIT]),
-    .record_written(record_written)
+    .record_written(record_written),
+    .read_even(read_even),
+    .read_odd(read_odd),
+    .odd_write(odd_write),
+    .odd_empty(odd_empty),
+    .sinr_read_even(sinr_read_even),
+    .sinr_read_odd(sinr_read_odd),
+    .sinr_fac_rd_bank(sinr_fac_rd_bank),
+    .ldl_sinr_valid(ldl_sinr_valid)
 );
 
 // One engine

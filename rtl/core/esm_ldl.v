@@ -22,6 +22,15 @@ module esm_ldl (
     ldl_fac_valid,
     ldl_fac_idx,
     ldl_fac_word,
+    sinr_fac_rd_valid,
+    sinr_fac_rd_bank,
+    sinr_fac_rd_prb,
+    sinr_fac_rd_idx,
+    ldl_sinr_rd_ready,
+    ldl_sinr_valid,
+    ldl_sinr_idx,
+    ldl_sinr_word,
+    ldl_ready_start,
     ldl_ready_bank,
     ldl_ready_count,
     evt_floor
@@ -57,6 +66,15 @@ module esm_ldl (
   output wire ldl_fac_valid;
   output wire [FAC_WORD_IDX_W-1:0] ldl_fac_idx;
   output wire [FAC_WORD_W-1:0] ldl_fac_word;
+  input wire sinr_fac_rd_valid;
+  input wire sinr_fac_rd_bank;
+  input wire [PRB_W-1:0] sinr_fac_rd_prb;
+  input wire [FAC_WORD_IDX_W-1:0] sinr_fac_rd_idx;
+  output wire ldl_sinr_rd_ready;
+  output wire ldl_sinr_valid;
+  output wire [FAC_WORD_IDX_W-1:0] ldl_sinr_idx;
+  output wire [FAC_WORD_W-1:0] ldl_sinr_word;
+  output wire ldl_ready_start;
   output wire ldl_ready_bank;
   output wire [PRB_W:0] ldl_ready_count;
   output wire evt_floor;
@@ -72,6 +90,25 @@ module esm_ldl (
   wire [DESC_NOISE_MANT_W-1:0] ovr_mant = desc[DESC_NOISE_OVR_MANT_LSB+:DESC_NOISE_MANT_W];
   wire [EXP_W-1:0] ovr_exp = desc[DESC_NOISE_OVR_EXP_LSB+:EXP_W];
   wire [DESC_FLOOR_W-1:0] pivot_floor = desc[DESC_FLOOR_LSB+:DESC_FLOOR_W];
+  wire [PRB_W-1:0] desc_prbs = desc[DESC_NPRB_LSB+:PRB_W];
+
+  // Find the occasion within the slot: a pilot symbol two or more symbols
+  // before the Gram symbol belongs to an earlier occasion
+  wire [SYM_W-1:0] gram_symbol = cmb_gram_tag[TAG_SYM_LSB+:SYM_W];
+  reg earlier_pilot;
+  integer symbol;
+
+  always @(*) begin
+    earlier_pilot = 1'b0;
+    for (symbol = 0; symbol < SYM_PER_SLOT; symbol = symbol + 1) begin
+      if ((symbol + 2 <= gram_symbol) &&
+          (desc[DESC_SYMT_LSB+symbol*SYMT_W+:SYMT_W] == SYMT_PILOT)) begin
+        earlier_pilot = 1'b1;
+      end
+    end
+  end
+
+  wire [19:0] gram_occasion = {desc_prbs, earlier_pilot, cmb_gram_tag[TAG_SLOT_LSB+:SLOT_W]};
 
   // Count the grid
   reg [4:0] grid_q;
@@ -99,6 +136,7 @@ module esm_ldl (
   wire start_incomplete;
   wire [8:0] start_prb;
   wire start_hbank;
+  wire [51:0] start_record_extra;
 
   esm_ldl_norm #(
       .ENGINES (ENGINES),
@@ -123,6 +161,7 @@ module esm_ldl (
       .in_ovr_mant(ovr_mant),
       .in_ovr_exp(ovr_exp),
       .in_floor(pivot_floor),
+      .in_occasion(gram_occasion),
       .load_valid(load_valid),
       .load_engine(load_engine),
       .load_addr(load_addr),
@@ -134,8 +173,21 @@ module esm_ldl (
       .start_mask(start_mask),
       .start_incomplete(start_incomplete),
       .start_prb(start_prb),
-      .start_hbank(start_hbank)
+      .start_hbank(start_hbank),
+      .start_record_extra(start_record_extra)
   );
+
+  // Keep the SINR fields of every engine's PRB until its meta word leaves
+  reg [51:0] engine_extra_q[0:ENGINES-1];
+  integer slot;
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < ENGINES; slot = slot + 1) begin
+      if (start_valid && (start_engine == slot[ENGINE_W-1:0])) begin
+        engine_extra_q[slot] <= start_record_extra;
+      end
+    end
+  end
 
   // Engine array
   // Observed by the bound checker
@@ -199,6 +251,7 @@ module esm_ldl (
   reg [3:0] out_idx;
   reg [511:0] out_word;
   reg [8:0] out_prb;
+  reg [51:0] out_extra;
   integer source;
 
   always @(*) begin
@@ -207,12 +260,16 @@ module esm_ldl (
     out_idx    = 4'd0;
     out_word   = 512'd0;
     out_prb    = 9'd0;
+    out_extra  = 52'd0;
     for (source = 0; source < ENGINES; source = source + 1) begin
       req_pivot = req_pivot | engine_req_pivot[source*25+:25];
       if (engine_req_valid[source]) req_engine = req_engine | source[ENGINE_W-1:0];
       out_idx  = out_idx | engine_out_idx[source*4+:4];
       out_word = out_word | engine_out_word[source*512+:512];
       out_prb  = out_prb | engine_out_prb[source*9+:9];
+      if (engine_out_valid[source] && (engine_out_idx[source*4+:4] == FAC_META_WORD[3:0])) begin
+        out_extra = out_extra | engine_extra_q[source];
+      end
     end
   end
 
@@ -255,7 +312,7 @@ module esm_ldl (
 
   always @(posedge clk) begin
     record_idx_q   <= out_idx;
-    record_word_q  <= out_word;
+    record_word_q  <= out_word | ({460'd0, out_extra} << FAC_SIGMA_MANT_LSB);
     record_prb_q   <= out_prb;
     record_hbank_q <= |engine_out_hbank;
   end
@@ -286,6 +343,15 @@ module esm_ldl (
       .ldl_fac_valid(ldl_fac_valid),
       .ldl_fac_idx(ldl_fac_idx),
       .ldl_fac_word(ldl_fac_word),
+      .sinr_fac_rd_valid(sinr_fac_rd_valid),
+      .sinr_fac_rd_bank(sinr_fac_rd_bank),
+      .sinr_fac_rd_prb(sinr_fac_rd_prb),
+      .sinr_fac_rd_idx(sinr_fac_rd_idx),
+      .ldl_sinr_rd_ready(ldl_sinr_rd_ready),
+      .ldl_sinr_valid(ldl_sinr_valid),
+      .ldl_sinr_idx(ldl_sinr_idx),
+      .ldl_sinr_word(ldl_sinr_word),
+      .ldl_ready_start(ldl_ready_start),
       .ldl_ready_bank(ldl_ready_bank),
       .ldl_ready_count(ldl_ready_count),
       .even_queue_full(even_queue_full),

@@ -17,6 +17,15 @@ module esm_ldl_fram (
     output ldl_fac_valid,
     output [3:0] ldl_fac_idx,
     output [511:0] ldl_fac_word,
+    input sinr_fac_rd_valid,
+    input sinr_fac_rd_bank,
+    input [8:0] sinr_fac_rd_prb,
+    input [3:0] sinr_fac_rd_idx,
+    output ldl_sinr_rd_ready,
+    output ldl_sinr_valid,
+    output [3:0] ldl_sinr_idx,
+    output [511:0] ldl_sinr_word,
+    output ldl_ready_start,
     output ldl_ready_bank,
     output [9:0] ldl_ready_count,
     output even_queue_full,
@@ -119,6 +128,17 @@ module esm_ldl_fram (
   wire even_write = !even_empty && !read_even && !reg_dp_clear;
   wire odd_write = !odd_empty && !read_odd && !reg_dp_clear;
 
+  // Grant a SINR read only where neither a detection read nor a queued write
+  // wants the array, and never in the cycle its bank's occasion starts
+  wire sinr_odd = sinr_fac_rd_idx[0];
+  wire sinr_array_free = sinr_odd ? (!read_odd && odd_empty) : (!read_even && even_empty);
+  wire sinr_bank_start = occasion_start && (occasion_bank == sinr_fac_rd_bank);
+  wire sinr_grant = sinr_fac_rd_valid && sinr_array_free && !sinr_bank_start && !reg_dp_clear;
+  wire sinr_read_even = sinr_grant && !sinr_odd;
+  wire sinr_read_odd = sinr_grant && sinr_odd;
+  wire [ADDR_W-1:0] sinr_addr = record_base(sinr_fac_rd_bank, sinr_fac_rd_prb) +
+      {{(ADDR_W - 3) {1'b0}}, sinr_fac_rd_idx[3:1]};
+
   // Drop queued words during a datapath clear, one a cycle while any is left
   esm_fifo #(
       .DEPTH(4),
@@ -165,9 +185,9 @@ module esm_ldl_fram (
       .WIDTH(512)
   ) u_even_ram (
       .clk(clk),
-      .ce(read_even || even_write),
+      .ce(read_even || even_write || sinr_read_even),
       .we(even_write),
-      .addr(read_even ? read_addr : even_head[QUEUE_W-1-:ADDR_W]),
+      .addr(read_even ? read_addr : (even_write ? even_head[QUEUE_W-1-:ADDR_W] : sinr_addr)),
       .wdata(even_head[FAC_WORD_W-1:0]),
       .rdata(even_rdata)
   );
@@ -177,9 +197,9 @@ module esm_ldl_fram (
       .WIDTH(512)
   ) u_odd_ram (
       .clk(clk),
-      .ce(read_odd || odd_write),
+      .ce(read_odd || odd_write || sinr_read_odd),
       .we(odd_write),
-      .addr(read_odd ? read_addr : odd_head[QUEUE_W-1-:ADDR_W]),
+      .addr(read_odd ? read_addr : (odd_write ? odd_head[QUEUE_W-1-:ADDR_W] : sinr_addr)),
       .wdata(odd_head[FAC_WORD_W-1:0]),
       .rdata(odd_rdata)
   );
@@ -250,8 +270,42 @@ module esm_ldl_fram (
   assign ldl_fac_idx   = out_idx_q;
   assign ldl_fac_word  = read_word & valid_mask;
 
+  // Return the SINR word two cycles after the grant
+  reg sinr_read_q;
+  reg sinr_out_valid_q;
+  reg [3:0] sinr_read_idx_q;
+  reg [3:0] sinr_out_idx_q;
+  reg [FAC_WORD_W-1:0] sinr_out_word_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sinr_read_q      <= 1'b0;
+      sinr_out_valid_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      sinr_read_q      <= 1'b0;
+      sinr_out_valid_q <= 1'b0;
+    end else begin
+      sinr_read_q      <= sinr_grant;
+      sinr_out_valid_q <= sinr_read_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sinr_grant) sinr_read_idx_q <= sinr_fac_rd_idx;
+    if (sinr_read_q) begin
+      sinr_out_idx_q  <= sinr_read_idx_q;
+      sinr_out_word_q <= sinr_read_idx_q[0] ? odd_rdata : even_rdata;
+    end
+  end
+
+  assign ldl_sinr_rd_ready = sinr_grant;
+  assign ldl_sinr_valid    = sinr_out_valid_q;
+  assign ldl_sinr_idx      = sinr_out_idx_q;
+  assign ldl_sinr_word     = sinr_out_word_q;
+
   // Count completed records of the current bank
   reg ready_bank_q;
+  reg ready_start_q;
   reg [9:0] even_done_q;
   reg [9:0] odd_done_q;
   wire even_final = even_write && even_head[FINAL_BIT] && (even_head[BANK_BIT] == ready_bank_q);
@@ -259,23 +313,28 @@ module esm_ldl_fram (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_bank_q <= 1'b0;
-      even_done_q  <= 10'd0;
-      odd_done_q   <= 10'd0;
+      ready_bank_q  <= 1'b0;
+      ready_start_q <= 1'b0;
+      even_done_q   <= 10'd0;
+      odd_done_q    <= 10'd0;
     end else if (reg_dp_clear) begin
-      ready_bank_q <= 1'b0;
-      even_done_q  <= 10'd0;
-      odd_done_q   <= 10'd0;
+      ready_bank_q  <= 1'b0;
+      ready_start_q <= 1'b0;
+      even_done_q   <= 10'd0;
+      odd_done_q    <= 10'd0;
     end else if (occasion_start) begin
-      ready_bank_q <= occasion_bank;
+      ready_start_q <= 1'b1;
+      ready_bank_q  <= occasion_bank;
       even_done_q  <= 10'd0;
       odd_done_q   <= 10'd0;
     end else begin
+      ready_start_q <= 1'b0;
       if (even_final) even_done_q <= even_done_q + 10'd1;
       if (odd_final) odd_done_q <= odd_done_q + 10'd1;
     end
   end
 
+  assign ldl_ready_start = ready_start_q;
   assign ldl_ready_bank  = ready_bank_q;
   assign ldl_ready_count = (even_done_q < odd_done_q) ? even_done_q : odd_done_q;
 

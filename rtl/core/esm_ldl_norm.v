@@ -23,6 +23,7 @@ module esm_ldl_norm #(
     input [15:0] in_ovr_mant,
     input [7:0] in_ovr_exp,
     input [23:0] in_floor,
+    input [19:0] in_occasion,
     output load_valid,
     output [ENGINE_W-1:0] load_engine,
     output [4:0] load_addr,
@@ -34,7 +35,8 @@ module esm_ldl_norm #(
     output [15:0] start_mask,
     output start_incomplete,
     output [8:0] start_prb,
-    output start_hbank
+    output start_hbank,
+    output [51:0] start_record_extra
 );
 
   localparam [4:0] LAST_PART = 5'd16;
@@ -87,6 +89,7 @@ module esm_ldl_norm #(
   reg [15:0] ovr_mant_q;
   reg signed [7:0] ovr_exp_q;
   reg [23:0] floor_q;
+  reg [19:0] occasion_q;
   reg [GRAM_W-1:0] diag_q[0:15];
 
   wire first_part = in_valid && (in_part == 5'd0);
@@ -119,6 +122,7 @@ module esm_ldl_norm #(
       ovr_mant_q   <= in_ovr_mant;
       ovr_exp_q    <= in_ovr_exp;
       floor_q      <= in_floor;
+      occasion_q   <= in_occasion;
       incomplete_q <= in_incomplete;
     end else if (in_valid) begin
       incomplete_q <= incomplete_q || in_incomplete;
@@ -231,6 +235,7 @@ module esm_ldl_norm #(
   reg proc_incomplete_q;
   reg [23:0] proc_floor_q;
   reg [47:0] proc_rho8_q;
+  reg [19:0] proc_occasion_q;
   reg signed [GRAM_W-1:0] proc_diag_q[0:15];
   integer index;
 
@@ -251,6 +256,7 @@ module esm_ldl_norm #(
       proc_incomplete_q <= incomplete_q;
       proc_floor_q      <= floor_q;
       proc_rho8_q       <= rho8_q;
+      proc_occasion_q   <= occasion_q;
       for (index = 0; index < 16; index = index + 1) begin
         proc_diag_q[index] <= diag_q[index];
       end
@@ -517,6 +523,7 @@ module esm_ldl_norm #(
   reg start_incomplete_q;
   reg [7:0] start_exp_q;
   reg [24:0] start_floor_q;
+  reg [51:0] start_extra_q;
   wire load_last = norm_valid_s4 && (norm_part_s4 == LAST_PART);
   wire start_capture = proc_valid_q[8];
 
@@ -533,6 +540,32 @@ module esm_ldl_norm #(
     end
   end
 
+  // Round the regularization to a 24-bit mantissa and an exponent
+  reg [5:0] rho_bitlen;
+  reg [5:0] sigma_shift;
+  reg [23:0] sigma_mant;
+  // Only the low 24 bits remain after the shift
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [47:0] sigma_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [9:0] sigma_exp_full;
+  reg [7:0] sigma_exp;
+  integer rho_bit;
+
+  always @(*) begin
+    rho_bitlen = 6'd0;
+    for (rho_bit = 0; rho_bit < 48; rho_bit = rho_bit + 1) begin
+      if (proc_rho8_q[rho_bit]) rho_bitlen = rho_bit[5:0] + 6'd1;
+    end
+    sigma_shift = (rho_bitlen > 6'd24) ? rho_bitlen - 6'd24 : 6'd0;
+    sigma_shifted = proc_rho8_q >> sigma_shift;
+    sigma_mant = sigma_shifted[23:0];
+    sigma_exp_full = {{2{proc_exp_q[7]}}, proc_exp_q} - 10'sd8 + {4'd0, sigma_shift};
+    if (sigma_exp_full > 10'sd127) sigma_exp = 8'h7f;
+    else if (sigma_exp_full < -10'sd128) sigma_exp = 8'h80;
+    else sigma_exp = sigma_exp_full[7:0];
+  end
+
   // Capture the start fields once the floor is known, before the next PRB
   // replaces the held context
   always @(posedge clk) begin
@@ -543,6 +576,7 @@ module esm_ldl_norm #(
       start_incomplete_q <= proc_incomplete_q;
       start_exp_q        <= block_exp_q;
       start_floor_q      <= floor_int_q;
+      start_extra_q      <= {proc_occasion_q, sigma_exp, sigma_mant};
     end
   end
 
@@ -558,5 +592,6 @@ module esm_ldl_norm #(
   assign start_incomplete = start_incomplete_q;
   assign start_prb        = start_prb_q;
   assign start_hbank      = start_hbank_q;
+  assign start_record_extra = start_extra_q;
 
 endmodule

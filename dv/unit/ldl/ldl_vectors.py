@@ -26,6 +26,11 @@ GRID_ZERO_CYCLE = 23
 GRID_LOAD = 45
 # Cycles a probe read may wait for a read in progress
 PROBE_SLACK = 40
+# Slot, symbol, descriptor symbol types and PRB count driven by the testbench
+SLOT_XOR = 0x155
+SYMBOLS = 14
+PILOT_SYMBOLS = (2, 3, 9)
+NPRB_BASE = 200
 
 
 def upper_entries():
@@ -102,6 +107,23 @@ def make_prb(rng, index, kind, desc, empty=False):
         "noise_mant": noise_mant, "noise_exp": noise_exp, "count": count,
         "incomplete": [int(rng.random() < 0.02) for _ in range(PARTS)],
     }
+
+
+def sigma_field(prb, desc):
+    """sigma2 mantissa and exponent of the meta word, from the regularization rules."""
+    d = desc[prb["dbank"]]
+    e_g = signed(prb["exp"], 8)
+    if d["ovr_en"]:
+        u, e_r = d["ovr_mant"], signed(d["ovr_exp"], 8)
+    else:
+        count = prb["count"]
+        recip = 0 if count == 0 else (2 ** 17 + count) // (2 * count)
+        u, e_r = prb["noise_mant"] * d["scale"] * recip, signed(prb["noise_exp"], 8) - 30
+    shift = e_g - e_r - 8
+    rho8 = u >> shift if shift >= 0 else u << -shift
+    rho8 = max(0, min(2 ** 48 - 1, rho8))
+    t = max(0, rho8.bit_length() - 24)
+    return rho8 >> t, max(-128, min(127, e_g - 8 + t))
 
 
 def regularized(prb, desc):
@@ -368,6 +390,18 @@ def cmd_check(args):
             failures.append(f"{name}: valid bit clear")
         if (meta >> 161) & 1 != int(any(prb["incomplete"])):
             failures.append(f"{name}: incomplete bit wrong")
+        # Regularization, slot, occasion and PRB count fields of the meta word
+        expected_sigma = sigma_field(prb, desc)
+        seen_sigma = ((meta >> 168) & 0xffffff, signed(meta >> 192, 8))
+        if seen_sigma != expected_sigma:
+            failures.append(f"{name}: sigma2 field {seen_sigma} expected {expected_sigma}")
+        symbol = prb["prb"] % SYMBOLS
+        expected_occasion = (prb["prb"] ^ SLOT_XOR,
+                             int(any(s + 2 <= symbol for s in PILOT_SYMBOLS)),
+                             NPRB_BASE + prb["dbank"])
+        seen_occasion = ((meta >> 200) & 0x3ff, (meta >> 210) & 1, (meta >> 211) & 0x1ff)
+        if seen_occasion != expected_occasion:
+            failures.append(f"{name}: slot, occasion, n_PRB {seen_occasion} expected {expected_occasion}")
         block_exp = signed(meta >> 120, 8)
         colexp = [signed(meta >> (8 * k), 8) for k in range(15)]
         floored = (meta >> 144) & 0xffff

@@ -15,6 +15,9 @@ module tb_esm_ldl;
   localparam integer WATCHDOG_SLACK = 20000;
   localparam integer CLEAR_CYCLES = 16;
   localparam integer PROBE_SLACK = 40;
+  localparam integer TB_NPRB_BASE = 200;
+  localparam integer TB_SLOT_XOR = 'h155;
+  localparam int TB_PILOT_SYMBOLS[3] = '{2, 3, 9};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -38,6 +41,15 @@ module tb_esm_ldl;
   wire [FAC_WORD_IDX_W-1:0] ldl_fac_idx;
   wire [FAC_WORD_W-1:0] ldl_fac_word;
   wire ldl_ready_bank;
+  wire ldl_ready_start;
+  logic sinr_fac_rd_valid = 1'b0;
+  logic sinr_fac_rd_bank = 1'b0;
+  logic [PRB_W-1:0] sinr_fac_rd_prb = '0;
+  logic [FAC_WORD_IDX_W-1:0] sinr_fac_rd_idx = '0;
+  wire ldl_sinr_rd_ready;
+  wire ldl_sinr_valid;
+  wire [FAC_WORD_IDX_W-1:0] ldl_sinr_idx;
+  wire [FAC_WORD_W-1:0] ldl_sinr_word;
   wire [PRB_W:0] ldl_ready_count;
   wire evt_floor;
 
@@ -63,12 +75,34 @@ module tb_esm_ldl;
       .ldl_fac_valid(ldl_fac_valid),
       .ldl_fac_idx(ldl_fac_idx),
       .ldl_fac_word(ldl_fac_word),
+      .sinr_fac_rd_valid(sinr_fac_rd_valid),
+      .sinr_fac_rd_bank(sinr_fac_rd_bank),
+      .sinr_fac_rd_prb(sinr_fac_rd_prb),
+      .sinr_fac_rd_idx(sinr_fac_rd_idx),
+      .ldl_sinr_rd_ready(ldl_sinr_rd_ready),
+      .ldl_sinr_valid(ldl_sinr_valid),
+      .ldl_sinr_idx(ldl_sinr_idx),
+      .ldl_sinr_word(ldl_sinr_word),
+      .ldl_ready_start(ldl_ready_start),
       .ldl_ready_bank(ldl_ready_bank),
       .ldl_ready_count(ldl_ready_count),
       .evt_floor(evt_floor)
   );
 
   always #1 clk = ~clk;
+
+  // Make random low-priority SINR reads, held until granted, and count them
+  int sinr_grants = 0;
+
+  always @(posedge clk) begin
+    if (ldl_sinr_rd_ready) sinr_grants++;
+    if (!sinr_fac_rd_valid || ldl_sinr_rd_ready) begin
+      sinr_fac_rd_valid <= ($urandom_range(0, 3) != 0);
+      sinr_fac_rd_bank  <= 1'($urandom_range(0, 1));
+      sinr_fac_rd_prb   <= PRB_W'($urandom_range(0, MAX_PRB - 1));
+      sinr_fac_rd_idx   <= FAC_WORD_IDX_W'($urandom_range(0, FAC_WORDS - 1));
+    end
+  end
 
   // Stimulus read from the generator's files
   class gram_prb;
@@ -125,6 +159,10 @@ module tb_esm_ldl;
       desc[DESC_NOISE_OVR_MANT_LSB+:DESC_NOISE_MANT_W] = ovr_mant[15:0];
       desc[DESC_NOISE_OVR_EXP_LSB+:EXP_W] = ovr_exp[7:0];
       desc[DESC_FLOOR_LSB+:DESC_FLOOR_W] = pivot_floor[23:0];
+      desc[DESC_NPRB_LSB+:PRB_W] = PRB_W'(TB_NPRB_BASE + bank);
+      foreach (TB_PILOT_SYMBOLS[index]) begin
+        desc[DESC_SYMT_LSB+TB_PILOT_SYMBOLS[index]*SYMT_W+:SYMT_W] = SYMT_PILOT;
+      end
       if (bank == 0) reg_desc0 = desc;
       else reg_desc1 = desc;
     end
@@ -198,6 +236,8 @@ module tb_esm_ldl;
         cmb_gram_tag[TAG_KIND_LSB+:KIND_W] <= KIND_GRAM;
         cmb_gram_tag[TAG_HBANK_BIT] <= item.hbank[0];
         cmb_gram_tag[TAG_DBANK_BIT] <= item.dbank[0];
+        cmb_gram_tag[TAG_SLOT_LSB+:SLOT_W] <= SLOT_W'(item.prb ^ TB_SLOT_XOR);
+        cmb_gram_tag[TAG_SYM_LSB+:SYM_W] <= SYM_W'(item.prb % SYM_PER_SLOT);
         cmb_gram_lanes <= item.lanes[part];
         cmb_gram_exp <= item.exponent[7:0];
         cmb_gram_incomplete <= item.incomplete[part];
@@ -400,7 +440,9 @@ module tb_esm_ldl;
     $fclose(ready_file);
     $fclose(floor_file);
     $fclose(probe_file);
-    if (errors == 0) $display("tb_esm_ldl: PASS structural checks, %0d records read", records_read);
+    if (sinr_grants == 0) fail("no SINR read was granted");
+    if (errors == 0) $display("tb_esm_ldl: PASS structural checks, %0d records read, %0d SINR reads granted",
+                              records_read, sinr_grants);
     else $display("tb_esm_ldl: FAIL, %0d errors", errors);
     $finish;
   end
