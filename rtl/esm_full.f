@@ -44,6 +44,11 @@ rtl/core/esm_ldl_engine.v
 rtl/core/esm_ldl_norm.v
 rtl/core/esm_ldl_fram.v
 rtl/core/esm_ldl.v
+rtl/tables/esm_sinr_log_rom.v
+rtl/core/esm_sinr_log.v
+rtl/core/esm_sinr_engine.v
+rtl/core/esm_sinr_out.v
+rtl/core/esm_sinr.v
 rtl/tables/esm_chest_noise_k.v
 rtl/slice/esm_chest_smooth.v
 rtl/slice/esm_chest.v

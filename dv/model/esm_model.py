@@ -495,7 +495,9 @@ def ldl_factor(gram_re, gram_im, gram_exp, noise_mant, noise_exp, noise_cnt, mas
             "col_exp": [-frac[k] for k in range(15)], "dinv_mant": dinv_mant,
             "dinv_exp": dinv_exp, "block_exp": block_exp, "mask": int(mask),
             "floored": floored, "valid": 1, "incomplete": int(bool(incomplete)),
-            "rho8": rho8, "pivot": pbits}
+            "rho8": rho8, "pivot": pbits,
+            "sigma_mant": rho8 >> max(0, _bitlen(rho8) - 24),
+            "sigma_exp": _sat(e_g - 8 + max(0, _bitlen(rho8) - 24), 8)}
 
 
 def pack_factor(record):
@@ -518,6 +520,11 @@ def pack_factor(record):
     meta |= (record["floored"] & 0xFFFF) << P.FAC_FLOORED_LSB
     meta |= record["valid"] << P.FAC_VALID_BIT
     meta |= record["incomplete"] << P.FAC_INCOMPLETE_BIT
+    meta |= (record.get("sigma_mant", 0) & 0xFFFFFF) << P.FAC_SIGMA_MANT_LSB
+    meta |= (record.get("sigma_exp", 0) & 0xFF) << P.FAC_SIGMA_EXP_LSB
+    meta |= (record.get("slot", 0) & 0x3FF) << P.FAC_SLOT_LSB
+    meta |= (record.get("occasion", 0) & 1) << P.FAC_OCCASION_BIT
+    meta |= (record.get("n_prb", 0) & 0x1FF) << P.FAC_NPRB_LSB
     words[P.FAC_META_WORD] = meta
     return words
 

@@ -1,0 +1,538 @@
+// SINR unit
+
+module esm_sinr #(
+    parameter ENGINES  = 32,
+    parameter ENGINE_W = 5
+) (
+    clk,
+    rst_n,
+    reg_dp_clear,
+    reg_flush_req,
+    ldl_ready_start,
+    ldl_ready_bank,
+    ldl_ready_count,
+    sinr_fac_rd_valid,
+    sinr_fac_rd_bank,
+    sinr_fac_rd_prb,
+    sinr_fac_rd_idx,
+    ldl_sinr_rd_ready,
+    ldl_sinr_valid,
+    ldl_sinr_idx,
+    ldl_sinr_word,
+    m_sinr_tdata,
+    m_sinr_tkeep,
+    m_sinr_tuser,
+    m_sinr_tlast,
+    m_sinr_tvalid,
+    m_sinr_tready,
+    sinr_quiet,
+    evt_sinr_drop
+);
+
+  // Shared include files declare more localparams than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_factor.vh"
+  `include "esm_tuser.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire reg_dp_clear;
+  input wire reg_flush_req;
+  input wire ldl_ready_start;
+  input wire ldl_ready_bank;
+  input wire [PRB_W:0] ldl_ready_count;
+  output wire sinr_fac_rd_valid;
+  output wire sinr_fac_rd_bank;
+  output wire [PRB_W-1:0] sinr_fac_rd_prb;
+  output wire [FAC_WORD_IDX_W-1:0] sinr_fac_rd_idx;
+  input wire ldl_sinr_rd_ready;
+  input wire ldl_sinr_valid;
+  input wire [FAC_WORD_IDX_W-1:0] ldl_sinr_idx;
+  input wire [FAC_WORD_W-1:0] ldl_sinr_word;
+  output wire [SINR_TDATA_W-1:0] m_sinr_tdata;
+  output wire [SINR_TKEEP_W-1:0] m_sinr_tkeep;
+  output wire [SINR_TUSER_W-1:0] m_sinr_tuser;
+  output wire m_sinr_tlast;
+  output wire m_sinr_tvalid;
+  input wire m_sinr_tready;
+  output wire sinr_quiet;
+  output wire evt_sinr_drop;
+
+  localparam integer OUT_DEPTH = 4;
+  localparam integer OUT_COUNT_W = 3;
+  localparam [ENGINE_W-1:0] LAST_ENGINE = ENGINES[ENGINE_W-1:0] - 1'b1;
+  localparam [FAC_WORD_IDX_W-1:0] LAST_WORD = FAC_META_WORD[FAC_WORD_IDX_W-1:0];
+  localparam integer SIDE_W = 1 + LAYER_W + 1 + NUM_LAYERS + SINR_TUSER_W;
+  localparam [SINR_TUSER_W-1:0] PACKET_FIELDS = (37'd1 << STU_FLUSH_BIT) - 37'd1;
+
+  function [ENGINE_W-1:0] next_engine;
+    input [ENGINE_W-1:0] engine;
+    begin
+      next_engine = (engine == LAST_ENGINE) ? {ENGINE_W{1'b0}} : engine + 1'b1;
+    end
+  endfunction
+
+  // Take the flush from a register
+  reg flush_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= reg_flush_req;
+    end
+  end
+
+  // Engine array
+  wire [ENGINES-1:0] engine_idle;
+  wire [ENGINES-1:0] engine_done;
+  wire [ENGINES-1:0] engine_close;
+  wire [ENGINES*PRB_W-1:0] engine_prb;
+  wire [ENGINES*NUM_LAYERS-1:0] engine_mask;
+  wire [ENGINES*NUM_LAYERS-1:0] engine_floored;
+  wire [ENGINES*SLOT_W-1:0] engine_slot;
+  wire [ENGINES-1:0] engine_occasion;
+  wire [ENGINES*PRB_W-1:0] engine_nprb;
+  wire [ENGINES*44-1:0] engine_q;
+  reg dispatch;
+  reg dispatch_close;
+  reg cancel;
+  reg take;
+  reg [LAYER_W-1:0] feed_layer_q;
+  reg [PRB_W:0] cur_next_q;
+  reg [ENGINE_W-1:0] in_ptr_q;
+  reg [ENGINE_W-1:0] out_ptr_q;
+  reg [PRB_W-1:0] read_prb_q;
+  reg [ENGINE_W-1:0] return_engine_q[1:2];
+  reg [1:0] return_epoch_q;
+
+  genvar engine;
+  generate
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine
+      esm_sinr_engine u_engine (
+          .clk(clk),
+          .rst_n(rst_n),
+          .reg_dp_clear(reg_dp_clear),
+          .job_valid(dispatch && (in_ptr_q == engine)),
+          .job_close(dispatch_close),
+          .job_prb(cur_next_q[PRB_W-1:0]),
+          .job_cancel(cancel && (in_ptr_q == engine)),
+          .load_valid(ldl_sinr_valid && (return_engine_q[2] == engine)),
+          .load_idx(ldl_sinr_idx),
+          .load_word(ldl_sinr_word),
+          .take(take && (out_ptr_q == engine)),
+          .sel_layer(feed_layer_q),
+          .idle(engine_idle[engine]),
+          .done(engine_done[engine]),
+          .res_close(engine_close[engine]),
+          .res_prb(engine_prb[engine*PRB_W+:PRB_W]),
+          .res_mask(engine_mask[engine*NUM_LAYERS+:NUM_LAYERS]),
+          .res_floored(engine_floored[engine*NUM_LAYERS+:NUM_LAYERS]),
+          .res_slot(engine_slot[engine*SLOT_W+:SLOT_W]),
+          .res_occasion(engine_occasion[engine]),
+          .res_nprb(engine_nprb[engine*PRB_W+:PRB_W]),
+          .res_q(engine_q[engine*44+:44])
+      );
+    end
+  endgenerate
+
+  // Occasions: the one being read and the latest one
+  reg cur_valid_q;
+  reg cur_bank_q;
+  reg cur_frozen_q;
+  reg [PRB_W:0] cur_count_q;
+  reg cur_known_q;
+  reg [PRB_W-1:0] cur_nprb_q;
+  reg epoch_q;
+  reg pend_valid_q;
+  reg pend_bank_q;
+  reg [PRB_W:0] last_count_q;
+  reg reading_q;
+  reg [FAC_WORD_IDX_W-1:0] word_q;
+  reg close_pending_q;
+  reg drop_q;
+
+  wire [PRB_W:0] cur_limit = cur_frozen_q ? cur_count_q : ldl_ready_count;
+  wire cur_complete = cur_known_q && (cur_next_q >= {1'b0, cur_nprb_q});
+  wire cur_stuck = cur_frozen_q && (cur_next_q >= cur_count_q);
+  reg [1:0] grant_d_q;
+  wire retire = cur_valid_q && !reading_q && (grant_d_q == 2'b00) && (cur_complete || cur_stuck);
+  wire grant = ldl_sinr_rd_ready;
+  wire request = reading_q && !flush_q && !ldl_ready_start;
+  wire start_read = cur_valid_q && !reading_q && !close_pending_q && !retire && !flush_q &&
+      !ldl_ready_start && (cur_next_q < cur_limit) && engine_idle[in_ptr_q];
+  wire start_close = close_pending_q && !reading_q && !flush_q && engine_idle[in_ptr_q];
+
+  always @(*) begin
+    dispatch = start_read || start_close;
+    dispatch_close = !start_read;
+    cancel = 1'b0;
+    if (ldl_ready_start && cur_valid_q && !retire && (pend_valid_q || ldl_ready_bank == cur_bank_q) &&
+        reading_q && !(grant && word_q == LAST_WORD)) begin
+      cancel = 1'b1;
+    end
+  end
+
+  // Follow the occasions, read the PRBs in order and drop a rewritten rest
+  reg n_cur_valid;
+  reg n_cur_bank;
+  reg n_cur_frozen;
+  reg [PRB_W:0] n_cur_count;
+  reg [PRB_W:0] n_cur_next;
+  reg n_cur_known;
+  reg [PRB_W-1:0] n_cur_nprb;
+  reg n_epoch;
+  reg n_pend_valid;
+  reg n_pend_bank;
+  reg n_reading;
+  reg [FAC_WORD_IDX_W-1:0] n_word;
+  reg [ENGINE_W-1:0] n_in_ptr;
+  reg n_close_pending;
+  reg n_drop;
+  reg learn_nprb;
+
+  always @(*) begin
+    n_cur_valid = cur_valid_q;
+    n_cur_bank = cur_bank_q;
+    n_cur_frozen = cur_frozen_q;
+    n_cur_count = cur_count_q;
+    n_cur_next = cur_next_q;
+    n_cur_known = cur_known_q;
+    n_cur_nprb = cur_nprb_q;
+    n_epoch = epoch_q;
+    n_pend_valid = pend_valid_q;
+    n_pend_bank = pend_bank_q;
+    n_reading = reading_q;
+    n_word = word_q;
+    n_in_ptr = in_ptr_q;
+    n_close_pending = close_pending_q;
+    n_drop = 1'b0;
+
+    // Learn the PRB count from the first meta word of the occasion
+    learn_nprb = ldl_sinr_valid && (ldl_sinr_idx == LAST_WORD) && (return_epoch_q[1] == epoch_q);
+    if (learn_nprb && !cur_known_q) begin
+      n_cur_known = 1'b1;
+      n_cur_nprb  = ldl_sinr_word[FAC_NPRB_LSB+:PRB_W];
+    end
+
+    // Step through the words of the PRB being read
+    if (grant) begin
+      n_word = word_q + 1'b1;
+      if (word_q == LAST_WORD) begin
+        n_reading  = 1'b0;
+        n_word     = {FAC_WORD_IDX_W{1'b0}};
+        n_in_ptr   = next_engine(in_ptr_q);
+        n_cur_next = cur_next_q + 1'b1;
+      end
+    end
+
+    // Hand out the next PRB or the close of a dropped occasion
+    if (start_read) begin
+      n_reading = 1'b1;
+      n_word = {FAC_WORD_IDX_W{1'b0}};
+    end
+    if (start_close) begin
+      n_close_pending = 1'b0;
+      n_in_ptr = next_engine(in_ptr_q);
+    end
+
+    // Retire a finished occasion
+    if (retire) begin
+      if (!cur_complete) begin
+        n_drop = 1'b1;
+        n_close_pending = 1'b1;
+      end
+      n_cur_valid = pend_valid_q;
+      n_cur_bank = pend_bank_q;
+      n_cur_frozen = 1'b0;
+      n_cur_next = {(PRB_W + 1) {1'b0}};
+      n_cur_known = 1'b0;
+      n_epoch = !epoch_q;
+      n_pend_valid = 1'b0;
+    end
+
+    // Take a new occasion
+    if (ldl_ready_start) begin
+      if (!n_cur_valid) begin
+        n_cur_valid = 1'b1;
+        n_cur_bank = ldl_ready_bank;
+        n_cur_frozen = 1'b0;
+        n_cur_next = {(PRB_W + 1) {1'b0}};
+        n_cur_known = 1'b0;
+        n_epoch = !epoch_q;
+      end else if (!n_pend_valid && ldl_ready_bank != n_cur_bank) begin
+        n_pend_valid = 1'b1;
+        n_pend_bank = ldl_ready_bank;
+        n_cur_frozen = 1'b1;
+        n_cur_count = last_count_q;
+      end else begin
+        n_drop = 1'b1;
+        if (cancel) begin
+          n_reading = 1'b0;
+          n_word = {FAC_WORD_IDX_W{1'b0}};
+          n_in_ptr = next_engine(in_ptr_q);
+        end else begin
+          n_close_pending = 1'b1;
+        end
+        n_epoch = !epoch_q;
+        n_cur_next = {(PRB_W + 1) {1'b0}};
+        n_cur_known = 1'b0;
+        if (n_pend_valid) begin
+          n_cur_bank = n_pend_bank;
+          n_cur_frozen = 1'b1;
+          n_cur_count = last_count_q;
+          n_pend_bank = ldl_ready_bank;
+        end else begin
+          n_cur_bank = ldl_ready_bank;
+          n_cur_frozen = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid_q <= 1'b0;
+      cur_bank_q <= 1'b0;
+      cur_frozen_q <= 1'b0;
+      cur_count_q <= {(PRB_W + 1) {1'b0}};
+      cur_next_q <= {(PRB_W + 1) {1'b0}};
+      cur_known_q <= 1'b0;
+      cur_nprb_q <= {PRB_W{1'b0}};
+      epoch_q <= 1'b0;
+      pend_valid_q <= 1'b0;
+      pend_bank_q <= 1'b0;
+      last_count_q <= {(PRB_W + 1) {1'b0}};
+      reading_q <= 1'b0;
+      word_q <= {FAC_WORD_IDX_W{1'b0}};
+      in_ptr_q <= {ENGINE_W{1'b0}};
+      close_pending_q <= 1'b0;
+      drop_q <= 1'b0;
+      read_prb_q <= {PRB_W{1'b0}};
+    end else if (reg_dp_clear) begin
+      cur_valid_q <= 1'b0;
+      cur_bank_q <= 1'b0;
+      cur_frozen_q <= 1'b0;
+      cur_count_q <= {(PRB_W + 1) {1'b0}};
+      cur_next_q <= {(PRB_W + 1) {1'b0}};
+      cur_known_q <= 1'b0;
+      cur_nprb_q <= {PRB_W{1'b0}};
+      epoch_q <= 1'b0;
+      pend_valid_q <= 1'b0;
+      pend_bank_q <= 1'b0;
+      last_count_q <= {(PRB_W + 1) {1'b0}};
+      reading_q <= 1'b0;
+      word_q <= {FAC_WORD_IDX_W{1'b0}};
+      in_ptr_q <= {ENGINE_W{1'b0}};
+      close_pending_q <= 1'b0;
+      drop_q <= 1'b0;
+      read_prb_q <= {PRB_W{1'b0}};
+    end else begin
+      cur_valid_q <= n_cur_valid;
+      cur_bank_q <= n_cur_bank;
+      cur_frozen_q <= n_cur_frozen;
+      cur_count_q <= n_cur_count;
+      cur_next_q <= n_cur_next;
+      cur_known_q <= n_cur_known;
+      cur_nprb_q <= n_cur_nprb;
+      epoch_q <= n_epoch;
+      pend_valid_q <= n_pend_valid;
+      pend_bank_q <= n_pend_bank;
+      last_count_q <= ldl_ready_count;
+      reading_q <= n_reading;
+      word_q <= n_word;
+      in_ptr_q <= n_in_ptr;
+      close_pending_q <= n_close_pending;
+      drop_q <= n_drop;
+      if (start_read) read_prb_q <= cur_next_q[PRB_W-1:0];
+    end
+  end
+
+  // Remember which engine and occasion each granted word belongs to
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_d_q <= 2'b00;
+    end else if (reg_dp_clear) begin
+      grant_d_q <= 2'b00;
+    end else begin
+      grant_d_q <= {grant_d_q[0], grant};
+    end
+  end
+
+  always @(posedge clk) begin
+    return_engine_q[1] <= in_ptr_q;
+    return_engine_q[2] <= return_engine_q[1];
+    return_epoch_q <= {return_epoch_q[0], epoch_q};
+  end
+
+  assign sinr_fac_rd_valid = request;
+  assign sinr_fac_rd_bank = cur_bank_q;
+  assign sinr_fac_rd_prb = read_prb_q;
+  assign sinr_fac_rd_idx = word_q;
+  assign evt_sinr_drop = drop_q;
+
+  // Collect the results in order
+  wire [PRB_W-1:0] sel_prb = engine_prb[out_ptr_q*PRB_W+:PRB_W];
+  wire [NUM_LAYERS-1:0] sel_mask = engine_mask[out_ptr_q*NUM_LAYERS+:NUM_LAYERS];
+  wire [NUM_LAYERS-1:0] sel_floored = engine_floored[out_ptr_q*NUM_LAYERS+:NUM_LAYERS];
+  wire [SLOT_W-1:0] sel_slot = engine_slot[out_ptr_q*SLOT_W+:SLOT_W];
+  wire sel_occasion = engine_occasion[out_ptr_q];
+  wire [PRB_W-1:0] sel_nprb = engine_nprb[out_ptr_q*PRB_W+:PRB_W];
+  wire [43:0] sel_q = engine_q[out_ptr_q*44+:44];
+  wire sel_last = (sel_prb == sel_nprb - 1'b1);
+  wire [OUT_COUNT_W-1:0] out_level;
+  reg [OUT_COUNT_W-1:0] inflight_q;
+  reg feeding_q;
+  reg packet_open_q;
+  reg [SINR_TUSER_W-1:0] last_user_q;
+  reg [SINR_TUSER_W-1:0] item_user_q;
+  reg item_last_q;
+  reg [NUM_LAYERS-1:0] item_mask_q;
+  wire room = ({1'b0, out_level} + {1'b0, inflight_q}) < OUT_DEPTH[OUT_COUNT_W:0];
+  wire item_ready = engine_done[out_ptr_q] && !feeding_q && !flush_q;
+  wire item_beats = !engine_close[out_ptr_q] && (sel_mask != {NUM_LAYERS{1'b0}});
+  wire item_null = packet_open_q && (engine_close[out_ptr_q] || (sel_mask == {NUM_LAYERS{1'b0}} && sel_last));
+  wire item_take = item_ready && (room || (!item_beats && !item_null));
+  wire start_feed = item_take && item_beats;
+  wire send_null = item_take && item_null;
+  wire feed_end = feeding_q && (feed_layer_q == {LAYER_W{1'b1}});
+  wire [SINR_TUSER_W-1:0] beat_user = {sel_floored, 1'b0, sel_occasion, sel_prb, sel_slot};
+  reg push_q;
+  wire pushed;
+
+  always @(*) begin
+    take = (item_take && !item_beats) || feed_end;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_ptr_q <= {ENGINE_W{1'b0}};
+      feeding_q <= 1'b0;
+      feed_layer_q <= {LAYER_W{1'b0}};
+      inflight_q <= {OUT_COUNT_W{1'b0}};
+      packet_open_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      out_ptr_q <= {ENGINE_W{1'b0}};
+      feeding_q <= 1'b0;
+      feed_layer_q <= {LAYER_W{1'b0}};
+      inflight_q <= {OUT_COUNT_W{1'b0}};
+      packet_open_q <= 1'b0;
+    end else begin
+      if (take) out_ptr_q <= next_engine(out_ptr_q);
+      if (start_feed) begin
+        feeding_q <= 1'b1;
+        feed_layer_q <= {LAYER_W{1'b0}};
+      end else if (feeding_q) begin
+        feed_layer_q <= feed_layer_q + 1'b1;
+        if (feed_end) feeding_q <= 1'b0;
+      end
+      inflight_q <= inflight_q + {{(OUT_COUNT_W - 1) {1'b0}}, start_feed || send_null} -
+          {{(OUT_COUNT_W - 1) {1'b0}}, pushed};
+      if (start_feed) packet_open_q <= !sel_last;
+      else if (send_null) packet_open_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_feed) begin
+      item_user_q <= beat_user;
+      item_last_q <= sel_last;
+      item_mask_q <= sel_mask;
+      last_user_q <= beat_user;
+    end
+  end
+
+  // Convert q to codes, with the beat context alongside
+  wire null_in = send_null;
+  wire [SIDE_W-1:0] log_side_in = null_in ?
+      {1'b1, {LAYER_W{1'b0}}, 1'b1, {NUM_LAYERS{1'b0}}, last_user_q & PACKET_FIELDS} :
+      {1'b0, feed_layer_q, item_last_q, item_mask_q, item_user_q};
+  wire log_valid;
+  wire [15:0] log_code;
+  wire [SIDE_W-1:0] log_side;
+
+  esm_sinr_log #(
+      .SIDE_W(SIDE_W)
+  ) u_log (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_dp_clear(reg_dp_clear),
+      .in_valid(feeding_q || null_in),
+      .in_q(sel_q),
+      .in_side(log_side_in),
+      .out_valid(log_valid),
+      .out_code(log_code),
+      .out_side(log_side)
+  );
+
+  // Assemble the beat
+  wire side_null = log_side[SIDE_W-1];
+  wire [LAYER_W-1:0] side_layer = log_side[SIDE_W-2-:LAYER_W];
+  wire side_last = log_side[NUM_LAYERS+SINR_TUSER_W];
+  wire [NUM_LAYERS-1:0] side_mask = log_side[SINR_TUSER_W+:NUM_LAYERS];
+  wire [SINR_TUSER_W-1:0] side_user = log_side[SINR_TUSER_W-1:0];
+  reg [SINR_TDATA_W-1:0] data_q;
+  reg [SINR_TDATA_W-1:0] push_data_q;
+  reg [SINR_TKEEP_W-1:0] push_keep_q;
+  reg [SINR_TUSER_W-1:0] push_user_q;
+  reg push_last_q;
+  reg [SINR_TDATA_W-1:0] data_next;
+  reg [SINR_TKEEP_W-1:0] keep_next;
+  integer layer;
+
+  always @(*) begin
+    data_next = data_q;
+    data_next[side_layer*16+:16] = side_mask[side_layer] ? log_code : 16'd0;
+    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
+      keep_next[2*layer+:2] = {2{side_mask[layer]}};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      push_q <= 1'b0;
+    end else begin
+      push_q <= log_valid && (side_null || side_layer == {LAYER_W{1'b1}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (log_valid) data_q <= data_next;
+    push_data_q <= side_null ? {SINR_TDATA_W{1'b0}} : data_next;
+    push_keep_q <= side_null ? {SINR_TKEEP_W{1'b0}} : keep_next;
+    push_user_q <= side_user;
+    push_last_q <= side_last;
+  end
+
+  assign pushed = push_q;
+
+  esm_sinr_out #(
+      .DEPTH  (OUT_DEPTH),
+      .COUNT_W(OUT_COUNT_W)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_dp_clear(reg_dp_clear),
+      .flush(flush_q),
+      .push(push_q),
+      .push_data(push_data_q),
+      .push_keep(push_keep_q),
+      .push_user(push_user_q),
+      .push_last(push_last_q),
+      .level(out_level),
+      .m_sinr_tdata(m_sinr_tdata),
+      .m_sinr_tkeep(m_sinr_tkeep),
+      .m_sinr_tuser(m_sinr_tuser),
+      .m_sinr_tlast(m_sinr_tlast),
+      .m_sinr_tvalid(m_sinr_tvalid),
+      .m_sinr_tready(m_sinr_tready),
+      .sinr_quiet(sinr_quiet)
+  );
+
+endmodule

@@ -1,0 +1,553 @@
+// SINR engine, one PRB at a time
+
+module esm_sinr_engine (
+    clk,
+    rst_n,
+    reg_dp_clear,
+    job_valid,
+    job_close,
+    job_prb,
+    job_cancel,
+    load_valid,
+    load_idx,
+    load_word,
+    take,
+    sel_layer,
+    idle,
+    done,
+    res_close,
+    res_prb,
+    res_mask,
+    res_floored,
+    res_slot,
+    res_occasion,
+    res_nprb,
+    res_q
+);
+
+  // Shared include files declare more localparams than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_factor.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire reg_dp_clear;
+  input wire job_valid;
+  input wire job_close;
+  input wire [PRB_W-1:0] job_prb;
+  input wire job_cancel;
+  input wire load_valid;
+  input wire [FAC_WORD_IDX_W-1:0] load_idx;
+  input wire [FAC_WORD_W-1:0] load_word;
+  input wire take;
+  input wire [LAYER_W-1:0] sel_layer;
+  output wire idle;
+  output wire done;
+  output wire res_close;
+  output wire [PRB_W-1:0] res_prb;
+  output wire [NUM_LAYERS-1:0] res_mask;
+  output wire [NUM_LAYERS-1:0] res_floored;
+  output wire [SLOT_W-1:0] res_slot;
+  output wire res_occasion;
+  output wire [PRB_W-1:0] res_nprb;
+  output wire [43:0] res_q;
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_LOAD = 2'd1;
+  localparam [1:0] ST_RUN = 2'd2;
+  localparam [1:0] ST_DONE = 2'd3;
+  localparam integer L_ENTRY_W = 2 * MANT_W;
+  localparam integer L_WORD_W = FAC_L_PER_WORD * L_ENTRY_W;
+  localparam integer X_W = 32;
+  localparam integer X_ENTRY_W = 2 * X_W;
+  localparam integer ACC_W = 64;
+  localparam integer PRODUCT_W = MANT_W + X_W + 1;
+  localparam integer Q_W = 48;
+  localparam integer TERMS = FAC_L_ENTRIES + NUM_LAYERS;
+  localparam [7:0] LAST_TERM = TERMS[7:0] - 8'd1;
+  localparam [43:0] QMAX = 44'hfff_ffff_ffff;
+  localparam signed [X_W-1:0] X_ONE = 32'sd65536;
+  // A finished x is written 7 cycles after its last product was issued, so
+  // a product that reads it must be issued at least 8 cycles later
+  localparam integer HAZARD = 8;
+
+  // Strictly lower entry index, column-major
+  function [6:0] lower_index;
+    input [3:0] row;
+    input [3:0] column;
+    reg [6:0] base;
+    begin
+      case (column)
+        4'd0: base = 7'd0;
+        4'd1: base = 7'd15;
+        4'd2: base = 7'd29;
+        4'd3: base = 7'd42;
+        4'd4: base = 7'd54;
+        4'd5: base = 7'd65;
+        4'd6: base = 7'd75;
+        4'd7: base = 7'd84;
+        4'd8: base = 7'd92;
+        4'd9: base = 7'd99;
+        4'd10: base = 7'd105;
+        4'd11: base = 7'd110;
+        4'd12: base = 7'd114;
+        4'd13: base = 7'd117;
+        default: base = 7'd119;
+      endcase
+      lower_index = base + {3'd0, row} - {3'd0, column} - 7'd1;
+    end
+  endfunction
+
+  // Record word of an entry index, by comparison
+  function [3:0] word_of;
+    input [6:0] index;
+    integer boundary;
+    begin
+      word_of = 4'd0;
+      for (boundary = 1; boundary < FAC_L_WORDS; boundary = boundary + 1) begin
+        if ({25'd0, index} >= boundary * FAC_L_PER_WORD) word_of = word_of + 4'd1;
+      end
+    end
+  endfunction
+
+  // Idle cycles preceding a row, so that the row above is written in time
+  function [3:0] row_gap;
+    input [3:0] row;
+    integer row_value;
+    integer preceding;
+    begin
+      row_value = {28'd0, row};
+      preceding = (row_value * (row_value - 1)) / 2 + 1;
+      row_gap = (row >= 2 && preceding < HAZARD) ? HAZARD[3:0] - preceding[3:0] : 4'd0;
+    end
+  endfunction
+
+  // Job state
+  reg [1:0] state_q;
+  reg close_q;
+  reg [PRB_W-1:0] prb_q;
+  reg [NUM_LAYERS-1:0] mask_q;
+  reg [NUM_LAYERS-1:0] floored_q;
+  reg [SLOT_W-1:0] slot_q;
+  reg occasion_q;
+  reg [PRB_W-1:0] nprb_q;
+  reg [23:0] sigma_mant_q;
+  reg signed [7:0] sigma_exp_q;
+  reg [FAC_WORD_W-1:0] dinv_q;
+  reg [4:0] shift_q[0:NUM_LAYERS-2];
+  reg [7:0] term_count_q;
+  wire finished;
+  wire meta_in = (state_q == ST_LOAD) && load_valid && (load_idx == FAC_META_WORD[3:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      close_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      state_q <= ST_IDLE;
+      close_q <= 1'b0;
+    end else begin
+      case (state_q)
+        ST_IDLE: begin
+          if (job_valid) begin
+            state_q <= job_close ? ST_DONE : ST_LOAD;
+            close_q <= job_close;
+          end
+        end
+        ST_LOAD: begin
+          if (job_cancel) begin
+            state_q <= ST_DONE;
+            close_q <= 1'b1;
+          end else if (meta_in) begin
+            state_q <= ST_RUN;
+          end
+        end
+        ST_RUN: begin
+          if (finished) state_q <= ST_DONE;
+        end
+        default: begin
+          if (take) state_q <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Keep the scalar words of the record
+  integer column;
+
+  always @(posedge clk) begin
+    if (state_q == ST_IDLE && job_valid) prb_q <= job_prb;
+    if (state_q == ST_LOAD && load_valid && load_idx == FAC_DINV_WORD[3:0]) dinv_q <= load_word;
+    if (meta_in) begin
+      mask_q       <= load_word[FAC_MASK_LSB+:NUM_LAYERS];
+      floored_q    <= load_word[FAC_FLOORED_LSB+:NUM_LAYERS];
+      slot_q       <= load_word[FAC_SLOT_LSB+:SLOT_W];
+      occasion_q   <= load_word[FAC_OCCASION_BIT];
+      nprb_q       <= load_word[FAC_NPRB_LSB+:PRB_W];
+      sigma_mant_q <= load_word[FAC_SIGMA_MANT_LSB+:FAC_SIGMA_MANT_W];
+      sigma_exp_q  <= load_word[FAC_SIGMA_EXP_LSB+:EXP_W];
+      for (column = 0; column < NUM_LAYERS - 1; column = column + 1) begin
+        shift_q[column] <= column_shift(load_word[FAC_COLEXP_LSB+8*column+:8]);
+      end
+    end
+  end
+
+  // Shift of an L column: clamp(-exponent, 0, 31)
+  function [4:0] column_shift;
+    input [7:0] exponent;
+    reg signed [8:0] negated;
+    begin
+      negated = -{exponent[7], exponent};
+      if (negated < 9'sd0) column_shift = 5'd0;
+      else if (negated > 9'sd31) column_shift = 5'd31;
+      else column_shift = negated[4:0];
+    end
+  endfunction
+
+  // L RAM, one record word per address
+  wire [L_WORD_W-1:0] l_rdata;
+  wire [3:0] l_raddr;
+  wire l_ren;
+
+  esm_ram_1r1w #(
+      .DEPTH(FAC_L_WORDS),
+      .WIDTH(L_WORD_W)
+  ) u_l_ram (
+      .clk  (clk),
+      .ren  (l_ren),
+      .raddr(l_raddr),
+      .rdata(l_rdata),
+      .wen  (state_q == ST_LOAD && load_valid && load_idx < FAC_L_WORDS[3:0]),
+      .waddr(load_idx),
+      .wdata(load_word[L_WORD_W-1:0])
+  );
+
+  // Walk the rows, columns and terms
+  reg run_q;
+  reg [3:0] row_q;
+  reg [3:0] col_q;
+  reg [3:0] term_q;
+  reg [3:0] gap_q;
+  wire issue = run_q && (gap_q == 4'd0);
+  wire term_last = (term_q == row_q - 4'd1);
+  wire col_last = (col_q == row_q - 4'd1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      run_q <= 1'b0;
+    end else if (meta_in && !job_cancel) begin
+      run_q  <= 1'b1;
+      row_q  <= 4'd1;
+      col_q  <= 4'd0;
+      term_q <= 4'd0;
+      gap_q  <= 4'd0;
+    end else if (run_q) begin
+      if (gap_q != 4'd0) begin
+        gap_q <= gap_q - 4'd1;
+      end else if (!term_last) begin
+        term_q <= term_q + 4'd1;
+      end else if (!col_last) begin
+        col_q  <= col_q + 4'd1;
+        term_q <= col_q + 4'd1;
+      end else if (row_q != 4'd15) begin
+        row_q  <= row_q + 4'd1;
+        col_q  <= 4'd0;
+        term_q <= 4'd0;
+        gap_q  <= row_gap(row_q + 4'd1);
+      end else begin
+        run_q <= 1'b0;
+      end
+    end
+  end
+
+  // Read L and x for the product
+  wire [6:0] l_index = lower_index(row_q, term_q);
+  wire [3:0] l_word = word_of(l_index);
+  wire [3:0] l_word_base = {l_word[0], 3'd0} + {l_word[2:0], 1'b0};
+  wire [3:0] l_slot = l_index[3:0] - l_word_base;
+  wire x_const = (term_q == col_q);
+  wire [6:0] x_raddr = lower_index(term_q, col_q);
+  wire [X_ENTRY_W-1:0] x_rdata;
+  reg x_wen_q;
+  reg [6:0] x_waddr_q;
+  reg [X_ENTRY_W-1:0] x_wdata_q;
+
+  assign l_ren   = issue;
+  assign l_raddr = l_word;
+
+  esm_ram_1r1w #(
+      .DEPTH(FAC_L_ENTRIES),
+      .WIDTH(X_ENTRY_W)
+  ) u_x_ram (
+      .clk  (clk),
+      .ren  (issue && !x_const),
+      .raddr(x_raddr),
+      .rdata(x_rdata),
+      .wen  (x_wen_q),
+      .waddr(x_waddr_q),
+      .wdata(x_wdata_q)
+  );
+
+  // Carry the product's context down the pipeline
+  localparam integer CTX_W = 4 + 5 + 1 + 1 + 1 + 4 + 4;
+  localparam integer CTX_STAGES = 6;
+  reg ctx_valid_q[1:CTX_STAGES];
+  reg [CTX_W-1:0] ctx_q[1:CTX_STAGES];
+  integer ctx_stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (ctx_stage = 1; ctx_stage <= CTX_STAGES; ctx_stage = ctx_stage + 1) begin
+        ctx_valid_q[ctx_stage] <= 1'b0;
+      end
+    end else if (reg_dp_clear) begin
+      for (ctx_stage = 1; ctx_stage <= CTX_STAGES; ctx_stage = ctx_stage + 1) begin
+        ctx_valid_q[ctx_stage] <= 1'b0;
+      end
+    end else begin
+      ctx_valid_q[1] <= issue;
+      for (ctx_stage = 2; ctx_stage <= CTX_STAGES; ctx_stage = ctx_stage + 1) begin
+        ctx_valid_q[ctx_stage] <= ctx_valid_q[ctx_stage-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    ctx_q[1] <= {l_slot, shift_q[term_q], x_const, (term_q == col_q), term_last, row_q, col_q};
+    for (ctx_stage = 2; ctx_stage <= CTX_STAGES; ctx_stage = ctx_stage + 1) begin
+      ctx_q[ctx_stage] <= ctx_q[ctx_stage-1];
+    end
+  end
+
+  // Context fields by stage
+  wire [3:0] slot_s1 = ctx_q[1][CTX_W-1-:4];
+  wire const_s1 = ctx_q[1][CTX_W-10];
+  wire [4:0] shift_s4 = ctx_q[4][CTX_W-5-:5];
+  wire [4:0] shift_s5 = ctx_q[5][CTX_W-5-:5];
+  wire first_s6 = ctx_q[6][CTX_W-11];
+  wire last_s6 = ctx_q[6][CTX_W-12];
+  wire [3:0] row_s6 = ctx_q[6][7:4];
+  wire [3:0] col_s6 = ctx_q[6][3:0];
+
+  // Multiply L by x
+  wire [L_ENTRY_W-1:0] l_entry = l_rdata[slot_s1*L_ENTRY_W+:L_ENTRY_W];
+  wire signed [X_W-1:0] x_re = const_s1 ? X_ONE : x_rdata[X_W-1:0];
+  wire signed [X_W-1:0] x_im = const_s1 ? {X_W{1'b0}} : x_rdata[X_ENTRY_W-1:X_W];
+  wire signed [PRODUCT_W-1:0] product_re;
+  wire signed [PRODUCT_W-1:0] product_im;
+
+  esm_cmul3 #(
+      .A_WIDTH(MANT_W),
+      .B_WIDTH(X_W)
+  ) u_cmul (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ctx_valid_q[1]),
+      .in_conj(1'b0),
+      .in_a_re(l_entry[MANT_W-1:0]),
+      .in_a_im(l_entry[L_ENTRY_W-1:MANT_W]),
+      .in_b_re(x_re),
+      .in_b_im(x_im),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The context pipeline carries valid
+      .out_valid(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .out_re(product_re),
+      .out_im(product_im)
+  );
+
+  // Round the product in two steps: add half an LSB, then shift
+  wire [PRODUCT_W-1:0] half = (shift_s4 == 5'd0) ? {PRODUCT_W{1'b0}} :
+      ({{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (shift_s4 - 5'd1));
+  reg signed [PRODUCT_W:0] biased_re_q;
+  reg signed [PRODUCT_W:0] biased_im_q;
+  reg signed [PRODUCT_W:0] rounded_re_q;
+  reg signed [PRODUCT_W:0] rounded_im_q;
+
+  always @(posedge clk) begin
+    biased_re_q  <= {product_re[PRODUCT_W-1], product_re} + {1'b0, half};
+    biased_im_q  <= {product_im[PRODUCT_W-1], product_im} + {1'b0, half};
+    rounded_re_q <= biased_re_q >>> shift_s5;
+    rounded_im_q <= biased_im_q >>> shift_s5;
+  end
+
+  // Accumulate the negated sum and write the finished x
+  reg signed [ACC_W-1:0] acc_re_q;
+  reg signed [ACC_W-1:0] acc_im_q;
+  wire signed [ACC_W-1:0] term_re = {{(ACC_W - PRODUCT_W - 1) {rounded_re_q[PRODUCT_W]}}, rounded_re_q};
+  wire signed [ACC_W-1:0] term_im = {{(ACC_W - PRODUCT_W - 1) {rounded_im_q[PRODUCT_W]}}, rounded_im_q};
+  wire signed [ACC_W-1:0] acc_re_next = (first_s6 ? {ACC_W{1'b0}} : acc_re_q) - term_re;
+  wire signed [ACC_W-1:0] acc_im_next = (first_s6 ? {ACC_W{1'b0}} : acc_im_q) - term_im;
+
+  function [X_W-1:0] sat_x;
+    input signed [ACC_W-1:0] value;
+    begin
+      if (value > 64'sh0000_0000_7fff_ffff) sat_x = 32'h7fff_ffff;
+      else if (value < -64'sh0000_0000_8000_0000) sat_x = 32'h8000_0000;
+      else sat_x = value[X_W-1:0];
+    end
+  endfunction
+
+  reg [3:0] x_row_q;
+  reg [3:0] x_col_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_wen_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      x_wen_q <= 1'b0;
+    end else begin
+      x_wen_q <= ctx_valid_q[6] && last_s6;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ctx_valid_q[6]) begin
+      acc_re_q <= acc_re_next;
+      acc_im_q <= acc_im_next;
+    end
+    x_waddr_q <= lower_index(row_s6, col_s6);
+    x_wdata_q <= {sat_x(acc_im_next), sat_x(acc_re_next)};
+    x_row_q   <= row_s6;
+    x_col_q   <= col_s6;
+  end
+
+  // Feed the norm pipeline with every finished x, and the diagonal terms in
+  // the cycles without one
+  reg [4:0] diag_q;
+  wire diag_go = (state_q == ST_RUN) && !x_wen_q && !diag_q[4];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diag_q <= 5'd0;
+    end else if (reg_dp_clear || meta_in) begin
+      diag_q <= 5'd0;
+    end else if (diag_go) begin
+      diag_q <= diag_q + 5'd1;
+    end
+  end
+
+  wire norm_in = x_wen_q || diag_go;
+  wire signed [X_W-1:0] norm_x_re = x_wen_q ? x_wdata_q[X_W-1:0] : X_ONE;
+  wire signed [X_W-1:0] norm_x_im = x_wen_q ? x_wdata_q[X_ENTRY_W-1:X_W] : {X_W{1'b0}};
+  wire [3:0] norm_row = x_wen_q ? x_row_q : diag_q[3:0];
+  wire [3:0] norm_col = x_wen_q ? x_col_q : diag_q[3:0];
+
+  // Weighted norm: T = min(round_shift(wm * |x|^2, sw), QMAX)
+  reg [6:0] norm_valid_q;
+  reg signed [X_W-1:0] n1_re_q;
+  reg signed [X_W-1:0] n1_im_q;
+  reg [23:0] n1_recip_q;
+  reg signed [7:0] n1_exp_q;
+  reg [3:0] n_col_q[1:7];
+  reg [63:0] n2_re_sq_q;
+  reg [63:0] n2_im_sq_q;
+  reg [47:0] n2_weight_q;
+  reg signed [9:0] n2_wexp_q;
+  reg [63:0] n3_norm_q;
+  reg [24:0] n3_weight_q;
+  reg [6:0] n3_shift_q;
+  reg [56:0] n4_low_q;
+  reg [56:0] n4_high_q;
+  reg [6:0] n4_shift_q;
+  reg [88:0] n5_product_q;
+  reg [6:0] n5_shift_q;
+  reg [89:0] n6_biased_q;
+  reg [6:0] n6_shift_q;
+  reg [43:0] n7_term_q;
+  integer stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_valid_q <= 7'd0;
+    end else if (reg_dp_clear) begin
+      norm_valid_q <= 7'd0;
+    end else begin
+      norm_valid_q <= {norm_valid_q[5:0], norm_in};
+    end
+  end
+
+  wire signed [9:0] weight_exp = {{2{sigma_exp_q[7]}}, sigma_exp_q} + {{2{n1_exp_q[7]}}, n1_exp_q} + 10'sd24;
+  wire signed [10:0] shift_full = -11'sd8 - {n2_wexp_q[9], n2_wexp_q};
+  wire [6:0] shift_clamped = (shift_full < 11'sd0) ? 7'd0 : (shift_full > 11'sd95) ? 7'd95 : shift_full[6:0];
+  // The rounded-away bits of the weight are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [48:0] weight_rounded = {1'b0, n2_weight_q} + 49'h80_0000;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [89:0] half_norm = (n5_shift_q == 7'd0) ? 90'd0 : (90'd1 << (n5_shift_q - 7'd1));
+  // Bits above the clamp are tested, not kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [89:0] norm_shifted = n6_biased_q >> n6_shift_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    n1_re_q      <= norm_x_re;
+    n1_im_q      <= norm_x_im;
+    n1_recip_q   <= dinv_q[norm_row*FAC_DINV_ENTRY_W+:FAC_DINV_MANT_W];
+    n1_exp_q     <= dinv_q[norm_row*FAC_DINV_ENTRY_W+FAC_DINV_MANT_W+:EXP_W];
+    n_col_q[1]   <= norm_col;
+    for (stage = 2; stage <= 7; stage = stage + 1) begin
+      n_col_q[stage] <= n_col_q[stage-1];
+    end
+    n2_re_sq_q   <= n1_re_q * n1_re_q;
+    n2_im_sq_q   <= n1_im_q * n1_im_q;
+    n2_weight_q  <= sigma_mant_q * n1_recip_q;
+    n2_wexp_q    <= weight_exp;
+    n3_norm_q    <= n2_re_sq_q + n2_im_sq_q;
+    n3_weight_q  <= weight_rounded[48:24];
+    n3_shift_q   <= shift_clamped;
+    n4_low_q     <= n3_weight_q * n3_norm_q[31:0];
+    n4_high_q    <= n3_weight_q * n3_norm_q[63:32];
+    n4_shift_q   <= n3_shift_q;
+    n5_product_q <= {32'd0, n4_low_q} + {n4_high_q, 32'd0};
+    n5_shift_q   <= n4_shift_q;
+    n6_biased_q  <= {1'b0, n5_product_q} + half_norm;
+    n6_shift_q   <= n5_shift_q;
+    n7_term_q    <= (norm_shifted > {46'd0, QMAX}) ? QMAX : norm_shifted[43:0];
+  end
+
+  // Accumulate the diagonal terms per column
+  reg [Q_W-1:0] q_q[0:NUM_LAYERS-1];
+  integer layer;
+
+  always @(posedge clk) begin
+    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
+      if (meta_in) begin
+        q_q[layer] <= {Q_W{1'b0}};
+      end else if (norm_valid_q[6] && n_col_q[7] == layer[3:0]) begin
+        q_q[layer] <= q_q[layer] + {4'd0, n7_term_q};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_count_q <= 8'd0;
+    end else if (reg_dp_clear || meta_in) begin
+      term_count_q <= 8'd0;
+    end else if (norm_valid_q[6]) begin
+      term_count_q <= term_count_q + 8'd1;
+    end
+  end
+
+  assign finished = norm_valid_q[6] && (term_count_q == LAST_TERM);
+
+  // Results
+  wire [Q_W-1:0] q_selected = q_q[sel_layer];
+
+  assign idle = (state_q == ST_IDLE);
+  assign done = (state_q == ST_DONE);
+  assign res_close = close_q;
+  assign res_prb = prb_q;
+  assign res_mask = mask_q;
+  assign res_floored = floored_q;
+  assign res_slot = slot_q;
+  assign res_occasion = occasion_q;
+  assign res_nprb = nprb_q;
+  assign res_q = (q_selected > {4'd0, QMAX}) ? QMAX : q_selected[43:0];
+
+endmodule
