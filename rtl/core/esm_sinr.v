@@ -1,8 +1,8 @@
 // SINR unit
 
 module esm_sinr #(
-    parameter ENGINES  = 32,
-    parameter ENGINE_W = 5
+    parameter ENGINES  = 34,
+    parameter ENGINE_W = 6
 ) (
     clk,
     rst_n,

@@ -252,8 +252,9 @@ def check(args):
     if drops != expected_drops:
         failures.append(f"{drops} drop events, {expected_drops} expected")
     if args.rate:
-        # Steady state: from the beat of PRB 40 on in the first packet
-        timed = [(cycle, (value[2] >> 10) & 0x1FF) for cycle, value in (packets[0] if packets else [])
+        # Steady state: from the beat of PRB 40 on in the longest packet
+        longest = max(packets, key=len) if packets else []
+        timed = [(cycle, (value[2] >> 10) & 0x1FF) for cycle, value in longest
                  if value[1] and (value[2] >> 10) & 0x1FF >= 40]
         if len(timed) < 2:
             failures.append("too few beats for the rate measurement")

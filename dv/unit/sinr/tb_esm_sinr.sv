@@ -14,7 +14,7 @@ module tb_esm_sinr;
   localparam integer DET_GUARD = 40;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic reg_dp_clear = 1'b0;
   logic reg_flush_req = 1'b0;
 
@@ -201,6 +201,7 @@ module tb_esm_sinr;
   // Shadow of the factor RAM for checking detection reads
   logic [FAC_WORD_W-1:0] shadow[2][MAX_PRB][FAC_WORDS];
   bit shadow_valid[2][MAX_PRB];
+  int shadow_top[2] = '{0, 0};
   int next_occasion_cycle = 0;
 
   // Write one record on consecutive cycles, as the engine's record bus does
@@ -216,6 +217,7 @@ module tb_esm_sinr;
     end
     wr_valid <= 1'b0;
     shadow_valid[line.bank][line.prb] = 1'b1;
+    if (line.prb > shadow_top[line.bank]) shadow_top[line.bank] = line.prb;
   endtask
 
   // Datapath reset: flush, wait for quiet, clear
@@ -287,7 +289,7 @@ module tb_esm_sinr;
       if ($urandom_range(0, 99) < det_percent && cycle + DET_GUARD < next_occasion_cycle && !reg_dp_clear &&
           !reg_flush_req) begin
         int bank = !ldl_ready_bank;
-        int prb = $urandom_range(0, MAX_PRB - 1);
+        int prb = $urandom_range(0, shadow_top[bank]);
         det_fac_rd_en <= 1'b1;
         det_fac_rd_bank <= bank[0];
         det_fac_rd_prb <= PRB_W'(prb);
@@ -327,6 +329,8 @@ module tb_esm_sinr;
   end
 
   initial begin
+    // Assert the reset with an edge, so that the asynchronous reset takes effect at once
+    #0.1 rst_n = 1'b0;
     if (!$value$plusargs("DIR=%s", dir)) $fatal(1, "tb_esm_sinr: +DIR is required");
     beat_file  = $fopen({dir, "/beats.txt"}, "w");
     event_file = $fopen({dir, "/events.txt"}, "w");
