@@ -25,7 +25,7 @@ module esm_sinr_chk (
 
   localparam int FLUSH_BIT = 20;
   localparam int FLOORED_LSB = 21;
-  localparam int LAST_WORD = 13;
+  localparam logic [3:0] LAST_WORD = 4'd13;
 
   default clocking cb @(posedge clk);
   endclocking

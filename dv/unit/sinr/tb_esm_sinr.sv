@@ -130,7 +130,8 @@ module tb_esm_sinr;
   } plan_line;
 
   plan_line plan[$];
-  logic [FAC_WORD_W-1:0] records[$][FAC_WORDS];
+  logic [FAC_WORD_W-1:0] record_words[$];
+  int record_count = 0;
   string dir;
   int cycle = 0;
   int end_cycle = 0;
@@ -186,14 +187,18 @@ module tb_esm_sinr;
     handle = $fopen({dir, "/records.txt"}, "r");
     if (handle == 0) $fatal(1, "tb_esm_sinr: cannot open %s/records.txt", dir);
     forever begin
-      logic [FAC_WORD_W-1:0] words[FAC_WORDS];
-      if ($fscanf(handle, "%h", words[0]) != 1) break;
-      for (int w = 1; w < FAC_WORDS; w++) void'($fscanf(handle, "%h", words[w]));
-      records.push_back(words);
+      logic [FAC_WORD_W-1:0] word;
+      if ($fscanf(handle, "%h", word) != 1) break;
+      record_words.push_back(word);
+      for (int w = 1; w < FAC_WORDS; w++) begin
+        void'($fscanf(handle, "%h", word));
+        record_words.push_back(word);
+      end
+      record_count++;
     end
     $fclose(handle);
     $display("tb_esm_sinr: %0d plan lines, %0d records, TREADY %0d%%, detection reads %0d%%", plan.size(),
-             records.size(), ready_percent, det_percent);
+             record_count, ready_percent, det_percent);
   endtask
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -209,10 +214,10 @@ module tb_esm_sinr;
     for (int w = 0; w < FAC_WORDS; w++) begin
       wr_valid <= 1'b1;
       wr_idx <= FAC_WORD_IDX_W'(w);
-      wr_word <= records[line.record][w];
+      wr_word <= record_words[line.record*FAC_WORDS+w];
       wr_prb <= PRB_W'(line.prb);
       wr_hbank <= line.bank[0];
-      shadow[line.bank][line.prb][w] = records[line.record][w];
+      shadow[line.bank][line.prb][w] = record_words[line.record*FAC_WORDS+w];
       @(posedge clk);
     end
     wr_valid <= 1'b0;
@@ -288,7 +293,7 @@ module tb_esm_sinr;
       repeat (PRB_PERIOD) @(posedge clk);
       if ($urandom_range(0, 99) < det_percent && cycle + DET_GUARD < next_occasion_cycle && !reg_dp_clear &&
           !reg_flush_req) begin
-        int bank = !ldl_ready_bank;
+        int bank = ldl_ready_bank ? 0 : 1;
         int prb = $urandom_range(0, shadow_top[bank]);
         det_fac_rd_en <= 1'b1;
         det_fac_rd_bank <= bank[0];
@@ -298,7 +303,7 @@ module tb_esm_sinr;
         @(posedge clk);
         for (int w = 0; w < FAC_WORDS; w++) begin
           @(negedge clk);
-          if (!ldl_fac_valid || ldl_fac_idx != w) fail($sformatf("detection word %0d not on time", w));
+          if (!ldl_fac_valid || int'(ldl_fac_idx) != w) fail($sformatf("detection word %0d not on time", w));
           else if (shadow_valid[bank][prb] && ldl_fac_word != shadow[bank][prb][w])
             fail($sformatf("detection read of bank %0d PRB %0d word %0d differs", bank, prb, w));
         end
