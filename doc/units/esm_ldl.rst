@@ -442,6 +442,15 @@ with ``|dA_ij| <= g = 2^-18 * max_l A_ll`` (16 terms of at most two LSBs at
 * ``|dL_ij| <= g a_j (|L_ij| a_j + sum over j < k <= i of |L_ik| a_k) / D_j
   + 2^-f_j``.
 
+The testbench drives the slot number ``PRB xor 0x155``, the symbol ``PRB mod
+14``, pilot symbols 2, 3 and 9 and ``n_PRB`` 200 (bank 0) or 201 (bank 1), so
+the slot, occasion and ``n_PRB`` fields of every record are checked exactly,
+as is the ``sigma2`` field against the regularization computed from the
+document. It also makes random SINR reads, held until granted, on every
+cycle, and fails if none is granted. The bound checker shows that a granted
+SINR read never takes an array cycle of a detection read or of a queued
+write.
+
 Mask, floored flags, valid and incomplete bits, the zero entries of masked
 layers, the ready count (order, single steps, final value), the latency and the
 read port timing are checked exactly, and the block exponent is checked

@@ -34,11 +34,12 @@ Structure
    * - ``esm_sinr_out``
      - beat queue, SINR stream, null beats, flush and quiet
 
-``SINR_ENGINES`` (34) engines work in parallel, each on its own PRB with one
-three-stage complex multiplier, so one PRB per 24 cycles is sustained while
-an engine needs about 760 cycles for a PRB. The reader hands the PRBs of an
-occasion to the engines in round-robin order and the collector takes the
-results back in the same order, so beats leave in PRB order.
+``ENGINES`` (34) engines work in parallel, each on its own PRB with one
+three-stage complex multiplier (int24 by int32), so one PRB per 24 cycles is
+sustained while an engine is busy for about 750 cycles with a PRB. The reader
+hands the PRBs of an occasion to the engines in round-robin order, and the
+collector takes the results back in the same order, so beats leave in PRB
+order. The collector converts one layer per cycle, 16 cycles per PRB.
 
 Ports
 -----
@@ -275,15 +276,21 @@ It then runs a fixed schedule:
 #. the rows ``j`` = 1 to 15 of ``X`` in order, and within a row the columns
    ``k`` = 0 to ``j-1``, each an accumulation of the products ``m = k`` to
    ``j-1`` issued one per cycle (680 products in all);
-#. ``B_j`` idle cycles before row ``j`` (``B = 0, 0, 10, 8, 5, 1`` for
-   ``j`` = 0 to 5, 0 after), so that ``x_j-1,k`` is written into the X RAM
-   before the product that reads it is issued;
-#. after the last product, the 16 diagonal terms ``T_kk``.
+#. ``max(0, 8 - j(j-1)/2 - 1)`` idle cycles before row ``j >= 2`` (6, 4 and
+   1 for rows 2, 3 and 4), because a finished ``x_jk`` is written into the X
+   RAM 7 cycles after its last product was issued and the first row that
+   reads it follows closely only for small ``j``.
 
-Every finished ``x_jk`` is written into the X RAM (120 x 64 bits) and
-passes through the weighted norm pipeline into ``q_k``. After the norm
-pipeline has drained the engine reports done and holds ``q`` until the
-collector takes it.
+The schedule is 691 cycles long whatever the data. Every finished ``x_jk`` is
+written into the X RAM (120 x 64 bits) and passes through the eight-stage
+weighted norm pipeline into ``q_k``. The 16 diagonal terms ``T_kk`` enter
+the same pipeline in cycles without a finished ``x``. After all 136 terms
+the engine reports done and holds ``q`` until the collector takes it.
+
+A product is issued with its RAM addresses, multiplied in ``esm_cmul3``,
+rounded in two stages (add half an LSB, then shift) and subtracted from the
+accumulator, which is 64 bits wide and cannot overflow. The weighted norm
+splits the 25 x 64-bit product into two 25 x 32-bit halves.
 
 Datapath reset
 --------------
@@ -300,9 +307,63 @@ Verification
 ------------
 
 The unit testbench (``dv/unit/sinr``) drives ``esm_sinr`` together with the
-factor RAM of ``esm_ldl_fram``, whose write port takes records produced by
-the bit-true model's ``ldl_factor`` and ``pack_factor`` from random
-regularized Gram matrices, and whose detection port makes random loads. A
-Python reference written from this document gives the expected beats, which
-are compared exactly, and every code of a PRB without a floored pivot is
-compared with the float64 SINR of the same regularized Gram matrix.
+factor RAM of ``esm_ldl_fram``. Its write port takes records that the
+bit-true model's ``ldl_factor`` and ``pack_factor`` produce from random
+Gram matrices of the LDL^H unit test (random, correlated and identical
+users, noise override in one descriptor bank, noise count 0 in about one PRB
+of twenty). Every sixth PRB has 16 layers, every sixth one layer and every
+sixth none. The detection port makes random loads of the other bank, and
+every word they return is compared with what was written. TREADY is random.
+
+``sinr_ref.py`` implements this document independently of the RTL and
+gives the expected beats of every occasion, which are compared exactly. An
+occasion cut by a drop or a datapath reset must show a proper prefix of its
+expected beats followed by the right null beat. Every code of a layer
+without a floored pivot is also compared with ``10 log10(1 / (rho
+[A^-1]_kk) - 1)`` computed with numpy in float64 from the same Gram matrix
+and the unquantized regularization ``rho``, and must be within 0.5 dB.
+Codes whose float64 value is beyond the int16 range are counted and not
+compared. The checker ``esm_sinr_chk`` watches the stream (stable beat while
+held, no TVALID in reset or clear, TKEEP pairs, null beats, flush flag,
+floored flags only on kept layers, quiet) and the factor port (request held
+until granted, no read of a bank from the start of its rewrite until the new
+occasion's first record is counted).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus
+   * - ``sinr_basic_s1``
+     - occasions of 40, 30 and 20 PRBs, TREADY 70%, the first occasion's
+       last PRB without layers (null beat)
+   * - ``sinr_drop_s2``
+     - 120, 30 and 20 PRBs, TREADY held low from early in the first
+       occasion until after the third starts in the same bank (one drop)
+   * - ``sinr_flush_s3``
+     - 40, 100 and 20 PRBs, datapath reset in the second occasion with the
+       stream held, then a clean occasion
+   * - ``sinr_rate_s4``
+     - 30 and 160 PRBs written back to back, TREADY 100%, detection loads
+       every 24 cycles; the beats from PRB 40 on must average at most 24
+       cycles per PRB
+   * - ``sinr_vl_s5``
+     - 60, 30 and 20 PRBs with a drop, TREADY 60%, in Verilator
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Measured
+     - Make target
+   * - PRB rate, 16 of every 96 PRBs empty, detection loads every 24 cycles
+     - 22.9 cycles per PRB
+     - ``make test TESTS=sinr_rate_s4``
+   * - Worst difference from float64 over all compared codes
+     - 0.0040 dB
+     - ``make test TESTS=^sinr_``
