@@ -89,6 +89,7 @@ module esm_sinr #(
 
   // Engine array
   wire [ENGINES-1:0] engine_idle;
+  reg in_idle;
   wire [ENGINES-1:0] engine_done;
   wire [ENGINES-1:0] engine_close;
   wire [ENGINES*PRB_W-1:0] engine_prb;
@@ -164,8 +165,8 @@ module esm_sinr #(
   wire grant = ldl_sinr_rd_ready;
   wire request = reading_q && !flush_q && !ldl_ready_start;
   wire start_read = cur_valid_q && !reading_q && !close_pending_q && !retire && !flush_q &&
-      !ldl_ready_start && (cur_next_q < cur_limit) && engine_idle[in_ptr_q];
-  wire start_close = close_pending_q && !reading_q && !flush_q && engine_idle[in_ptr_q];
+      !ldl_ready_start && (cur_next_q < cur_limit) && in_idle;
+  wire start_close = close_pending_q && !reading_q && !flush_q && in_idle;
 
   always @(*) begin
     dispatch = start_read || start_close;
@@ -376,13 +377,44 @@ module esm_sinr #(
   assign evt_sinr_drop = drop_q;
 
   // Collect the results in order
-  wire [PRB_W-1:0] sel_prb = engine_prb[out_ptr_q*PRB_W+:PRB_W];
-  wire [NUM_LAYERS-1:0] sel_mask = engine_mask[out_ptr_q*NUM_LAYERS+:NUM_LAYERS];
-  wire [NUM_LAYERS-1:0] sel_floored = engine_floored[out_ptr_q*NUM_LAYERS+:NUM_LAYERS];
-  wire [SLOT_W-1:0] sel_slot = engine_slot[out_ptr_q*SLOT_W+:SLOT_W];
-  wire sel_occasion = engine_occasion[out_ptr_q];
-  wire [PRB_W-1:0] sel_nprb = engine_nprb[out_ptr_q*PRB_W+:PRB_W];
-  wire [43:0] sel_q = engine_q[out_ptr_q*44+:44];
+  reg [PRB_W-1:0] sel_prb;
+  reg [NUM_LAYERS-1:0] sel_mask;
+  reg [NUM_LAYERS-1:0] sel_floored;
+  reg [SLOT_W-1:0] sel_slot;
+  reg sel_occasion;
+  reg [PRB_W-1:0] sel_nprb;
+  reg [43:0] sel_q;
+  reg sel_done;
+  reg sel_close;
+  integer source;
+
+  always @(*) begin
+    sel_prb = {PRB_W{1'b0}};
+    sel_mask = {NUM_LAYERS{1'b0}};
+    sel_floored = {NUM_LAYERS{1'b0}};
+    sel_slot = {SLOT_W{1'b0}};
+    sel_occasion = 1'b0;
+    sel_nprb = {PRB_W{1'b0}};
+    sel_q = 44'd0;
+    sel_done = 1'b0;
+    sel_close = 1'b0;
+    in_idle = 1'b0;
+    for (source = 0; source < ENGINES; source = source + 1) begin
+      if (out_ptr_q == source[ENGINE_W-1:0]) begin
+        sel_prb = engine_prb[source*PRB_W+:PRB_W];
+        sel_mask = engine_mask[source*NUM_LAYERS+:NUM_LAYERS];
+        sel_floored = engine_floored[source*NUM_LAYERS+:NUM_LAYERS];
+        sel_slot = engine_slot[source*SLOT_W+:SLOT_W];
+        sel_occasion = engine_occasion[source];
+        sel_nprb = engine_nprb[source*PRB_W+:PRB_W];
+        sel_q = engine_q[source*44+:44];
+        sel_done = engine_done[source];
+        sel_close = engine_close[source];
+      end
+      if (in_ptr_q == source[ENGINE_W-1:0]) in_idle = engine_idle[source];
+    end
+  end
+
   wire sel_last = (sel_prb == sel_nprb - 1'b1);
   wire [OUT_COUNT_W-1:0] out_level;
   reg [OUT_COUNT_W-1:0] inflight_q;
@@ -393,9 +425,9 @@ module esm_sinr #(
   reg item_last_q;
   reg [NUM_LAYERS-1:0] item_mask_q;
   wire room = ({1'b0, out_level} + {1'b0, inflight_q}) < OUT_DEPTH[OUT_COUNT_W:0];
-  wire item_ready = engine_done[out_ptr_q] && !feeding_q && !flush_q;
-  wire item_beats = !engine_close[out_ptr_q] && (sel_mask != {NUM_LAYERS{1'b0}});
-  wire item_null = packet_open_q && (engine_close[out_ptr_q] || (sel_mask == {NUM_LAYERS{1'b0}} && sel_last));
+  wire item_ready = sel_done && !feeding_q && !flush_q;
+  wire item_beats = !sel_close && (sel_mask != {NUM_LAYERS{1'b0}});
+  wire item_null = packet_open_q && (sel_close || (sel_mask == {NUM_LAYERS{1'b0}} && sel_last));
   wire item_take = item_ready && (room || (!item_beats && !item_null));
   wire start_feed = item_take && item_beats;
   wire send_null = item_take && item_null;

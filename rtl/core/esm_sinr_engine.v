@@ -136,7 +136,7 @@ module esm_sinr_engine (
   reg [23:0] sigma_mant_q;
   reg signed [7:0] sigma_exp_q;
   reg [FAC_WORD_W-1:0] dinv_q;
-  reg [4:0] shift_q[0:NUM_LAYERS-2];
+  reg [4:0] shift_q[0:NUM_LAYERS-1];
   reg [7:0] term_count_q;
   wire finished;
   wire meta_in = (state_q == ST_LOAD) && load_valid && (load_idx == FAC_META_WORD[3:0]);
@@ -191,6 +191,7 @@ module esm_sinr_engine (
       for (column = 0; column < NUM_LAYERS - 1; column = column + 1) begin
         shift_q[column] <= column_shift(load_word[FAC_COLEXP_LSB+8*column+:8]);
       end
+      shift_q[NUM_LAYERS-1] <= 5'd0;
     end
   end
 
@@ -334,7 +335,8 @@ module esm_sinr_engine (
   wire [3:0] col_s6 = ctx_q[6][3:0];
 
   // Multiply L by x
-  wire [L_ENTRY_W-1:0] l_entry = l_rdata[slot_s1*L_ENTRY_W+:L_ENTRY_W];
+  wire [16*L_ENTRY_W-1:0] l_padded = {{((16 - FAC_L_PER_WORD) * L_ENTRY_W) {1'b0}}, l_rdata};
+  wire [L_ENTRY_W-1:0] l_entry = l_padded[slot_s1*L_ENTRY_W+:L_ENTRY_W];
   wire signed [X_W-1:0] x_re = const_s1 ? X_ONE : x_rdata[X_W-1:0];
   wire signed [X_W-1:0] x_im = const_s1 ? {X_W{1'b0}} : x_rdata[X_ENTRY_W-1:X_W];
   wire signed [PRODUCT_W-1:0] product_re;
