@@ -127,7 +127,7 @@ def generate(args):
     with open(os.path.join(args.out, "occasions.txt"), "w") as handle:
         for number, occ in enumerate(occasions):
             status = "full"
-            if args.hold and number == int(args.hold.split(",")[0]):
+            if (args.hold and number == int(args.hold.split(",")[0])) or number == args.expect_drop:
                 status = "drop"
             if args.flush is not None and number == args.flush:
                 status = "flush"
@@ -249,6 +249,9 @@ def check(args):
                                     f"float64 {value:.3f} dB")
     if position != len(packets):
         failures.append(f"{len(packets) - position} packets more than expected")
+    cancels = sum(int(e[1]) for e in events if e[0] == "cancels")
+    if args.expect_cancel and cancels == 0:
+        failures.append("no PRB read was cut by a rewrite")
     if drops != expected_drops:
         failures.append(f"{drops} drop events, {expected_drops} expected")
     if args.rate:
@@ -287,10 +290,12 @@ def main():
     parser.add_argument("--ready", type=int, default=70, help="TREADY probability, percent")
     parser.add_argument("--det", type=int, default=50, help="detection read probability per PRB period, percent")
     parser.add_argument("--hold", help="FIRST,LAST: hold TREADY low from occasion FIRST until occasion LAST starts")
+    parser.add_argument("--expect-drop", type=int, help="this occasion is cut by the rewrite of its bank")
     parser.add_argument("--flush", type=int, help="datapath reset during this occasion")
     parser.add_argument("--flush-prbs", type=int, default=20)
     parser.add_argument("--last-empty", action="store_true", help="the first occasion's last PRB has no layer")
     parser.add_argument("--rate", action="store_true", help="check the PRB rate of the stream")
+    parser.add_argument("--expect-cancel", action="store_true", help="a rewrite must cut a PRB being read")
     args = parser.parse_args()
     return generate(args) if args.mode == "gen" else check(args)
 

@@ -321,6 +321,13 @@ module tb_esm_sinr;
     m_sinr_tready <= !held && ($urandom_range(0, 99) < ready_percent);
   end
 
+  // Count the PRBs whose reading a rewrite cut short
+  int cancels = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.cancel) cancels++;
+  end
+
   // Log every accepted beat and every drop
   always @(posedge clk) begin
     if (rst_n && m_sinr_tvalid && m_sinr_tready) begin
@@ -355,7 +362,9 @@ module tb_esm_sinr;
     end
     if (m_sinr_tvalid) fail("a beat is still waiting at the end");
     if (det_percent > 0 && det_checked == 0) fail("no detection read was checked");
-    $display("tb_esm_sinr: %0d detection reads checked, %0d errors", det_checked, errors);
+    $display("tb_esm_sinr: %0d detection reads checked, %0d PRB reads cut, %0d errors", det_checked, cancels,
+             errors);
+    $fdisplay(event_file, "cancels %0d", cancels);
     $fclose(beat_file);
     $fclose(event_file);
     $finish;
