@@ -384,6 +384,7 @@ module esm_sinr #(
   reg sel_occasion;
   reg [PRB_W-1:0] sel_nprb;
   reg [43:0] sel_q;
+  reg [ENGINE_W-1:0] q_ptr_q;
   reg sel_done;
   reg sel_close;
   integer source;
@@ -407,10 +408,10 @@ module esm_sinr #(
         sel_slot = engine_slot[source*SLOT_W+:SLOT_W];
         sel_occasion = engine_occasion[source];
         sel_nprb = engine_nprb[source*PRB_W+:PRB_W];
-        sel_q = engine_q[source*44+:44];
         sel_done = engine_done[source];
         sel_close = engine_close[source];
       end
+      if (q_ptr_q == source[ENGINE_W-1:0]) sel_q = engine_q[source*44+:44];
       if (in_ptr_q == source[ENGINE_W-1:0]) in_idle = engine_idle[source];
     end
   end
@@ -478,11 +479,29 @@ module esm_sinr #(
     end
   end
 
-  // Convert q to codes, with the beat context alongside
+  // Convert q to codes, with the beat context alongside, one cycle after
+  // the layer is selected because the engines register q
   wire null_in = send_null;
-  wire [SIDE_W-1:0] log_side_in = null_in ?
-      {1'b1, {LAYER_W{1'b0}}, 1'b1, {NUM_LAYERS{1'b0}}, last_user_q & PACKET_FIELDS} :
-      {1'b0, feed_layer_q, item_last_q, item_mask_q, item_user_q};
+  reg log_in_valid_q;
+  reg [SIDE_W-1:0] log_side_in_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_in_valid_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      log_in_valid_q <= 1'b0;
+    end else begin
+      log_in_valid_q <= feeding_q || null_in;
+    end
+  end
+
+  always @(posedge clk) begin
+    q_ptr_q <= out_ptr_q;
+    log_side_in_q <= null_in ?
+        {1'b1, {LAYER_W{1'b0}}, 1'b1, {NUM_LAYERS{1'b0}}, last_user_q & PACKET_FIELDS} :
+        {1'b0, feed_layer_q, item_last_q, item_mask_q, item_user_q};
+  end
+
   wire log_valid;
   wire [15:0] log_code;
   wire [SIDE_W-1:0] log_side;
@@ -493,9 +512,9 @@ module esm_sinr #(
       .clk(clk),
       .rst_n(rst_n),
       .reg_dp_clear(reg_dp_clear),
-      .in_valid(feeding_q || null_in),
+      .in_valid(log_in_valid_q),
       .in_q(sel_q),
-      .in_side(log_side_in),
+      .in_side(log_side_in_q),
       .out_valid(log_valid),
       .out_code(log_code),
       .out_side(log_side)

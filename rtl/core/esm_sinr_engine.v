@@ -69,8 +69,9 @@ module esm_sinr_engine (
   localparam [7:0] LAST_TERM = TERMS[7:0] - 8'd1;
   localparam [43:0] QMAX = 44'hfff_ffff_ffff;
   localparam signed [X_W-1:0] X_ONE = 32'sd65536;
-  // A finished x is written 7 cycles after its last product was issued, so
-  // a product that reads it must be issued at least 8 cycles later
+  // A finished x is written 8 cycles after its last product was issued and
+  // read 1 cycle after issue, so a product that reads it must be issued at
+  // least 8 cycles later
   localparam integer HAZARD = 8;
 
   // Strictly lower entry index, column-major
@@ -265,19 +266,45 @@ module esm_sinr_engine (
     end
   end
 
-  // Read L and x for the product
-  wire [6:0] l_index = lower_index(row_q, term_q);
-  wire [3:0] l_word = word_of(l_index);
+  // Register the product's addresses, then read L and x
+  reg issue_q;
+  reg [6:0] l_index_q;
+  reg [6:0] x_raddr_q;
+  reg x_const_q;
+  reg last_q;
+  reg [3:0] issue_row_q;
+  reg [3:0] issue_col_q;
+  reg [4:0] issue_shift_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      issue_q <= 1'b0;
+    end else begin
+      issue_q <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    l_index_q     <= lower_index(row_q, term_q);
+    x_raddr_q     <= lower_index(term_q, col_q);
+    x_const_q     <= (term_q == col_q);
+    last_q        <= term_last;
+    issue_row_q   <= row_q;
+    issue_col_q   <= col_q;
+    issue_shift_q <= shift_q[term_q];
+  end
+
+  wire [3:0] l_word = word_of(l_index_q);
   wire [3:0] l_word_base = {l_word[0], 3'd0} + {l_word[2:0], 1'b0};
-  wire [3:0] l_slot = l_index[3:0] - l_word_base;
-  wire x_const = (term_q == col_q);
-  wire [6:0] x_raddr = lower_index(term_q, col_q);
+  wire [3:0] l_slot = l_index_q[3:0] - l_word_base;
   wire [X_ENTRY_W-1:0] x_rdata;
   reg x_wen_q;
   reg [6:0] x_waddr_q;
   reg [X_ENTRY_W-1:0] x_wdata_q;
 
-  assign l_ren   = issue;
+  assign l_ren   = issue_q;
   assign l_raddr = l_word;
 
   esm_ram_1r1w #(
@@ -285,8 +312,8 @@ module esm_sinr_engine (
       .WIDTH(X_ENTRY_W)
   ) u_x_ram (
       .clk  (clk),
-      .ren  (issue && !x_const),
-      .raddr(x_raddr),
+      .ren  (issue_q && !x_const_q),
+      .raddr(x_raddr_q),
       .rdata(x_rdata),
       .wen  (x_wen_q),
       .waddr(x_waddr_q),
@@ -310,7 +337,7 @@ module esm_sinr_engine (
         ctx_valid_q[ctx_stage] <= 1'b0;
       end
     end else begin
-      ctx_valid_q[1] <= issue;
+      ctx_valid_q[1] <= issue_q;
       for (ctx_stage = 2; ctx_stage <= CTX_STAGES; ctx_stage = ctx_stage + 1) begin
         ctx_valid_q[ctx_stage] <= ctx_valid_q[ctx_stage-1];
       end
@@ -318,7 +345,7 @@ module esm_sinr_engine (
   end
 
   always @(posedge clk) begin
-    ctx_q[1] <= {l_slot, shift_q[term_q], x_const, (term_q == col_q), term_last, row_q, col_q};
+    ctx_q[1] <= {l_slot, issue_shift_q, x_const_q, x_const_q, last_q, issue_row_q, issue_col_q};
     for (ctx_stage = 2; ctx_stage <= CTX_STAGES; ctx_stage = ctx_stage + 1) begin
       ctx_q[ctx_stage] <= ctx_q[ctx_stage-1];
     end
@@ -439,37 +466,51 @@ module esm_sinr_engine (
   wire [3:0] norm_row = x_wen_q ? x_row_q : diag_q[3:0];
   wire [3:0] norm_col = x_wen_q ? x_col_q : diag_q[3:0];
 
-  // Weighted norm: T = min(round_shift(wm * |x|^2, sw), QMAX)
-  reg [6:0] norm_valid_q;
+  // Weighted norm: T = min(round_shift(wm * |x|^2, sw), QMAX), every
+  // multiply split into parts of at most 32 x 16 bits
+  localparam integer NORM_STAGES = 9;
+  reg [NORM_STAGES-1:0] norm_valid_q;
+  reg [3:0] n_col_q[1:NORM_STAGES];
   reg signed [X_W-1:0] n1_re_q;
   reg signed [X_W-1:0] n1_im_q;
   reg [23:0] n1_recip_q;
   reg signed [7:0] n1_exp_q;
-  reg [3:0] n_col_q[1:7];
-  reg [63:0] n2_re_sq_q;
-  reg [63:0] n2_im_sq_q;
-  reg [47:0] n2_weight_q;
+  reg [X_W-1:0] n2_re_q;
+  reg [X_W-1:0] n2_im_q;
+  reg [35:0] n2_weight_low_q;
+  reg [35:0] n2_weight_high_q;
   reg signed [9:0] n2_wexp_q;
-  reg [63:0] n3_norm_q;
+  reg [47:0] n3_re_low_q;
+  reg [47:0] n3_re_high_q;
+  reg [47:0] n3_im_low_q;
+  reg [47:0] n3_im_high_q;
   reg [24:0] n3_weight_q;
   reg [6:0] n3_shift_q;
-  reg [56:0] n4_low_q;
-  reg [56:0] n4_high_q;
+  reg [63:0] n4_re_sq_q;
+  reg [63:0] n4_im_sq_q;
+  reg [24:0] n4_weight_q;
   reg [6:0] n4_shift_q;
-  reg [88:0] n5_product_q;
+  reg [63:0] n5_norm_q;
+  reg [24:0] n5_weight_q;
   reg [6:0] n5_shift_q;
-  reg [89:0] n6_biased_q;
+  reg [40:0] n6_part_q[0:3];
   reg [6:0] n6_shift_q;
-  reg [43:0] n7_term_q;
+  reg [56:0] n7_low_q;
+  reg [56:0] n7_high_q;
+  reg [6:0] n7_shift_q;
+  reg [89:0] n8_biased_q;
+  reg [6:0] n8_shift_q;
+  reg [43:0] n9_term_q;
   integer stage;
+  integer part;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      norm_valid_q <= 7'd0;
+      norm_valid_q <= {NORM_STAGES{1'b0}};
     end else if (reg_dp_clear) begin
-      norm_valid_q <= 7'd0;
+      norm_valid_q <= {NORM_STAGES{1'b0}};
     end else begin
-      norm_valid_q <= {norm_valid_q[5:0], norm_in};
+      norm_valid_q <= {norm_valid_q[NORM_STAGES-2:0], norm_in};
     end
   end
 
@@ -478,38 +519,70 @@ module esm_sinr_engine (
   wire [6:0] shift_clamped = (shift_full < 11'sd0) ? 7'd0 : (shift_full > 11'sd95) ? 7'd95 : shift_full[6:0];
   // The rounded-away bits of the weight are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [48:0] weight_rounded = {1'b0, n2_weight_q} + 49'h80_0000;
+  wire [48:0] weight_rounded = {13'd0, n2_weight_low_q} + {1'b0, n2_weight_high_q, 12'd0} + 49'h80_0000;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [89:0] half_norm = (n5_shift_q == 7'd0) ? 90'd0 : (90'd1 << (n5_shift_q - 7'd1));
+  wire [88:0] norm_product = {32'd0, n7_low_q} + {n7_high_q, 32'd0};
+  wire [89:0] half_norm = (n7_shift_q == 7'd0) ? 90'd0 : (90'd1 << (n7_shift_q - 7'd1));
   // Bits above the clamp are tested, not kept
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [89:0] norm_shifted = n6_biased_q >> n6_shift_q;
+  wire [89:0] norm_shifted = n8_biased_q >> n8_shift_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    n1_re_q      <= norm_x_re;
-    n1_im_q      <= norm_x_im;
-    n1_recip_q   <= dinv_q[norm_row*FAC_DINV_ENTRY_W+:FAC_DINV_MANT_W];
-    n1_exp_q     <= dinv_q[norm_row*FAC_DINV_ENTRY_W+FAC_DINV_MANT_W+:EXP_W];
-    n_col_q[1]   <= norm_col;
-    for (stage = 2; stage <= 7; stage = stage + 1) begin
+    n_col_q[1] <= norm_col;
+    for (stage = 2; stage <= NORM_STAGES; stage = stage + 1) begin
       n_col_q[stage] <= n_col_q[stage-1];
     end
-    n2_re_sq_q   <= n1_re_q * n1_re_q;
-    n2_im_sq_q   <= n1_im_q * n1_im_q;
-    n2_weight_q  <= sigma_mant_q * n1_recip_q;
-    n2_wexp_q    <= weight_exp;
-    n3_norm_q    <= n2_re_sq_q + n2_im_sq_q;
-    n3_weight_q  <= weight_rounded[48:24];
-    n3_shift_q   <= shift_clamped;
-    n4_low_q     <= n3_weight_q * n3_norm_q[31:0];
-    n4_high_q    <= n3_weight_q * n3_norm_q[63:32];
-    n4_shift_q   <= n3_shift_q;
-    n5_product_q <= {32'd0, n4_low_q} + {n4_high_q, 32'd0};
-    n5_shift_q   <= n4_shift_q;
-    n6_biased_q  <= {1'b0, n5_product_q} + half_norm;
-    n6_shift_q   <= n5_shift_q;
-    n7_term_q    <= (norm_shifted > {46'd0, QMAX}) ? QMAX : norm_shifted[43:0];
+
+    // Operands
+    n1_re_q          <= norm_x_re;
+    n1_im_q          <= norm_x_im;
+    n1_recip_q       <= dinv_q[norm_row*FAC_DINV_ENTRY_W+:FAC_DINV_MANT_W];
+    n1_exp_q         <= dinv_q[norm_row*FAC_DINV_ENTRY_W+FAC_DINV_MANT_W+:EXP_W];
+
+    // Magnitudes and the weight in two halves
+    n2_re_q          <= n1_re_q[X_W-1] ? 32'd0 - n1_re_q : n1_re_q;
+    n2_im_q          <= n1_im_q[X_W-1] ? 32'd0 - n1_im_q : n1_im_q;
+    n2_weight_low_q  <= sigma_mant_q * n1_recip_q[11:0];
+    n2_weight_high_q <= sigma_mant_q * n1_recip_q[23:12];
+    n2_wexp_q        <= weight_exp;
+
+    // Square halves, rounded weight and its shift
+    n3_re_low_q      <= n2_re_q * n2_re_q[15:0];
+    n3_re_high_q     <= n2_re_q * n2_re_q[31:16];
+    n3_im_low_q      <= n2_im_q * n2_im_q[15:0];
+    n3_im_high_q     <= n2_im_q * n2_im_q[31:16];
+    n3_weight_q      <= weight_rounded[48:24];
+    n3_shift_q       <= shift_clamped;
+
+    // Squares
+    n4_re_sq_q       <= {16'd0, n3_re_low_q} + {n3_re_high_q, 16'd0};
+    n4_im_sq_q       <= {16'd0, n3_im_low_q} + {n3_im_high_q, 16'd0};
+    n4_weight_q      <= n3_weight_q;
+    n4_shift_q       <= n3_shift_q;
+
+    // Norm
+    n5_norm_q        <= n4_re_sq_q + n4_im_sq_q;
+    n5_weight_q      <= n4_weight_q;
+    n5_shift_q       <= n4_shift_q;
+
+    // Weight times norm in four parts
+    for (part = 0; part < 4; part = part + 1) begin
+      n6_part_q[part] <= n5_weight_q * n5_norm_q[16*part+:16];
+    end
+    n6_shift_q       <= n5_shift_q;
+
+    // Add the parts in pairs
+    n7_low_q         <= {16'd0, n6_part_q[0]} + {n6_part_q[1], 16'd0};
+    n7_high_q        <= {16'd0, n6_part_q[2]} + {n6_part_q[3], 16'd0};
+    n7_shift_q       <= n6_shift_q;
+
+    // Full product and rounding bias
+    n8_biased_q      <= {1'b0, norm_product} + half_norm;
+    n8_shift_q       <= n7_shift_q;
+
+    // Shift and clamp
+    n9_term_q        <= (norm_shifted > {46'd0, QMAX}) ? QMAX : norm_shifted[43:0];
   end
 
   // Accumulate the diagonal terms per column
@@ -520,8 +593,8 @@ module esm_sinr_engine (
     for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
       if (meta_in) begin
         q_q[layer] <= {Q_W{1'b0}};
-      end else if (norm_valid_q[6] && n_col_q[7] == layer[3:0]) begin
-        q_q[layer] <= q_q[layer] + {4'd0, n7_term_q};
+      end else if (norm_valid_q[NORM_STAGES-1] && n_col_q[NORM_STAGES] == layer[3:0]) begin
+        q_q[layer] <= q_q[layer] + {4'd0, n9_term_q};
       end
     end
   end
@@ -531,15 +604,20 @@ module esm_sinr_engine (
       term_count_q <= 8'd0;
     end else if (reg_dp_clear || meta_in) begin
       term_count_q <= 8'd0;
-    end else if (norm_valid_q[6]) begin
+    end else if (norm_valid_q[NORM_STAGES-1]) begin
       term_count_q <= term_count_q + 8'd1;
     end
   end
 
-  assign finished = norm_valid_q[6] && (term_count_q == LAST_TERM);
+  assign finished = norm_valid_q[NORM_STAGES-1] && (term_count_q == LAST_TERM);
 
-  // Results
+  // Results, q of the selected layer one cycle later
   wire [Q_W-1:0] q_selected = q_q[sel_layer];
+  reg [43:0] res_q_q;
+
+  always @(posedge clk) begin
+    res_q_q <= (q_selected > {4'd0, QMAX}) ? QMAX : q_selected[43:0];
+  end
 
   assign idle = (state_q == ST_IDLE);
   assign done = (state_q == ST_DONE);
@@ -550,6 +628,6 @@ module esm_sinr_engine (
   assign res_slot = slot_q;
   assign res_occasion = occasion_q;
   assign res_nprb = nprb_q;
-  assign res_q = (q_selected > {4'd0, QMAX}) ? QMAX : q_selected[43:0];
+  assign res_q = res_q_q;
 
 endmodule
