@@ -278,19 +278,24 @@ It then runs a fixed schedule:
    ``j-1`` issued one per cycle (680 products in all);
 #. ``max(0, 8 - j(j-1)/2 - 1)`` idle cycles before row ``j >= 2`` (6, 4 and
    1 for rows 2, 3 and 4), because a finished ``x_jk`` is written into the X
-   RAM 7 cycles after its last product was issued and the first row that
-   reads it follows closely only for small ``j``.
+   RAM 8 cycles after its last product was issued, the product that needs it
+   reads the RAM 1 cycle after its own issue, and only the short rows follow
+   each other that closely.
 
 The schedule is 691 cycles long whatever the data. Every finished ``x_jk`` is
-written into the X RAM (120 x 64 bits) and passes through the eight-stage
+written into the X RAM (120 x 64 bits) and passes through the nine-stage
 weighted norm pipeline into ``q_k``. The 16 diagonal terms ``T_kk`` enter
 the same pipeline in cycles without a finished ``x``. After all 136 terms
 the engine reports done and holds ``q`` until the collector takes it.
 
-A product is issued with its RAM addresses, multiplied in ``esm_cmul3``,
-rounded in two stages (add half an LSB, then shift) and subtracted from the
-accumulator, which is 64 bits wide and cannot overflow. The weighted norm
-splits the 25 x 64-bit product into two 25 x 32-bit halves.
+A product is issued, its RAM addresses are registered, the L and X RAMs are
+read, the product is formed in ``esm_cmul3``, rounded in two stages (add
+half an LSB, then shift) and subtracted from the accumulator, which is 64
+bits wide and cannot overflow. In the weighted norm every multiply is split
+into parts of at most 32 x 16 bits: the squares of the magnitudes in two
+halves, the weight ``sm * r_j`` in two halves and ``wm_j * n_jk`` in four
+parts. The engine registers ``q`` of the layer the collector selects, so the
+collector sees it one cycle later.
 
 Datapath reset
 --------------
