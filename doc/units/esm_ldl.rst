@@ -406,7 +406,8 @@ and bits are returned as the array holds them.
 The SINR unit has a second, low-priority read port that reads one word at a
 time. A request for word ``w`` is granted in a cycle in which the detection
 read port does not read array ``w mod 2``, that array's write queue is empty,
-``reg_dp_clear`` is low, and no occasion starts in the requested bank. The
+``reg_dp_clear`` is low, and no occasion of the requested bank starts in
+that cycle or started in the cycle before (``ldl_ready_start``). The
 word leaves two cycles after the grant on ``ldl_sinr_word``, with
 ``FAC_VALID_BIT`` as stored. A detection request is never refused or delayed
 by a SINR read, because it reads the arrays only from the next cycle on, and

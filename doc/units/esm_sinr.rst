@@ -248,8 +248,10 @@ the cycle of the start on, the PRB whose words were partly read is dropped
 with the others, ``evt_sinr_drop`` pulses once, an open packet is closed by
 a null beat after the beats of the PRBs already read, and the next occasion
 starts normally. The factor RAM refuses a SINR read of a bank in the cycle
-in which that bank's occasion starts, and the reader stops in the next
-cycle, so the bank is never read after its rewrite has started.
+in which that bank's occasion starts and in the next one, in which the
+reader sees ``ldl_ready_start`` and stops, so the bank is never read after
+its rewrite has started. An occasion whose last word was granted but whose
+count of PRBs is not yet back is not dropped.
 
 Factor reads
 ------------

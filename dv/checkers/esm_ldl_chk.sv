@@ -204,6 +204,10 @@ module esm_ldl_fram_chk #(
   assert property ((sinr_read_even || sinr_read_odd) |-> !(occasion_start && occasion_bank == sinr_fac_rd_bank))
   else $error("esm_ldl_fram_chk: SINR read of a bank whose occasion starts");
 
+  assert_sinr_not_after_start :
+  assert property ((sinr_read_even || sinr_read_odd) |-> !($past(occasion_start) && $past(occasion_bank) == sinr_fac_rd_bank))
+  else $error("esm_ldl_fram_chk: SINR read of a bank whose occasion started in the cycle before");
+
   assert_sinr_latency :
   assert property ((sinr_read_even || sinr_read_odd) |-> ##2 ldl_sinr_valid)
   else $error("esm_ldl_fram_chk: SINR word not returned two cycles after its grant");

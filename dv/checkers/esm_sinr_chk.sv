@@ -89,7 +89,7 @@ module esm_sinr_chk (
       sinr_fac_rd_prb
   ) && $stable(
       sinr_fac_rd_idx
-  )) || ldl_ready_start || flush_q)
+  )) || $past(ldl_ready_start) || flush_q)
   else $error("esm_sinr_chk: factor request withdrawn or changed before its grant");
 
   assert_request_word :

@@ -129,10 +129,14 @@ module esm_ldl_fram (
   wire odd_write = !odd_empty && !read_odd && !reg_dp_clear;
 
   // Grant a SINR read only where neither a detection read nor a queued write
-  // wants the array, and never in the cycle its bank's occasion starts
+  // wants the array, and never in the cycle its bank's occasion starts or the
+  // next, before the SINR unit has seen the start
+  reg ready_bank_q;
+  reg ready_start_q;
   wire sinr_odd = sinr_fac_rd_idx[0];
   wire sinr_array_free = sinr_odd ? (!read_odd && odd_empty) : (!read_even && even_empty);
-  wire sinr_bank_start = occasion_start && (occasion_bank == sinr_fac_rd_bank);
+  wire sinr_bank_start = (occasion_start && (occasion_bank == sinr_fac_rd_bank)) ||
+      (ready_start_q && (ready_bank_q == sinr_fac_rd_bank));
   wire sinr_grant = sinr_fac_rd_valid && sinr_array_free && !sinr_bank_start && !reg_dp_clear;
   wire sinr_read_even = sinr_grant && !sinr_odd;
   wire sinr_read_odd = sinr_grant && sinr_odd;
@@ -304,8 +308,6 @@ module esm_ldl_fram (
   assign ldl_sinr_word     = sinr_out_word_q;
 
   // Count completed records of the current bank
-  reg ready_bank_q;
-  reg ready_start_q;
   reg [9:0] even_done_q;
   reg [9:0] odd_done_q;
   wire even_final = even_write && even_head[FINAL_BIT] && (even_head[BANK_BIT] == ready_bank_q);

@@ -163,7 +163,7 @@ module esm_sinr #(
   reg [1:0] grant_d_q;
   wire retire = cur_valid_q && !reading_q && (grant_d_q == 2'b00) && (cur_complete || cur_stuck);
   wire grant = ldl_sinr_rd_ready;
-  wire request = reading_q && !flush_q && !ldl_ready_start;
+  wire request = reading_q && !flush_q;
   wire start_read = cur_valid_q && !reading_q && !close_pending_q && !retire && !flush_q &&
       !ldl_ready_start && (cur_next_q < cur_limit) && in_idle;
   wire start_close = close_pending_q && !reading_q && !flush_q && in_idle;
@@ -271,12 +271,13 @@ module esm_sinr #(
         n_cur_frozen = 1'b1;
         n_cur_count = last_count_q;
       end else begin
-        n_drop = 1'b1;
+        // An occasion read to its end but not yet retired loses nothing
+        n_drop = !cur_complete;
         if (cancel) begin
           n_reading = 1'b0;
           n_word = {FAC_WORD_IDX_W{1'b0}};
           n_in_ptr = next_engine(in_ptr_q);
-        end else begin
+        end else if (!cur_complete) begin
           n_close_pending = 1'b1;
         end
         n_epoch = !epoch_q;
