@@ -97,7 +97,7 @@ module tb_esm_ldl;
   always @(posedge clk) begin
     if (ldl_sinr_rd_ready) sinr_grants++;
     if (!sinr_fac_rd_valid || ldl_sinr_rd_ready) begin
-      sinr_fac_rd_valid <= ($urandom_range(0, 3) != 0);
+      sinr_fac_rd_valid <= rst_n && ($urandom_range(0, 3) != 0);
       sinr_fac_rd_bank  <= 1'($urandom_range(0, 1));
       sinr_fac_rd_prb   <= PRB_W'($urandom_range(0, MAX_PRB - 1));
       sinr_fac_rd_idx   <= FAC_WORD_IDX_W'($urandom_range(0, FAC_WORDS - 1));
