@@ -14,7 +14,7 @@ module esm_sinr_log #(
     output [SIDE_W-1:0] out_side
 );
 
-  localparam integer STAGES = 8;
+  localparam integer STAGES = 9;
   localparam [43:0] Q_ONE = 44'h100_0000_0000;
   localparam signed [17:0] LOG_SCALE = 18'sd49321;
 
@@ -157,32 +157,33 @@ module esm_sinr_log #(
     den_log_s6 <= {1'b0, den_int, 16'd0} + {6'd0, den_base_s5} + {12'd0, den_interp_s5[20:10]};
   end
 
-  // Scale the difference to 1/256 dB
-  reg signed [41:0] scaled_s7;
-  wire signed [23:0] log_diff = $signed({1'b0, num_log_s6}) - $signed({1'b0, den_log_s6});
+  // Subtract, then scale the difference to 1/256 dB
+  reg signed [23:0] diff_s7;
+  reg signed [41:0] scaled_s8;
 
   always @(posedge clk) begin
-    scaled_s7 <= log_diff * LOG_SCALE;
+    diff_s7   <= $signed({1'b0, num_log_s6}) - $signed({1'b0, den_log_s6});
+    scaled_s8 <= diff_s7 * LOG_SCALE;
   end
 
   // Round, saturate and apply the special cases
   // The rounded-away bits are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [41:0] rounded_full = scaled_s7 + 42'sd2097152;
+  wire signed [41:0] rounded_full = scaled_s8 + 42'sd2097152;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [19:0] rounded = rounded_full[41:22];
-  reg [15:0] code_s8;
+  reg [15:0] code_s9;
 
   always @(posedge clk) begin
-    if (zero_q[STAGES-2]) code_s8 <= 16'h7fff;
-    else if (negative_q[STAGES-2]) code_s8 <= 16'h8000;
-    else if (rounded > 20'sd32767) code_s8 <= 16'h7fff;
-    else if (rounded < -20'sd32768) code_s8 <= 16'h8000;
-    else code_s8 <= rounded[15:0];
+    if (zero_q[STAGES-2]) code_s9 <= 16'h7fff;
+    else if (negative_q[STAGES-2]) code_s9 <= 16'h8000;
+    else if (rounded > 20'sd32767) code_s9 <= 16'h7fff;
+    else if (rounded < -20'sd32768) code_s9 <= 16'h8000;
+    else code_s9 <= rounded[15:0];
   end
 
   assign out_valid = valid_q[STAGES-1];
-  assign out_code  = code_s8;
+  assign out_code  = code_s9;
   assign out_side  = side_q[STAGES-1];
 
 endmodule
