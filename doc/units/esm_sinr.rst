@@ -372,5 +372,24 @@ Results
      - 22.9 cycles per PRB
      - ``make test TESTS=sinr_rate_s4``
    * - Worst difference from float64 over all compared codes
-     - 0.0040 dB
+     - 0.0154 dB
      - ``make test TESTS=^sinr_``
+   * - Clock, one engine alone, slow corner
+     - met, estimate +3 ps, 4,928 um2
+     - ``make synth UNIT=esm_sinr_engine``
+   * - Clock, code conversion alone
+     - met, estimate +48 ps
+     - ``make synth UNIT=esm_sinr_log``
+   * - Clock, the unit with 4 engines instead of 34
+     - missed, estimate -72 ps (multiplier parts of the weighted norm and
+       of ``esm_cmul3``), 21,471 um2
+     - ``make synth UNIT=esm_sinr PARAMS=ENGINES=4,ENGINE_W=2``
+
+The unit with 34 engines was not synthesized. Its area is about 34 engines
+of 4,928 um2 plus their RAMs (an L RAM of 12 x 480 bits and an X RAM of 120 x
+64 bits each), far above that of the LDL^H engine's datapath. The factor
+RAM alone (``make synth UNIT=esm_ldl_fram``) misses by 97 ps on the path
+from the SINR request inputs to ``ldl_sinr_rd_ready``, which the split of
+the cycle between two units in ``esm.sdc`` leaves no time for. Inside
+``esm_top`` the path runs from the SINR unit's request registers through
+the grant back into its own registers.
