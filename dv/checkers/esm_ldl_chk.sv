@@ -208,8 +208,9 @@ module esm_ldl_fram_chk #(
   assert property ((sinr_read_even || sinr_read_odd) |-> !($past(occasion_start) && $past(occasion_bank) == sinr_fac_rd_bank))
   else $error("esm_ldl_fram_chk: SINR read of a bank whose occasion started in the cycle before");
 
+  // A grant in the last cycle of the reset is not registered
   assert_sinr_latency :
-  assert property ((sinr_read_even || sinr_read_odd) |-> ##2 ldl_sinr_valid)
+  assert property ((sinr_read_even || sinr_read_odd) && rst_n |-> ##2 ldl_sinr_valid)
   else $error("esm_ldl_fram_chk: SINR word not returned two cycles after its grant");
 
   // Word 12 of a record is never written after its word 13
