@@ -33,6 +33,8 @@ Structure
      - pipelined conversion of ``q_k`` to the dB code
    * - ``esm_sinr_out``
      - beat queue, SINR stream, null beats, flush and quiet
+   * - ``esm_sinr_log_rom``
+     - generated table ``LT`` (``rtl/tables/gen/gen_sinr_log.py``)
 
 ``ENGINES`` (34) engines work in parallel, each on its own PRB with one
 three-stage complex multiplier (int24 by int32), so one PRB per 24 cycles is
