@@ -357,6 +357,9 @@ occasion's first record is counted).
      - 30 and 160 PRBs written back to back, TREADY 100%, detection loads
        every 24 cycles; the beats from PRB 40 on must average at most 24
        cycles per PRB
+   * - ``sinr_cut_s8``
+     - 270, 30 and 20 PRBs, TREADY 2%, so that the rewrite cuts a PRB while
+       its words are read; the testbench must see at least one such cut
    * - ``sinr_vl_s5``
      - 60, 30 and 20 PRBs with a drop, TREADY 60%, in Verilator
 
@@ -371,11 +374,11 @@ Results
      - Measured
      - Make target
    * - PRB rate, 16 of every 96 PRBs empty, detection loads every 24 cycles
-     - 22.9 cycles per PRB
+     - 22.97 cycles per PRB
      - ``make test TESTS=sinr_rate_s4``
    * - Worst difference from float64 over all compared codes
-     - 0.0154 dB
-     - ``make test TESTS=^sinr_``
+     - 0.0058 dB
+     - ``make test TESTS='^sinr_(basic|drop|flush|rate|cut)'``
    * - Clock, one engine alone, slow corner
      - met, estimate +3 ps, 4,928 um2
      - ``make synth UNIT=esm_sinr_engine``
