@@ -111,7 +111,7 @@ module esm_ldl (
   wire [19:0] gram_occasion = {desc_prbs, earlier_pilot, cmb_gram_tag[TAG_SLOT_LSB+:SLOT_W]};
 
   // Count the grid
-  reg [4:0] grid_q;
+  reg  [ 4:0] grid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -140,8 +140,9 @@ module esm_ldl_fram (
   wire sinr_grant = sinr_fac_rd_valid && sinr_array_free && !sinr_bank_start && !reg_dp_clear;
   wire sinr_read_even = sinr_grant && !sinr_odd;
   wire sinr_read_odd = sinr_grant && sinr_odd;
-  wire [ADDR_W-1:0] sinr_addr = record_base(sinr_fac_rd_bank, sinr_fac_rd_prb) +
-      {{(ADDR_W - 3) {1'b0}}, sinr_fac_rd_idx[3:1]};
+  wire [ADDR_W-1:0] sinr_addr = record_base(
+      sinr_fac_rd_bank, sinr_fac_rd_prb
+  ) + {{(ADDR_W - 3) {1'b0}}, sinr_fac_rd_idx[3:1]};
 
   // Drop queued words during a datapath clear, one a cycle while any is left
   esm_fifo #(
@@ -326,9 +327,9 @@ module esm_ldl_fram (
       odd_done_q    <= 10'd0;
     end else if (occasion_start) begin
       ready_start_q <= 1'b1;
-      ready_bank_q  <= occasion_bank;
-      even_done_q  <= 10'd0;
-      odd_done_q   <= 10'd0;
+      ready_bank_q <= occasion_bank;
+      even_done_q <= 10'd0;
+      odd_done_q <= 10'd0;
     end else begin
       ready_start_q <= 1'b0;
       if (even_final) even_done_q <= even_done_q + 10'd1;

@@ -580,18 +580,18 @@ module esm_ldl_norm #(
     end
   end
 
-  assign load_valid       = norm_valid_s4;
-  assign load_engine      = engine_q;
-  assign load_addr        = norm_part_s4;
-  assign load_data        = norm_data_s4;
-  assign start_valid      = start_q;
-  assign start_engine     = engine_q;
-  assign start_floor      = start_floor_q;
-  assign start_exp        = start_exp_q;
-  assign start_mask       = start_mask_q;
-  assign start_incomplete = start_incomplete_q;
-  assign start_prb        = start_prb_q;
-  assign start_hbank      = start_hbank_q;
+  assign load_valid         = norm_valid_s4;
+  assign load_engine        = engine_q;
+  assign load_addr          = norm_part_s4;
+  assign load_data          = norm_data_s4;
+  assign start_valid        = start_q;
+  assign start_engine       = engine_q;
+  assign start_floor        = start_floor_q;
+  assign start_exp          = start_exp_q;
+  assign start_mask         = start_mask_q;
+  assign start_incomplete   = start_incomplete_q;
+  assign start_prb          = start_prb_q;
+  assign start_hbank        = start_hbank_q;
   assign start_record_extra = start_extra_q;
 
 endmodule

@@ -267,9 +267,9 @@ module esm_sinr #(
         n_epoch = !epoch_q;
       end else if (!n_pend_valid && ldl_ready_bank != n_cur_bank) begin
         n_pend_valid = 1'b1;
-        n_pend_bank = ldl_ready_bank;
+        n_pend_bank  = ldl_ready_bank;
         n_cur_frozen = 1'b1;
-        n_cur_count = last_count_q;
+        n_cur_count  = last_count_q;
       end else begin
         // An occasion read to its end but not yet retired loses nothing
         n_drop = !cur_complete;
@@ -284,12 +284,12 @@ module esm_sinr #(
         n_cur_next = {(PRB_W + 1) {1'b0}};
         n_cur_known = 1'b0;
         if (n_pend_valid) begin
-          n_cur_bank = n_pend_bank;
+          n_cur_bank   = n_pend_bank;
           n_cur_frozen = 1'b1;
-          n_cur_count = last_count_q;
-          n_pend_bank = ldl_ready_bank;
+          n_cur_count  = last_count_q;
+          n_pend_bank  = ldl_ready_bank;
         end else begin
-          n_cur_bank = ldl_ready_bank;
+          n_cur_bank   = ldl_ready_bank;
           n_cur_frozen = 1'b0;
         end
       end

@@ -121,7 +121,7 @@ module esm_sinr_engine (
     begin
       row_value = {28'd0, row};
       preceding = (row_value * (row_value - 1)) / 2 + 1;
-      row_gap = (row >= 2 && preceding < HAZARD) ? HAZARD[3:0] - preceding[3:0] : 4'd0;
+      row_gap   = (row >= 2 && preceding < HAZARD) ? HAZARD[3:0] - preceding[3:0] : 4'd0;
     end
   endfunction
 
@@ -407,8 +407,12 @@ module esm_sinr_engine (
   // Accumulate the negated sum and write the finished x
   reg signed [ACC_W-1:0] acc_re_q;
   reg signed [ACC_W-1:0] acc_im_q;
-  wire signed [ACC_W-1:0] term_re = {{(ACC_W - PRODUCT_W - 1) {rounded_re_q[PRODUCT_W]}}, rounded_re_q};
-  wire signed [ACC_W-1:0] term_im = {{(ACC_W - PRODUCT_W - 1) {rounded_im_q[PRODUCT_W]}}, rounded_im_q};
+  wire signed [ACC_W-1:0] term_re = {
+    {(ACC_W - PRODUCT_W - 1) {rounded_re_q[PRODUCT_W]}}, rounded_re_q
+  };
+  wire signed [ACC_W-1:0] term_im = {
+    {(ACC_W - PRODUCT_W - 1) {rounded_im_q[PRODUCT_W]}}, rounded_im_q
+  };
   wire signed [ACC_W-1:0] acc_re_next = (first_s6 ? {ACC_W{1'b0}} : acc_re_q) - term_re;
   wire signed [ACC_W-1:0] acc_im_next = (first_s6 ? {ACC_W{1'b0}} : acc_im_q) - term_im;
 
@@ -570,19 +574,19 @@ module esm_sinr_engine (
     for (part = 0; part < 4; part = part + 1) begin
       n6_part_q[part] <= n5_weight_q * n5_norm_q[16*part+:16];
     end
-    n6_shift_q       <= n5_shift_q;
+    n6_shift_q  <= n5_shift_q;
 
     // Add the parts in pairs
-    n7_low_q         <= {16'd0, n6_part_q[0]} + {n6_part_q[1], 16'd0};
-    n7_high_q        <= {16'd0, n6_part_q[2]} + {n6_part_q[3], 16'd0};
-    n7_shift_q       <= n6_shift_q;
+    n7_low_q    <= {16'd0, n6_part_q[0]} + {n6_part_q[1], 16'd0};
+    n7_high_q   <= {16'd0, n6_part_q[2]} + {n6_part_q[3], 16'd0};
+    n7_shift_q  <= n6_shift_q;
 
     // Full product and rounding bias
-    n8_biased_q      <= {1'b0, norm_product} + half_norm;
-    n8_shift_q       <= n7_shift_q;
+    n8_biased_q <= {1'b0, norm_product} + half_norm;
+    n8_shift_q  <= n7_shift_q;
 
     // Shift and clamp
-    n9_term_q        <= (norm_shifted > {46'd0, QMAX}) ? QMAX : norm_shifted[43:0];
+    n9_term_q   <= (norm_shifted > {46'd0, QMAX}) ? QMAX : norm_shifted[43:0];
   end
 
   // Accumulate the diagonal terms per column

@@ -76,8 +76,8 @@ module esm_sinr_log #(
 
   reg [40:0] num_s3;
   reg [40:0] den_s3;
-  reg [5:0] num_len_s3;
-  reg [5:0] den_len_s3;
+  reg [ 5:0] num_len_s3;
+  reg [ 5:0] den_len_s3;
 
   always @(posedge clk) begin
     num_s3     <= num_s2;
@@ -94,8 +94,8 @@ module esm_sinr_log #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg [15:0] num_frac_s4;
   reg [15:0] den_frac_s4;
-  reg [5:0] num_len_s4;
-  reg [5:0] den_len_s4;
+  reg [ 5:0] num_len_s4;
+  reg [ 5:0] den_len_s4;
 
   always @(*) begin
     num_aligned = {num_s3, 16'd0} >> ((num_len_s3 == 6'd0) ? 6'd0 : num_len_s3 - 6'd1);
@@ -128,14 +128,14 @@ module esm_sinr_log #(
   );
 
   reg [16:0] num_base_s5;
-  reg [5:0] num_len_s5;
+  reg [ 5:0] num_len_s5;
   reg [16:0] den_base_s5;
   // The fraction bits of the interpolation are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   reg [20:0] num_interp_s5;
   reg [20:0] den_interp_s5;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [5:0] den_len_s5;
+  reg [ 5:0] den_len_s5;
 
   always @(posedge clk) begin
     num_base_s5   <= num_base;
@@ -147,10 +147,10 @@ module esm_sinr_log #(
   end
 
   // Add the integer part, the table entry and the interpolation
-  reg [22:0] num_log_s6;
-  reg [22:0] den_log_s6;
-  wire [5:0] num_int = (num_len_s5 == 6'd0) ? 6'd0 : num_len_s5 - 6'd1;
-  wire [5:0] den_int = (den_len_s5 == 6'd0) ? 6'd0 : den_len_s5 - 6'd1;
+  reg  [22:0] num_log_s6;
+  reg  [22:0] den_log_s6;
+  wire [ 5:0] num_int = (num_len_s5 == 6'd0) ? 6'd0 : num_len_s5 - 6'd1;
+  wire [ 5:0] den_int = (den_len_s5 == 6'd0) ? 6'd0 : den_len_s5 - 6'd1;
 
   always @(posedge clk) begin
     num_log_s6 <= {1'b0, num_int, 16'd0} + {6'd0, num_base_s5} + {12'd0, num_interp_s5[20:10]};

@@ -1,7 +1,7 @@
 // SINR stream output and flush
 
 module esm_sinr_out #(
-    parameter DEPTH = 4,
+    parameter DEPTH   = 4,
     parameter COUNT_W = 3
 ) (
     clk,
