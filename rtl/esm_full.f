@@ -51,6 +51,11 @@ rtl/core/esm_cal_sweep.v
 rtl/core/esm_cal_solve.v
 rtl/core/esm_cal_cor.v
 rtl/core/esm_cal.v
+rtl/tables/esm_sinr_log_rom.v
+rtl/core/esm_sinr_log.v
+rtl/core/esm_sinr_engine.v
+rtl/core/esm_sinr_out.v
+rtl/core/esm_sinr.v
 rtl/tables/esm_chest_noise_k.v
 rtl/slice/esm_chest_smooth.v
 rtl/slice/esm_chest.v
