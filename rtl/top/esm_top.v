@@ -193,7 +193,7 @@ module esm_top (
   output wire [SINR_TUSER_W-1:0] m_sinr_tuser;
   output wire m_sinr_tlast;
   output wire m_sinr_tvalid;
-  // The SINR unit is not built yet, so nothing reads its ready
+  // A build without the SINR unit does not read its ready
   /* verilator lint_off UNUSEDSIGNAL */
   input wire m_sinr_tready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -323,6 +323,21 @@ module esm_top (
   wire [MANT_W-1:0] cmb_noise_mant;
   wire [EXP_W-1:0] cmb_noise_exp;
   wire [ANT_CNT_W-1:0] cmb_noise_cnt;
+
+  // SINR unit and its factor reads, partly unread in a build without it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ldl_ready_start;
+  wire sinr_fac_rd_valid;
+  wire sinr_fac_rd_bank;
+  wire [PRB_W-1:0] sinr_fac_rd_prb;
+  wire [FAC_WORD_IDX_W-1:0] sinr_fac_rd_idx;
+  wire ldl_sinr_rd_ready;
+  wire ldl_sinr_valid;
+  wire [FAC_WORD_IDX_W-1:0] ldl_sinr_idx;
+  wire [FAC_WORD_W-1:0] ldl_sinr_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire sinr_quiet;
+  wire evt_sinr_drop;
 
   // LDL^H and detection
   wire det_fac_rd_en;
@@ -507,14 +522,14 @@ module esm_top (
       .evt_no_factor      (evt_no_factor),
       .evt_backlog_discard(evt_backlog_discard),
       .evt_out_sat        (evt_out_sat),
-      .evt_sinr_drop      (1'b0),
+      .evt_sinr_drop      (evt_sinr_drop),
       .evt_export_abort   (evt_export_abort),
       .evt_export_err     (evt_export_err),
       .evt_cal_done       (evt_cal_done),
       .reg_intake_stop    (reg_intake_stop),
       .reg_flush_req      (reg_flush_req),
       .det_quiet          (det_quiet),
-      .sinr_quiet         (1'b1),
+      .sinr_quiet         (sinr_quiet),
       .exp_quiet          (exp_quiet),
       .reg_dp_clear       (reg_dp_clear),
       .reg_cal_enable     (reg_cal_enable),
@@ -686,6 +701,15 @@ module esm_top (
       .ldl_fac_word       (ldl_fac_word),
       .ldl_ready_bank     (ldl_ready_bank),
       .ldl_ready_count    (ldl_ready_count),
+      .ldl_ready_start    (ldl_ready_start),
+      .sinr_fac_rd_valid  (sinr_fac_rd_valid),
+      .sinr_fac_rd_bank   (sinr_fac_rd_bank),
+      .sinr_fac_rd_prb    (sinr_fac_rd_prb),
+      .sinr_fac_rd_idx    (sinr_fac_rd_idx),
+      .ldl_sinr_rd_ready  (ldl_sinr_rd_ready),
+      .ldl_sinr_valid     (ldl_sinr_valid),
+      .ldl_sinr_idx       (ldl_sinr_idx),
+      .ldl_sinr_word      (ldl_sinr_word),
       .evt_floor          (evt_floor)
   );
 
@@ -722,12 +746,48 @@ module esm_top (
       .evt_out_sat      (evt_out_sat)
   );
 
-  // Idle SINR stream until the SINR unit is built
-  assign m_sinr_tdata  = {SINR_TDATA_W{1'b0}};
-  assign m_sinr_tkeep  = {SINR_TKEEP_W{1'b0}};
-  assign m_sinr_tuser  = {SINR_TUSER_W{1'b0}};
-  assign m_sinr_tlast  = 1'b0;
-  assign m_sinr_tvalid = 1'b0;
+  // SINR unit
+  generate
+    if (OPT_SINR != 0) begin : g_sinr
+      esm_sinr u_sinr (
+          .clk              (clk),
+          .rst_n            (rst_sync_n),
+          .reg_dp_clear     (reg_dp_clear),
+          .reg_flush_req    (reg_flush_req),
+          .ldl_ready_start  (ldl_ready_start),
+          .ldl_ready_bank   (ldl_ready_bank),
+          .ldl_ready_count  (ldl_ready_count),
+          .sinr_fac_rd_valid(sinr_fac_rd_valid),
+          .sinr_fac_rd_bank (sinr_fac_rd_bank),
+          .sinr_fac_rd_prb  (sinr_fac_rd_prb),
+          .sinr_fac_rd_idx  (sinr_fac_rd_idx),
+          .ldl_sinr_rd_ready(ldl_sinr_rd_ready),
+          .ldl_sinr_valid   (ldl_sinr_valid),
+          .ldl_sinr_idx     (ldl_sinr_idx),
+          .ldl_sinr_word    (ldl_sinr_word),
+          .m_sinr_tdata     (m_sinr_tdata),
+          .m_sinr_tkeep     (m_sinr_tkeep),
+          .m_sinr_tuser     (m_sinr_tuser),
+          .m_sinr_tlast     (m_sinr_tlast),
+          .m_sinr_tvalid    (m_sinr_tvalid),
+          .m_sinr_tready    (m_sinr_tready),
+          .sinr_quiet       (sinr_quiet),
+          .evt_sinr_drop    (evt_sinr_drop)
+      );
+    end else begin : g_no_sinr
+      assign sinr_fac_rd_valid = 1'b0;
+      assign sinr_fac_rd_bank = 1'b0;
+      assign sinr_fac_rd_prb = {PRB_W{1'b0}};
+      assign sinr_fac_rd_idx = {FAC_WORD_IDX_W{1'b0}};
+      assign sinr_quiet = 1'b1;
+      assign evt_sinr_drop = 1'b0;
+      assign m_sinr_tdata = {SINR_TDATA_W{1'b0}};
+      assign m_sinr_tkeep = {SINR_TKEEP_W{1'b0}};
+      assign m_sinr_tuser = {SINR_TUSER_W{1'b0}};
+      assign m_sinr_tlast = 1'b0;
+      assign m_sinr_tvalid = 1'b0;
+    end
+  endgenerate
 
   // Calibration unit
   generate
