@@ -59,7 +59,7 @@ Ports
    * - ``sch_sym_cadence``
      - in
      - ``CADENCE_W``
-     - cycles per port sample (not used by the unit)
+     - cycles per port sample, which sets the symbol's deadline
    * - ``sch_sym_dbank``, ``sch_sym_type``
      - in
      - 1, ``SYMT_W``
@@ -127,6 +127,14 @@ window. Within the symbol, samples 0 to ``4 CP - 1`` are dropped, samples
 last body sample. Sample ``i`` belongs to antenna ``i % 4``. Samples outside a
 matched symbol are discarded without an event.
 
+A matched symbol also has a deadline, the last cycle in which a port that lags
+by the full 64 cycles delivers the last body sample. With ``P`` the window
+pulse and ``c`` the window's cadence, the deadline is
+``D = P + c (4 CP + 4 N - 1) + PORT_SKEW_MAX``. A symbol that is still open
+after its input cycle ``D`` is closed there, so a port that stops inside a
+symbol cannot keep the FFT waiting for the next marker. A cadence other than 2
+or 4 is taken as 1 for the deadline.
+
 A symbol of type EMPTY is matched like any other but none of its samples are
 passed, and an EMPTY window that closes without a marker is not counted.
 
@@ -157,12 +165,25 @@ Each of the following is a misalignment event:
        symbol)
      - If ``ing_first`` of the symbol has been sent, ``ing_abort`` is
        pulsed. The new marker is then matched as usual.
+   * - The last body sample has not arrived in the deadline cycle ``D`` (a
+       timed-out symbol, such as a port that stops inside a symbol)
+     - The symbol is closed in cycle ``D``. If ``ing_first`` has been sent,
+       ``ing_abort`` is pulsed. Samples that arrive later without a marker are
+       discarded.
 
 One dropped symbol often gives two events, such as a late marker after its
 window closed. To count it once, ``evt_misalign`` pulses for an event only
 when no pulse was given in the previous 129 cycles (``2 PORT_SKEW_MAX + 1``),
 and an event within that time is merged into the earlier pulse. Symbols are
 at least 4,096 cycles apart, so events of different symbols are never merged.
+
+A timeout is the exception. Its deadline falls up to 64 cycles after the next
+symbol's window pulse, next to that symbol's own events, so a timeout always
+gives its own pulse, neither merged into an earlier pulse nor starting a merge
+interval. A timeout and another event in the same cycle give one pulse, which
+starts a merge interval. With a port that stops inside symbol ``s`` and stays
+silent through symbol ``s+1``, the slice therefore counts two events, one per
+symbol.
 
 Intake stop and clear
 ~~~~~~~~~~~~~~~~~~~~~
@@ -263,5 +284,15 @@ so the expected samples are compared with no tolerance.
      - zeros, saturation pulses per antenna
    * - intake stop inside a body, a datapath clear inside an intake stop
      - ``ing_abort``, one ``evt_reset_discard`` per sample
+   * - a port that lags by 64 cycles at cadence 2 and 4 and ends in its deadline
+       cycle
+     - body passed, no event
+   * - a port that stops in the body (at lag 0 and 64), in the CP at cadence 2,
+       after one body sample at cadence 4, in an EMPTY symbol, and one sample
+       short of the end, each followed by two back-to-back windows, with the port
+       resuming at the next window, the one after, or never
+     - ``ing_abort`` where a body sample was sent, one unmerged event for the
+       timeout, one event per later window without a marker, the resumed
+       symbol passed unchanged
 
 Run it with ``make test TESTS=ingest``.

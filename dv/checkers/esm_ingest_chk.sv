@@ -13,7 +13,9 @@ module esm_ingest_chk (
     input logic [1:0] ing_size,
     input logic evt_misalign,
     input logic [3:0] evt_sat,
-    input logic evt_reset_discard
+    input logic evt_reset_discard,
+    input logic timeout_s0,
+    input logic sym_active_q
 );
 
   localparam int MERGE_GAP = 130;
@@ -23,6 +25,7 @@ module esm_ingest_chk (
   logic [14:0] body_len;
   logic [14:0] index_now;
   int since_misalign;
+  logic timeout_q;
 
   // Track the symbol on the output
   assign body_len  = (ing_size == 2'd2) ? 15'd16384 : (ing_size == 2'd1) ? 15'd8192 : 15'd4096;
@@ -33,12 +36,14 @@ module esm_ingest_chk (
       in_symbol <= 1'b0;
       index <= '0;
       since_misalign <= MERGE_GAP;
+      timeout_q <= 1'b0;
     end else begin
+      timeout_q <= timeout_s0;
       if (ing_abort || reg_dp_clear) in_symbol <= 1'b0;
       else if (ing_valid && ing_last) in_symbol <= 1'b0;
       else if (ing_valid && ing_first) in_symbol <= 1'b1;
       if (ing_valid) index <= index_now;
-      if (evt_misalign) since_misalign <= 1;
+      if (evt_misalign && !timeout_q) since_misalign <= 1;
       else if (since_misalign < MERGE_GAP) since_misalign <= since_misalign + 1;
     end
   end
@@ -74,7 +79,15 @@ module esm_ingest_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (evt_sat != 4'd0) |-> ing_valid);
 
   a_misalign_merged :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_misalign |-> since_misalign >= MERGE_GAP);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (evt_misalign && !timeout_q) |-> since_misalign >= MERGE_GAP);
+
+  // Timeout of an overdue symbol
+  a_timeout_counted :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear) timeout_s0 |=> evt_misalign);
+
+  a_timeout_closes :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear) timeout_s0 |=> !sym_active_q);
 
   a_discard_when_stopped :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,5 +112,7 @@ bind esm_ingest esm_ingest_chk u_esm_ingest_chk (
     .ing_size(ing_size),
     .evt_misalign(evt_misalign),
     .evt_sat(evt_sat),
-    .evt_reset_discard(evt_reset_discard)
+    .evt_reset_discard(evt_reset_discard),
+    .timeout_s0(timeout_s0),
+    .sym_active_q(sym_active_q)
 );

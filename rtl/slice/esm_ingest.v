@@ -50,10 +50,7 @@ module esm_ingest #(
   input [SLOT_W-1:0] sch_sym_slot;
   input [CP_W-1:0] sch_sym_cp;
   input [FFT_SIZE_W-1:0] sch_sym_size;
-  // Samples are counted, not cycles, so the cadence is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
   input [CADENCE_W-1:0] sch_sym_cadence;
-  /* verilator lint_on UNUSEDSIGNAL */
   input sch_sym_dbank;
   input [SYMT_W-1:0] sch_sym_type;
   // Only the gain and mask fields of the slice are read
@@ -87,6 +84,8 @@ module esm_ingest #(
   localparam [INDEX_W-1:0] BODY_2048 = 15'd8192;
   localparam [INDEX_W-1:0] BODY_4096 = 15'd16384;
   localparam integer META_W = FFT_SIZE_W + SYM_W + SLOT_W;
+  localparam integer SPAN_W = 18;
+  localparam [SPAN_W-1:0] SKEW_SPAN = PORT_SKEW_MAX[SPAN_W-1:0];
   localparam [ROUNDED_W-1:0] IQ_MAX = {{(ROUNDED_W - IQ_W + 1) {1'b0}}, {(IQ_W - 1) {1'b1}}};
   localparam [ROUNDED_W-1:0] IQ_MIN = {{(ROUNDED_W - IQ_W + 1) {1'b1}}, {(IQ_W - 1) {1'b0}}};
   localparam [PRODUCT_W-1:0] ROUND_HALF = {
@@ -107,6 +106,7 @@ module esm_ingest #(
   reg [FFT_SIZE_W-1:0] pulse_size_s0;
   reg pulse_bank_s0;
   reg [SYMT_W-1:0] pulse_type_s0;
+  reg [CADENCE_W-1:0] pulse_cadence_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,6 +130,7 @@ module esm_ingest #(
     pulse_size_s0 <= sch_sym_size;
     pulse_bank_s0 <= sch_sym_dbank;
     pulse_type_s0 <= sch_sym_type;
+    pulse_cadence_s0 <= sch_sym_cadence;
   end
 
   // Window, waiting marker and symbol state
@@ -141,6 +142,7 @@ module esm_ingest #(
   reg [FFT_SIZE_W-1:0] win_size_q;
   reg win_bank_q;
   reg [SYMT_W-1:0] win_type_q;
+  reg [CADENCE_W-1:0] win_cadence_q;
   reg mark_wait_q;
   reg [AGE_W-1:0] mark_age_q;
   reg [SYM_W-1:0] mark_num_q;
@@ -154,6 +156,10 @@ module esm_ingest #(
   reg [GAIN_W-1:0] gain_q[0:ANT_PER_SLICE-1];
   reg [ANT_PER_SLICE-1:0] mask_q;
   reg [MERGE_W-1:0] merge_q;
+  reg [CADENCE_W-1:0] sym_cadence_q;
+  reg [SPAN_W-1:0] sym_elapsed_q;
+  reg [SPAN_W-1:0] sym_limit_q;
+  reg sym_settled_q;
 
   // Classify the cycle
   wire marker_s0 = tvalid_s0 && tuser_s0[0] && !stop_s0;
@@ -169,6 +175,8 @@ module esm_ingest #(
   wire [FFT_SIZE_W-1:0] cur_size_s0 = pulse_live_s0 ? pulse_size_s0 : win_size_q;
   wire cur_bank_s0 = pulse_live_s0 ? pulse_bank_s0 : win_bank_q;
   wire [SYMT_W-1:0] cur_type_s0 = pulse_live_s0 ? pulse_type_s0 : win_type_q;
+  wire [CADENCE_W-1:0] cur_cadence_s0 = pulse_live_s0 ? pulse_cadence_s0 : win_cadence_q;
+  wire [AGE_W-1:0] cur_age_s0 = pulse_live_s0 ? {AGE_W{1'b0}} : win_age_q;
   wire [INDEX_W-1:0] cur_cp_end_s0 = {{(INDEX_W - CP_W - 2) {1'b0}}, cur_cp_s0, 2'b00};
   wire cp_ok_s0 = seen_s0 <= cur_cp_end_s0;
 
@@ -190,8 +198,15 @@ module esm_ingest #(
   wire mark_expire_s0 = mark_wait_q && !marker_s0 && !pulse_live_s0 && (mark_age_q == SKEW_LIMIT);
   wire mark_replace_s0 = mark_wait_q && marker_s0;
 
+  // Close a symbol whose last body sample is overdue
+  // The deadline is the latest cycle at which a port lagging by PORT_SKEW_MAX delivers the
+  // last body sample, so a port that stops inside a symbol cannot hold it open.
+  wire deadline_s0 = sym_settled_q && (sym_elapsed_q == sym_limit_q);
+  wire last_due_s0 = tvalid_s0 && (index_q == sym_last_q);
+  wire timeout_s0 = sym_active_q && deadline_s0 && !marker_s0 && !stop_s0 && !last_due_s0;
+
   // Cut the symbol in progress
-  wire cut_s0 = sym_active_q && (marker_s0 || stop_s0);
+  wire cut_s0 = sym_active_q && (marker_s0 || stop_s0 || timeout_s0);
   wire abort_s0 = cut_s0 && sym_sent_q;
   wire cut_event_s0 = sym_active_q && marker_s0;
 
@@ -213,13 +228,14 @@ module esm_ingest #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_open_q <= 1'b0;
-      win_age_q  <= {AGE_W{1'b0}};
-      win_num_q  <= {SYM_W{1'b0}};
+      win_age_q <= {AGE_W{1'b0}};
+      win_num_q <= {SYM_W{1'b0}};
       win_slot_q <= {SLOT_W{1'b0}};
-      win_cp_q   <= {CP_W{1'b0}};
+      win_cp_q <= {CP_W{1'b0}};
       win_size_q <= {FFT_SIZE_W{1'b0}};
       win_bank_q <= 1'b0;
       win_type_q <= SYMT_EMPTY;
+      win_cadence_q <= {CADENCE_W{1'b0}};
     end else if (reg_dp_clear || stop_s0) begin
       win_open_q <= 1'b0;
       win_age_q  <= {AGE_W{1'b0}};
@@ -233,12 +249,13 @@ module esm_ingest #(
         win_age_q <= win_age_q + 1'b1;
       end
       if (pulse_live_s0) begin
-        win_num_q  <= pulse_num_s0;
+        win_num_q <= pulse_num_s0;
         win_slot_q <= pulse_slot_s0;
-        win_cp_q   <= pulse_cp_s0;
+        win_cp_q <= pulse_cp_s0;
         win_size_q <= pulse_size_s0;
         win_bank_q <= pulse_bank_s0;
         win_type_q <= pulse_type_s0;
+        win_cadence_q <= pulse_cadence_s0;
       end
     end
   end
@@ -281,6 +298,7 @@ module esm_ingest #(
       sym_meta_q   <= {META_W{1'b0}};
       mask_q       <= {ANT_PER_SLICE{1'b0}};
       for (ant = 0; ant < ANT_PER_SLICE; ant = ant + 1) gain_q[ant] <= {GAIN_W{1'b0}};
+      sym_cadence_q <= {CADENCE_W{1'b0}};
     end else if (reg_dp_clear) begin
       sym_active_q <= 1'b0;
       sym_sent_q   <= 1'b0;
@@ -288,10 +306,11 @@ module esm_ingest #(
       sym_active_q <= accept_s0 || (running_s0 && !last_s0);
       sym_sent_q   <= running_s0 && !last_s0 && (first_s0 || sym_sent_q);
       if (accept_s0) begin
-        sym_pass_q   <= cur_type_s0 != SYMT_EMPTY;
+        sym_cadence_q <= cur_cadence_s0;
+        sym_pass_q <= cur_type_s0 != SYMT_EMPTY;
         sym_cp_end_q <= cur_cp_end_s0;
-        sym_last_q   <= cur_cp_end_s0 + body_len_s0 - 1'b1;
-        sym_meta_q   <= {cur_size_s0, cur_num_s0, cur_slot_s0};
+        sym_last_q <= cur_cp_end_s0 + body_len_s0 - 1'b1;
+        sym_meta_q <= {cur_size_s0, cur_num_s0, cur_slot_s0};
         for (ant = 0; ant < ANT_PER_SLICE; ant = ant + 1) begin
           gain_q[ant] <= cur_bank_s0 ?
               reg_desc1[DESC_GAIN_LSB+(ANT_PER_SLICE*SLICE_INDEX+ant)*GAIN_W+:GAIN_W] :
@@ -300,6 +319,33 @@ module esm_ingest #(
               reg_desc0[DESC_ANT_MASK_LSB+ANT_PER_SLICE*SLICE_INDEX+ant];
         end
       end
+    end
+  end
+
+  // Count the cycles since the window pulse of the symbol
+  // The limit is rebuilt from the symbol registers every cycle, so it is stale in the cycle
+  // after a match and the deadline is held off until it has settled.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_elapsed_q <= {SPAN_W{1'b0}};
+      sym_limit_q   <= {SPAN_W{1'b1}};
+      sym_settled_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      sym_elapsed_q <= {SPAN_W{1'b0}};
+      sym_limit_q   <= {SPAN_W{1'b1}};
+      sym_settled_q <= 1'b0;
+    end else begin
+      sym_settled_q <= !accept_s0;
+      if (accept_s0) begin
+        sym_elapsed_q <= {{(SPAN_W - AGE_W) {1'b0}}, cur_age_s0} + 1'b1;
+      end else if (sym_active_q) begin
+        sym_elapsed_q <= sym_elapsed_q + 1'b1;
+      end
+      case (sym_cadence_q)
+        3'd4: sym_limit_q <= {1'b0, sym_last_q, 2'b00} + SKEW_SPAN;
+        3'd2: sym_limit_q <= {2'b00, sym_last_q, 1'b0} + SKEW_SPAN;
+        default: sym_limit_q <= {3'b000, sym_last_q} + SKEW_SPAN;
+      endcase
     end
   end
 
@@ -316,7 +362,8 @@ module esm_ingest #(
     end else begin
       if (count_s0) merge_q <= {MERGE_W{1'b0}};
       else if (merge_q != MERGE_CYCLES) merge_q <= merge_q + 1'b1;
-      evt_misalign <= count_s0;
+      // Count a timeout on its own: it falls next to the events of the following symbol
+      evt_misalign <= count_s0 || timeout_s0;
       evt_reset_discard <= tvalid_s0 && stop_s0;
     end
   end

@@ -28,13 +28,13 @@ class Stimulus:
         self.tuser = np.zeros(cycles, dtype=np.int64)
         self.tdata = np.zeros(cycles, dtype=np.int64)
         self.pulse = np.zeros(cycles, dtype=np.int64)
-        self.win = np.zeros((cycles, 6), dtype=np.int64)  # num slot cp size bank type
+        self.win = np.zeros((cycles, 7), dtype=np.int64)  # num slot cp size bank type cadence
         self.stop = np.zeros(cycles, dtype=np.int64)
         self.clear = np.zeros(cycles, dtype=np.int64)
 
-    def window(self, cycle, num, slot, cp, size, bank, sym_type):
+    def window(self, cycle, num, slot, cp, size, bank, sym_type, cadence=1):
         self.pulse[cycle] = 1
-        self.win[cycle] = (num, slot, cp, SIZE_CODE[size], bank, sym_type)
+        self.win[cycle] = (num, slot, cp, SIZE_CODE[size], bank, sym_type, cadence)
 
     def port_symbol(self, rng, start, num, samples, cadence=1, marker=True):
         """Place samples every cadence cycles from start; returns the end cycle."""
@@ -94,8 +94,9 @@ def model(stim, gains, masks):
         events = 0
         new_window = None
         if pulse:
-            num, slot, cp, size, bank, sym_type = (int(v) for v in stim.win[t])
-            new_window = dict(P=t, num=num, slot=slot, cp=cp, size=size, bank=bank, type=sym_type)
+            num, slot, cp, size, bank, sym_type, cadence = (int(v) for v in stim.win[t])
+            new_window = dict(P=t, num=num, slot=slot, cp=cp, size=size, bank=bank, type=sym_type,
+                              cadence=cadence)
         accepted = None
         window_touched = False
         if marker:
@@ -135,6 +136,14 @@ def model(stim, gains, masks):
                 else:
                     events += 1
                 waiting = None
+        # Close a symbol whose last body sample is overdue, counted without merging
+        timeout = False
+        if symbol is not None and not marker and t == symbol["deadline"]:
+            if not (valid and symbol["index"] == symbol["end"] - 1):
+                timeout = True
+                if symbol["sent"] and not suppressed(t, 1, 3):
+                    expect.append((t + LATENCY, "A", 0))
+                symbol = None
         # Age out
         if window is not None and not window_touched and t == window["P"] + SKEW:
             if window["type"] != EMPTY:
@@ -146,7 +155,10 @@ def model(stim, gains, masks):
         if accepted is not None:
             win, index = accepted
             body = 4096 << win["size"] if win["size"] < 3 else 4096
-            symbol = dict(win=win, index=index, cp_end=4 * win["cp"], end=4 * win["cp"] + body,
+            end = 4 * win["cp"] + body
+            shift = {4: 2, 2: 1}.get(win["cadence"], 0)
+            symbol = dict(win=win, index=index, cp_end=4 * win["cp"], end=end,
+                          deadline=win["P"] + ((end - 1) << shift) + SKEW,
                           sent=False, gains=gains[win["bank"]], masks=masks[win["bank"]])
         # Sample
         if valid and waiting is not None and not marker:
@@ -175,12 +187,14 @@ def model(stim, gains, masks):
             last_count = t
             if not suppressed(t, 1, 1):
                 expect.append((t + EVENT_DELAY, "M", 0))
+        elif timeout and not suppressed(t, 1, 1):
+            expect.append((t + EVENT_DELAY, "M", 0))
     return expect
 
 
 def build(rng):
     """Lay out the scenarios on one timeline."""
-    stim = Stimulus(150000)
+    stim = Stimulus(330000)
     notes = []
     t = 200
     slot = 17
@@ -190,7 +204,7 @@ def build(rng):
         nonlocal t
         num = int(rng.integers(0, 14)) if num is None else num
         port_num = num if port_num is None else port_num
-        stim.window(t, num, slot, cp, size, bank, sym_type)
+        stim.window(t, num, slot, cp, size, bank, sym_type, cadence)
         end = t + 200
         if port:
             count = 4 * (cp + size) if samples is None else samples
@@ -215,6 +229,33 @@ def build(rng):
     scenario("missing marker", 1024, 72, 0, port=False)
     scenario("short CP with lead 64", 1024, 10, -64)
     scenario("pilot symbol", 1024, 76, 7, sym_type=PILOT)
+    scenario("cadence 4 lag 64", 1024, 72, 64, cadence=4)
+    scenario("cadence 2 lag 64", 2048, 144, 64, cadence=2, bank=1)
+
+    def stopped_port(name, size, cp, skew, cadence, samples, sym_type=DATA, resume=2):
+        """Three back-to-back windows; the port stops inside the first and resumes with a
+        marker in window resume (1 or 2), or never."""
+        nonlocal t
+        length = cadence * 4 * (cp + size)
+        first = int(rng.integers(0, 12))
+        for k in range(3):
+            stim.window(t + k * length, first + k, slot, cp, size, 0,
+                        sym_type if k == 0 else DATA, cadence)
+        stim.port_symbol(rng, t + skew, first, samples, cadence)
+        end = t + 3 * length
+        if resume:
+            end = stim.port_symbol(rng, t + resume * length + skew, first + resume, 4 * (cp + size),
+                                   cadence)
+        notes.append((name, t))
+        t = max(end, t + 3 * length) + 400
+
+    stopped_port("port stops in the body", 1024, 72, 0, 1, 4 * 72 + 1500)
+    stopped_port("port stops in the body, lag 64", 1024, 72, 64, 1, 4 * 72 + 4000, resume=1)
+    stopped_port("port stops in the CP, cadence 2", 1024, 72, -30, 2, 100)
+    stopped_port("port stops after one body sample, cadence 4", 1024, 80, 64, 4, 4 * 80 + 1,
+                 resume=1)
+    stopped_port("port stops in an empty symbol", 1024, 72, 10, 1, 4 * 72 + 200, sym_type=EMPTY)
+    stopped_port("port stops one sample short", 1024, 72, -64, 1, 4 * (72 + 1024) - 1, resume=0)
 
     # Cut symbol: a new marker 1,000 body samples in
     start = t
@@ -281,7 +322,7 @@ def main():
             w = stim.win[c]
             out.write(f"{stim.tvalid[c]} {stim.tuser[c]:x} {stim.tdata[c]:x} {stim.pulse[c]} "
                       f"{w[0]:x} {w[1]:x} {w[2]:x} {w[3]} {w[4]} {w[5]} "
-                      f"{stim.stop[c]} {stim.clear[c]}\n")
+                      f"{stim.stop[c]} {stim.clear[c]} {w[6]}\n")
     with open(os.path.join(args.out, "ingest_expect.txt"), "w") as out:
         for cycle, kind, value in expect:
             if kind == "S":

@@ -200,7 +200,7 @@ module tb_esm_ingest;
     int cycles;
     logic [GAIN_W-1:0] gains[2][4];
     bit masks[2][4];
-    int tvalid, tuser, pulse, num, slot, cp, size, bank, stype, stop, clear;
+    int tvalid, tuser, pulse, num, slot, cp, size, bank, stype, stop, clear, cadence;
     logic [31:0] tdata;
 
     if (!$value$plusargs("vectors=%s", vectors)) vectors = "build/test/ingest";
@@ -241,9 +241,9 @@ module tb_esm_ingest;
     for (int cycle = 0; cycle < cycles + 8; cycle++) begin
       check_cycle(cycle);
       if (cycle < cycles) begin
-        code = $fscanf(fd, "%d %h %h %d %h %h %h %d %d %d %d %d\n", tvalid, tuser, tdata, pulse, num,
-                       slot, cp, size, bank, stype, stop, clear);
-        if (code != 12) $fatal(1, "bad stimulus line %0d", cycle);
+        code = $fscanf(fd, "%d %h %h %d %h %h %h %d %d %d %d %d %d\n", tvalid, tuser, tdata, pulse,
+                       num, slot, cp, size, bank, stype, stop, clear, cadence);
+        if (code != 13) $fatal(1, "bad stimulus line %0d", cycle);
       end else begin
         tvalid = 0;
         pulse = 0;
@@ -260,6 +260,7 @@ module tb_esm_ingest;
       sch_sym_size = size[FFT_SIZE_W-1:0];
       sch_sym_dbank = bank[0];
       sch_sym_type = stype[SYMT_W-1:0];
+      sch_sym_cadence = cadence[CADENCE_W-1:0];
       reg_intake_stop = stop[0];
       reg_dp_clear = clear[0];
       if (cycle % 20000 == 0) $display("tb_esm_ingest: cycle %0d, %0d errors", cycle, errors);
@@ -279,7 +280,7 @@ module tb_esm_ingest;
 
   // Cycle watchdog
   initial begin
-    repeat (400000) @(posedge clk);
+    repeat (700000) @(posedge clk);
     $fatal(1, "tb_esm_ingest: watchdog expired");
   end
 
