@@ -16,6 +16,7 @@ FIRST = 1
 LAST = 2
 ABORT = 4
 END = 8
+CLEAR = 16
 
 
 def antenna_signals(rng, n, levels):
@@ -66,6 +67,14 @@ def symbol_plan(case, rng):
         plan.append(dict(size=2048, cadence=1, cp=144))
         plan.append(dict(size=2048, cadence=1, cp=144, abort=0.95))
         plan.append(dict(size=4096, cadence=1, cp=288))
+    elif case == "clear":
+        # Datapath clears in the second half of a symbol, once the one before is read
+        plan.append(dict(size=1024, cadence=1, cp=72))
+        plan.append(dict(size=1024, cadence=1, cp=72, clear=0.9))
+        plan.append(dict(size=1024, cadence=1, cp=72))
+        plan.append(dict(size=2048, cadence=2, cp=144, clear=0.8))
+        plan.append(dict(size=2048, cadence=2, cp=144))
+        plan.append(dict(size=1024, cadence=4, cp=72))
     elif case == "levels":
         # Peaks on and near the exponent boundaries, full scale and tiny
         # The last symbol takes the nominal cadence, because 1024 points at cadence 1
@@ -101,10 +110,11 @@ def main():
         sym = index % 14
         x = antenna_signals(rng, size, entry["levels"])
         samples = x.T.reshape(-1)
-        cut = int(entry["abort"] * samples.size) if "abort" in entry else None
+        stop = entry.get("abort", entry.get("clear"))
+        cut = int(stop * samples.size) if stop is not None else None
         for j, value in enumerate(samples):
             if cut is not None and j == cut:
-                lines.append((cadence - 1, 0, ABORT, 0, 0, 0))
+                lines.append((cadence - 1, 0, ABORT if "abort" in entry else CLEAR, 0, 0, 0))
                 break
             gap = 4 * cp * cadence if j == 0 else cadence - 1
             if entry.get("jitter") and j > 0:
@@ -117,7 +127,8 @@ def main():
             kept[f"sym{number}"] = x
             kept[f"meta{number}"] = np.array([size, sym, slot])
         print(f"gen_fft: symbol {index} size {size} cadence {cadence} cp {cp} "
-              f"levels {entry['levels']}" + (f" cut at sample {cut}" if cut is not None else ""))
+              f"levels {entry['levels']}" + (f" cut at sample {cut}" if "abort" in entry else "")
+              + (f" cleared at sample {cut}" if "clear" in entry else ""))
     # Tail so that the last symbol drains and is read
     lines.append((0, 0, END, 0, 0, 0))
     with open(out / "stim.txt", "w") as handle:

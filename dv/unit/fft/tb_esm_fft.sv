@@ -14,6 +14,8 @@ module tb_esm_fft;
   localparam int FLAG_LAST = 2;
   localparam int FLAG_ABORT = 4;
   localparam int FLAG_END = 8;
+  localparam int FLAG_CLEAR = 16;
+  localparam int CLEAR_CYCLES = 16;
 
   typedef struct {
     int size;
@@ -47,6 +49,8 @@ module tb_esm_fft;
   int symbols_done = 0;
   int ok_falls = 0;
   int complete_sent = 0;
+  int clears = 0;
+  int clear_falls = 0;
   bit stimulus_done = 1'b0;
   bit reading = 1'b0;
   string dir;
@@ -112,6 +116,10 @@ module tb_esm_fft;
     if (in_fd == 0) $fatal(1, "tb_esm_fft: cannot open %s/stim.txt", dir);
     while ($fscanf(in_fd, "%h %h %h %h %h %h\n", gap, data, flags, size, sym, slot) == 6) begin
       if ((flags & FLAG_END) != 0) break;
+      if ((flags & FLAG_CLEAR) != 0) begin
+        datapath_clear();
+        continue;
+      end
       repeat (gap) begin
         @(negedge clk);
         ing_valid = 1'b0;
@@ -144,6 +152,41 @@ module tb_esm_fft;
     $fclose(in_fd);
     $display("tb_esm_fft: stimulus done, %0d lines", lines);
     stimulus_done = 1'b1;
+  endtask
+
+  // Apply a datapath clear in the middle of a symbol and check the reset state after it
+  task automatic datapath_clear();
+    @(negedge clk);
+    ing_valid = 1'b0;
+    ing_first = 1'b0;
+    ing_last = 1'b0;
+    ing_abort = 1'b0;
+    if (pending.size() != 0 || reading) begin
+      $error("tb_esm_fft: clear placed while a symbol drains or is read");
+      errors++;
+    end
+    $display("tb_esm_fft: cycle %0d datapath clear for %0d cycles", cycle, CLEAR_CYCLES);
+    reg_dp_clear = 1'b1;
+    repeat (CLEAR_CYCLES) @(negedge clk);
+    reg_dp_clear = 1'b0;
+    clears++;
+    if (fft_rd_ok !== 1'b0 || fft_rd_exp !== '0 || fft_rd_sym !== '0 || fft_rd_slot !== '0) begin
+      $error("tb_esm_fft: read status not at its reset values after the clear");
+      errors++;
+    end
+    if (dut.u_front.busy_q !== 1'b0) begin
+      $error("tb_esm_fft: front end still busy after the clear");
+      errors++;
+    end
+    // Nothing of the cleared symbol may be written afterwards
+    repeat (4 * 4096) begin
+      @(negedge clk);
+      if (dut.u_store.bank_write_s3) begin
+        $error("tb_esm_fft: bank write in cycle %0d after the clear", cycle);
+        errors++;
+        break;
+      end
+    end
   endtask
 
   // Read every bin of the symbol the RAM holds and write it out
@@ -183,7 +226,8 @@ module tb_esm_fft;
     @(posedge rst_n);
     forever begin
       @(posedge clk);
-      if (!fft_rd_ok && ok_prev) ok_falls++;
+      if (!fft_rd_ok && ok_prev && reg_dp_clear) clear_falls++;
+      else if (!fft_rd_ok && ok_prev) ok_falls++;
       if (fft_rd_ok && !ok_prev) begin
         symbol_t entry;
         if (pending.size() == 0) begin
@@ -238,8 +282,10 @@ module tb_esm_fft;
              complete_sent);
       errors++;
     end
-    if (ok_falls != complete_sent - 1) begin
-      $error("tb_esm_fft: fft_rd_ok fell %0d times, expected %0d", ok_falls, complete_sent - 1);
+    // A clear drops ok, so the next write start finds it low
+    if (ok_falls != complete_sent - 1 - clears || clear_falls != clears) begin
+      $error("tb_esm_fft: fft_rd_ok fell %0d times and %0d times at a clear, expected %0d and %0d",
+             ok_falls, clear_falls, complete_sent - 1 - clears, clears);
       errors++;
     end
     if (errors == 0) $display("tb_esm_fft: PASS structural checks, %0d symbols", symbols_done);

@@ -16,6 +16,7 @@ import numpy as np
 
 EMPTY = -128
 LINK = dict(exp=384, tag=392, valid=424, ok=425, nmant=426, nexp=450, ncnt=458, part=461)
+TAG_KIND, TAG_SC, KIND_GRAM = 17, 0, 5
 
 
 def signed(value, bits):
@@ -42,14 +43,21 @@ def main():
     args = parser.parse_args()
     with open(os.path.join(args.dir, "mf_stim.json")) as handle:
         stim = json.load(handle)
-    links = []
+    # Link words by tag and part, so that words lost at a datapath clear can be told apart
+    links = {}
+    errors = 0
     with open(os.path.join(args.dir, "mf_out.txt")) as handle:
         for line in handle:
-            links.append(int(line.split()[1], 16))
+            word = int(line.split()[1], 16)
+            key = (field(word, LINK["tag"], 32), field(word, LINK["part"], 5))
+            if key in links:
+                print(f"  link word for tag {key[0]:08x} part {key[1]} seen twice")
+                errors += 1
+            links[key] = word
     hram = {key: (np.array(v["re"]) + 1j * np.array(v["im"]), v["exp"]) for key, v in stim["hram"].items()}
-    errors = 0
     worst = 0.0
     position = 0
+    lost = 0
 
     def compare(got_word, ref, allowance, label):
         nonlocal errors, worst
@@ -73,9 +81,16 @@ def main():
         y = np.array([complex(a[0], a[1]) for a in re["y"]]) * 2.0 ** np.array(re["exp"])
         ey = max(re["exp"])
         for part in (0, 1):
-            word = links[position]
-            position += 1
             label = f"PRB {re['prb']} tag {re['tag']:08x} part {part}"
+            word = links.pop((re["tag"], part), None)
+            if word is None:
+                if re.get("may_lose"):
+                    lost += 1
+                else:
+                    print(f"  {label}: no link word")
+                    errors += 1
+                continue
+            position += 1
             if field(word, LINK["ok"], 1) != re["ok"]:
                 print(f"  {label}: ok flag differs")
                 errors += 1
@@ -88,10 +103,15 @@ def main():
     entries = upper_entries()
     for gram in stim["grams"]:
         h, h_exp = hram[f"0,{gram['prb']}"]
+        gram_tag = (gram["tag"] & ~(7 << TAG_KIND) & ~(15 << TAG_SC)) | KIND_GRAM << TAG_KIND
         for part in range(17):
-            word = links[position]
-            position += 1
             label = f"Gram PRB {gram['prb']} part {part}"
+            word = links.pop((gram_tag, part), None)
+            if word is None:
+                print(f"  {label}: no link word")
+                errors += 1
+                continue
+            position += 1
             if field(word, LINK["ok"], 1) != 1:
                 print(f"  {label}: Gram ok flag clear")
                 errors += 1
@@ -107,10 +127,14 @@ def main():
                 continue
             ref = np.array([np.sum(np.conj(h[:, r]) * h[:, c]) for r, c in entries[8 * part:8 * part + 8]])
             compare(word, ref * 2.0 ** (2 * h_exp), 0.0, label)
-    if position != len(links):
-        print(f"check_mf: {len(links) - position} extra link words")
+    if links:
+        print(f"check_mf: {len(links)} extra link words")
         errors += 1
-    print(f"check_mf: {position} link words compared, worst error {worst:.2f} of its tolerance")
+    if stim.get("clears") and lost == 0:
+        print("check_mf: no link word was lost at the datapath clear")
+        errors += 1
+    print(f"check_mf: {position} link words compared, worst error {worst:.2f} of its tolerance, "
+          f"{lost} lost at {len(stim.get('clears', []))} datapath clears")
     if errors or position == 0:
         print(f"check_mf: FAIL with {errors} errors")
         sys.exit(1)

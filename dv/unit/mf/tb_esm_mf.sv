@@ -11,6 +11,7 @@ module tb_esm_mf;
   localparam integer MAX_EVENTS = 1024;
   localparam integer WORD_BITS = LINK_LANES * CPLX_W;
   localparam integer WATCHDOG = 20000;
+  localparam integer CLEAR_CYCLES = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -86,6 +87,9 @@ module tb_esm_mf;
   int unsigned cycle_count = 0;
   int errors = 0;
   int link_words = 0;
+  int clear_left = 0;
+  int clears = 0;
+  int flushed = 0;
   int out_file;
   string stim_dir;
 
@@ -100,7 +104,11 @@ module tb_esm_mf;
   int unsigned read_base;
   int read_left = 0;
   always @(posedge clk) begin
-    if (read_left > 0 && cycle_count >= read_base) begin
+    if (reg_dp_clear) begin
+      // The H RAM read port is cleared with the rest of the datapath
+      che_hrd_valid <= 1'b0;
+      read_left <= 0;
+    end else if (read_left > 0 && cycle_count >= read_base) begin
       che_hrd_valid <= 1'b1;
       che_hrd_idx <= 3'(8 - read_left);
       {che_hrd_exp, che_hrd_word} <= hram[{mf_h_rd_bank, mf_h_rd_prb, 3'(8 - read_left)}];
@@ -109,6 +117,7 @@ module tb_esm_mf;
       che_hrd_valid <= 1'b0;
     end
     if (mf_h_rd_en) begin
+      if (reg_dp_clear) fail("H RAM request during a datapath clear");
       if (read_left > 0) fail("H RAM request while a read is in progress");
       read_base <= cycle_count + HRAM_RD_LAT - 1;
       read_left <= 8;
@@ -123,9 +132,23 @@ module tb_esm_mf;
       dmp_data_valid = 1'b0;
       sch_pf_valid = 1'b0;
       che_h_valid = 1'b0;
+      reg_dp_clear = clear_left > 0;
+      if (clear_left > 0) clear_left--;
       while (index < total && events[index][31:0] == cycle_count) begin
         logic [EVENT_W-1:0] ev = events[index];
         case (ev[39:32])
+          3: begin
+            // Words due after this cycle are lost with the pipeline
+            int kept = 0;
+            reg_dp_clear = 1'b1;
+            clear_left = CLEAR_CYCLES - 1;
+            clears++;
+            foreach (expected[i]) if (expected[i].cycle <= cycle_count) kept++;
+            flushed += expected.size() - kept;
+            while (expected.size() > kept) void'(expected.pop_back());
+            $display("tb_esm_mf: cycle %0d datapath clear, %0d link words in flight dropped",
+                     cycle_count, flushed);
+          end
           0: begin
             sch_pf_valid = 1'b1;
             sch_pf_tag = ev[71:40];
@@ -212,6 +235,7 @@ module tb_esm_mf;
     drive_events(total);
     repeat (100) @(negedge clk);
     if (expected.size() != 0) fail($sformatf("%0d link words never came", expected.size()));
+    if (clears > 0 && flushed == 0) fail("no link word was in flight at the datapath clear");
     $fclose(out_file);
     $display("tb_esm_mf: %0d link words checked for cycle, tag and part", link_words);
     if (errors == 0 && link_words > 0) $display("tb_esm_mf: PASS");
