@@ -21,6 +21,7 @@ K_LIVE, K_BACKLOG, K_PF, K_PL, K_CAL, K_GRAM, K_PRE = 0, 1, 2, 3, 4, 5, 6
 KIND_NAME = {0: 'LIVE', 1: 'BACKLOG', 2: 'PILOT_FIRST', 3: 'PILOT_LAST', 4: 'CAL', 5: 'GRAM',
              6: 'PRE_PILOT'}
 DESC_W = 3247
+CLEAR_CYCLES = 16
 LINK_RE = LAT_DMP + LAT_MF_RE
 LINK_GRAM = LAT_DMP + LAT_CHE_H + LAT_MF_GRAM
 
@@ -123,6 +124,10 @@ def build(scenario, seed):
                   (4096, 4)]
         for size, cad in combos:
             slots.append(make_desc(rng, size, cad, rng.randint(0, 3), rng.random() < 0.5))
+    elif scenario == 'clear':
+        # No pre-pilot symbols, so no backlog is pending at the clears
+        for i in range(6):
+            slots.append(make_desc(rng, 1024, rng.choice([1, 2]), 0, rng.random() < 0.5))
     elif scenario == 'backlog':
         for i in range(7):
             slots.append(make_desc(rng, 1024, 1, 3 if i != 3 else rng.randint(1, 2), False,
@@ -147,6 +152,13 @@ def build(scenario, seed):
         d['bank'] = bank
         events.append(('S', t, (37 * i + 5) & 1023, int(swap)))
         length = slot_length(d)
+        if scenario == 'clear' and i in (1, 3):
+            # Datapath reset inside the slot: intake stop, a 16-cycle clear, then the next strobe
+            at = t + rng.randint(length // 5, 4 * length // 5)
+            events.append(('I', at - rng.randint(50, 400), at + CLEAR_CYCLES + 60))
+            events.append(('C', at))
+            t = at + CLEAR_CYCLES + 60 + rng.randint(0, 500)
+            continue
         # early strobes inside the slot
         if rng.random() < 0.6:
             events.append(('S', t + rng.randint(1, length - 200), 999, 0))
@@ -184,6 +196,8 @@ def gen(scenario, outdir, seed):
                 f.write('S %d %d %d\n' % e[1:])
             elif e[0] == 'I':
                 f.write('I %d %d\n' % e[1:])
+            elif e[0] == 'C':
+                f.write('C %d %d\n' % (e[1], CLEAR_CYCLES))
         for k, (delay, period) in enumerate(ready):
             f.write('R %d %d %d\n' % (k, delay, period))
         for h in holds:
@@ -203,11 +217,14 @@ def expected(outdir):
     desc = {}
     strobes = []
     intake = []
+    clears = []
     for e in sc['events']:
         if e[0] == 'S':
             strobes.append((e[1], e[2], e[3]))
         elif e[0] == 'I':
             intake.append((e[1], e[2]))
+        elif e[0] == 'C':
+            clears.append(e[1])
     # descriptors in order of their slots; each slot's write precedes its swap
     slot_iter = iter(slots)
     active_bank = 0
@@ -217,7 +234,14 @@ def expected(outdir):
     errs = []
     readouts = []
     occ_hbank = 1
+    accepted = []
+    pending_clears = sorted(clears)
     for ts, slot_number, swap in sorted(strobes):
+        # A datapath clear stops the timeline and returns the occasion bank to its reset value
+        while pending_clears and pending_clears[0] < ts:
+            pending_clears.pop(0)
+            running_until = -1
+            occ_hbank = 1
         if swap:
             active_bank ^= 1
         if swap or active is None:
@@ -228,6 +252,7 @@ def expected(outdir):
             continue
         if any(a <= ts < b for a, b in intake):
             continue
+        accepted.append(ts)
         d = active
         c, n = d['cadence'], d['size']
         t0 = ts + SLOT_START_DELAY
@@ -236,6 +261,7 @@ def expected(outdir):
         occ_seen = False
         prev_first = False
         pre = 0
+        first_event = len(exp)
         for s in range(14):
             ln = c * 4 * (d['cp'][s] + n)
             exp.append((start, 'SYM', (s, slot_number, d['cp'][s], SIZE_CODE[n], c, d['bank'],
@@ -272,11 +298,22 @@ def expected(outdir):
                 prev_first = False
             if kind is not None:
                 readouts.append(dict(rs=rs, kind=kind, sym=s, slot=slot_number, dbank=d['bank'],
-                                     hbank=hb, region=region, nprb=d['nprb'], desc=d))
+                                     hbank=hb, region=region, nprb=d['nprb'], desc=d, strobe=ts))
             if s == 13:
                 running_until = start + ln - SLOT_START_DELAY
             start += ln
+        cut = min((c for c in clears if c >= ts), default=None)
+        if cut is not None:
+            exp[first_event:] = [e for e in exp[first_event:] if e[0] <= cut]
+    kept = []
     for r in readouts:
+        # Nothing of a readout comes out after the first clear after its slot's strobe
+        r['cut'] = min((c for c in clears if c >= r['strobe']), default=None)
+        cut = r['cut'] if r['cut'] is not None else float('inf')
+        if r['rs'] - LAT_PREFETCH > cut:
+            continue
+        kept.append(r)
+        first_event = len(exp)
         d = r['desc']
         for k in range(12 * d['nprb']):
             p, scn = divmod(k, 12)
@@ -297,7 +334,8 @@ def expected(outdir):
                 gt = tag(0, p, r['sym'], K_GRAM, r['slot'], r['dbank'], r['hbank'])
                 for part in range(GRAM_CYCLES):
                     exp.append((t + LINK_GRAM + part, 'CMB', (gt, part, mask)))
-    return sc, exp, errs, readouts
+        exp[first_event:] = [e for e in exp[first_event:] if e[0] <= cut]
+    return sc, exp, errs, kept, accepted, clears
 
 
 def parse_log(outdir):
@@ -325,7 +363,7 @@ def kind_of(tg):
 
 
 def check(outdir):
-    sc, exp, errs, readouts = expected(outdir)
+    sc, exp, errs, readouts, accepted, clears = expected(outdir)
     end = sc['end']
     log = parse_log(outdir)
     fails = []
@@ -361,8 +399,9 @@ def check(outdir):
         fail('strobe errors %s, expected %s' % (got_err, errs))
 
     # hbank alternation over occasions
-    occ = [r['hbank'] for r in readouts if r['kind'] == K_PL]
-    if any(occ[i] == occ[i + 1] for i in range(len(occ) - 1)):
+    # The occasion bank returns to its reset value at a clear
+    occ = [(r['hbank'], r['cut']) for r in readouts if r['kind'] == K_PL]
+    if any(occ[i][0] == occ[i + 1][0] and occ[i][1] == occ[i + 1][1] for i in range(len(occ) - 1)):
         fail('model hbank does not alternate')
 
     # backlog

@@ -124,6 +124,9 @@ module tb_esm_sched;
     int n_intake;
     longint intake_from[16];
     longint intake_to[16];
+    int n_clear;
+    longint clear_from[16];
+    longint clear_cycles[16];
     int n_hold;
     longint hold_from[64];
     longint hold_to[64];
@@ -164,6 +167,10 @@ module tb_esm_sched;
           "I": begin
             code = $fscanf(fd, "%d %d", intake_from[n_intake], intake_to[n_intake]);
             n_intake++;
+          end
+          "C": begin
+            code = $fscanf(fd, "%d %d", clear_from[n_clear], clear_cycles[n_clear]);
+            n_clear++;
           end
           "H": begin
             code = $fscanf(fd, "%d %d", hold_from[n_hold], hold_to[n_hold]);
@@ -228,6 +235,13 @@ module tb_esm_sched;
     return 0;
   endfunction
 
+  function automatic bit in_clear(longint t);
+    for (int i = 0; i < sc.n_clear; i++) begin
+      if (t >= sc.clear_from[i] && t < sc.clear_from[i] + sc.clear_cycles[i]) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit in_intake(longint t);
     for (int i = 0; i < sc.n_intake; i++) begin
       if (t >= sc.intake_from[i] && t < sc.intake_to[i]) return 1;
@@ -268,6 +282,19 @@ module tb_esm_sched;
         strobe_next++;
       end
       reg_intake_stop <= in_intake(cycle);
+      reg_dp_clear <= in_clear(cycle);
+      // The register file releases a retiring bank at the end of a datapath reset
+      if (in_clear(cycle) && !in_clear(cycle + 1) && retiring_valid) begin
+        $fdisplay(log_fd, "REL %0d %0d", cycle, retiring_bank);
+        retiring_valid = 0;
+      end
+      if (in_clear(cycle - 1) && !in_clear(cycle) && dut.u_timeline.running_q)
+        fail("timeline still running after the datapath clear");
+      if (in_clear(cycle)) begin
+        gram_done = 0;
+        beat_due.delete();
+        outstanding = 0;
+      end
       if (ldl_ready_count != ready_model[PRB_W:0] || ldl_ready_bank != occ_bank) begin
         $fdisplay(log_fd, "RDY %0d %0d %0d", cycle, occ_bank, ready_model);
       end
