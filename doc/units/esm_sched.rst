@@ -444,5 +444,14 @@ and that no released bank is used before it becomes active again.
        symbols, sink hold-offs that exhaust the credits, an occasion whose
        factor never becomes ready (one discard), and a strobe swallowed by
        ``reg_intake_stop``
+   * - ``sched_clear``
+     - six 1024-point slots at cadence 1 and 2 without pre-pilot symbols,
+       two of them cut by a datapath reset (intake stop, 16 cycles of
+       ``reg_dp_clear``) in mid-slot, each followed by a new strobe
 
-``reg_dp_clear`` is not exercised by the unit test.
+For a datapath clear in input cycle ``C`` the script expects every output
+of the cut slot up to and including cycle ``C`` and none after it, the next
+accepted strobe to start a timeline whose first occasion uses ``hbank`` 0,
+and no early strobe for a strobe that follows the clear. The testbench also
+checks that the timeline is idle in the cycle after the clear and lets the
+register file stand-in release the retiring bank at the end of the clear.
