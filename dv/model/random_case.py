@@ -1,0 +1,317 @@
+#!/usr/bin/env python3
+"""Random legal top-level cases, and run_case.py with ports that stop inside a symbol.
+
+  random_case.py gen --seed N OUT.json     write a random case of several 1024-point slots
+  random_case.py run CASE.json OUTDIR      run_case.py, honouring the case's port_gaps key
+
+A port gap is {"port": p, "slot": slot number, "symbol": s, "offset": samples per antenna
+into the symbol, "resume": symbol s' > s of the same slot, or 14 for never}. The port plays
+no sample (TVALID low) from the offset up to the first sample of symbol s'.
+"""
+
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import channel  # noqa: E402
+from hdl import P  # noqa: E402
+
+FFT_SIZE = 1024
+CP_LONG = 88
+CP_SHORT = 72
+MAX_CADENCE_SUM = 5
+MAX_TRIES = 200
+
+
+# Port gaps
+def gap_lines(case, gap):
+    """Per-antenna sample range [start, end) of one gap within the case's stimulus."""
+    numbers = [int(n) for n in case.slot_numbers]
+    if int(gap["slot"]) not in numbers:
+        return None
+    index = numbers.index(int(gap["slot"]))
+    symbol, resume = int(gap["symbol"]), int(gap.get("resume", P.SYM_PER_SLOT))
+    if not 0 <= symbol < resume <= P.SYM_PER_SLOT:
+        raise ValueError(f"port gap {gap}: resume must follow the symbol within the slot")
+    offset = int(gap.get("offset", 0))
+    if not 0 <= offset < case.symbol_samples(symbol):
+        raise ValueError(f"port gap {gap}: offset outside the symbol")
+    base = index * case.slot_samples()
+    start = base + case.symbol_start(symbol) + offset
+    end = base + (case.symbol_start(resume) if resume < P.SYM_PER_SLOT else case.slot_samples())
+    return start, end
+
+
+def install_port_gaps():
+    """Make channel.Stimulus also remove the samples of the case's port gaps."""
+    original = channel.apply_dead_ports
+
+    def apply_with_gaps(case, re, im):
+        valid = original(case, re, im)
+        for gap in case.config.get("port_gaps", []):
+            lines = gap_lines(case, gap)
+            if lines is None:
+                continue
+            port = int(gap["port"])
+            antennas = slice(4 * port, 4 * port + 4)
+            re[antennas, lines[0]:lines[1]] = 0
+            im[antennas, lines[0]:lines[1]] = 0
+            valid[antennas, lines[0]:lines[1]] = False
+        return valid
+
+    channel.apply_dead_ports = apply_with_gaps
+
+
+def check_expected_counters(case_path, outdir):
+    """Compare the model's counters with the counts that the case states."""
+    wanted = json.loads(Path(case_path).read_text()).get("expect", {}).get("counters", {})
+    counters = json.loads((Path(outdir) / "summary.json").read_text())["counters"]
+    failures = 0
+    for name, value in wanted.items():
+        base, _, index = name.rpartition("_")
+        got = counters[base][int(index)] if base in counters and index.isdigit() else counters[name]
+        verdict = "as stated" if got == value else "MISMATCH"
+        failures += got != value
+        print(f"random_case: model counter {name} {got}, case states {value}, {verdict}", flush=True)
+    limit = json.loads(Path(case_path).read_text()).get("expect", {}).get("accuracy_db_min")
+    if limit is not None:
+        summary = json.loads((Path(outdir) / "summary.json").read_text())
+        if "accuracy_db" not in summary:
+            print("random_case: the case states an accuracy but the float reference was not run",
+                  flush=True)
+            return failures + 1
+        # The summary holds the error below the signal as a negative number of dB
+        below = -float(summary["accuracy_db"])
+        verdict = "met" if below >= limit else "MISSED"
+        failures += below < limit
+        print(f"random_case: model {below:.2f} dB below the float reference, case states at "
+              f"least {limit} dB, {verdict}", flush=True)
+    return failures
+
+
+def run(case_path, outdir, extra):
+    install_port_gaps()
+    import run_case
+    sys.argv = ["run_case.py", str(case_path), str(outdir)] + extra
+    status = run_case.main()
+    if status:
+        return status
+    return 1 if check_expected_counters(case_path, outdir) else 0
+
+
+# Random descriptors
+def symbol_pattern(rng):
+    """Fourteen symbol letters: pre-pilot data, one or two occasions, data and empty symbols."""
+    pre = int(rng.integers(0, 4))
+    occasions = [int(rng.integers(1, 3)) for _ in range(int(rng.integers(1, 3)))]
+    letters = ["D"] * pre
+    for number, length in enumerate(occasions):
+        letters += ["P"] * length
+        room = P.SYM_PER_SLOT - len(letters) - sum(occasions[number + 1:])
+        if number + 1 < len(occasions):
+            # At least one symbol between occasions, so they stay two runs
+            gap = int(rng.integers(1, max(2, room - 2)))
+            letters += ["D"] * gap
+    while len(letters) < P.SYM_PER_SLOT:
+        letters.append("E" if rng.random() < 0.15 else "D")
+    return "".join(letters[:P.SYM_PER_SLOT]), occasions
+
+
+def layer_keys(rng, comb4, tcode_en):
+    """Distinct (offset, frequency code, time code) per layer, in random order."""
+    comb = 4 if comb4 else 2
+    keys = [(o, f, t) for o in range(comb) for f in range(2) for t in range(2 if tcode_en else 1)]
+    order = rng.permutation(len(keys))
+    return [keys[i] for i in order]
+
+
+def allocations(rng, n_prb, layers):
+    """Per-PRB masks from one contiguous run per layer, boundaries and split layers."""
+    masks = [0] * n_prb
+    for layer in layers:
+        if rng.random() < 0.4:
+            first, last = 0, n_prb
+        else:
+            first = int(rng.integers(0, n_prb))
+            last = int(rng.integers(first + 1, n_prb + 1))
+        for prb in range(first, last):
+            masks[prb] |= 1 << layer
+    for prb in range(n_prb):
+        if masks[prb] == 0:
+            masks[prb] = 1 << int(rng.choice(layers))
+
+    # Allocation boundaries, a new user of the layer above some of them
+    boundaries = [0] * n_prb
+    splits = []
+    for _ in range(int(rng.integers(0, 3))):
+        if n_prb < 2:
+            break
+        prb = int(rng.integers(1, n_prb))
+        both = masks[prb] & masks[prb - 1]
+        if not both:
+            continue
+        candidates = [l for l in range(16) if (both >> l) & 1 and (boundaries[prb] >> l) & 1 == 0]
+        layer = int(rng.choice(candidates))
+        boundaries[prb] |= 1 << layer
+        if rng.random() < 0.7 and all(l != layer for l, _ in splits):
+            splits.append((layer, prb))
+    return masks, boundaries, splits
+
+
+def random_channel(rng, splits):
+    model = str(rng.choice(["iid", "exp_corr", "cond"]))
+    settings = {"model": model, "snr_db": int(rng.integers(10, 36))}
+    if model == "exp_corr":
+        settings["rho"] = round(float(rng.uniform(0.3, 0.9)), 2)
+    elif model == "cond":
+        settings["cond"] = float(rng.choice([10.0, 100.0, 1000.0]))
+    if splits:
+        settings["split_layers"] = [list(s) for s in splits]
+    return settings
+
+
+def random_descriptor(rng, cadence):
+    """Descriptor keys of one slot."""
+    symbols, occasions = symbol_pattern(rng)
+    comb4 = bool(rng.random() < 0.6)
+    tcode_en = all(length == 2 for length in occasions) and bool(rng.random() < 0.7)
+    keys = layer_keys(rng, comb4, tcode_en)
+    count = int(rng.integers(1, len(keys) + 1))
+    layers = sorted(int(l) for l in rng.choice(16, size=count, replace=False))
+    comb_off = [0] * 16
+    fcode = [0] * 16
+    tcode = [0] * 16
+    for number, layer in enumerate(layers):
+        comb_off[layer], fcode[layer], tcode[layer] = keys[number]
+    n_prb = int(rng.integers(2, 25))
+    masks, boundaries, splits = allocations(rng, n_prb, layers)
+    entry = {
+        "fft_size": FFT_SIZE, "cadence": cadence, "n_prb": n_prb,
+        "first_bin": int(rng.integers(0, FFT_SIZE - 12 * n_prb + 1)),
+        "cp": [CP_LONG] + [CP_SHORT] * (P.SYM_PER_SLOT - 1),
+        "symbols": symbols, "comb4": comb4, "tcode_en": tcode_en,
+        "comb_off": comb_off, "fcode": fcode, "tcode": tcode,
+        "prb_masks": [f"{m:#06x}" for m in masks],
+        "prb_boundaries": [f"{b:#06x}" for b in boundaries],
+        "gains": {str(a): int(g) for a, g in enumerate(rng.integers(0x2000, 0x6001, size=P.NUM_ANT))},
+        "masked_antennas": [int(rng.integers(1, P.NUM_ANT))] if rng.random() < 0.5 else [],
+        "channel": random_channel(rng, splits),
+        "noise_override": None,
+    }
+    # Every key is given, so that no setting of an earlier slot carries over
+    if rng.random() < 0.5:
+        entry["noise_override"] = [int(rng.integers(0x4000, 0x8000)), int(rng.integers(2, 9))]
+    return entry
+
+
+def slot_case(name, seed, numbers, entries, index, active):
+    """The requested case of slot index alone, as slot_plan builds it."""
+    config = {"name": name, "seed": seed, "slots": [numbers[index]]}
+    config.update(entries[index])
+    case = channel.Case(config)
+    used = 0
+    for prb in range(case.n_prb):
+        used |= case.layer_mask(prb)
+    return case, channel.commit_codes(case, used, active)
+
+
+def generate(seed):
+    rng = np.random.default_rng(seed)
+    name = f"random_s{seed}"
+    slot_count = int(rng.integers(2, 4))
+    first_number = int(rng.integers(0, 16))
+    numbers = [first_number + i for i in range(slot_count)]
+
+    # Cadence per slot within the simulation budget; at 1024 points every change passes
+    while True:
+        cadences = [int(c) for c in rng.choice([1, 1, 2, 4], size=slot_count)]
+        if sum(cadences) <= MAX_CADENCE_SUM:
+            break
+
+    entries, descriptors = [], []
+    active = None
+    for index, cadence in enumerate(cadences):
+        for _ in range(MAX_TRIES):
+            entry = random_descriptor(rng, cadence)
+            case, codes = slot_case(name, seed, numbers, entries + [entry], index, active)
+            if not codes:
+                break
+        else:
+            raise RuntimeError(f"seed {seed}: no legal descriptor for slot {index}")
+        entries.append(entry)
+        # Keep the active descriptor for a slot now and then, with fresh samples
+        keep = index > 0 and cadence == cadences[index - 1] and rng.random() < 0.25
+        descriptors.append(None if keep else entry)
+        if not keep:
+            active = case
+        else:
+            entries[index] = entries[index - 1]
+
+    config = {
+        "name": name,
+        "generated_by": f"dv/model/random_case.py gen --seed {seed}",
+        "seed": int(rng.integers(1, 1 << 20)),
+        "slots": numbers,
+        "slot_descriptors": [{k: v for k, v in d.items()} if d is not None else None
+                             for d in descriptors],
+    }
+    config["slot_descriptors"][0] = {}
+    config.update(descriptors[0])
+    return config
+
+
+def describe(config):
+    lines = []
+    entries = config["slot_descriptors"]
+    for index, number in enumerate(config["slots"]):
+        entry = entries[index]
+        if entry is None:
+            lines.append(f"slot {number}: keeps the active descriptor")
+            continue
+        merged = dict(config)
+        merged.update(entry)
+        masks = [int(m, 0) for m in merged["prb_masks"]]
+        layers = bin(np.bitwise_or.reduce(masks)).count("1")
+        lines.append(
+            f"slot {number}: cadence {merged['cadence']}, {merged['n_prb']} PRBs from bin "
+            f"{merged['first_bin']}, symbols {merged['symbols']}, comb {4 if merged['comb4'] else 2}"
+            f"{', time codes' if merged['tcode_en'] else ''}, {layers} layers, "
+            f"{merged['channel']['model']} at {merged['channel']['snr_db']} dB, masked antennas "
+            f"{merged['masked_antennas']}, noise override "
+            f"{merged['noise_override'] or 'off'}")
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    commands = parser.add_subparsers(dest="command", required=True)
+    gen = commands.add_parser("gen", help="write a random case")
+    gen.add_argument("--seed", type=int, required=True)
+    gen.add_argument("out", help="case file to write (JSON)")
+    runner = commands.add_parser("run", help="run_case.py with port gaps")
+    runner.add_argument("case")
+    runner.add_argument("outdir")
+    runner.add_argument("--no-float", action="store_true")
+    arguments = parser.parse_args()
+
+    if arguments.command == "run":
+        return run(arguments.case, arguments.outdir, ["--no-float"] if arguments.no_float else [])
+
+    config = generate(arguments.seed)
+    out = Path(arguments.out)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text(json.dumps(config, indent=1) + "\n")
+    print(f"random_case: seed {arguments.seed}, {len(config['slots'])} slots, wrote {out}", flush=True)
+    for line in describe(config):
+        print("random_case: " + line, flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
