@@ -128,10 +128,20 @@ Every port of ``ports.md`` is present with the widths of the include files.
      - out
      - 1
      - event pulses
+   * - ``sch_slot_accept``
+     - out
+     - 1
+     - high in the cycle of a ``slot_strobe`` that starts a timeline
 
-Every output is driven from a register. Nothing is reset to a value other
-than idle, so all outputs are low or zero while ``rst_n`` is asserted and
-while ``reg_dp_clear`` is high.
+Every output except ``sch_slot_accept`` is driven from a register. Nothing is
+reset to a value other than idle, so all outputs are low or zero while
+``rst_n`` is asserted and while ``reg_dp_clear`` is high.
+
+``sch_slot_accept`` is ``slot_strobe`` gated by the timeline state, without a
+register, because the register file swaps the descriptor banks at that edge
+and the scheduler reads ``reg_active_bank`` one cycle later. An early strobe
+and a strobe during intake stop leave it low, so the banks swap only at the
+strobes that start a slot.
 
 Timeline
 --------
@@ -411,7 +421,9 @@ on the link in the same cycle, that no backlog RE is issued inside a window,
 within ``PRB_PERIOD + LAT_PREFETCH`` cycles before one or within
 ``BACKLOG_GUARD`` cycles after a ``PILOT_LAST`` or ``CAL`` window, that the
 table RAMs are read at most one cycle in two, that the credit counter stays
-in range and that no internal queue overflows.
+in range and that no internal queue overflows. It also asserts that
+``sch_slot_accept`` comes only with a strobe outside intake stop, and that
+every such strobe either is accepted or pulses ``evt_strobe_err``.
 
 The unit test in ``dv/unit/sched/`` drives the scheduler with a behavioural
 stand-in for the register file (descriptor buses, PRB table, pilot RAM with
@@ -426,7 +438,9 @@ formulas above, independently of the RTL, and compares them cycle by cycle.
 For the backlog it checks the content and order of every backlog RE, the
 prefetch lead and link words of each, the ready-count and credit gating, the
 window rules and the number of discards. It also checks the early strobes
-and that no released bank is used before it becomes active again.
+and that no released bank is used before it becomes active again, and it
+compares the cycles of ``sch_slot_accept`` with the strobes that the script
+accepts.
 
 .. list-table::
    :header-rows: 1

@@ -281,3 +281,38 @@ bind esm_sched esm_sched_backlog_chk u_esm_sched_backlog_chk (
     .sch_re_ctl(sch_re_ctl),
     .evt_backlog_discard(evt_backlog_discard)
 );
+
+// Accepted slot strobe
+module esm_sched_strobe_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic reg_intake_stop,
+    input logic slot_strobe,
+    input logic sch_slot_accept,
+    input logic evt_strobe_err
+);
+
+  a_accept_from_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_slot_accept |-> slot_strobe && !reg_intake_stop);
+
+  a_accept_not_counted :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      sch_slot_accept |=> !evt_strobe_err);
+
+  a_refused_counted :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      slot_strobe && !reg_intake_stop && !sch_slot_accept |=> evt_strobe_err);
+
+endmodule
+
+bind esm_sched esm_sched_strobe_chk u_esm_sched_strobe_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .reg_intake_stop(reg_intake_stop),
+    .slot_strobe(slot_strobe),
+    .sch_slot_accept(sch_slot_accept),
+    .evt_strobe_err(evt_strobe_err)
+);

@@ -43,6 +43,7 @@ module esm_sched (
     det_bl_credit,
     reg_intake_stop,
     evt_strobe_err,
+    sch_slot_accept,
     evt_backlog_discard
 );
 
@@ -105,6 +106,8 @@ module esm_sched (
   input reg_intake_stop;
 
   output evt_strobe_err;
+  // Not registered: the register file swaps the banks in the strobe cycle
+  output sch_slot_accept;
   output evt_backlog_discard;
 
   localparam integer TIME_W = 20;
@@ -170,6 +173,7 @@ module esm_sched (
       .rec_comb4(rec_comb4),
       .rec_page(rec_page),
       .tl_busy(tl_busy),
+      .tl_accept(sch_slot_accept),
       .tl_dbank(tl_dbank)
   );
 

@@ -35,6 +35,7 @@ module esm_sched_timeline #(
     rec_comb4,
     rec_page,
     tl_busy,
+    tl_accept,
     tl_dbank
 );
 
@@ -82,6 +83,7 @@ module esm_sched_timeline #(
   output reg [DESC_PAGE_W-1:0] rec_page;
 
   output tl_busy;
+  output tl_accept;
   output tl_dbank;
 
   localparam integer LEN_W = 17;
@@ -134,8 +136,9 @@ module esm_sched_timeline #(
   wire fire = running_q && !tail_q && (count_q == {LEN_W{1'b0}});
   wire tail_done = running_q && tail_q && (count_q == {LEN_W{1'b0}});
 
-  assign tl_busy  = running_q;
-  assign tl_dbank = dbank_q;
+  assign tl_busy   = running_q;
+  assign tl_accept = accept;
+  assign tl_dbank  = dbank_q;
 
   // Select the size constants
   reg [LEN_W-1:0] fft_n;

@@ -12,7 +12,7 @@ module regs_formal (
     input logic [19:0] s_axil_araddr,
     input logic s_axil_arvalid,
     input logic s_axil_rready,
-    input logic slot_strobe,
+    input logic sch_slot_accept,
     input logic sch_bank_release,
     input logic sch_release_bank,
     input logic sch_prb_rd_en,
@@ -82,7 +82,7 @@ module regs_formal (
       .s_axil_rresp(s_axil_rresp),
       .s_axil_rvalid(s_axil_rvalid),
       .s_axil_rready(s_axil_rready),
-      .slot_strobe(slot_strobe),
+      .sch_slot_accept(sch_slot_accept),
       .reg_desc0(reg_desc0),
       .reg_desc1(reg_desc1),
       .reg_active_bank(reg_active_bank),
@@ -178,6 +178,7 @@ module regs_formal (
   // Reference state of the bank that is not active
   logic prev_active_q;
   logic prev_strobe_q;
+  logic prev_due_q;
   logic [1:0] state_q;
   logic swap_in_commit_q;
   logic swap_in_uncommit_q;
@@ -190,13 +191,16 @@ module regs_formal (
     if (!rst_n) begin
       prev_active_q <= 1'b0;
       prev_strobe_q <= 1'b0;
+      prev_due_q <= 1'b0;
       state_q <= WRITABLE;
       swap_in_commit_q <= 1'b0;
       swap_in_uncommit_q <= 1'b0;
       clear_run_q <= '0;
     end else begin
       prev_active_q <= reg_active_bank;
-      prev_strobe_q <= slot_strobe;
+      prev_strobe_q <= sch_slot_accept;
+      prev_due_q <= sch_slot_accept && state_q == COMMITTED && u_dut.dp_idle && !uncommit_open &&
+          !swapped;
       clear_run_q   <= reg_dp_clear ? clear_run_q + 1'b1 : '0;
       if (swapped) begin
         state_q <= release_now ? WRITABLE : RETIRING;
@@ -224,6 +228,11 @@ module regs_formal (
   always_comb begin
     if (rst_n && !first_q) begin
       assert (!swapped || prev_strobe_q);
+      // Every accepted strobe that finds a committed shadow swaps, so the active bank is the
+      // bank of the slot that the scheduler starts. The reference state lags the design in two
+      // cycles, which are left out: an uncommit whose response is pending has already made the
+      // shadow writable, and in a swap cycle the reference still holds the old shadow.
+      assert (!prev_due_q || swapped);
       assert (reg_swap == swapped);
       assert (!swapped || state_q == COMMITTED || commit_open);
       if (b_done && (swap_in_commit_q || swapped && commit_open && state_q != COMMITTED)) begin

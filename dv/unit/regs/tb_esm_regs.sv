@@ -41,6 +41,7 @@ module tb_esm_regs;
   logic [1:0] rresp;
   logic rvalid;
   logic rready = 1'b0;
+  // Strobes that the scheduler accepts
   logic slot_strobe = 1'b0;
   logic [DESC_W-1:0] reg_desc0;
   logic [DESC_W-1:0] reg_desc1;
@@ -93,7 +94,7 @@ module tb_esm_regs;
       .s_axil_rresp(rresp),
       .s_axil_rvalid(rvalid),
       .s_axil_rready(rready),
-      .slot_strobe(slot_strobe),
+      .sch_slot_accept(slot_strobe),
       .reg_desc0(reg_desc0),
       .reg_desc1(reg_desc1),
       .reg_active_bank(reg_active_bank),

@@ -398,6 +398,12 @@ def check(outdir):
     if got_err != [x for x in errs if x < end]:
         fail('strobe errors %s, expected %s' % (got_err, errs))
 
+    # accepted strobes, the only ones at which the register file may swap the banks
+    got_acc = [e[0] for e in log if e[1] == 'ACC']
+    print('check: accepted strobes expected %d observed %d' % (len(accepted), len(got_acc)))
+    if got_acc != [x for x in accepted if x < end]:
+        fail('accepted strobes %s, expected %s' % (got_acc, accepted))
+
     # hbank alternation over occasions
     # The occasion bank returns to its reset value at a clear
     occ = [(r['hbank'], r['cut']) for r in readouts if r['kind'] == K_PL]

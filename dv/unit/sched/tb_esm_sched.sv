@@ -58,6 +58,7 @@ module tb_esm_sched;
   wire [LINK_PART_W-1:0] sch_cmb_part;
   wire [NUM_LAYERS-1:0] sch_cmb_mask;
   wire evt_strobe_err;
+  wire sch_slot_accept;
   wire evt_backlog_discard;
 
   esm_sched dut (
@@ -103,6 +104,7 @@ module tb_esm_sched;
       .det_bl_credit(det_bl_credit),
       .reg_intake_stop(reg_intake_stop),
       .evt_strobe_err(evt_strobe_err),
+      .sch_slot_accept(sch_slot_accept),
       .evt_backlog_discard(evt_backlog_discard)
   );
 
@@ -367,6 +369,7 @@ module tb_esm_sched;
           if (int'(sch_cmb_part) == GRAM_CYCLES - 1) gram_done++;
         end
       end
+      if (sch_slot_accept) $fdisplay(log_fd, "ACC %0d", cycle);
       if (evt_strobe_err) begin
         $fdisplay(log_fd, "ERR %0d", cycle);
         n_err++;
