@@ -1,13 +1,5 @@
 #!/usr/bin/env python3
-"""Random legal top-level cases, and run_case.py with ports that stop inside a symbol.
-
-  random_case.py gen --seed N OUT.json     write a random case of several 1024-point slots
-  random_case.py run CASE.json OUTDIR      run_case.py, honouring the case's port_gaps key
-
-A port gap is {"port": p, "slot": slot number, "symbol": s, "offset": samples per antenna
-into the symbol, "resume": symbol s' > s of the same slot, or 14 for never}. The port plays
-no sample (TVALID low) from the offset up to the first sample of symbol s'.
-"""
+"""Random legal top-level cases, and cases with ports that stop inside a symbol."""
 
 import argparse
 import json
@@ -30,7 +22,12 @@ MAX_TRIES = 200
 
 # Port gaps
 def gap_lines(case, gap):
-    """Per-antenna sample range [start, end) of one gap within the case's stimulus."""
+    """Per-antenna sample range [start, end) of one gap within the case's stimulus.
+
+    A gap is {"port", "slot" (slot number), "symbol", "offset" (samples per antenna into the
+    symbol), "resume" (a later symbol of the same slot, 14 for none)}. The port plays no sample
+    from the offset up to the first sample of the resume symbol.
+    """
     numbers = [int(n) for n in case.slot_numbers]
     if int(gap["slot"]) not in numbers:
         return None
@@ -288,13 +285,13 @@ def describe(config):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__,
-                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
-    gen = commands.add_parser("gen", help="write a random case")
+    gen = commands.add_parser("gen", help="write a random case of several 1024-point slots")
     gen.add_argument("--seed", type=int, required=True)
     gen.add_argument("out", help="case file to write (JSON)")
-    runner = commands.add_parser("run", help="run_case.py with port gaps")
+    runner = commands.add_parser("run", help="run_case.py with the case's port_gaps, then check "
+                                 "its expected counters and accuracy")
     runner.add_argument("case")
     runner.add_argument("outdir")
     runner.add_argument("--no-float", action="store_true")
