@@ -463,6 +463,14 @@ accepts.
        two of them cut by a datapath reset (intake stop, 16 cycles of
        ``reg_dp_clear``) in mid-slot, each followed by a new strobe
 
+The test ``sched_regs_early_strobe`` connects the scheduler to the register
+file through ``sch_slot_accept`` and programs both banks from the register
+list of ``top_one_symbol`` over AXI4-Lite. It commits the second bank while
+the first slot runs, gives an early strobe in mid-slot and then the
+back-to-back strobe. It expects the early strobe to be refused and counted
+with the committed shadow kept, the back-to-back strobe to swap, and every
+symbol window to carry the bank that BANK_STATUS reports active.
+
 For a datapath clear in input cycle ``C`` the script expects every output
 of the cut slot up to and including cycle ``C`` and none after it, the next
 accepted strobe to start a timeline whose first occasion uses ``hbank`` 0,

@@ -1,0 +1,3 @@
++incdir+rtl/include
++incdir+rtl/build/full
+dv/unit/sched/tb_esm_sched_regs.sv
