@@ -252,6 +252,7 @@ module regs_formal (
     if (rst_n && !first_q) begin
       cover (swapped && state_q == COMMITTED);
       cover (swapped && commit_open);
+      cover (prev_due_q);
       cover (u_dut.u_desc1.wr_en);
       cover (u_dut.u_tables0.prb_we);
       cover (u_dut.u_tables0.pilot_we);
