@@ -130,7 +130,8 @@ matched symbol are discarded without an event.
 A matched symbol also has a deadline, the last cycle in which a port that lags
 by the full 64 cycles delivers the last body sample. With ``P`` the window
 pulse and ``c`` the window's cadence, the deadline is
-``D = P + c (4 CP + 4 N - 1) + PORT_SKEW_MAX``. A symbol that is still open
+``D = P + c (4 CP + 4 N - 1) + PORT_SKEW_MAX``, which is ``T_s + 64`` on the
+central timeline. A symbol that is still open
 after its input cycle ``D`` is closed there, so a port that stops inside a
 symbol cannot keep the FFT waiting for the next marker. A cadence other than 2
 or 4 is taken as 1 for the deadline.
