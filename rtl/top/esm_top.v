@@ -270,6 +270,7 @@ module esm_top (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Scheduler outputs
+  wire sch_slot_accept;
   wire sch_bank_release;
   wire sch_release_bank;
   wire sch_prb_rd_en;
@@ -495,7 +496,7 @@ module esm_top (
       .s_axil_rresp       (s_axil_rresp),
       .s_axil_rvalid      (s_axil_rvalid),
       .s_axil_rready      (s_axil_rready),
-      .slot_strobe        (slot_strobe),
+      .sch_slot_accept    (sch_slot_accept),
       .reg_desc0          (reg_desc0),
       .reg_desc1          (reg_desc1),
       .reg_active_bank    (reg_active_bank),
@@ -592,6 +593,7 @@ module esm_top (
       .ldl_ready_bank     (ldl_ready_bank),
       .ldl_ready_count    (ldl_ready_count),
       .det_bl_credit      (det_bl_credit),
+      .sch_slot_accept    (sch_slot_accept),
       .evt_strobe_err     (evt_strobe_err),
       .evt_backlog_discard(evt_backlog_discard)
   );
