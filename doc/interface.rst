@@ -418,7 +418,8 @@ units that the build leaves out read as zero.
    * - ``0x120``
      - ``CNT_SINR_DROP``
      - 11
-     - SINR beats dropped (full build)
+     - SINR occasion cut by a hold-off past the factor bank's reuse (full
+       build)
    * - ``0x124``
      - ``CNT_EXPORT_ABORT``
      - 12
@@ -687,6 +688,10 @@ Requests that meet
    * - a strobe during a datapath reset (``reg_intake_stop`` high)
      - no swap; a committed shadow stays committed and swaps at the first
        strobe after the reset
+   * - an early strobe (counted in ``STROBE_ERR``)
+     - no swap. The banks swap only at a strobe that the scheduler accepts,
+       so ``BANK_STATUS`` always shows the descriptor bank of the running
+       slot
    * - a host read of a table RAM and a scheduler read of the same bank
      - the scheduler reads, and the host read waits for a cycle without a
        scheduler read of that bank (at most one cycle at the scheduler's

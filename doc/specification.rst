@@ -595,8 +595,11 @@ FIFO of ``RB_FIFO_DEPTH`` (16) words, each word 256 data bits, an int8
 exponent and an ok flag, and the multiplexer pops the FIFOs in slice order,
 slice 0 first, the requested number of words from each. It delivers one word
 per cycle to the client that made the request, which must take every word.
-One request is served at a time, calibration before export, and a request
-covers at most two H PRBs' worth of words per slice, so a request always
+Calibration goes before export. An H request asks eight words of each slice,
+and at most two H requests are in flight, so no slice ever holds more words
+than its FIFO. A calibration request asks ``4 S`` words (up to 32) of each
+slice, which the slice produces as its FIFO drains, and it waits until no H
+request is in flight. Because the clients take every word, a request always
 completes without waiting on anything outside the block.
 
 For an H request (``RB_KIND_H``) a slice reads the eight words of the PRB from
@@ -793,6 +796,11 @@ Error cases
        or a new marker before the body ends
      - The symbol is dropped in that slice, which carries zeros and a
        cleared ok flag for it
+     - MISALIGN (per slice)
+   * - Port stops before the last body sample of a symbol
+     - Ingest closes the symbol at ``T_s + 64`` and aborts it, and the slice
+       carries zeros and a cleared ok flag for it. Each later symbol without
+       a marker counts on its own.
      - MISALIGN (per slice)
    * - Input sample saturates at the gain
      - Saturated to the 16-bit range
