@@ -268,7 +268,8 @@ class esm_option_env;
     if (check_sinr) begin
       void'(sinr_board.finish());
       checks.check_counter(board, "SINR_DROP", esm_tb_map_pkg::REG_CNT_SINR_DROP,
-                           esm_tb_map_pkg::REG_STATUS_SINR_DROP_BIT, sinr_board.dropped_beats);
+                           esm_tb_map_pkg::REG_STATUS_SINR_DROP_BIT,
+                           longint'(sinr_board.cut_occasions));
     end else if (sinr_sink.accepted > 0 && !opt_sinr) begin
       fail($sformatf("%0d SINR beats from cycle %0d in a build without the SINR unit",
                      sinr_sink.accepted, sinr_sink.first_cycle));

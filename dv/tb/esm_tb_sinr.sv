@@ -237,6 +237,18 @@ class esm_sinr_board;
       return;
     end
 
+    // A null beat with the key of the last beat sent closes an occasion cut by a drop
+    if (drops_allowed && beat.tkeep[SINR_TKEEP_W-1:0] === '0 && current < occ_first.size() &&
+        occ_state[current] == OPEN && occ_delivered[current] > 0 &&
+        key == beat_key(exp_tuser[occ_first[current]+occ_delivered[current]-1])) begin
+      if (beat.tlast !== 1'b1) error("drop null beat without TLAST");
+      if (beat.tdata[SINR_TDATA_W-1:0] !== '0) error("drop null beat with TDATA not zero");
+      null_beats++;
+      cut(current);
+      advance();
+      return;
+    end
+
     // Cut occasions before a later one that starts whole
     if (drops_allowed) begin
       for (int id = current; id < occ_first.size(); id++) begin
