@@ -205,8 +205,9 @@ Logarithm
 #. ``LG(x) = (b - 1) * 2^16 + LT[i] + floor_shift((LT[i+1] - LT[i]) * t, 10)``,
 
 with the 65-entry table ``LT[i] = floor(2^16 log2(1 + i / 64) + 0.5)``, ``i``
-from 0 to 64 (``LT[0] = 0``, ``LT[64] = 65536``). The interpolation error
-is below ``5 * 10^-5`` in ``log2``, about 0.0002 dB.
+from 0 to 64 (``LT[0] = 0``, ``LT[64] = 65536``). The error, interpolation
+and the floor shifts together, is below ``10^-4`` in ``log2``, about
+0.0003 dB.
 
 SINR code
 ~~~~~~~~~
