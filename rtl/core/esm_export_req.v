@@ -71,10 +71,11 @@ module esm_export_req (
   // Sequencer states
   localparam integer STATE_W = 3;
   localparam [STATE_W-1:0] ST_IDLE = 3'd0;
-  localparam [STATE_W-1:0] ST_SETUP = 3'd1;
-  localparam [STATE_W-1:0] ST_RUN = 3'd2;
-  localparam [STATE_W-1:0] ST_DRAIN = 3'd3;
-  localparam [STATE_W-1:0] ST_TAIL = 3'd4;
+  localparam [STATE_W-1:0] ST_REGION = 3'd1;
+  localparam [STATE_W-1:0] ST_ADDRESS = 3'd2;
+  localparam [STATE_W-1:0] ST_RUN = 3'd3;
+  localparam [STATE_W-1:0] ST_DRAIN = 3'd4;
+  localparam [STATE_W-1:0] ST_TAIL = 3'd5;
 
   input clk;
   input rst_n;
@@ -164,7 +165,11 @@ module esm_export_req (
       ? {REG_EXPORT_REGIONS_W{1'b0}} : start_region + 1'b1;
 
   // First record index of the region
-  wire [INDEX_W-1:0] region_first = size_q * region_q;
+  reg [INDEX_W-1:0] region_first_q;
+
+  always @(posedge clk) begin
+    if (state_q == ST_REGION) region_first_q <= size_q * region_q;
+  end
 
   wire [COUNT_W-1:0] size_prbs = {1'b0, reg_exp_size};
   wire take = (state_q == ST_IDLE) && occ_ready && !reg_flush_req;
@@ -219,12 +224,15 @@ module esm_export_req (
       case (state_q)
         ST_IDLE: begin
           if (start) begin
-            state_q <= ST_SETUP;
+            state_q <= ST_REGION;
             busy_q <= 1'b1;
             lock_buf_q <= cal_cor_buf;
           end
         end
-        ST_SETUP: begin
+        ST_REGION: begin
+          state_q <= ST_ADDRESS;
+        end
+        ST_ADDRESS: begin
           state_q <= ST_RUN;
         end
         ST_RUN: begin
@@ -302,10 +310,10 @@ module esm_export_req (
       ent_addr_q <= 32'd0;
       sb_count_q <= {DESC_SB_PRBS_W{1'b0}};
       subband_q <= {CAL_SB_W{1'b0}};
-    end else if (state_q == ST_SETUP) begin
+    end else if (state_q == ST_ADDRESS) begin
       prb_q <= {COUNT_W{1'b0}};
-      rec_addr_q <= base_q + {{(20 - INDEX_W) {1'b0}}, region_first, 12'd0};
-      ent_addr_q <= exp_base_q + {{(27 - INDEX_W) {1'b0}}, region_first, 5'd0};
+      rec_addr_q <= base_q + {{(20 - INDEX_W) {1'b0}}, region_first_q, 12'd0};
+      ent_addr_q <= exp_base_q + {{(27 - INDEX_W) {1'b0}}, region_first_q, 5'd0};
       sb_count_q <= {DESC_SB_PRBS_W{1'b0}};
       subband_q <= {CAL_SB_W{1'b0}};
     end else if (advance) begin
