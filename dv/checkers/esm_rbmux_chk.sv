@@ -39,7 +39,7 @@ module esm_rbmux_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       cal_rb_req |-> cal_rb_req_words != 6'd0 && cal_rb_req_words <= 6'd16);
 
-  // Grants follow requests, one at a time, and each is broadcast once
+  // Grants follow requests, one at a time, each beside its broadcast
   a_cal_grant_req :
   assert property (@(posedge clk) disable iff (!rst_n) cal_rb_grant |-> cal_rb_req);
 
@@ -50,15 +50,12 @@ module esm_rbmux_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(cal_rb_grant && exp_rb_grant));
 
   a_cal_first :
-  assert property (@(posedge clk) disable iff (!rst_n) cal_rb_req |-> !exp_rb_grant);
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      $past(cal_rb_req) |-> !exp_rb_grant);
 
   a_broadcast :
-  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
-      cal_rb_grant || exp_rb_grant |=> rb_req_valid);
-
-  a_broadcast_once :
-  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
-      rb_req_valid |-> $past(cal_rb_grant || exp_rb_grant));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_req_valid == (cal_rb_grant || exp_rb_grant));
 
   // Pops take one valid FIFO head
   a_pop_valid :

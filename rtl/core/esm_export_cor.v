@@ -85,18 +85,41 @@ module esm_export_cor (
   wire take = rb_rsp_valid && (rb_rsp_kind == RB_KIND_H);
   wire keep = take && !rx_discard;
 
-  // Wait for the correction read
-  reg delay_valid_q[0:COR_RD_LAT-1];
-  reg [RB_DATA_W-1:0] delay_data_q[0:COR_RD_LAT-1];
+  // Register the correction read
+  reg read_en_q;
+  reg read_buf_q;
+  reg [CAL_SB_W-1:0] read_sb_q;
+  reg [ANT_W-1:0] read_ant_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (stage = 0; stage < COR_RD_LAT; stage = stage + 1) delay_valid_q[stage] <= 1'b0;
+      read_en_q <= 1'b0;
     end else if (reg_dp_clear) begin
-      for (stage = 0; stage < COR_RD_LAT; stage = stage + 1) delay_valid_q[stage] <= 1'b0;
+      read_en_q <= 1'b0;
+    end else begin
+      read_en_q <= keep;
+    end
+  end
+
+  always @(posedge clk) begin
+    read_buf_q <= lock_buf;
+    read_sb_q  <= rx_subband;
+    read_ant_q <= {rb_rsp_slice, rb_rsp_word[2:1]};
+  end
+
+  // Hold the word until its correction arrives
+  localparam integer DELAY = COR_RD_LAT + 1;
+  reg delay_valid_q[0:DELAY-1];
+  reg [RB_DATA_W-1:0] delay_data_q[0:DELAY-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 0; stage < DELAY; stage = stage + 1) delay_valid_q[stage] <= 1'b0;
+    end else if (reg_dp_clear) begin
+      for (stage = 0; stage < DELAY; stage = stage + 1) delay_valid_q[stage] <= 1'b0;
     end else begin
       delay_valid_q[0] <= keep;
-      for (stage = 1; stage < COR_RD_LAT; stage = stage + 1) begin
+      for (stage = 1; stage < DELAY; stage = stage + 1) begin
         delay_valid_q[stage] <= delay_valid_q[stage-1];
       end
     end
@@ -104,13 +127,13 @@ module esm_export_cor (
 
   always @(posedge clk) begin
     delay_data_q[0] <= rb_rsp_data;
-    for (stage = 1; stage < COR_RD_LAT; stage = stage + 1) begin
+    for (stage = 1; stage < DELAY; stage = stage + 1) begin
       delay_data_q[stage] <= delay_data_q[stage-1];
     end
   end
 
-  wire mul_in_valid = delay_valid_q[COR_RD_LAT-1];
-  wire [RB_DATA_W-1:0] mul_in_data = delay_data_q[COR_RD_LAT-1];
+  wire mul_in_valid = delay_valid_q[DELAY-1];
+  wire [RB_DATA_W-1:0] mul_in_data = delay_data_q[DELAY-1];
   wire signed [IQ_W-1:0] cor_re = cal_cor_rd_data[IQ_W-1:0];
   wire signed [IQ_W-1:0] cor_im = cal_cor_rd_data[COR_W-1:IQ_W];
 
@@ -227,10 +250,10 @@ module esm_export_cor (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rx_pop = take && rb_rsp_last;
-  assign exp_cor_rd_en = keep;
-  assign exp_cor_rd_buf = lock_buf;
-  assign exp_cor_rd_sb = rx_subband;
-  assign exp_cor_rd_ant = {rb_rsp_slice, rb_rsp_word[2:1]};
+  assign exp_cor_rd_en = read_en_q;
+  assign exp_cor_rd_buf = read_buf_q;
+  assign exp_cor_rd_sb = read_sb_q;
+  assign exp_cor_rd_ant = read_ant_q;
   assign beat_valid = round_valid_q;
   assign beat_data = round_data_q;
   assign entry_valid = entry_valid_q;

@@ -79,9 +79,14 @@ module esm_rbmux (
   reg [RB_KIND_W-1:0] next_kind_q;
   reg [RB_WORDS_W-1:0] next_words_q;
 
-  // Pop position of the head request
+  // Pop position of the head request, and its slice as a one-hot pop select
   reg [SLICE_W-1:0] slice_q;
   reg [RB_WORDS_W-1:0] word_q;
+  reg [NUM_SLICES-1:0] pop_select_q;
+
+  // Grant pulses
+  reg cal_grant_q;
+  reg exp_grant_q;
 
   // Broadcast and response registers
   reg req_valid_q;
@@ -98,19 +103,23 @@ module esm_rbmux (
   reg rsp_ok_q;
   reg rsp_last_q;
 
-  // Grant rules
+  // Grant rules, ignoring the request that was granted in the cycle before
   wire cal_queued = (head_valid_q && (head_kind_q == RB_KIND_CAL))
       || (next_valid_q && (next_kind_q == RB_KIND_CAL));
-  wire cal_grant = cal_rb_req && !head_valid_q;
-  wire exp_grant = exp_rb_req && !cal_rb_req && !cal_queued && !next_valid_q;
+  wire cal_grant = cal_rb_req && !cal_grant_q && !head_valid_q;
+  wire exp_grant = exp_rb_req && !exp_grant_q && !cal_rb_req && !cal_queued && !next_valid_q;
   wire grant = cal_grant || exp_grant;
   wire [RB_KIND_W-1:0] grant_kind = cal_grant ? RB_KIND_CAL : RB_KIND_H;
   wire [RB_WORDS_W-1:0] grant_words = cal_grant ? cal_rb_req_words : H_WORDS;
 
   // Pop the current slice of the head request
-  wire pop = head_valid_q && rb_valid_all[slice_q];
+  // The pop select is registered so that a slice's valid reaches its pop through one gate.
+  wire [NUM_SLICES-1:0] pop_all = pop_select_q & rb_valid_all;
+  wire pop = |pop_all;
   wire slice_done = (word_q == head_words_q - 1'b1);
   wire head_done = pop && slice_done && (slice_q == LAST_SLICE);
+  wire head_valid_next = head_done ? (next_valid_q || grant) : (head_valid_q || grant);
+  wire [SLICE_W-1:0] slice_next = (pop && slice_done) ? slice_q + 1'b1 : slice_q;
 
   // Advance the queue
   always @(posedge clk or negedge rst_n) begin
@@ -156,35 +165,40 @@ module esm_rbmux (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slice_q <= {SLICE_W{1'b0}};
-      word_q  <= {RB_WORDS_W{1'b0}};
+      word_q <= {RB_WORDS_W{1'b0}};
+      pop_select_q <= {NUM_SLICES{1'b0}};
     end else if (reg_dp_clear) begin
       slice_q <= {SLICE_W{1'b0}};
-      word_q  <= {RB_WORDS_W{1'b0}};
-    end else if (pop) begin
-      if (slice_done) begin
-        word_q  <= {RB_WORDS_W{1'b0}};
-        slice_q <= slice_q + 1'b1;
-      end else begin
-        word_q <= word_q + 1'b1;
-      end
+      word_q <= {RB_WORDS_W{1'b0}};
+      pop_select_q <= {NUM_SLICES{1'b0}};
+    end else begin
+      slice_q <= slice_next;
+      pop_select_q <= {{(NUM_SLICES - 1) {1'b0}}, head_valid_next} << slice_next;
+      if (pop) word_q <= slice_done ? {RB_WORDS_W{1'b0}} : word_q + 1'b1;
     end
   end
 
-  // Broadcast a granted request
+  // Broadcast a granted request beside its grant pulse
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cal_grant_q <= 1'b0;
+      exp_grant_q <= 1'b0;
       req_valid_q <= 1'b0;
       req_kind_q  <= RB_KIND_H;
       req_bank_q  <= 1'b0;
       req_prb_q   <= {PRB_W{1'b0}};
       req_words_q <= {RB_WORDS_W{1'b0}};
     end else if (reg_dp_clear) begin
+      cal_grant_q <= 1'b0;
+      exp_grant_q <= 1'b0;
       req_valid_q <= 1'b0;
       req_kind_q  <= RB_KIND_H;
       req_bank_q  <= 1'b0;
       req_prb_q   <= {PRB_W{1'b0}};
       req_words_q <= {RB_WORDS_W{1'b0}};
     end else begin
+      cal_grant_q <= cal_grant;
+      exp_grant_q <= exp_grant;
       req_valid_q <= grant;
       if (grant) begin
         req_kind_q  <= grant_kind;
@@ -220,14 +234,14 @@ module esm_rbmux (
     end
   end
 
-  assign cal_rb_grant = cal_grant;
-  assign exp_rb_grant = exp_grant;
+  assign cal_rb_grant = cal_grant_q;
+  assign exp_rb_grant = exp_grant_q;
   assign rb_req_valid = req_valid_q;
   assign rb_req_kind = req_kind_q;
   assign rb_req_bank = req_bank_q;
   assign rb_req_prb = req_prb_q;
   assign rb_req_words = req_words_q;
-  assign rb_pop_all = {{(NUM_SLICES - 1) {1'b0}}, pop} << slice_q;
+  assign rb_pop_all = pop_all;
   assign rb_rsp_valid = rsp_valid_q;
   assign rb_rsp_kind = rsp_kind_q;
   assign rb_rsp_slice = rsp_slice_q;
