@@ -17,6 +17,189 @@ Both modules are built when ``OPT_EXPORT`` is set. The multiplexer is also
 built when only ``OPT_CAL`` is set, and the export unit's request port is then
 tied off.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Job
+   * - ``esm_rbmux``
+     - grant rules, request queue, broadcast, slice-order pops, response
+       register
+   * - ``esm_export``
+     - the export unit's ports, quiet report
+   * - ``esm_export_occ``
+     - occasion completion, waiting occasion, drops, overtaking front
+   * - ``esm_export_req``
+     - export start, ring and sequence number, PRB requests, subbands,
+       addresses, correction lock, abort pulses
+   * - ``esm_export_cor``
+     - correction reads, complex multiplies, rounding, exponent entry
+   * - ``esm_export_axi``
+     - W data buffer, entry FIFO, AW and W channels, write responses
+   * - ``esm_export_fifo``
+     - small register FIFO with a synchronous clear
+
+Readback multiplexer ports
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``, ``reg_dp_clear``
+     - in
+     - 1
+     - clock, asynchronous reset, datapath clear
+   * - ``cal_rb_req``, ``cal_rb_req_buf``
+     - in
+     - 1
+     - calibration request and its accumulation buffer
+   * - ``cal_rb_req_words``
+     - in
+     - ``RB_WORDS_W``
+     - words per slice, 1 to ``RB_FIFO_DEPTH``
+   * - ``cal_rb_grant``
+     - out
+     - 1
+     - one-cycle grant of the calibration request
+   * - ``exp_rb_req``, ``exp_rb_req_bank``
+     - in
+     - 1
+     - H request and its H bank
+   * - ``exp_rb_req_prb``
+     - in
+     - ``PRB_W``
+     - PRB of the H request
+   * - ``exp_rb_grant``
+     - out
+     - 1
+     - one-cycle grant of the H request
+   * - ``rb_req_valid``, ``rb_req_kind``, ``rb_req_bank``
+     - out
+     - 1
+     - broadcast to the slices, in the cycle of the grant
+   * - ``rb_req_prb``, ``rb_req_words``
+     - out
+     - ``PRB_W``, ``RB_WORDS_W``
+     - PRB (zero for calibration) and words per slice
+   * - ``rb_valid_all``, ``rb_ok_all``
+     - in
+     - 16
+     - FIFO head valid and ok flag of every slice
+   * - ``rb_data_all``, ``rb_exp_all``
+     - in
+     - 16 x 256, 16 x 8
+     - FIFO head data and exponent of every slice, show-ahead
+   * - ``rb_pop_all``
+     - out
+     - 16
+     - pop of one slice's valid head
+   * - ``rb_rsp_valid``, ``rb_rsp_kind``, ``rb_rsp_ok``, ``rb_rsp_last``
+     - out
+     - 1
+     - popped word, registered, last word of the request
+   * - ``rb_rsp_slice``, ``rb_rsp_word``
+     - out
+     - ``SLICE_W``, ``RB_WORDS_W``
+     - slice and word index of the popped word
+   * - ``rb_rsp_data``, ``rb_rsp_exp``
+     - out
+     - 256, 8
+     - data and exponent of the popped word
+
+Export ports
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``, ``reg_dp_clear``, ``reg_flush_req``
+     - in
+     - 1
+     - clock, asynchronous reset, datapath clear, flush request
+   * - ``reg_exp_enable``
+     - in
+     - 1
+     - ``EXPORT_CTRL.ENABLE``
+   * - ``reg_exp_base``, ``reg_exp_exp_base``
+     - in
+     - 32
+     - ``EXPORT_BASE`` and ``EXPORT_EXP_BASE``, bits 11:0 ignored
+   * - ``reg_exp_regions``
+     - in
+     - ``REG_EXPORT_REGIONS_W``
+     - ``EXPORT_CTRL.REGIONS``
+   * - ``reg_exp_size``
+     - in
+     - ``REG_EXPORT_SIZE_W``
+     - ``EXPORT_SIZE``
+   * - ``sch_re_valid``, ``sch_re_tag``, ``sch_re_ctl``
+     - in
+     - 1, ``TAG_W``, ``RECTL_W``
+     - the scheduler's RE broadcast
+   * - ``exp_rb_req``, ``exp_rb_req_bank``, ``exp_rb_req_prb``
+     - out
+     - 1, 1, ``PRB_W``
+     - H request, held until ``exp_rb_grant``
+   * - ``exp_rb_grant``
+     - in
+     - 1
+     - grant from the multiplexer
+   * - ``rb_rsp_*``
+     - in
+     -
+     - the multiplexer's response, kind ``RB_KIND_H`` taken
+   * - ``exp_cor_rd_en``, ``exp_cor_rd_buf``
+     - out
+     - 1
+     - correction read of the locked buffer
+   * - ``exp_cor_rd_sb``, ``exp_cor_rd_ant``
+     - out
+     - ``CAL_SB_W``, ``ANT_W``
+     - subband and antenna of the read
+   * - ``cal_cor_rd_data``
+     - in
+     - ``COR_W``
+     - correction, ``COR_RD_LAT`` cycles after the read
+   * - ``cal_cor_buf``, ``cal_cor_solved``
+     - in
+     - 1
+     - current correction buffer, a solution exists
+   * - ``cal_cor_sb_prbs``
+     - in
+     - ``DESC_SB_PRBS_W``
+     - subband size in PRBs
+   * - ``exp_cor_lock``, ``exp_cor_lock_buf``
+     - out
+     - 1
+     - the export holds this buffer
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - 
+     - 32 address, 256 data
+     - AXI4 write master without IDs
+   * - ``exp_pos_prb``, ``exp_pos_region``, ``exp_busy``
+     - out
+     - ``PRB_W``, 4, 1
+     - ``EXPORT_POS``: next PRB, region, running export
+   * - ``exp_quiet``
+     - out
+     - 1
+     - flushed, nothing outstanding
+   * - ``evt_export_abort``, ``evt_export_err``
+     - out
+     - 1
+     - one pulse per counted event
+
 Normal operation
 ----------------
 
@@ -28,8 +211,9 @@ runs through these steps:
 1. The last pilot symbol of the occasion is issued by the scheduler. Its last
    RE (``RECTL_SYM_LAST_BIT`` set, kind ``KIND_PILOT_LAST``) completes the
    occasion.
-2. The occasion waits ``EXP_START_DELAY`` (214) cycles, so that every slice
-   has written the last PRB of the bank, and for a running export to finish.
+2. The occasion waits 214 cycles (``LAT_DMP + LAT_CHE_H + 64``), so that
+   every slice has written the last PRB of the bank with a margin of about
+   80 cycles, and for a running export to finish.
 3. The export starts. It takes the next ring region, the correction buffer
    that is current and the configuration registers, and raises
    ``exp_busy``.
@@ -188,10 +372,12 @@ a backlog counter, so a drop and skips can overlap.
 Readback multiplexer
 --------------------
 
-The multiplexer keeps a queue of at most two granted requests. A request is
-granted in the cycle in which its request input is high and the rules allow
-it, and the grant is a combinational pulse. The broadcast
-(``rb_req_valid`` and its fields) follows one cycle after the grant.
+The multiplexer keeps a queue of at most two granted requests. A request
+that the rules allow is granted one cycle after the multiplexer sees it, and
+the grant pulse and the broadcast (``rb_req_valid`` and its fields) come out
+of registers in the same cycle. The request is ignored in the cycle of its
+grant, so a client that drops its request after the grant is never granted
+twice.
 
 .. list-table::
    :header-rows: 1
@@ -212,7 +398,10 @@ carries the buffer and ``rb_req_prb`` is zero. An H request has
 ``RB_H_WORDS`` (8) words per slice.
 
 The head request is popped from slice 0 to 15, its word count from each,
-whenever the current slice's FIFO head is valid. Slices fill their FIFOs in
+whenever the current slice's FIFO head is valid. The pop select is a
+registered one-hot, so a slice's valid reaches its pop through one AND gate.
+This is the only path from an input to an output of either module, and the
+unit-level constraints, which give each side half a cycle, report it. Slices fill their FIFOs in
 free H RAM cycles, so the response can have gaps. Each popped word appears
 on ``rb_rsp_*`` one cycle later with the kind, slice and word index of the
 request, and ``rb_rsp_last`` marks the last word of slice 15. A word count of
@@ -242,7 +431,7 @@ Record bursts are 512-byte aligned and entries 32-byte aligned, so no burst
 crosses a 4 KB boundary. The address of a record burst is issued only when
 its 16 beats are in the W data buffer and that of an entry when the entry is
 complete, so WVALID never waits for data once a burst has started. W beats
-follow the AW order. At most ``EXP_MAX_BURSTS`` (32) bursts await their write
+follow the AW order. At most 32 bursts await their write
 response, and every response other than OKAY pulses ``evt_export_err``.
 
 Memories
@@ -278,7 +467,9 @@ When ``reg_flush_req`` rises, the export raises no further readback request
 and discards a waiting occasion without a count. A raised request is held
 until its grant and its words are taken. No new AW is issued, a valid AW
 stays until accepted, and every burst whose AW was issued is finished, the
-beats fetched from then on with WSTRB zero. ``exp_quiet`` rises when no
+beats fetched from then on with WSTRB zero. Because an AW is issued as soon
+as its data is buffered, several bursts can be open at the flush, and all of
+them are finished this way. ``exp_quiet`` rises when no
 request is raised or queued, every started burst is finished, every write
 response has come back and no abort pulse is owed. The remaining PRBs of the
 running export are neither written nor counted.
@@ -286,3 +477,81 @@ running export are neither written nor counted.
 ``reg_dp_clear`` then clears every pointer, FIFO and state, except the ring
 pointer, the sequence number and the occasion reference. AWVALID and WVALID
 stay low while ``reg_dp_clear`` or the hard reset is asserted.
+
+Schedule
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Step
+     - Cycles
+   * - completing RE to export start
+     - 216, or the end of the running export
+   * - start to first request
+     - 3 (region, address, request)
+   * - request to grant
+     - 1 when the bus is free
+   * - grant to first response word
+     - 3 or more, as the slices answer
+   * - response word to correction read
+     - 1
+   * - correction read to corrected beat in the buffer
+     - ``COR_RD_LAT`` + 4 (6)
+   * - last response word to export end
+     - 7 (the correction lock is held until the last read has returned)
+
+At full rate a PRB takes 128 response cycles and 129 beats on the W channel.
+The export raises the next request as soon as the buffer has room, which is
+about 20 cycles into the previous PRB's response, so the multiplexer can
+grant it while the previous PRB is still popped.
+
+Unit test
+---------
+
+The testbench ``dv/unit/export/tb_esm_export.sv`` runs ``esm_rbmux`` and
+``esm_export`` with sixteen behavioural slices, a behavioural calibration
+unit and an AXI4 memory. The slices keep an H RAM whose PRBs take the
+contents of a new occasion ``LAT_DMP + LAT_CHE_H`` cycles after the PRB's
+first last-pilot RE, and fill their FIFOs with random gaps. The memory has
+random AWREADY and WREADY, random response delays and injected SLVERR
+responses. Synthetic H words, exponents and corrections are hash functions
+of the occasion, PRB, slice, word and antenna (``export_hash.py``), so the
+reference needs no copy of the data.
+
+``check_export.py`` builds the expected memory image from the specification
+and compares every record beat and exponent entry, the EXPORT_ABORT and
+EXPORT_ERR pulse counts, the export starts and regions, the request order
+and the overtaking rule at each grant. Start and grant cycles come from the
+log, because they depend on the memory's pace. The testbench itself checks
+the calibration words and the order of every response, and the bound
+checkers ``esm_export_chk`` and ``esm_rbmux_chk`` check the AXI4 rules, the
+readback handshakes, the grant rules and the slice FIFO limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Case
+   * - ``export_basic``
+     - five exports over a ring of three regions, two-symbol occasions,
+       occasions at two symbols of a slot, records beyond ``EXPORT_SIZE``,
+       an occasion while ENABLE is clear, solves during an export (one
+       waits for the lock), SLVERR responses
+   * - ``export_dr15``
+     - one-symbol occasions at symbols 12 and 13 and at symbol 0 of the next
+       slot with memory backpressure: only the overtaken PRBs are aborted
+   * - ``export_drop``
+     - a waiting occasion dropped by a further completion
+   * - ``export_flush``
+     - datapath reset during an export: open bursts finished with WSTRB
+       zero, responses taken, then quiet, and a later export
+   * - ``export_calmix``
+     - calibration requests of 4 to 16 words between the H requests of three
+       exports, ring wrap with two regions
+   * - ``export_dr15_vl``
+     - the DR-15 case with another seed in Verilator
+
+Run one with ``python3 dv/run_tests --tests export_dr15``.
