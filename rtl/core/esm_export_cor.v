@@ -107,8 +107,8 @@ module esm_export_cor (
     read_ant_q <= {rb_rsp_slice, rb_rsp_word[2:1]};
   end
 
-  // Hold the word until its correction arrives
-  localparam integer DELAY = COR_RD_LAT + 1;
+  // Hold the word until its correction is registered
+  localparam integer DELAY = COR_RD_LAT + 2;
   reg delay_valid_q[0:DELAY-1];
   reg [RB_DATA_W-1:0] delay_data_q[0:DELAY-1];
 
@@ -134,8 +134,15 @@ module esm_export_cor (
 
   wire mul_in_valid = delay_valid_q[DELAY-1];
   wire [RB_DATA_W-1:0] mul_in_data = delay_data_q[DELAY-1];
-  wire signed [IQ_W-1:0] cor_re = cal_cor_rd_data[IQ_W-1:0];
-  wire signed [IQ_W-1:0] cor_im = cal_cor_rd_data[COR_W-1:IQ_W];
+  // Register the correction, which arrives late in its cycle
+  reg [COR_W-1:0] cor_q;
+
+  always @(posedge clk) begin
+    cor_q <= cal_cor_rd_data;
+  end
+
+  wire signed [IQ_W-1:0] cor_re = cor_q[IQ_W-1:0];
+  wire signed [IQ_W-1:0] cor_im = cor_q[COR_W-1:IQ_W];
 
   // Multiply, round and saturate every lane
   wire [LANES-1:0] mul_valid;
