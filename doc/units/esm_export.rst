@@ -551,6 +551,9 @@ readback handshakes, the grant rules and the slice FIFO limit.
    * - ``export_calmix``
      - calibration requests of 4 to 16 words between the H requests of three
        exports, ring wrap with two regions
+   * - ``export_rate``
+     - a 64-PRB export into a memory that is always ready: at most 130
+       cycles per PRB between grants from the third PRB on (129 beats each)
    * - ``export_dr15_vl``
      - the DR-15 case with another seed in Verilator
 

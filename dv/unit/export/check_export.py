@@ -151,6 +151,7 @@ def main():
     parser.add_argument("--expect-flush-zero", action="store_true")
     parser.add_argument("--expect-overtaken", action="store_true")
     parser.add_argument("--expect-cal-words", action="store_true")
+    parser.add_argument("--max-prb-cycles", type=float, default=None)
     args = parser.parse_args()
 
     config, symbols, enables, flushes = read_case(os.path.join(args.dir, "case.txt"))
@@ -284,6 +285,13 @@ def main():
     check.expect(log["Z"][1] == 0, f"{log['Z'][1]} beats with WSTRB zero outside a datapath reset")
     if args.expect_drops is not None:
         check.expect(drops == args.expect_drops, f"{drops} occasions dropped, expected {args.expect_drops}")
+    if args.max_prb_cycles is not None:
+        # The first two PRBs fill the empty buffer, so the rate is taken from the third on
+        grants = [g["cycle"] for g in log["grants"]][2:]
+        rate = (grants[-1] - grants[0]) / (len(grants) - 1) if len(grants) > 1 else None
+        check.expect(rate is not None and rate <= args.max_prb_cycles,
+                     f"{rate} cycles per PRB between grants, at most {args.max_prb_cycles} expected")
+        print(f"check_export: {rate} cycles per PRB between grants")
     if args.expect_overtaken:
         check.expect(absent_count > 0, "no PRB was overtaken")
     if args.expect_cal_words:

@@ -120,7 +120,13 @@ def case_calmix(rng):
     return case, last + 30000
 
 
-CASES = dict(basic=case_basic, dr15=case_dr15, drop=case_drop, flush=case_flush, calmix=case_calmix)
+def case_rate(rng):
+    case = Case(rng, regions=1, size=64, aw_pct=100, w_pct=100, b_max=2, err_pct=0, gap_pct=0)
+    done = case.occasion(0, 2, 64)
+    return case, done + 20000
+
+
+CASES = dict(rate=case_rate, basic=case_basic, dr15=case_dr15, drop=case_drop, flush=case_flush, calmix=case_calmix)
 
 
 def main():
