@@ -554,6 +554,10 @@ readback handshakes, the grant rules and the slice FIFO limit.
    * - ``export_rate``
      - a 64-PRB export into a memory that is always ready: at most 130
        cycles per PRB between grants from the third PRB on (129 beats each)
+   * - ``export_ring``
+     - REGIONS and EXPORT_SIZE changed between exports: a ring pointer
+       beyond a smaller ring, REGIONS 0, EXPORT_SIZE 0, a subband size of 0
+       and then 3
    * - ``export_dr15_vl``
      - the DR-15 case with another seed in Verilator
 

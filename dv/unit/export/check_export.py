@@ -58,8 +58,8 @@ def read_case(path):
                 start, kind, hbank, slot, number, prbs, uid = map(int, fields[1:])
                 symbols.append(dict(start=start, kind=kind, hbank=hbank, slot=slot,
                                     number=number, prbs=prbs, uid=uid))
-            elif fields[0] == "enable":
-                enables.append((int(fields[1]), int(fields[2])))
+            elif fields[0] == "set":
+                enables.append((int(fields[1]), fields[2], int(fields[3])))
             elif fields[0] == "flush":
                 flushes.append(int(fields[1]))
     return config, symbols, enables, flushes
@@ -104,10 +104,11 @@ class Checker:
         return condition
 
 
-def enabled_at(config, enables, cycle):
-    value = config.get("enable", 1)
-    for when, setting in enables:
-        if when <= cycle:
+def setting_at(config, settings, name, cycle):
+    """Value of a register in a cycle, after the changes of the case."""
+    value = config[name]
+    for when, changed, setting in settings:
+        if when <= cycle and changed == name:
             value = setting
     return value
 
@@ -158,11 +159,6 @@ def main():
     log = read_log(os.path.join(args.dir, "log.txt"))
     memory = read_memory(os.path.join(args.dir, "mem.txt"))
     check = Checker()
-    size = config["size"]
-    ring = config["regions"] or 1
-    sb_prbs = config["sb_prbs"]
-    base = config["base"] & ~0xFFF
-    exp_base = config["exp_base"] & ~0xFFF
 
     # Datapath reset windows, from the request to the end of the clear
     reset_windows = [(item["start"], item["quiet"] + 2 + CLEAR_CYCLES) for item in log["flushes"]]
@@ -183,9 +179,9 @@ def main():
             in_reset = any(lo <= cycle <= hi for lo, hi in reset_windows)
             if waiting is not None and not in_reset:
                 drops += 1
-                dropped_prbs += min(waiting["prbs"], size)
+                dropped_prbs += min(waiting["prbs"], setting_at(config, enables, "size", cycle))
                 waiting = None
-            if enabled_at(config, enables, cycle) and not in_reset:
+            if setting_at(config, enables, "enable", cycle) and not in_reset:
                 waiting = item
         else:
             if not check.expect(waiting is not None, f"export started at {cycle} with no occasion"):
@@ -203,11 +199,19 @@ def main():
     check.expect(len(log["ends"]) == len(exports), "an export did not end")
 
     # Expected image, later exports overwriting earlier ones in the ring
-    expected, optional, absent_count = {}, {}, 0
+    expected, optional, absent_count, pointer = {}, {}, 0, 0
     for number, export in enumerate(exports):
         occasion, start = export["occasion"], export["start"]
         begin, end = start["cycle"], log["ends"][number]
-        region = number % ring
+
+        # Registers as sampled in the start cycle
+        def setting(name):
+            return setting_at(config, enables, name, begin - 1)
+        size, sb_prbs = setting("size"), setting("sb_prbs")
+        base, exp_base = setting("base") & ~0xFFF, setting("exp_base") & ~0xFFF
+        ring = setting("regions") or 1
+        region = pointer if pointer < ring else 0
+        pointer = 0 if region + 1 == ring else region + 1
         check.expect(start["region"] == region,
                      f"export {number} reported region {start['region']}, expected {region}")
         flush_cut = any(begin <= lo <= end for lo, _ in reset_windows)

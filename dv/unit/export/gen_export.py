@@ -70,9 +70,9 @@ def case_basic(rng):
     case.add(done + 1000, f"solve {done + 1000}")
     case.add(done + 1400, f"solve {done + 1400}")
     done = case.occasion(1, 2, 40, two=True)
-    case.add(done + 8000, f"enable {done + 8000} 0")
+    case.add(done + 8000, f"set {done + 8000} enable 0")
     done = case.occasion(1, 9, 40)
-    case.add(done + 400, f"enable {done + 400} 1")
+    case.add(done + 400, f"set {done + 400} enable 1")
     done = case.occasion(2, 4, 36)
     done = case.occasion(2, 11, 40)
     return case, done + 30000
@@ -126,7 +126,25 @@ def case_rate(rng):
     return case, done + 20000
 
 
-CASES = dict(rate=case_rate, basic=case_basic, dr15=case_dr15, drop=case_drop, flush=case_flush, calmix=case_calmix)
+def case_ring(rng):
+    case = Case(rng, regions=3, size=20, aw_pct=90, w_pct=90, b_max=4, err_pct=0, gap_pct=20,
+                sb_prbs=0)
+    done = case.occasion(0, 2, 16)
+    done = case.occasion(0, 9, 24)
+    case.add(done + 6000, f"set {done + 6000} regions 2")
+    case.add(done + 6000, f"set {done + 6000} size 12")
+    done = case.occasion(1, 2, 16)
+    case.add(done + 6000, f"set {done + 6000} regions 0")
+    case.add(done + 6000, f"set {done + 6000} size 0")
+    done = case.occasion(1, 9, 16)
+    case.add(done + 1000, f"set {done + 1000} size 8")
+    case.add(done + 1000, f"set {done + 1000} sb_prbs 3")
+    done = case.occasion(2, 2, 16)
+    done = case.occasion(2, 9, 16)
+    return case, done + 20000
+
+
+CASES = dict(rate=case_rate, ring=case_ring, basic=case_basic, dr15=case_dr15, drop=case_drop, flush=case_flush, calmix=case_calmix)
 
 
 def main():

@@ -260,11 +260,27 @@ module tb_esm_export;
   longint calreq_at[MAX_EVENTS];
   int unsigned calreq_buf[MAX_EVENTS];
   int unsigned calreq_words[MAX_EVENTS];
-  int enable_count = 0;
-  longint enable_at[MAX_EVENTS];
-  int unsigned enable_value[MAX_EVENTS];
+  int set_count = 0;
+  longint set_at[MAX_EVENTS];
+  string set_name[MAX_EVENTS];
+  longint set_value[MAX_EVENTS];
   int flush_count = 0;
   longint flush_at[MAX_EVENTS];
+
+  task automatic apply_setting(input string name, input longint value);
+    if (name == "regions") reg_exp_regions = value[REG_EXPORT_REGIONS_W-1:0];
+    else if (name == "size") reg_exp_size = value[REG_EXPORT_SIZE_W-1:0];
+    else if (name == "base") reg_exp_base = value[31:0];
+    else if (name == "exp_base") reg_exp_exp_base = value[31:0];
+    else if (name == "sb_prbs") cal_cor_sb_prbs = value[DESC_SB_PRBS_W-1:0];
+    else if (name == "aw_pct") cfg_aw_pct = value[31:0];
+    else if (name == "w_pct") cfg_w_pct = value[31:0];
+    else if (name == "b_max") cfg_b_max = value[31:0];
+    else if (name == "err_pct") cfg_err_pct = value[31:0];
+    else if (name == "gap_pct") cfg_gap_pct = value[31:0];
+    else if (name == "enable") reg_exp_enable = value[0];
+    else $fatal(1, "tb_esm_export: unknown setting %s", name);
+  endtask
 
   task automatic read_case();
     int fd;
@@ -281,18 +297,7 @@ module tb_esm_export;
       if (code != 1) break;
       if (keyword == "cfg") begin
         code = $fscanf(fd, "%s %d", name, value);
-        if (name == "regions") reg_exp_regions = value[REG_EXPORT_REGIONS_W-1:0];
-        else if (name == "size") reg_exp_size = value[REG_EXPORT_SIZE_W-1:0];
-        else if (name == "base") reg_exp_base = value[31:0];
-        else if (name == "exp_base") reg_exp_exp_base = value[31:0];
-        else if (name == "sb_prbs") cal_cor_sb_prbs = value[DESC_SB_PRBS_W-1:0];
-        else if (name == "aw_pct") cfg_aw_pct = value[31:0];
-        else if (name == "w_pct") cfg_w_pct = value[31:0];
-        else if (name == "b_max") cfg_b_max = value[31:0];
-        else if (name == "err_pct") cfg_err_pct = value[31:0];
-        else if (name == "gap_pct") cfg_gap_pct = value[31:0];
-        else if (name == "enable") reg_exp_enable = value[0];
-        else $fatal(1, "tb_esm_export: unknown setting %s", name);
+        apply_setting(name, value);
       end else if (keyword == "sym") begin
         code = $fscanf(
             fd,
@@ -318,9 +323,9 @@ module tb_esm_export;
             calreq_words[calreq_count]
         );
         calreq_count++;
-      end else if (keyword == "enable") begin
-        code = $fscanf(fd, "%d %d", enable_at[enable_count], enable_value[enable_count]);
-        enable_count++;
+      end else if (keyword == "set") begin
+        code = $fscanf(fd, "%d %s %d", set_at[set_count], set_name[set_count], set_value[set_count]);
+        set_count++;
       end else if (keyword == "flush") begin
         code = $fscanf(fd, "%d", flush_at[flush_count]);
         flush_count++;
@@ -427,7 +432,7 @@ module tb_esm_export;
 
   // Export starts
   logic busy_prev = 1'b0;
-  int enable_index = 0;
+  int set_index = 0;
 
   // Sample the DUT outputs at the rising edge
   always @(posedge clk) begin
@@ -756,9 +761,9 @@ module tb_esm_export;
   always @(negedge clk) begin
     if (running) begin
       cycle++;
-      while (enable_index < enable_count && enable_at[enable_index] <= cycle) begin
-        reg_exp_enable = enable_value[enable_index][0];
-        enable_index++;
+      while (set_index < set_count && set_at[set_index] <= cycle) begin
+        apply_setting(set_name[set_index], set_value[set_index]);
+        set_index++;
       end
       drive_broadcast();
       run_slices();
