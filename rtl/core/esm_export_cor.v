@@ -134,6 +134,15 @@ module esm_export_cor (
 
   wire mul_in_valid = delay_valid_q[DELAY-1];
   wire [RB_DATA_W-1:0] mul_in_data = delay_data_q[DELAY-1];
+  // Register the correction, which arrives late in its cycle
+  reg [COR_W-1:0] cor_q;
+
+  always @(posedge clk) begin
+    cor_q <= cal_cor_rd_data;
+  end
+
+  wire signed [IQ_W-1:0] cor_re = cor_q[IQ_W-1:0];
+  wire signed [IQ_W-1:0] cor_im = cor_q[COR_W-1:IQ_W];
 
   // Multiply, round and saturate every lane
   wire [LANES-1:0] mul_valid;
@@ -143,15 +152,6 @@ module esm_export_cor (
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      // Register the correction once per lane, so that no register drives all sixteen multipliers
-      reg [COR_W-1:0] cor_q;
-      wire signed [IQ_W-1:0] cor_re = cor_q[IQ_W-1:0];
-      wire signed [IQ_W-1:0] cor_im = cor_q[COR_W-1:IQ_W];
-
-      always @(posedge clk) begin
-        cor_q <= cal_cor_rd_data;
-      end
-
       wire signed [PRODUCT_W-1:0] product_re;
       wire signed [PRODUCT_W-1:0] product_im;
       // The fraction bits below the rounding point are dropped
