@@ -507,6 +507,45 @@ The export raises the next request as soon as the buffer has room, which is
 about 20 cycles into the previous PRB's response, so the multiplexer can
 grant it while the previous PRB is still popped.
 
+Synthesis
+---------
+
+Both modules were synthesized alone at the slow corner against the unit
+constraints of ``syn/esm.sdc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 12 10 12 22
+
+   * - Unit
+     - Make target
+     - Slack (ps)
+     - Cells
+     - Area (um2)
+     - Worst path
+   * - esm_export
+     - ``make synth UNIT=esm_export``
+     - 18
+     - 28,038
+     - 6,575
+     - correction register to product register
+   * - esm_rbmux
+     - ``make synth UNIT=esm_rbmux``
+     - -26
+     - 3,007
+     - 437
+     - ``rb_valid_all`` to ``rb_pop_all``
+
+The export's area includes the eight 128 x 64 register-file macros of the W
+data buffer. The multiplexer misses the clock only on the path from a slice's
+valid to its pop, one AND gate between two ports, which the half-cycle budget
+of each port cannot hold. In ``esm_top`` this path runs from the slice's FIFO
+register through the gate back to the slice's FIFO pointers within one
+cycle. The unit constraints need a path exception for these two ports, or
+the multiplexer must be timed inside ``esm_top``. Under ideal clocks the
+export reports -126 ps on the correction register, which drives all sixteen
+multipliers without a buffer, like the wide nets of the other units.
+
 Unit test
 ---------
 
