@@ -350,8 +350,10 @@ Overtaking and dropped occasions
 From its start, an export watches the RE broadcast for REs of kind
 ``KIND_PILOT_LAST`` whose tag carries the export's H bank. Such an RE belongs
 to a later occasion that rewrites the bank, and the highest PRB field seen
-among them is the overtaking front. The compare is made when the readback bus
-grants a PRB's request, which is when the slices will read it:
+among them is the overtaking front. The compare is made in the cycle of the
+grant, which is also the cycle of the broadcast to the slices, and the front
+then holds every RE issued in an earlier cycle, from the cycle before the
+start on:
 
 * A PRB at or below the front before its request is raised is skipped
   without a request.

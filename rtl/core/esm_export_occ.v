@@ -186,12 +186,16 @@ module esm_export_occ (
   end
 
   assign occ_ready = wait_valid_q && (wait_timer_q == {TIMER_W{1'b0}});
-  assign occ_slot = wait_slot_q;
+  assign occ_slot  = wait_slot_q;
   assign occ_index = wait_index_q;
   assign occ_hbank = wait_hbank_q;
-  assign occ_prbs = wait_prbs_q;
-  assign ovt_seen = ovt_seen_q;
-  assign ovt_prb = ovt_prb_q;
+  assign occ_prbs  = wait_prbs_q;
+  // Include the RE of the previous cycle, so that the front holds every RE issued before a grant
+  wire ovt_new = last_valid_s1 && (hbank_s1 == run_hbank);
+  wire ovt_ahead = ovt_new && (!ovt_seen_q || (prb_s1 > ovt_prb_q));
+
+  assign ovt_seen = ovt_seen_q || ovt_new;
+  assign ovt_prb = ovt_ahead ? prb_s1 : ovt_prb_q;
   assign drop_valid = drop_valid_q;
   assign drop_prbs = drop_prbs_q;
 
