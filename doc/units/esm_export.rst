@@ -182,7 +182,8 @@ Export ports
    * - ``exp_cor_lock``, ``exp_cor_lock_buf``
      - out
      - 1
-     - the export holds this buffer
+     - the export holds this buffer, from the cycle after the start until
+       the last correction read of the export has returned
    * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
      - 
      - 32 address, 256 data
@@ -190,7 +191,8 @@ Export ports
    * - ``exp_pos_prb``, ``exp_pos_region``, ``exp_busy``
      - out
      - ``PRB_W``, 4, 1
-     - ``EXPORT_POS``: next PRB, region, running export
+     - ``EXPORT_POS``: next PRB, region, and busy from the cycle after the
+       start until the last PRB is requested or skipped
    * - ``exp_quiet``
      - out
      - 1
@@ -222,9 +224,12 @@ runs through these steps:
    corrected and written to the buffer.
 5. The AXI4 master writes the record in eight bursts and then the exponent
    entry in one single-beat burst.
-6. The export ends when the last word of its last PRB has been received.
-   Writes still in the buffer drain after the end, and the next export can
-   start at once.
+6. The export ends when it has requested or skipped its last PRB. The words
+   of its last requests, and the writes in the buffer, follow after the end.
+   The next export can start at once, because every request carries its
+   export's entry fields through the receive queue. It waits for the
+   previous export's last correction read only when the current correction
+   buffer is no longer the one the previous export locked.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -501,8 +506,8 @@ Schedule
      - 1
    * - correction read to corrected beat in the buffer
      - ``COR_RD_LAT`` + 4 (6)
-   * - last response word to export end
-     - 7 (the correction lock is held until the last read has returned)
+   * - last response word to the lock's release
+     - 6, once the last correction read has returned
 
 At full rate a PRB takes 128 response cycles and 129 beats on the W channel.
 The export raises the next request as soon as the buffer has room, which is

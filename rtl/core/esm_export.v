@@ -146,10 +146,11 @@ module esm_export (
   wire keep_valid;
   wire [31:0] keep_rec_addr;
   wire [31:0] keep_ent_addr;
-  wire [SLOT_W-1:0] run_slot;
-  wire run_index;
-  wire run_cal;
-  wire [31:0] run_seq;
+  wire [SLOT_W-1:0] rx_slot;
+  wire rx_index;
+  wire rx_hbank;
+  wire rx_cal;
+  wire [31:0] rx_seq;
   wire req_quiet;
   wire beat_valid;
   wire [RB_DATA_W-1:0] beat_data;
@@ -217,13 +218,14 @@ module esm_export (
       .rx_pop(rx_pop),
       .rx_discard(rx_discard),
       .rx_subband(rx_subband),
+      .rx_slot(rx_slot),
+      .rx_index(rx_index),
+      .rx_hbank(rx_hbank),
+      .rx_cal(rx_cal),
+      .rx_seq(rx_seq),
       .keep_valid(keep_valid),
       .keep_rec_addr(keep_rec_addr),
       .keep_ent_addr(keep_ent_addr),
-      .run_slot(run_slot),
-      .run_index(run_index),
-      .run_cal(run_cal),
-      .run_seq(run_seq),
       .exp_pos_prb(exp_pos_prb),
       .exp_pos_region(exp_pos_region),
       .exp_busy(exp_busy),
@@ -245,12 +247,12 @@ module esm_export (
       .rx_discard(rx_discard),
       .rx_subband(rx_subband),
       .rx_pop(rx_pop),
+      .rx_slot(rx_slot),
+      .rx_index(rx_index),
+      .rx_hbank(rx_hbank),
+      .rx_cal(rx_cal),
+      .rx_seq(rx_seq),
       .lock_buf(exp_cor_lock_buf),
-      .run_slot(run_slot),
-      .run_index(run_index),
-      .run_hbank(run_hbank),
-      .run_cal(run_cal),
-      .run_seq(run_seq),
       .exp_cor_rd_en(exp_cor_rd_en),
       .exp_cor_rd_buf(exp_cor_rd_buf),
       .exp_cor_rd_sb(exp_cor_rd_sb),

@@ -14,12 +14,12 @@ module esm_export_cor (
     rx_discard,
     rx_subband,
     rx_pop,
+    rx_slot,
+    rx_index,
+    rx_hbank,
+    rx_cal,
+    rx_seq,
     lock_buf,
-    run_slot,
-    run_index,
-    run_hbank,
-    run_cal,
-    run_seq,
     exp_cor_rd_en,
     exp_cor_rd_buf,
     exp_cor_rd_sb,
@@ -62,12 +62,12 @@ module esm_export_cor (
   input rx_discard;
   input [CAL_SB_W-1:0] rx_subband;
   output rx_pop;
+  input [SLOT_W-1:0] rx_slot;
+  input rx_index;
+  input rx_hbank;
+  input rx_cal;
+  input [31:0] rx_seq;
   input lock_buf;
-  input [SLOT_W-1:0] run_slot;
-  input run_index;
-  input run_hbank;
-  input run_cal;
-  input [31:0] run_seq;
   output exp_cor_rd_en;
   output exp_cor_rd_buf;
   output [CAL_SB_W-1:0] exp_cor_rd_sb;
@@ -226,14 +226,14 @@ module esm_export_cor (
   // Form the exponent entry at the last word
   wire [ENTRY_W-1:0] entry_fields = {
     {(ENTRY_W - SEQ_LSB - 32) {1'b0}},
-    run_seq,
+    rx_seq,
     {(SEQ_LSB - EXP_ENTRY_CAL_BIT - 1) {1'b0}},
-    run_cal,
-    run_hbank,
+    rx_cal,
+    rx_hbank,
     {(EXP_ENTRY_HBANK_BIT - EXP_ENTRY_OCC_LSB - 1) {1'b0}},
-    run_index,
+    rx_index,
     {(EXP_ENTRY_OCC_LSB - EXP_ENTRY_SLOT_LSB - SLOT_W) {1'b0}},
-    run_slot,
+    rx_slot,
     exps_q
   };
 

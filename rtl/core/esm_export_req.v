@@ -35,13 +35,14 @@ module esm_export_req (
     rx_pop,
     rx_discard,
     rx_subband,
+    rx_slot,
+    rx_index,
+    rx_hbank,
+    rx_cal,
+    rx_seq,
     keep_valid,
     keep_rec_addr,
     keep_ent_addr,
-    run_slot,
-    run_index,
-    run_cal,
-    run_seq,
     exp_pos_prb,
     exp_pos_region,
     exp_busy,
@@ -61,7 +62,14 @@ module esm_export_req (
   localparam integer INDEX_W = REG_EXPORT_SIZE_W + REG_EXPORT_REGIONS_W;
   localparam integer DEBT_W = 12;
   localparam integer RX_DEPTH = 4;
-  localparam integer RX_W = 1 + CAL_SB_W;
+  localparam integer RX_W = 1 + CAL_SB_W + SLOT_W + 3 + 32;
+  localparam integer RX_SEQ_LSB = 0;
+  localparam integer RX_CAL_BIT = 32;
+  localparam integer RX_HBANK_BIT = 33;
+  localparam integer RX_INDEX_BIT = 34;
+  localparam integer RX_SLOT_LSB = 35;
+  localparam integer RX_SUBBAND_LSB = RX_SLOT_LSB + SLOT_W;
+  localparam integer RX_DISCARD_BIT = RX_SUBBAND_LSB + CAL_SB_W;
   localparam integer TAIL_CYCLES = COR_RD_LAT + 2;
   localparam integer TAIL_W = 3;
   localparam [TAIL_W-1:0] TAIL_LOAD = TAIL_CYCLES[TAIL_W-1:0];
@@ -74,8 +82,6 @@ module esm_export_req (
   localparam [STATE_W-1:0] ST_REGION = 3'd1;
   localparam [STATE_W-1:0] ST_ADDRESS = 3'd2;
   localparam [STATE_W-1:0] ST_RUN = 3'd3;
-  localparam [STATE_W-1:0] ST_DRAIN = 3'd4;
-  localparam [STATE_W-1:0] ST_TAIL = 3'd5;
 
   input clk;
   input rst_n;
@@ -111,13 +117,14 @@ module esm_export_req (
   input rx_pop;
   output rx_discard;
   output [CAL_SB_W-1:0] rx_subband;
+  output [SLOT_W-1:0] rx_slot;
+  output rx_index;
+  output rx_hbank;
+  output rx_cal;
+  output [31:0] rx_seq;
   output keep_valid;
   output [31:0] keep_rec_addr;
   output [31:0] keep_ent_addr;
-  output [SLOT_W-1:0] run_slot;
-  output run_index;
-  output run_cal;
-  output [31:0] run_seq;
   output [PRB_W-1:0] exp_pos_prb;
   output [REG_EXPORT_REGIONS_W-1:0] exp_pos_region;
   output exp_busy;
@@ -156,6 +163,11 @@ module esm_export_req (
 
   reg [DEBT_W-1:0] debt_q;
 
+  wire rx_empty;
+  wire rx_full;
+  wire [2:0] rx_count;
+  wire [RX_W-1:0] rx_head;
+
   // Region of the export about to start
   wire [REG_EXPORT_REGIONS_W-1:0] ring_size = (reg_exp_regions == {REG_EXPORT_REGIONS_W{1'b0}})
       ? {{(REG_EXPORT_REGIONS_W - 1) {1'b0}}, 1'b1} : reg_exp_regions;
@@ -172,7 +184,10 @@ module esm_export_req (
   end
 
   wire [COUNT_W-1:0] size_prbs = {1'b0, reg_exp_size};
-  wire take = (state_q == ST_IDLE) && occ_ready && !reg_flush_req;
+  // Start while the previous export's words still arrive only when both use the same buffer
+  wire reads_pending = !rx_empty || (tail_q != {TAIL_W{1'b0}});
+  wire buffer_free = !reads_pending || (cal_cor_buf == lock_buf_q);
+  wire take = (state_q == ST_IDLE) && occ_ready && !reg_flush_req && buffer_free;
   wire start = take && reg_exp_enable;
   wire [PRB_W-1:0] prb = prb_q[PRB_W-1:0];
   wire overtaken = ovt_seen && (prb <= ovt_prb);
@@ -185,10 +200,6 @@ module esm_export_req (
   wire advance = skip || granted;
 
   // Receive queue, one entry per granted request
-  wire rx_empty;
-  wire rx_full;
-  wire [2:0] rx_count;
-  wire [RX_W-1:0] rx_head;
 
   esm_export_fifo #(
       .DEPTH(RX_DEPTH),
@@ -198,7 +209,7 @@ module esm_export_req (
       .rst_n(rst_n),
       .clear(reg_dp_clear),
       .push(granted),
-      .push_data({discard, subband_q}),
+      .push_data({discard, subband_q, slot_q, index_q, hbank_q, cal_q, run_seq_q}),
       .pop(rx_pop),
       .head_data(rx_head),
       .empty(rx_empty),
@@ -235,25 +246,19 @@ module esm_export_req (
         ST_ADDRESS: begin
           state_q <= ST_RUN;
         end
-        ST_RUN: begin
+        default: begin
           if (raise) req_q <= 1'b1;
           if (granted) req_q <= 1'b0;
-          if (!req_q && (!more || reg_flush_req) && !raise) state_q <= ST_DRAIN;
-        end
-        ST_DRAIN: begin
-          if (rx_empty) begin
-            state_q <= ST_TAIL;
-            tail_q  <= TAIL_LOAD;
-          end
-        end
-        default: begin
-          tail_q <= tail_q - 1'b1;
-          if (tail_q == {TAIL_W{1'b0}}) begin
+          if (!req_q && (!more || reg_flush_req) && !raise) begin
             state_q <= ST_IDLE;
             busy_q  <= 1'b0;
           end
         end
       endcase
+
+      // Hold the lock until the last correction read has returned
+      if (rx_pop) tail_q <= TAIL_LOAD;
+      else if (tail_q != {TAIL_W{1'b0}}) tail_q <= tail_q - 1'b1;
     end
   end
 
@@ -356,24 +361,25 @@ module esm_export_req (
   assign occ_take = take;
   assign run_start = start;
   assign run_hbank = hbank_q;
-  assign exp_cor_lock = busy_q;
+  assign exp_cor_lock = busy_q || reads_pending;
   assign exp_cor_lock_buf = lock_buf_q;
   assign exp_rb_req = req_q;
   assign exp_rb_req_bank = hbank_q;
   assign exp_rb_req_prb = prb;
-  assign rx_discard = rx_head[CAL_SB_W];
-  assign rx_subband = rx_head[CAL_SB_W-1:0];
+  assign rx_discard = rx_head[RX_DISCARD_BIT];
+  assign rx_subband = rx_head[RX_SUBBAND_LSB+:CAL_SB_W];
+  assign rx_slot = rx_head[RX_SLOT_LSB+:SLOT_W];
+  assign rx_index = rx_head[RX_INDEX_BIT];
+  assign rx_hbank = rx_head[RX_HBANK_BIT];
+  assign rx_cal = rx_head[RX_CAL_BIT];
+  assign rx_seq = rx_head[RX_SEQ_LSB+:32];
   assign keep_valid = granted && !overtaken;
   assign keep_rec_addr = rec_addr_q;
   assign keep_ent_addr = ent_addr_q;
-  assign run_slot = slot_q;
-  assign run_index = index_q;
-  assign run_cal = cal_q;
-  assign run_seq = run_seq_q;
   assign exp_pos_prb = prb;
   assign exp_pos_region = region_q;
   assign exp_busy = busy_q;
-  assign req_quiet = (state_q == ST_IDLE) && !debt_due && rx_empty;
+  assign req_quiet = (state_q == ST_IDLE) && !debt_due && !reads_pending;
   assign evt_export_abort = debt_due;
 
 endmodule

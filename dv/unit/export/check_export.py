@@ -19,6 +19,8 @@ import export_hash as hashes  # noqa: E402
 KIND_PILOT_LAST = 3
 START_DELAY = 6 + 144 + 64
 START_SLACK = 4
+# A start waits for the previous export's last correction reads when a solve changed the buffer
+BUFFER_WAIT = 400
 CLEAR_CYCLES = 16
 RECORD_BYTES = 4096
 BEAT_BYTES = 32
@@ -78,6 +80,8 @@ def read_log(path):
                                           gen=values[3], solved=values[4]))
             elif fields[0] == "E":
                 log["ends"].append(values[0])
+            elif fields[0] == "C":
+                log.setdefault("solves", []).append(values[0])
             elif fields[0] == "F":
                 log["flushes"].append(dict(start=values[0], quiet=values[1], open=values[2]))
             elif fields[0] in "ARIZK":
@@ -189,7 +193,11 @@ def main():
             earliest = waiting["done"] + START_DELAY
             if previous_end is not None:
                 earliest = max(earliest, previous_end)
-            check.expect(earliest <= cycle <= earliest + START_SLACK,
+            slack = START_SLACK
+            if exports and any(exports[-1]["start"]["cycle"] <= solve <= cycle
+                               for solve in log.get("solves", [])):
+                slack = BUFFER_WAIT
+            check.expect(earliest <= cycle <= earliest + slack,
                          f"occasion {waiting['uid']} started at {cycle}, expected from {earliest}")
             exports.append(dict(occasion=waiting, start=item))
             waiting = None

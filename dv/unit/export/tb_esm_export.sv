@@ -16,6 +16,7 @@ module tb_esm_export;
   localparam integer H_WRITE_DELAY = LAT_DMP + LAT_CHE_H;
   localparam integer CLEAR_CYCLES = 16;
   localparam integer WATCHDOG_CYCLES = 200000;
+  localparam integer IDLE_CYCLES = 64;
   localparam int unsigned UNWRITTEN = 32'hFFFF;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -757,6 +758,7 @@ module tb_esm_export;
 
   // Advance the model at the falling edge and drive the next cycle
   logic running = 1'b0;
+  int idle_cycles = 0;
 
   always @(negedge clk) begin
     if (running) begin
@@ -789,7 +791,7 @@ module tb_esm_export;
   endtask
 
   function automatic bit idle();
-    return !exp_busy && !exp_rb_req && aw_queue_addr.size() == 0 && wq_data.size() == 0
+    return !exp_busy && !exp_cor_lock && !exp_rb_req && aw_queue_addr.size() == 0 && wq_data.size() == 0
         && b_due.size() == 0 && !m_axi_awvalid && !m_axi_wvalid && !cal_rb_req
         && cal_expect_buf.size() == 0 && flush_state == 0 && !evt_export_abort;
   endfunction
@@ -805,8 +807,10 @@ module tb_esm_export;
     rst_n   = 1'b1;
     running = 1'b1;
     $display("tb_esm_export: reset released, running to cycle %0d", end_cycle);
-    while (cycle < end_cycle || !idle()) begin
+    // Stop once the export has been idle for a while, so that buffered beats have left
+    while (cycle < end_cycle || idle_cycles < IDLE_CYCLES) begin
       @(negedge clk);
+      idle_cycles = idle() ? idle_cycles + 1 : 0;
       if (cycle % 20000 == 0) $display("tb_esm_export: cycle %0d", cycle);
       if (cycle > end_cycle + longint'(WATCHDOG_CYCLES)) begin
         fail("watchdog: the export did not become idle");
