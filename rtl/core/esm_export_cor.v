@@ -81,7 +81,7 @@ module esm_export_cor (
   genvar lane;
   integer stage;
 
-  // Words of the running export
+  // Take H words, dropping those of a discarded request
   wire take = rb_rsp_valid && (rb_rsp_kind == RB_KIND_H);
   wire keep = take && !rx_discard;
 

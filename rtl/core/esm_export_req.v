@@ -184,6 +184,7 @@ module esm_export_req (
   end
 
   wire [COUNT_W-1:0] size_prbs = {1'b0, reg_exp_size};
+
   // Start while the previous export's words still arrive only when both use the same buffer
   wire reads_pending = !rx_empty || (tail_q != {TAIL_W{1'b0}});
   wire buffer_free = !reads_pending || (cal_cor_buf == lock_buf_q);
@@ -200,7 +201,6 @@ module esm_export_req (
   wire advance = skip || granted;
 
   // Receive queue, one entry per granted request
-
   esm_export_fifo #(
       .DEPTH(RX_DEPTH),
       .WIDTH(RX_W)
