@@ -71,9 +71,10 @@ module esm_export_chk (
   a_clear_after_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(reg_dp_clear) |-> exp_quiet);
 
+  // The export registers the flush, so the first flush cycle may still issue a burst
   a_no_burst_after_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(m_axi_awvalid) |-> !$past(reg_flush_req));
+      $rose(m_axi_awvalid) |-> !$past(reg_flush_req, 2));
 
   a_zero_strobe_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -125,6 +125,7 @@ module esm_export_axi (
   reg [RB_DATA_W-1:0] fetch_entry_data_q;
   reg b_ready_q;
   reg err_q;
+  reg flush_q;
 
   wire addr_empty;
   wire addr_full;
@@ -145,7 +146,7 @@ module esm_export_axi (
   wire aw_data_ready = aw_record ? (beats_ready_q >= BURST_BEATS)
       : (entries_ready_q != {ENTRY_COUNT_W{1'b0}});
   wire aw_issue = !addr_empty && aw_data_ready && (!aw_valid_q || m_axi_awready)
-      && !reg_flush_req && !reg_dp_clear && (bursts_open_q < BURST_LIMIT);
+      && !flush_q && !reg_dp_clear && (bursts_open_q < BURST_LIMIT);
   wire [31:0] aw_addr_next = aw_record ? {addr_head[63:44], aw_burst_q[2:0], 9'd0} : addr_head[31:0];
   wire b_take = m_axi_bvalid && b_ready_q;
 
@@ -299,7 +300,7 @@ module esm_export_axi (
       fetch_valid_q <= fetch;
       fetch_entry_q <= fetch_entry;
       fetch_last_q  <= fetch_last;
-      fetch_zero_q  <= reg_flush_req;
+      fetch_zero_q  <= flush_q;
     end
   end
 
@@ -308,13 +309,16 @@ module esm_export_axi (
   end
 
   // Take every write response and flag the errors
+  // The flush is registered here, so a burst may still be issued in its first cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_ready_q <= 1'b0;
       err_q <= 1'b0;
+      flush_q <= 1'b0;
     end else begin
       b_ready_q <= !reg_dp_clear;
       err_q <= b_take && (m_axi_bresp != RESP_OKAY) && !reg_dp_clear;
+      flush_q <= reg_flush_req && !reg_dp_clear;
     end
   end
 
@@ -339,7 +343,7 @@ module esm_export_axi (
   assign m_axi_wlast = out_head[RB_DATA_W];
   assign m_axi_wvalid = !out_empty;
   assign m_axi_bready = b_ready_q;
-  assign axi_quiet = !aw_valid_q && (bursts_open_q == {BURST_COUNT_W{1'b0}})
+  assign axi_quiet = flush_q && !aw_valid_q && (bursts_open_q == {BURST_COUNT_W{1'b0}})
       && (credit_q == {CREDIT_W{1'b0}}) && !fetch_valid_q && out_empty;
   assign evt_export_err = err_q;
 

@@ -337,17 +337,22 @@ module esm_export_req (
   end
 
   // Owe one abort pulse per skipped, discarded or dropped PRB
+  // The skip or discard is registered first, off the grant's path
+  reg abort_q;
   wire [DEBT_W-1:0] debt_add = {{(DEBT_W - COUNT_W) {1'b0}}, drop_valid ? drop_prbs : {COUNT_W{1'b0}}}
-      + {{(DEBT_W - 1) {1'b0}}, skip || discard};
+      + {{(DEBT_W - 1) {1'b0}}, abort_q};
   wire debt_due = (debt_q != {DEBT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      debt_q <= {DEBT_W{1'b0}};
+      abort_q <= 1'b0;
+      debt_q  <= {DEBT_W{1'b0}};
     end else if (reg_dp_clear) begin
-      debt_q <= {DEBT_W{1'b0}};
+      abort_q <= 1'b0;
+      debt_q  <= {DEBT_W{1'b0}};
     end else begin
-      debt_q <= debt_q + debt_add - {{(DEBT_W - 1) {1'b0}}, debt_due};
+      abort_q <= skip || discard;
+      debt_q  <= debt_q + debt_add - {{(DEBT_W - 1) {1'b0}}, debt_due};
     end
   end
 
@@ -379,7 +384,7 @@ module esm_export_req (
   assign exp_pos_prb = prb;
   assign exp_pos_region = region_q;
   assign exp_busy = busy_q;
-  assign req_quiet = (state_q == ST_IDLE) && !debt_due && !reads_pending;
+  assign req_quiet = (state_q == ST_IDLE) && !abort_q && !debt_due && !reads_pending;
   assign evt_export_abort = debt_due;
 
 endmodule
