@@ -472,9 +472,10 @@ Datapath reset
 
 When ``reg_flush_req`` rises, the export raises no further readback request
 and discards a waiting occasion without a count. A raised request is held
-until its grant and its words are taken. No new AW is issued, a valid AW
-stays until accepted, and every burst whose AW was issued is finished, the
-beats fetched from then on with WSTRB zero. Because an AW is issued as soon
+until its grant and its words are taken. From the cycle after the request
+no new AW is issued (the AXI4 side registers the flush), a valid AW stays
+until accepted, and every burst whose AW was issued is finished, the beats
+fetched from then on with WSTRB zero. Because an AW is issued as soon
 as its data is buffered, several bursts can be open at the flush, and all of
 them are finished this way. ``exp_quiet`` rises when no
 request is raised or queued, every started burst is finished, every write
