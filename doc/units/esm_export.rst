@@ -13,9 +13,9 @@ calibration correction, writes the 128 corrected beats as the PRB's 4 KB
 record and then one 32-byte exponent entry. Records stream at one beat per
 cycle while the memory accepts them.
 
-Both modules are built when ``OPT_EXPORT`` is set. The multiplexer is also
-built when only ``OPT_CAL`` is set, and the export unit's request port is then
-tied off.
+The export unit is built when ``OPT_EXPORT`` is set, and the multiplexer
+when ``OPT_CAL`` or ``OPT_EXPORT`` is set. With calibration alone the
+export's request input of the multiplexer must be tied low.
 
 .. list-table::
    :header-rows: 1
@@ -533,9 +533,9 @@ constraints of ``syn/esm.sdc``.
      - Worst path
    * - esm_export
      - ``make synth UNIT=esm_export``
-     - 18
-     - 28,038
-     - 6,575
+     - 4
+     - 28,440
+     - 6,652
      - correction register to product register
    * - esm_rbmux
      - ``make synth UNIT=esm_rbmux``
@@ -551,8 +551,9 @@ of each port cannot hold. In ``esm_top`` this path runs from the slice's FIFO
 register through the gate back to the slice's FIFO pointers within one
 cycle. The unit constraints need a path exception for these two ports, or
 the multiplexer must be timed inside ``esm_top``. Under ideal clocks the
-export reports -126 ps on the correction register, which drives all sixteen
-multipliers without a buffer, like the wide nets of the other units.
+export reports -129 ps on the first multiplier stage (operand registers to
+product registers), where the correction register drives all sixteen
+multipliers without a buffer. The layout is to confirm this path.
 
 Unit test
 ---------
