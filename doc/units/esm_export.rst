@@ -606,6 +606,10 @@ readback handshakes, the grant rules and the slice FIFO limit.
      - REGIONS and EXPORT_SIZE changed between exports: a ring pointer
        beyond a smaller ring, REGIONS 0, EXPORT_SIZE 0, a subband size of 0
        and then 3
+   * - ``export_hardreset``
+     - hard reset during an export, the memory reset with it: no valid in
+       the reset, the ring pointer, sequence number and corrections start
+       again, and the exports after it are whole
    * - ``export_dr15_vl``
      - the DR-15 case with another seed in Verilator
 

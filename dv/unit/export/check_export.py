@@ -22,6 +22,7 @@ START_SLACK = 4
 # A start waits for the previous export's last correction reads when a solve changed the buffer
 BUFFER_WAIT = 400
 CLEAR_CYCLES = 16
+HARD_RESET_CYCLES = 6
 RECORD_BYTES = 4096
 BEAT_BYTES = 32
 SLICES = 16
@@ -68,7 +69,7 @@ def read_case(path):
 
 
 def read_log(path):
-    log = dict(grants=[], starts=[], ends=[], flushes=[])
+    log = dict(grants=[], starts=[], ends=[], flushes=[], hard=[])
     with open(path) as handle:
         for line in handle:
             fields = line.split()
@@ -80,6 +81,8 @@ def read_log(path):
                                           gen=values[3], solved=values[4]))
             elif fields[0] == "E":
                 log["ends"].append(values[0])
+            elif fields[0] == "H":
+                log["hard"].append(values[0])
             elif fields[0] == "C":
                 log.setdefault("solves", []).append(values[0])
             elif fields[0] == "F":
@@ -117,12 +120,14 @@ def setting_at(config, settings, name, cycle):
     return value
 
 
-def completions(symbols):
+def completions(symbols, hard_resets):
     """Every last pilot symbol completes at its last RE, with its occasion within the slot."""
     occasions, previous = [], None
     for symbol in sorted(symbols, key=lambda item: item["start"]):
         if symbol["kind"] != KIND_PILOT_LAST:
             continue
+        if previous and any(previous["start"] < cycle <= symbol["start"] for cycle in hard_resets):
+            previous = None
         index = 1 if (previous and previous["slot"] == symbol["slot"]
                       and previous["number"] < symbol["number"]) else 0
         occasions.append(dict(symbol, index=index,
@@ -166,21 +171,29 @@ def main():
 
     # Datapath reset windows, from the request to the end of the clear
     reset_windows = [(item["start"], item["quiet"] + 2 + CLEAR_CYCLES) for item in log["flushes"]]
+    hard_windows = [(cycle, cycle + HARD_RESET_CYCLES) for cycle in log["hard"]]
     check.expect(len(log["flushes"]) == len(flushes),
                  f"{len(flushes)} datapath resets in the case, {len(log['flushes'])} completed")
 
     # Walk completions, starts and resets in time order
-    events = [(occ["done"] + 1, 1, occ) for occ in completions(symbols)]
+    events = [(occ["done"] + 1, 1, occ) for occ in completions(symbols, log["hard"])]
+    events += [(window[0], 3, window) for window in hard_windows]
     events += [(start["cycle"] - 1, 0, start) for start in log["starts"]]
     events += [(window[0], 2, window) for window in reset_windows]
     events.sort(key=lambda item: (item[0], item[1]))
-    waiting, exports, dropped_prbs, drops = None, [], 0, 0
+    waiting, exports, dropped_prbs, drops, epoch = None, [], 0, 0, 0
     previous_end = None
     for cycle, kind, item in events:
         if kind == 2:
             waiting = None
+        elif kind == 3:
+            # The hard reset loses the waiting occasion, the ring pointer and the sequence number
+            waiting, previous_end = None, None
+            for export in exports:
+                export["cut"] = True
+            epoch = len(exports)
         elif kind == 1:
-            in_reset = any(lo <= cycle <= hi for lo, hi in reset_windows)
+            in_reset = any(lo <= cycle <= hi for lo, hi in reset_windows + hard_windows)
             if waiting is not None and not in_reset:
                 drops += 1
                 dropped_prbs += min(waiting["prbs"], setting_at(config, enables, "size", cycle))
@@ -199,7 +212,7 @@ def main():
                 slack = BUFFER_WAIT
             check.expect(earliest <= cycle <= earliest + slack,
                          f"occasion {waiting['uid']} started at {cycle}, expected from {earliest}")
-            exports.append(dict(occasion=waiting, start=item))
+            exports.append(dict(occasion=waiting, start=item, cut=False, number=len(exports) - epoch))
             waiting = None
             index = len(exports) - 1
             previous_end = log["ends"][index] if index < len(log["ends"]) else None
@@ -208,9 +221,11 @@ def main():
 
     # Expected image, later exports overwriting earlier ones in the ring
     expected, optional, absent_count, pointer = {}, {}, 0, 0
-    for number, export in enumerate(exports):
-        occasion, start = export["occasion"], export["start"]
-        begin, end = start["cycle"], log["ends"][number]
+    for position, export in enumerate(exports):
+        occasion, start, number = export["occasion"], export["start"], export["number"]
+        begin, end = start["cycle"], log["ends"][position]
+        if number == 0:
+            pointer = 0
 
         # Registers as sampled in the start cycle
         def setting(name):
@@ -222,8 +237,9 @@ def main():
         pointer = 0 if region + 1 == ring else region + 1
         check.expect(start["region"] == region,
                      f"export {number} reported region {start['region']}, expected {region}")
-        flush_cut = any(begin <= lo <= end for lo, _ in reset_windows)
-        flush_at = min([lo for lo, _ in reset_windows if begin <= lo <= end], default=None)
+        flush_cut = any(begin <= lo <= end for lo, _ in reset_windows) or export["cut"]
+        flush_at = min([lo for lo, _ in reset_windows + hard_windows if begin <= lo <= end],
+                       default=None)
         grants = [g for g in log["grants"] if begin <= g["cycle"] <= end]
         prbs = min(occasion["prbs"], size)
         order = [g["prb"] for g in grants]
@@ -238,7 +254,8 @@ def main():
                 present = overtaken_from is None or overtaken_from > granted[prb] - 1
             else:
                 present = False
-                if flush_cut and (overtaken_from is None or overtaken_from > flush_at):
+                if flush_cut and (flush_at is None or overtaken_from is None
+                                  or overtaken_from > flush_at):
                     continue
                 check.expect(overtaken_from is not None and overtaken_from <= end,
                              f"export {number} left PRB {prb} out without an overtaking RE")

@@ -144,7 +144,20 @@ def case_ring(rng):
     return case, done + 20000
 
 
-CASES = dict(rate=case_rate, ring=case_ring, basic=case_basic, dr15=case_dr15, drop=case_drop, flush=case_flush, calmix=case_calmix)
+def case_hardreset(rng):
+    case = Case(rng, regions=3, size=40, aw_pct=60, w_pct=50, b_max=8, err_pct=5, gap_pct=25)
+    case.add(100, "solve 100")
+    case.occasion(0, 2, 40)
+    done = case.occasion(0, 9, 40)
+    reset = done + 214 + 2000 + rng.randrange(0, 800)
+    case.add(reset, f"hardreset {reset}")
+    case.add(reset + 2000, f"solve {reset + 2000}")
+    case.occasion(1, 2, 30)
+    done = case.occasion(1, 9, 30)
+    return case, done + 30000
+
+
+CASES = dict(rate=case_rate, hardreset=case_hardreset, ring=case_ring, basic=case_basic, dr15=case_dr15, drop=case_drop, flush=case_flush, calmix=case_calmix)
 
 
 def main():

@@ -266,6 +266,8 @@ module tb_esm_export;
   string set_name[MAX_EVENTS];
   longint set_value[MAX_EVENTS];
   int flush_count = 0;
+  int hard_count = 0;
+  longint hard_at[MAX_EVENTS];
   longint flush_at[MAX_EVENTS];
 
   task automatic apply_setting(input string name, input longint value);
@@ -327,6 +329,9 @@ module tb_esm_export;
       end else if (keyword == "set") begin
         code = $fscanf(fd, "%d %s %d", set_at[set_count], set_name[set_count], set_value[set_count]);
         set_count++;
+      end else if (keyword == "hardreset") begin
+        code = $fscanf(fd, "%d", hard_at[hard_count]);
+        hard_count++;
       end else if (keyword == "flush") begin
         code = $fscanf(fd, "%d", flush_at[flush_count]);
         flush_count++;
@@ -702,7 +707,6 @@ module tb_esm_export;
       b_due.push_back(cycle + longint'($urandom_range(cfg_b_max)));
       if ($urandom_range(99) < cfg_err_pct) begin
         b_resp.push_back(RESP_SLVERR);
-        injected_errors++;
       end else begin
         b_resp.push_back(RESP_OKAY);
       end
@@ -710,6 +714,7 @@ module tb_esm_export;
 
     // Respond in order
     if (s_b_fire) begin
+      if (b_resp[0] != RESP_OKAY) injected_errors++;
       void'(b_due.pop_front());
       void'(b_resp.pop_front());
     end
@@ -758,6 +763,54 @@ module tb_esm_export;
 
   // Advance the model at the falling edge and drive the next cycle
   logic running = 1'b0;
+  int hard_index = 0;
+  int hard_left = 0;
+
+  // Hold the hard reset for a few cycles and reset every model with it, the memory included
+  task automatic run_hard_reset();
+    if (hard_left == 0 && hard_index < hard_count && hard_at[hard_index] <= cycle) begin
+      hard_index++;
+      hard_left = 5;
+      $fdisplay(fd_log, "H %0d", cycle);
+    end
+    if (hard_left == 0) return;
+    hard_left--;
+    rst_n = (hard_left == 0);
+    for (int slice_index = 0; slice_index < NUM_SLICES; slice_index++) begin
+      pend_kind[slice_index].delete();
+      pend_bank[slice_index].delete();
+      pend_prb[slice_index].delete();
+      pend_word[slice_index].delete();
+      fifo_data[slice_index].delete();
+      fifo_exp[slice_index].delete();
+      rb_valid_all[slice_index] = 1'b0;
+    end
+    aw_queue_addr.delete();
+    aw_queue_len.delete();
+    wq_data.delete();
+    wq_strb.delete();
+    wq_last.delete();
+    b_due.delete();
+    b_resp.delete();
+    m_axi_bvalid = 1'b0;
+    cal_gen[0] = 0;
+    cal_gen[1] = 0;
+    cal_cor_buf = 1'b0;
+    cal_cor_solved = 1'b0;
+    solves_waiting = 0;
+    cal_rb_req = 1'b0;
+    cal_expect_buf.delete();
+    cal_expect_words.delete();
+    cal_slice = 0;
+    cal_word = 0;
+    h_slice = 0;
+    h_word = 0;
+    cor_pipe_en = '{1'b0, 1'b0};
+    flush_state = 0;
+    reg_flush_req = 1'b0;
+    reg_dp_clear = 1'b0;
+  endtask
+
   int idle_cycles = 0;
 
   always @(negedge clk) begin
@@ -772,6 +825,7 @@ module tb_esm_export;
       run_calibration();
       run_memory();
       run_reset();
+      run_hard_reset();
       if (reg_dp_clear && (m_axi_awvalid || m_axi_wvalid)) fail("AWVALID or WVALID during the clear");
     end
   end
