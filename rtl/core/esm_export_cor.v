@@ -14,12 +14,12 @@ module esm_export_cor (
     rx_discard,
     rx_subband,
     rx_pop,
+    rx_slot,
+    rx_index,
+    rx_hbank,
+    rx_cal,
+    rx_seq,
     lock_buf,
-    run_slot,
-    run_index,
-    run_hbank,
-    run_cal,
-    run_seq,
     exp_cor_rd_en,
     exp_cor_rd_buf,
     exp_cor_rd_sb,
@@ -62,12 +62,12 @@ module esm_export_cor (
   input rx_discard;
   input [CAL_SB_W-1:0] rx_subband;
   output rx_pop;
+  input [SLOT_W-1:0] rx_slot;
+  input rx_index;
+  input rx_hbank;
+  input rx_cal;
+  input [31:0] rx_seq;
   input lock_buf;
-  input [SLOT_W-1:0] run_slot;
-  input run_index;
-  input run_hbank;
-  input run_cal;
-  input [31:0] run_seq;
   output exp_cor_rd_en;
   output exp_cor_rd_buf;
   output [CAL_SB_W-1:0] exp_cor_rd_sb;
@@ -81,22 +81,45 @@ module esm_export_cor (
   genvar lane;
   integer stage;
 
-  // Words of the running export
+  // Take H words, dropping those of a discarded request
   wire take = rb_rsp_valid && (rb_rsp_kind == RB_KIND_H);
   wire keep = take && !rx_discard;
 
-  // Wait for the correction read
-  reg delay_valid_q[0:COR_RD_LAT-1];
-  reg [RB_DATA_W-1:0] delay_data_q[0:COR_RD_LAT-1];
+  // Register the correction read
+  reg read_en_q;
+  reg read_buf_q;
+  reg [CAL_SB_W-1:0] read_sb_q;
+  reg [ANT_W-1:0] read_ant_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (stage = 0; stage < COR_RD_LAT; stage = stage + 1) delay_valid_q[stage] <= 1'b0;
+      read_en_q <= 1'b0;
     end else if (reg_dp_clear) begin
-      for (stage = 0; stage < COR_RD_LAT; stage = stage + 1) delay_valid_q[stage] <= 1'b0;
+      read_en_q <= 1'b0;
+    end else begin
+      read_en_q <= keep;
+    end
+  end
+
+  always @(posedge clk) begin
+    read_buf_q <= lock_buf;
+    read_sb_q  <= rx_subband;
+    read_ant_q <= {rb_rsp_slice, rb_rsp_word[2:1]};
+  end
+
+  // Hold the word until its correction is registered
+  localparam integer DELAY = COR_RD_LAT + 2;
+  reg delay_valid_q[0:DELAY-1];
+  reg [RB_DATA_W-1:0] delay_data_q[0:DELAY-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 0; stage < DELAY; stage = stage + 1) delay_valid_q[stage] <= 1'b0;
+    end else if (reg_dp_clear) begin
+      for (stage = 0; stage < DELAY; stage = stage + 1) delay_valid_q[stage] <= 1'b0;
     end else begin
       delay_valid_q[0] <= keep;
-      for (stage = 1; stage < COR_RD_LAT; stage = stage + 1) begin
+      for (stage = 1; stage < DELAY; stage = stage + 1) begin
         delay_valid_q[stage] <= delay_valid_q[stage-1];
       end
     end
@@ -104,15 +127,22 @@ module esm_export_cor (
 
   always @(posedge clk) begin
     delay_data_q[0] <= rb_rsp_data;
-    for (stage = 1; stage < COR_RD_LAT; stage = stage + 1) begin
+    for (stage = 1; stage < DELAY; stage = stage + 1) begin
       delay_data_q[stage] <= delay_data_q[stage-1];
     end
   end
 
-  wire mul_in_valid = delay_valid_q[COR_RD_LAT-1];
-  wire [RB_DATA_W-1:0] mul_in_data = delay_data_q[COR_RD_LAT-1];
-  wire signed [IQ_W-1:0] cor_re = cal_cor_rd_data[IQ_W-1:0];
-  wire signed [IQ_W-1:0] cor_im = cal_cor_rd_data[COR_W-1:IQ_W];
+  wire mul_in_valid = delay_valid_q[DELAY-1];
+  wire [RB_DATA_W-1:0] mul_in_data = delay_data_q[DELAY-1];
+  // Register the correction, which arrives late in its cycle
+  reg [COR_W-1:0] cor_q;
+
+  always @(posedge clk) begin
+    cor_q <= cal_cor_rd_data;
+  end
+
+  wire signed [IQ_W-1:0] cor_re = cor_q[IQ_W-1:0];
+  wire signed [IQ_W-1:0] cor_im = cor_q[COR_W-1:IQ_W];
 
   // Multiply, round and saturate every lane
   wire [LANES-1:0] mul_valid;
@@ -196,14 +226,14 @@ module esm_export_cor (
   // Form the exponent entry at the last word
   wire [ENTRY_W-1:0] entry_fields = {
     {(ENTRY_W - SEQ_LSB - 32) {1'b0}},
-    run_seq,
+    rx_seq,
     {(SEQ_LSB - EXP_ENTRY_CAL_BIT - 1) {1'b0}},
-    run_cal,
-    run_hbank,
+    rx_cal,
+    rx_hbank,
     {(EXP_ENTRY_HBANK_BIT - EXP_ENTRY_OCC_LSB - 1) {1'b0}},
-    run_index,
+    rx_index,
     {(EXP_ENTRY_OCC_LSB - EXP_ENTRY_SLOT_LSB - SLOT_W) {1'b0}},
-    run_slot,
+    rx_slot,
     exps_q
   };
 
@@ -227,10 +257,10 @@ module esm_export_cor (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rx_pop = take && rb_rsp_last;
-  assign exp_cor_rd_en = keep;
-  assign exp_cor_rd_buf = lock_buf;
-  assign exp_cor_rd_sb = rx_subband;
-  assign exp_cor_rd_ant = {rb_rsp_slice, rb_rsp_word[2:1]};
+  assign exp_cor_rd_en = read_en_q;
+  assign exp_cor_rd_buf = read_buf_q;
+  assign exp_cor_rd_sb = read_sb_q;
+  assign exp_cor_rd_ant = read_ant_q;
   assign beat_valid = round_valid_q;
   assign beat_data = round_data_q;
   assign entry_valid = entry_valid_q;

@@ -19,7 +19,10 @@ import export_hash as hashes  # noqa: E402
 KIND_PILOT_LAST = 3
 START_DELAY = 6 + 144 + 64
 START_SLACK = 4
+# A start waits for the previous export's last correction reads when a solve changed the buffer
+BUFFER_WAIT = 400
 CLEAR_CYCLES = 16
+HARD_RESET_CYCLES = 6
 RECORD_BYTES = 4096
 BEAT_BYTES = 32
 SLICES = 16
@@ -58,15 +61,15 @@ def read_case(path):
                 start, kind, hbank, slot, number, prbs, uid = map(int, fields[1:])
                 symbols.append(dict(start=start, kind=kind, hbank=hbank, slot=slot,
                                     number=number, prbs=prbs, uid=uid))
-            elif fields[0] == "enable":
-                enables.append((int(fields[1]), int(fields[2])))
+            elif fields[0] == "set":
+                enables.append((int(fields[1]), fields[2], int(fields[3])))
             elif fields[0] == "flush":
                 flushes.append(int(fields[1]))
     return config, symbols, enables, flushes
 
 
 def read_log(path):
-    log = dict(grants=[], starts=[], ends=[], flushes=[])
+    log = dict(grants=[], starts=[], ends=[], flushes=[], hard=[])
     with open(path) as handle:
         for line in handle:
             fields = line.split()
@@ -78,6 +81,10 @@ def read_log(path):
                                           gen=values[3], solved=values[4]))
             elif fields[0] == "E":
                 log["ends"].append(values[0])
+            elif fields[0] == "H":
+                log["hard"].append(values[0])
+            elif fields[0] == "C":
+                log.setdefault("solves", []).append(values[0])
             elif fields[0] == "F":
                 log["flushes"].append(dict(start=values[0], quiet=values[1], open=values[2]))
             elif fields[0] in "ARIZK":
@@ -104,20 +111,23 @@ class Checker:
         return condition
 
 
-def enabled_at(config, enables, cycle):
-    value = config.get("enable", 1)
-    for when, setting in enables:
-        if when <= cycle:
+def setting_at(config, settings, name, cycle):
+    """Value of a register in a cycle, after the changes of the case."""
+    value = config[name]
+    for when, changed, setting in settings:
+        if when <= cycle and changed == name:
             value = setting
     return value
 
 
-def completions(symbols):
+def completions(symbols, hard_resets):
     """Every last pilot symbol completes at its last RE, with its occasion within the slot."""
     occasions, previous = [], None
     for symbol in sorted(symbols, key=lambda item: item["start"]):
         if symbol["kind"] != KIND_PILOT_LAST:
             continue
+        if previous and any(previous["start"] < cycle <= symbol["start"] for cycle in hard_resets):
+            previous = None
         index = 1 if (previous and previous["slot"] == symbol["slot"]
                       and previous["number"] < symbol["number"]) else 0
         occasions.append(dict(symbol, index=index,
@@ -151,40 +161,44 @@ def main():
     parser.add_argument("--expect-flush-zero", action="store_true")
     parser.add_argument("--expect-overtaken", action="store_true")
     parser.add_argument("--expect-cal-words", action="store_true")
+    parser.add_argument("--max-prb-cycles", type=float, default=None)
     args = parser.parse_args()
 
     config, symbols, enables, flushes = read_case(os.path.join(args.dir, "case.txt"))
     log = read_log(os.path.join(args.dir, "log.txt"))
     memory = read_memory(os.path.join(args.dir, "mem.txt"))
     check = Checker()
-    size = config["size"]
-    ring = config["regions"] or 1
-    sb_prbs = config["sb_prbs"]
-    base = config["base"] & ~0xFFF
-    exp_base = config["exp_base"] & ~0xFFF
 
     # Datapath reset windows, from the request to the end of the clear
     reset_windows = [(item["start"], item["quiet"] + 2 + CLEAR_CYCLES) for item in log["flushes"]]
+    hard_windows = [(cycle, cycle + HARD_RESET_CYCLES) for cycle in log["hard"]]
     check.expect(len(log["flushes"]) == len(flushes),
                  f"{len(flushes)} datapath resets in the case, {len(log['flushes'])} completed")
 
     # Walk completions, starts and resets in time order
-    events = [(occ["done"] + 1, 1, occ) for occ in completions(symbols)]
+    events = [(occ["done"] + 1, 1, occ) for occ in completions(symbols, log["hard"])]
+    events += [(window[0], 3, window) for window in hard_windows]
     events += [(start["cycle"] - 1, 0, start) for start in log["starts"]]
     events += [(window[0], 2, window) for window in reset_windows]
     events.sort(key=lambda item: (item[0], item[1]))
-    waiting, exports, dropped_prbs, drops = None, [], 0, 0
+    waiting, exports, dropped_prbs, drops, epoch = None, [], 0, 0, 0
     previous_end = None
     for cycle, kind, item in events:
         if kind == 2:
             waiting = None
+        elif kind == 3:
+            # The hard reset loses the waiting occasion, the ring pointer and the sequence number
+            waiting, previous_end = None, None
+            for export in exports:
+                export["cut"] = True
+            epoch = len(exports)
         elif kind == 1:
-            in_reset = any(lo <= cycle <= hi for lo, hi in reset_windows)
+            in_reset = any(lo <= cycle <= hi for lo, hi in reset_windows + hard_windows)
             if waiting is not None and not in_reset:
                 drops += 1
-                dropped_prbs += min(waiting["prbs"], size)
+                dropped_prbs += min(waiting["prbs"], setting_at(config, enables, "size", cycle))
                 waiting = None
-            if enabled_at(config, enables, cycle) and not in_reset:
+            if setting_at(config, enables, "enable", cycle) and not in_reset:
                 waiting = item
         else:
             if not check.expect(waiting is not None, f"export started at {cycle} with no occasion"):
@@ -192,9 +206,13 @@ def main():
             earliest = waiting["done"] + START_DELAY
             if previous_end is not None:
                 earliest = max(earliest, previous_end)
-            check.expect(earliest <= cycle <= earliest + START_SLACK,
+            slack = START_SLACK
+            if exports and any(exports[-1]["start"]["cycle"] <= solve <= cycle
+                               for solve in log.get("solves", [])):
+                slack = BUFFER_WAIT
+            check.expect(earliest <= cycle <= earliest + slack,
                          f"occasion {waiting['uid']} started at {cycle}, expected from {earliest}")
-            exports.append(dict(occasion=waiting, start=item))
+            exports.append(dict(occasion=waiting, start=item, cut=False, number=len(exports) - epoch))
             waiting = None
             index = len(exports) - 1
             previous_end = log["ends"][index] if index < len(log["ends"]) else None
@@ -202,15 +220,26 @@ def main():
     check.expect(len(log["ends"]) == len(exports), "an export did not end")
 
     # Expected image, later exports overwriting earlier ones in the ring
-    expected, optional, absent_count = {}, {}, 0
-    for number, export in enumerate(exports):
-        occasion, start = export["occasion"], export["start"]
-        begin, end = start["cycle"], log["ends"][number]
-        region = number % ring
+    expected, optional, absent_count, pointer = {}, {}, 0, 0
+    for position, export in enumerate(exports):
+        occasion, start, number = export["occasion"], export["start"], export["number"]
+        begin, end = start["cycle"], log["ends"][position]
+        if number == 0:
+            pointer = 0
+
+        # Registers as sampled in the start cycle
+        def setting(name):
+            return setting_at(config, enables, name, begin - 1)
+        size, sb_prbs = setting("size"), setting("sb_prbs")
+        base, exp_base = setting("base") & ~0xFFF, setting("exp_base") & ~0xFFF
+        ring = setting("regions") or 1
+        region = pointer if pointer < ring else 0
+        pointer = 0 if region + 1 == ring else region + 1
         check.expect(start["region"] == region,
                      f"export {number} reported region {start['region']}, expected {region}")
-        flush_cut = any(begin <= lo <= end for lo, _ in reset_windows)
-        flush_at = min([lo for lo, _ in reset_windows if begin <= lo <= end], default=None)
+        flush_cut = any(begin <= lo <= end for lo, _ in reset_windows) or export["cut"]
+        flush_at = min([lo for lo, _ in reset_windows + hard_windows if begin <= lo <= end],
+                       default=None)
         grants = [g for g in log["grants"] if begin <= g["cycle"] <= end]
         prbs = min(occasion["prbs"], size)
         order = [g["prb"] for g in grants]
@@ -225,7 +254,8 @@ def main():
                 present = overtaken_from is None or overtaken_from > granted[prb] - 1
             else:
                 present = False
-                if flush_cut and (overtaken_from is None or overtaken_from > flush_at):
+                if flush_cut and (flush_at is None or overtaken_from is None
+                                  or overtaken_from > flush_at):
                     continue
                 check.expect(overtaken_from is not None and overtaken_from <= end,
                              f"export {number} left PRB {prb} out without an overtaking RE")
@@ -284,6 +314,13 @@ def main():
     check.expect(log["Z"][1] == 0, f"{log['Z'][1]} beats with WSTRB zero outside a datapath reset")
     if args.expect_drops is not None:
         check.expect(drops == args.expect_drops, f"{drops} occasions dropped, expected {args.expect_drops}")
+    if args.max_prb_cycles is not None:
+        # The first two PRBs fill the empty buffer, so the rate is taken from the third on
+        grants = [g["cycle"] for g in log["grants"]][2:]
+        rate = (grants[-1] - grants[0]) / (len(grants) - 1) if len(grants) > 1 else None
+        check.expect(rate is not None and rate <= args.max_prb_cycles,
+                     f"{rate} cycles per PRB between grants, at most {args.max_prb_cycles} expected")
+        print(f"check_export: {rate} cycles per PRB between grants")
     if args.expect_overtaken:
         check.expect(absent_count > 0, "no PRB was overtaken")
     if args.expect_cal_words:

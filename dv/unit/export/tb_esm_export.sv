@@ -16,6 +16,7 @@ module tb_esm_export;
   localparam integer H_WRITE_DELAY = LAT_DMP + LAT_CHE_H;
   localparam integer CLEAR_CYCLES = 16;
   localparam integer WATCHDOG_CYCLES = 200000;
+  localparam integer IDLE_CYCLES = 64;
   localparam int unsigned UNWRITTEN = 32'hFFFF;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -260,11 +261,29 @@ module tb_esm_export;
   longint calreq_at[MAX_EVENTS];
   int unsigned calreq_buf[MAX_EVENTS];
   int unsigned calreq_words[MAX_EVENTS];
-  int enable_count = 0;
-  longint enable_at[MAX_EVENTS];
-  int unsigned enable_value[MAX_EVENTS];
+  int set_count = 0;
+  longint set_at[MAX_EVENTS];
+  string set_name[MAX_EVENTS];
+  longint set_value[MAX_EVENTS];
   int flush_count = 0;
+  int hard_count = 0;
+  longint hard_at[MAX_EVENTS];
   longint flush_at[MAX_EVENTS];
+
+  task automatic apply_setting(input string name, input longint value);
+    if (name == "regions") reg_exp_regions = value[REG_EXPORT_REGIONS_W-1:0];
+    else if (name == "size") reg_exp_size = value[REG_EXPORT_SIZE_W-1:0];
+    else if (name == "base") reg_exp_base = value[31:0];
+    else if (name == "exp_base") reg_exp_exp_base = value[31:0];
+    else if (name == "sb_prbs") cal_cor_sb_prbs = value[DESC_SB_PRBS_W-1:0];
+    else if (name == "aw_pct") cfg_aw_pct = value[31:0];
+    else if (name == "w_pct") cfg_w_pct = value[31:0];
+    else if (name == "b_max") cfg_b_max = value[31:0];
+    else if (name == "err_pct") cfg_err_pct = value[31:0];
+    else if (name == "gap_pct") cfg_gap_pct = value[31:0];
+    else if (name == "enable") reg_exp_enable = value[0];
+    else $fatal(1, "tb_esm_export: unknown setting %s", name);
+  endtask
 
   task automatic read_case();
     int fd;
@@ -281,18 +300,7 @@ module tb_esm_export;
       if (code != 1) break;
       if (keyword == "cfg") begin
         code = $fscanf(fd, "%s %d", name, value);
-        if (name == "regions") reg_exp_regions = value[REG_EXPORT_REGIONS_W-1:0];
-        else if (name == "size") reg_exp_size = value[REG_EXPORT_SIZE_W-1:0];
-        else if (name == "base") reg_exp_base = value[31:0];
-        else if (name == "exp_base") reg_exp_exp_base = value[31:0];
-        else if (name == "sb_prbs") cal_cor_sb_prbs = value[DESC_SB_PRBS_W-1:0];
-        else if (name == "aw_pct") cfg_aw_pct = value[31:0];
-        else if (name == "w_pct") cfg_w_pct = value[31:0];
-        else if (name == "b_max") cfg_b_max = value[31:0];
-        else if (name == "err_pct") cfg_err_pct = value[31:0];
-        else if (name == "gap_pct") cfg_gap_pct = value[31:0];
-        else if (name == "enable") reg_exp_enable = value[0];
-        else $fatal(1, "tb_esm_export: unknown setting %s", name);
+        apply_setting(name, value);
       end else if (keyword == "sym") begin
         code = $fscanf(
             fd,
@@ -318,9 +326,12 @@ module tb_esm_export;
             calreq_words[calreq_count]
         );
         calreq_count++;
-      end else if (keyword == "enable") begin
-        code = $fscanf(fd, "%d %d", enable_at[enable_count], enable_value[enable_count]);
-        enable_count++;
+      end else if (keyword == "set") begin
+        code = $fscanf(fd, "%d %s %d", set_at[set_count], set_name[set_count], set_value[set_count]);
+        set_count++;
+      end else if (keyword == "hardreset") begin
+        code = $fscanf(fd, "%d", hard_at[hard_count]);
+        hard_count++;
       end else if (keyword == "flush") begin
         code = $fscanf(fd, "%d", flush_at[flush_count]);
         flush_count++;
@@ -427,7 +438,7 @@ module tb_esm_export;
 
   // Export starts
   logic busy_prev = 1'b0;
-  int enable_index = 0;
+  int set_index = 0;
 
   // Sample the DUT outputs at the rising edge
   always @(posedge clk) begin
@@ -696,7 +707,6 @@ module tb_esm_export;
       b_due.push_back(cycle + longint'($urandom_range(cfg_b_max)));
       if ($urandom_range(99) < cfg_err_pct) begin
         b_resp.push_back(RESP_SLVERR);
-        injected_errors++;
       end else begin
         b_resp.push_back(RESP_OKAY);
       end
@@ -704,6 +714,7 @@ module tb_esm_export;
 
     // Respond in order
     if (s_b_fire) begin
+      if (b_resp[0] != RESP_OKAY) injected_errors++;
       void'(b_due.pop_front());
       void'(b_resp.pop_front());
     end
@@ -752,19 +763,69 @@ module tb_esm_export;
 
   // Advance the model at the falling edge and drive the next cycle
   logic running = 1'b0;
+  int hard_index = 0;
+  int hard_left = 0;
+
+  // Hold the hard reset for a few cycles and reset every model with it, the memory included
+  task automatic run_hard_reset();
+    if (hard_left == 0 && hard_index < hard_count && hard_at[hard_index] <= cycle) begin
+      hard_index++;
+      hard_left = 5;
+      $fdisplay(fd_log, "H %0d", cycle);
+    end
+    if (hard_left == 0) return;
+    hard_left--;
+    rst_n = (hard_left == 0);
+    for (int slice_index = 0; slice_index < NUM_SLICES; slice_index++) begin
+      pend_kind[slice_index].delete();
+      pend_bank[slice_index].delete();
+      pend_prb[slice_index].delete();
+      pend_word[slice_index].delete();
+      fifo_data[slice_index].delete();
+      fifo_exp[slice_index].delete();
+      rb_valid_all[slice_index] = 1'b0;
+    end
+    aw_queue_addr.delete();
+    aw_queue_len.delete();
+    wq_data.delete();
+    wq_strb.delete();
+    wq_last.delete();
+    b_due.delete();
+    b_resp.delete();
+    m_axi_bvalid = 1'b0;
+    cal_gen[0] = 0;
+    cal_gen[1] = 0;
+    cal_cor_buf = 1'b0;
+    cal_cor_solved = 1'b0;
+    solves_waiting = 0;
+    cal_rb_req = 1'b0;
+    cal_expect_buf.delete();
+    cal_expect_words.delete();
+    cal_slice = 0;
+    cal_word = 0;
+    h_slice = 0;
+    h_word = 0;
+    cor_pipe_en = '{1'b0, 1'b0};
+    flush_state = 0;
+    reg_flush_req = 1'b0;
+    reg_dp_clear = 1'b0;
+  endtask
+
+  int idle_cycles = 0;
 
   always @(negedge clk) begin
     if (running) begin
       cycle++;
-      while (enable_index < enable_count && enable_at[enable_index] <= cycle) begin
-        reg_exp_enable = enable_value[enable_index][0];
-        enable_index++;
+      while (set_index < set_count && set_at[set_index] <= cycle) begin
+        apply_setting(set_name[set_index], set_value[set_index]);
+        set_index++;
       end
       drive_broadcast();
       run_slices();
       run_calibration();
       run_memory();
       run_reset();
+      run_hard_reset();
       if (reg_dp_clear && (m_axi_awvalid || m_axi_wvalid)) fail("AWVALID or WVALID during the clear");
     end
   end
@@ -784,7 +845,7 @@ module tb_esm_export;
   endtask
 
   function automatic bit idle();
-    return !exp_busy && !exp_rb_req && aw_queue_addr.size() == 0 && wq_data.size() == 0
+    return !exp_busy && !exp_cor_lock && !exp_rb_req && aw_queue_addr.size() == 0 && wq_data.size() == 0
         && b_due.size() == 0 && !m_axi_awvalid && !m_axi_wvalid && !cal_rb_req
         && cal_expect_buf.size() == 0 && flush_state == 0 && !evt_export_abort;
   endfunction
@@ -800,8 +861,10 @@ module tb_esm_export;
     rst_n   = 1'b1;
     running = 1'b1;
     $display("tb_esm_export: reset released, running to cycle %0d", end_cycle);
-    while (cycle < end_cycle || !idle()) begin
+    // Stop once the export has been idle for a while, so that buffered beats have left
+    while (cycle < end_cycle || idle_cycles < IDLE_CYCLES) begin
       @(negedge clk);
+      idle_cycles = idle() ? idle_cycles + 1 : 0;
       if (cycle % 20000 == 0) $display("tb_esm_export: cycle %0d", cycle);
       if (cycle > end_cycle + longint'(WATCHDOG_CYCLES)) begin
         fail("watchdog: the export did not become idle");
