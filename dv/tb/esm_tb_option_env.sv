@@ -232,13 +232,18 @@ class esm_option_env;
     memory.erase();
   endfunction
 
-  // Wait for the SINR stream and the export to finish, or to stop moving
+  // Wait for the SINR stream and the export to finish, or to stop moving, and for the last
+  // calibration solve
   task wait_done();
+    if (check_sinr || check_export) wait_streams();
+    if (opt_cal && test == "normal") wait_calibration();
+  endtask
+
+  task wait_streams();
     longint idle = 0;
     longint progress = -1;
     bit sinr_done;
     bit export_done;
-    if (!check_sinr && !check_export) return;
     forever begin
       longint now = sinr_sink.accepted + memory.beats + memory.responses;
       if (now != progress) begin
@@ -260,6 +265,36 @@ class esm_option_env;
       idle += 100;
     end
     $display("options: streams settled in cycle %0d", sys.cycle);
+  endtask
+
+  // Wait until CAL_DONE reaches the model's count, so that the last solve has been written
+  task wait_calibration();
+    int fd = $fopen({case_dir, "/expected_counters.txt"}, "r");
+    string line;
+    longint expected = 0;
+    logic [31:0] count;
+    logic [1:0] resp;
+    longint started = longint'(sys.cycle);
+    if (fd == 0) return;
+    while ($fgets(line, fd) > 0) begin
+      bit [31:0] address;
+      bit [31:0] value;
+      string name;
+      if ($sscanf(line, "%h %h %s", address, value, name) == 3 && name == "CAL_DONE") expected = value;
+    end
+    $fclose(fd);
+    if (expected == 0) return;
+    forever begin
+      host.read(esm_tb_map_pkg::REG_CNT_CAL_DONE, count, resp);
+      if (resp !== 2'b00 || longint'(count) >= expected) break;
+      if (longint'(sys.cycle) - started > option_wait) begin
+        fail($sformatf("CAL_DONE reads %0d after %0d more cycles, the model counts %0d", count,
+                       option_wait, expected));
+        break;
+      end
+      wait_cycles(200);
+    end
+    $display("options: CAL_DONE at %0d in cycle %0d", count, sys.cycle);
   endtask
 
   // Compare the SINR stream, the image, the reads and the counters that the testbench
