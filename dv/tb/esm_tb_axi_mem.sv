@@ -59,8 +59,10 @@ class esm_axi_mem;
                aw_ready_percent, w_ready_percent, max_response_delay, slverr_percent);
       return 0;
     end
-    $display("axi_mem: AWREADY in %0d%% and WREADY in %0d%% of cycles, BVALID after 1 to %0d cycles, SLVERR on %0d%% of bursts",
-             aw_ready_percent, w_ready_percent, max_response_delay + 1, slverr_percent);
+    $display("axi_mem: AWREADY in %0d%% and WREADY in %0d%% of cycles", aw_ready_percent,
+             w_ready_percent);
+    $display("axi_mem: BVALID after 1 to %0d cycles, SLVERR on %0d%% of bursts",
+             max_response_delay + 1, slverr_percent);
     return 1;
   endfunction
 
@@ -206,7 +208,8 @@ class esm_axi_mem;
             response_due.size()
             ));
     end
-    $display("axi_mem: %0d bursts, %0d beats (%0d with WSTRB zero), %0d bytes written, %0d responses (%0d SLVERR), %0d errors",
-             bursts, beats, empty_beats, memory.num(), responses, error_responses, errors);
+    $display("axi_mem: %0d bursts, %0d beats (%0d with WSTRB zero), %0d bytes written", bursts,
+             beats, empty_beats, memory.num());
+    $display("axi_mem: %0d responses (%0d SLVERR), %0d errors", responses, error_responses, errors);
   endfunction
 endclass

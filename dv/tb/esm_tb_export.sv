@@ -91,9 +91,10 @@ class esm_export_check;
     end
     $fclose(fd);
     have_regs = seen == 3 && size > 0;
-    $display("export: %0d expected beats; ring at %08h, %0d regions of %0d records, entries at %08h%s",
-             exp_data.num(), base, regions, size, exp_base,
-             have_regs ? "" : " (incomplete in regs.txt)");
+    $display(
+        "export: %0d expected beats; ring at %08h, %0d regions of %0d records, entries at %08h%s",
+        exp_data.num(), base, regions, size, exp_base,
+        have_regs ? "" : " (incomplete in regs.txt)");
     return 1;
   endfunction
 
@@ -136,8 +137,8 @@ class esm_export_check;
       end else if (data != exp_data[address]) begin
         differing++;
         if (differing <= MAX_REPORTS) begin
-          error($sformatf("beat at %08h differs: %s", address,
-                          first_difference(data, exp_data[address])));
+          error($sformatf(
+                "beat at %08h differs: %s", address, first_difference(data, exp_data[address])));
         end
       end
     end
@@ -150,7 +151,8 @@ class esm_export_check;
     end
     if (missing > 0) error($sformatf("%0d expected beats not written", missing));
     if (differing > 0) error($sformatf("%0d beats differ from the model", differing));
-    if (extra > 0 && !extra_ok) error($sformatf("%0d beats written outside the model's image", extra));
+    if (extra > 0 && !extra_ok)
+      error($sformatf("%0d beats written outside the model's image", extra));
     $display("export: image compared, %0d expected beats, %0d missing, %0d differ, %0d outside%s",
              exp_data.num(), missing, differing, extra, extra_ok ? " (allowed)" : "");
   endfunction
@@ -204,7 +206,8 @@ class esm_export_check;
       if (index < 0) begin
         if (address < base || address >= base + 4096 * size * regions) begin
           stray++;
-          if (!extra_ok && stray <= MAX_REPORTS) error($sformatf("beat at %08h outside the ring", address));
+          if (!extra_ok && stray <= MAX_REPORTS)
+            error($sformatf("beat at %08h outside the ring", address));
         end
         continue;
       end
@@ -217,9 +220,13 @@ class esm_export_check;
       end
       key = occasion_key(entry, prb);
       if (!expected_region.exists(key)) begin
-        error($sformatf("exponent entry at %08h names slot %0d occasion %0d PRB %0d, which the model does not export",
-                        address, entry[esm_tb_map_pkg::EXP_ENTRY_SLOT_LSB+:10],
-                        entry[esm_tb_map_pkg::EXP_ENTRY_OCC_LSB], prb));
+        error($sformatf(
+              "exponent entry at %08h names slot %0d occasion %0d PRB %0d, not in the model",
+              address,
+              entry[esm_tb_map_pkg::EXP_ENTRY_SLOT_LSB+:10],
+              entry[esm_tb_map_pkg::EXP_ENTRY_OCC_LSB],
+              prb
+              ));
         continue;
       end
       found[key] = 1;
@@ -231,8 +238,13 @@ class esm_export_check;
       mask[esm_tb_map_pkg::EXP_ENTRY_OCC_LSB] = 1'b1;
       mask[esm_tb_map_pkg::EXP_ENTRY_CAL_BIT] = 1'b1;
       if ((entry & mask) != (expected_entry[key] & mask)) begin
-        error($sformatf("exponent entry at %08h differs from the model's: %s", address,
-                        first_difference(entry & mask, expected_entry[key] & mask)));
+        error($sformatf(
+              "exponent entry at %08h differs from the model's: %s",
+              address,
+              first_difference(
+                  entry & mask, expected_entry[key] & mask
+              )
+              ));
       end
 
       // Record of the PRB against the model's record of the same occasion
@@ -245,7 +257,8 @@ class esm_export_check;
           break;
         end
         if (!read_beat(memory, seen_at, data) || data != exp_data[model_at]) begin
-          error($sformatf("record beat at %08h differs from the model's at %08h", seen_at, model_at));
+          error($sformatf("record beat at %08h differs from the model's at %08h", seen_at, model_at
+                ));
           break;
         end
       end
@@ -256,10 +269,14 @@ class esm_export_check;
     foreach (expected_region[key]) begin
       int slot = cfg.slot_index(key >> 10);
       if (slot < keep_slot || found.exists(key)) continue;
-      error($sformatf("slot %0d occasion %0d PRB %0d not exported after the reset", key >> 10,
-                      (key >> 9) & 1, key & 511));
+      error($sformatf(
+            "slot %0d occasion %0d PRB %0d not exported after the reset",
+            key >> 10,
+            (key >> 9) & 1,
+            key & 511
+            ));
     end
-    $display("export: %0d exponent entries and %0d records compared with the model's, %0d beats outside the ring",
+    $display("export: %0d exponent entries and %0d records compared, %0d beats outside the ring",
              entries, records, stray);
   endfunction
 endclass

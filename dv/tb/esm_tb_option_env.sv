@@ -58,7 +58,7 @@ class esm_option_env;
   // SINR sink with its own random sequence and the backpressure of +sinr_backpressure
   function bit make_sink(int unsigned seed);
     esm_rng sinr_rng = new(seed + 7919);
-    string setting = "none";
+    string  setting = "none";
     void'($value$plusargs("sinr_backpressure=%s", setting));
     sinr_sink = new(sinr, sys, sinr_rng, sinr_beats);
     if (!sinr_sink.configure(setting)) begin
@@ -104,19 +104,26 @@ class esm_option_env;
     void'($value$plusargs("reset_at=%s", reset_at));
     if ($value$plusargs("sinr_reset_beat=%d", value)) sinr_reset_beat = value;
     if ($value$plusargs("option_wait=%d", value)) option_wait = value;
-    if (!(reset_at inside {"layer", "sinr", "export"})) $fatal(1, "options: unknown +reset_at=%s", reset_at);
+    if (!(reset_at inside {"layer", "sinr", "export"}))
+      $fatal(1, "options: unknown +reset_at=%s", reset_at);
     for (int i = 0; i < expect_list.len(); i++) begin
-      if (!(expect_list[i] inside {["a" : "z"], ","})) $fatal(1, "options: bad +expect=%s", expect_list);
+      if (!(expect_list[i] inside {["a" : "z"], ","}))
+        $fatal(1, "options: bad +expect=%s", expect_list);
     end
     if (expect_list != "" && !every_option) begin
       $fatal(1, "options: FAIL, +expect=%s in a build without every option", expect_list);
     end
-    if ((expected("sinr") && !sinr_file) || (expected("export") && !export_file) ||
-        (expected("reads") && !reads_file)) begin
-      $fatal(1, "options: FAIL, +expect=%s and %s%s%sis missing", expect_list,
-             expected("sinr") && !sinr_file ? "expected_sinr.txt " : "",
-             expected("export") && !export_file ? "expected_export.txt " : "",
-             expected("reads") && !reads_file ? "expected_reads.txt " : "");
+    if ((expected(
+            "sinr"
+        ) && !sinr_file) || (expected(
+            "export"
+        ) && !export_file) || (expected(
+            "reads"
+        ) && !reads_file)) begin
+      $fatal(1, "options: FAIL, +expect=%s and %s%s%sis missing", expect_list, expected("sinr"
+             ) && !sinr_file ? "expected_sinr.txt " : "", expected("export"
+             ) && !export_file ? "expected_export.txt " : "", expected("reads"
+             ) && !reads_file ? "expected_reads.txt " : "");
     end
     if (!memory.configure()) $fatal(1, "options: FAIL, bad memory settings");
 
@@ -124,7 +131,8 @@ class esm_option_env;
     check_sinr = opt_sinr && sinr_file;
     sinr_board = new(cfg, sys, sinr_beats);
     if (check_sinr) begin
-      if (!sinr_board.load(sinr_path)) $fatal(1, "options: FAIL, the expected SINR beats cannot be read");
+      if (!sinr_board.load(sinr_path))
+        $fatal(1, "options: FAIL, the expected SINR beats cannot be read");
       sinr_board.expect_drop = $test$plusargs("sinr_expect_drop");
       sinr_board.drops_allowed = sinr_board.expect_drop || $test$plusargs("sinr_allow_drops");
       sinr_board.flush_allowed = test == "soft_reset";
@@ -137,7 +145,8 @@ class esm_option_env;
     check_export = opt_export && export_file;
     export_check = new(case_dir, sys);
     if (check_export) begin
-      if (!export_check.load(export_path)) $fatal(1, "options: FAIL, the expected image cannot be read");
+      if (!export_check.load(export_path))
+        $fatal(1, "options: FAIL, the expected image cannot be read");
       export_check.extra_ok = $test$plusargs("export_extra_ok");
     end else if (export_file) begin
       $display("options: expected_export.txt not used, the build has no export unit");
@@ -147,8 +156,9 @@ class esm_option_env;
     // Register reads after the run
     check_reads = every_option && reads_file;
     if (reads_file && !check_reads) $display("options: expected_reads.txt not used in this build");
-    $display("options: compared: SINR stream %0d, export image %0d, register reads %0d, reset at %s",
-             check_sinr, check_export, check_reads, reset_at);
+    $display(
+        "options: compared: SINR stream %0d, export image %0d, register reads %0d, reset at %s",
+        check_sinr, check_export, check_reads, reset_at);
   endfunction
 
   task run();
@@ -164,7 +174,8 @@ class esm_option_env;
   task stall(output bit done);
     done = 1;
     if (reset_at == "sinr") begin
-      if (sinr_reset_beat < 0) sinr_reset_beat = longint'(sinr_board.first_occasion_beats() + 1) / 2;
+      if (sinr_reset_beat < 0)
+        sinr_reset_beat = (longint'(sinr_board.first_occasion_beats()) + 1) / 2;
       if (sinr_reset_beat < 1) sinr_reset_beat = 1;
       $display("options: waiting for SINR beat %0d to stall the SINR sink", sinr_reset_beat);
       while (sinr_sink.accepted < sinr_reset_beat) begin
@@ -199,8 +210,8 @@ class esm_option_env;
   // Datapath reset requested: note the export master's state
   function void reset_requested();
     bursts_at_request = memory.bursts;
-    open_at_request = memory.open_bursts() + int'(axi.awvalid === 1'b1);
-    empty_at_request = memory.empty_beats;
+    open_at_request   = memory.open_bursts() + int'(axi.awvalid === 1'b1);
+    empty_at_request  = memory.empty_beats;
   endfunction
 
   // First cycle of the datapath clear: bursts finished, responses taken, nothing new started,
@@ -208,12 +219,18 @@ class esm_option_env;
   function void clear_started();
     if (!opt_export) return;
     if (!memory.quiet()) begin
-      fail($sformatf("datapath clear with %0d export bursts and %0d responses open",
-                     memory.open_bursts(), memory.open_responses()));
+      fail($sformatf(
+           "datapath clear with %0d export bursts and %0d responses open",
+           memory.open_bursts(),
+           memory.open_responses()
+           ));
     end
     if (memory.bursts - bursts_at_request > longint'(open_at_request)) begin
-      fail($sformatf("%0d export bursts started after the datapath reset request, %0d were open",
-                     memory.bursts - bursts_at_request, open_at_request));
+      fail($sformatf(
+           "%0d export bursts started after the datapath reset request, %0d were open",
+           memory.bursts - bursts_at_request,
+           open_at_request
+           ));
     end
     if (reset_at == "export") begin
       if (memory.empty_beats == empty_at_request) begin
@@ -228,7 +245,8 @@ class esm_option_env;
   // Hard reset: the memory is reset with rst_n, and its image starts afresh
   function void hard_reset();
     if (!check_export) return;
-    $display("options: memory image erased with the hard reset, %0d bursts before it", memory.bursts);
+    $display("options: memory image erased with the hard reset, %0d bursts before it",
+             memory.bursts);
     memory.erase();
   endfunction
 
@@ -276,11 +294,15 @@ class esm_option_env;
     logic [1:0] resp;
     longint started = longint'(sys.cycle);
     if (fd == 0) return;
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       bit [31:0] address;
       bit [31:0] value;
       string name;
-      if ($sscanf(line, "%h %h %s", address, value, name) == 3 && name == "CAL_DONE") expected = value;
+      if ($sscanf(line, "%h %h %s", address, value, name) == 3 && name == "CAL_DONE") begin
+        expected = longint'(value);
+      end
     end
     $fclose(fd);
     if (expected == 0) return;
@@ -288,8 +310,12 @@ class esm_option_env;
       host.read(esm_tb_map_pkg::REG_CNT_CAL_DONE, count, resp);
       if (resp !== 2'b00 || longint'(count) >= expected) break;
       if (longint'(sys.cycle) - started > option_wait) begin
-        fail($sformatf("CAL_DONE reads %0d after %0d more cycles, the model counts %0d", count,
-                       option_wait, expected));
+        fail($sformatf(
+             "CAL_DONE reads %0d after %0d more cycles, the model counts %0d",
+             count,
+             option_wait,
+             expected
+             ));
         break;
       end
       wait_cycles(200);
@@ -305,12 +331,16 @@ class esm_option_env;
       checks.check_counter(board, "SINR_DROP", esm_tb_map_pkg::REG_CNT_SINR_DROP,
                            esm_tb_map_pkg::REG_STATUS_SINR_DROP_BIT, sinr_board.dropped_beats);
     end else if (sinr_sink.accepted > 0 && !opt_sinr) begin
-      fail($sformatf("%0d SINR beats from cycle %0d in a build without the SINR unit",
-                     sinr_sink.accepted, sinr_sink.first_cycle));
+      fail($sformatf(
+           "%0d SINR beats from cycle %0d in a build without the SINR unit",
+           sinr_sink.accepted,
+           sinr_sink.first_cycle
+           ));
     end else if (sinr_sink.accepted > 0) begin
       // The SINR unit has no enable, and the model writes SINR beats only for SINR cases
-      $display("options: %0d SINR beats from cycle %0d not compared, the case has no expected_sinr.txt",
-               sinr_sink.accepted, sinr_sink.first_cycle);
+      $display(
+          "options: %0d SINR beats from cycle %0d not compared, the case has no expected_sinr.txt",
+          sinr_sink.accepted, sinr_sink.first_cycle);
     end
 
     memory.finish();
@@ -336,7 +366,8 @@ class esm_option_env;
 
   // Base build checks after the STATUS check, and the error count of every part
   task base_checks();
-    if (!opt_sinr && !opt_cal && !opt_export) checks.check_base_registers($test$plusargs("base_registers_all"));
+    if (!opt_sinr && !opt_cal && !opt_export)
+      checks.check_base_registers($test$plusargs("base_registers_all"));
   endtask
 
   function int error_count();

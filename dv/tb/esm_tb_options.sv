@@ -29,11 +29,11 @@ class esm_option_checks;
     while ($fgets(
         line, fd
     ) > 0) begin
-      bit   [31:0] address;
-      bit   [31:0] expected;
-      string       name;
-      logic [31:0] data;
-      logic [ 1:0] resp;
+      bit    [31:0] address;
+      bit    [31:0] expected;
+      string        name;
+      logic  [31:0] data;
+      logic  [ 1:0] resp;
       number++;
       if ($sscanf(line, "%h %h %s", address, expected, name) != 3) begin
         error($sformatf("%s:%0d: unparsed line", path, number));
@@ -45,7 +45,8 @@ class esm_option_checks;
         error($sformatf("read of %s at %05h returned %b", name, address[19:0], resp));
       end else if (name == "STATUS" ? (data & ~status_mask) !== (expected & ~status_mask) :
                    data !== expected) begin
-        error($sformatf("%s at %05h reads %08h, expected %08h", name, address[19:0], data, expected));
+        error($sformatf("%s at %05h reads %08h, expected %08h", name, address[19:0], data, expected
+              ));
       end
     end
     $fclose(fd);
@@ -72,8 +73,13 @@ class esm_option_checks;
     logic [ 1:0] resp;
     host.read(address, data, resp);
     if (resp !== 2'b00 || data !== 32'h0) begin
-      error($sformatf("%s at %05h reads %08h with response %b, expected zero and OKAY", name,
-                      address, data, resp));
+      error($sformatf(
+            "%s at %05h reads %08h with response %b, expected zero and OKAY",
+            name,
+            address,
+            data,
+            resp
+            ));
     end
   endtask
 
@@ -82,7 +88,9 @@ class esm_option_checks;
   // set also the export geometry, the calibration window and the option counters.
   task check_base_registers(bit every);
     bit [19:0] writable[$] = '{
-        esm_tb_map_pkg::REG_CAL_CTRL, esm_tb_map_pkg::REG_EXPORT_CTRL, esm_tb_map_pkg::REG_EXPORT_BASE
+        esm_tb_map_pkg::REG_CAL_CTRL,
+        esm_tb_map_pkg::REG_EXPORT_CTRL,
+        esm_tb_map_pkg::REG_EXPORT_BASE
     };
     string writable_names[$] = '{"CAL_CTRL", "EXPORT_CTRL", "EXPORT_BASE"};
     bit [19:0] readable[$];
@@ -103,8 +111,17 @@ class esm_option_checks;
           esm_tb_map_pkg::REG_CNT_EXPORT_ERR,
           esm_tb_map_pkg::REG_CNT_CAL_DONE
       };
-      readable_names = '{"EXPORT_POS", "CAL_STATUS", "CAL_FLAGGED0", "CAL_FLAGGED1", "CAL_COR_0",
-                         "CNT_SINR_DROP", "CNT_EXPORT_ABORT", "CNT_EXPORT_ERR", "CNT_CAL_DONE"};
+      readable_names = '{
+          "EXPORT_POS",
+          "CAL_STATUS",
+          "CAL_FLAGGED0",
+          "CAL_FLAGGED1",
+          "CAL_COR_0",
+          "CNT_SINR_DROP",
+          "CNT_EXPORT_ABORT",
+          "CNT_EXPORT_ERR",
+          "CNT_CAL_DONE"
+      };
     end
     foreach (writable[i]) begin
       logic [1:0] resp;

@@ -189,7 +189,8 @@ class esm_sinr_board;
     for (int l = 0; l < NUM_LAYERS; l++) begin
       if (tdata[16*l+:16] !== exp_tdata[e][16*l+:16]) begin
         text = {
-          text, $sformatf(" layer %0d %04h expected %04h", l, tdata[16*l+:16], exp_tdata[e][16*l+:16])
+          text,
+          $sformatf(" layer %0d %04h expected %04h", l, tdata[16*l+:16], exp_tdata[e][16*l+:16])
         };
         break;
       end
@@ -217,11 +218,18 @@ class esm_sinr_board;
       return;
     end
     if (occasion_key(tuser) != occasion_key(exp_tuser[occ_first[current]])) begin
-      error($sformatf("flush null beat of %s closes an occasion of %s", describe(tuser),
-                      describe(exp_tuser[occ_first[current]])));
+      error($sformatf(
+            "flush null beat of %s closes an occasion of %s",
+            describe(
+                tuser
+            ),
+            describe(
+                exp_tuser[occ_first[current]]
+            )
+            ));
     end
-    $display("sinr_board: flush null beat after %0d beats of %s", occ_delivered[current],
-             describe(exp_tuser[occ_first[current]]));
+    $display("sinr_board: flush null beat after %0d beats of %s", occ_delivered[current], describe(
+             exp_tuser[occ_first[current]]));
     occ_state[current] = GIVEN_UP;
     advance();
   endfunction
@@ -231,8 +239,9 @@ class esm_sinr_board;
   function void data_beat(esm_beat beat);
     int key = beat_key(beat.tuser[SINR_TUSER_W-1:0]);
     advance();
-    if (current < occ_first.size() &&
-        key == beat_key(exp_tuser[occ_first[current]+occ_delivered[current]])) begin
+    if (current < occ_first.size() && key == beat_key(
+            exp_tuser[occ_first[current]+occ_delivered[current]]
+        )) begin
       deliver(beat, current);
       return;
     end
@@ -240,8 +249,11 @@ class esm_sinr_board;
     // Cut occasions before a later one that starts whole
     if (drops_allowed) begin
       for (int id = current; id < occ_first.size(); id++) begin
-        if (!finished(id) && occ_delivered[id] == 0 && key == beat_key(exp_tuser[occ_first[id]]))
-        begin
+        if (!finished(
+                id
+            ) && occ_delivered[id] == 0 && key == beat_key(
+                exp_tuser[occ_first[id]]
+            )) begin
           for (int skipped = current; skipped < id; skipped++) cut(skipped);
           deliver(beat, id);
           return;
@@ -254,9 +266,15 @@ class esm_sinr_board;
       if (finished(id)) continue;
       for (int b = occ_delivered[id]; b < occ_beats[id]; b++) begin
         if (key == beat_key(exp_tuser[occ_first[id]+b])) begin
-          error($sformatf("SINR beat of %s came where %s was due",
-                          describe(beat.tuser[SINR_TUSER_W-1:0]),
-                          describe(exp_tuser[occ_first[current]+occ_delivered[current]])));
+          error($sformatf(
+                "SINR beat of %s came where %s was due",
+                describe(
+                    beat.tuser[SINR_TUSER_W-1:0]
+                ),
+                describe(
+                    exp_tuser[occ_first[current]+occ_delivered[current]]
+                )
+                ));
           for (int skipped = current; skipped < id; skipped++) occ_state[skipped] = GIVEN_UP;
           occ_delivered[id] = b;
           deliver(beat, id);
@@ -264,8 +282,13 @@ class esm_sinr_board;
         end
       end
     end
-    error($sformatf("unexpected SINR beat: %s, TKEEP %08h", describe(beat.tuser[SINR_TUSER_W-1:0]),
-                    beat.tkeep[SINR_TKEEP_W-1:0]));
+    error($sformatf(
+          "unexpected SINR beat: %s, TKEEP %08h",
+          describe(
+              beat.tuser[SINR_TUSER_W-1:0]
+          ),
+          beat.tkeep[SINR_TKEEP_W-1:0]
+          ));
   endfunction
 
   // Reset: the open occasion and the occasions of slots before keep_from_slot are given up
@@ -294,12 +317,17 @@ class esm_sinr_board;
       beats_seen++;
       last_cycle = beat.cycle;
       if ($isunknown(
-              {beat.tdata[SINR_TDATA_W-1:0], beat.tkeep[SINR_TKEEP_W-1:0],
-               beat.tuser[SINR_TUSER_W-1:0], beat.tlast}
+              {
+                beat.tdata[SINR_TDATA_W-1:0],
+                beat.tkeep[SINR_TKEEP_W-1:0],
+                beat.tuser[SINR_TUSER_W-1:0],
+                beat.tlast
+              }
           )) begin
         error($sformatf("SINR beat with unknown bits, TUSER %010h", beat.tuser[SINR_TUSER_W-1:0]));
       end
-      if (beat.tkeep[SINR_TKEEP_W-1:0] === '0 && beat.tuser[STU_FLUSH_BIT] === 1'b1) null_beat(beat);
+      if (beat.tkeep[SINR_TKEEP_W-1:0] === '0 && beat.tuser[STU_FLUSH_BIT] === 1'b1)
+        null_beat(beat);
       else data_beat(beat);
     end
   endtask
@@ -311,15 +339,22 @@ class esm_sinr_board;
       if (finished(id)) continue;
       missing++;
       if (missing <= MAX_REPORTS) begin
-        error($sformatf("SINR occasion %s sent %0d of %0d beats", describe(exp_tuser[occ_first[id]]),
-                        occ_delivered[id], occ_beats[id]));
+        error($sformatf(
+              "SINR occasion %s sent %0d of %0d beats",
+              describe(
+                  exp_tuser[occ_first[id]]
+              ),
+              occ_delivered[id],
+              occ_beats[id]
+              ));
       end
     end
     if (missing > 0) error($sformatf("%0d expected SINR occasions not sent whole", missing));
 
     if (expect_drop && cut_occasions == 0) error("the SINR hold-off cut no occasion");
-    $display("sinr_board: %0d beats, %0d matched, %0d null beats, %0d occasions cut, %0d beats dropped",
-             beats_seen, beats_matched, null_beats, cut_occasions, dropped_beats);
+    $display(
+        "sinr_board: %0d beats, %0d matched, %0d null beats, %0d occasions cut, %0d beats dropped",
+        beats_seen, beats_matched, null_beats, cut_occasions, dropped_beats);
     return errors;
   endfunction
 endclass

@@ -36,7 +36,7 @@ module tb_top_selftest;
     int sizes[4] = '{4, 3, 4, 2};
     for (int o = 0; o < 4; o++) begin
       for (int b = 0; b < sizes[o]; b++) begin
-        logic [36:0] tuser = '0;
+        logic [ 36:0] tuser = '0;
         logic [255:0] tdata;
         tuser[STU_SLOT_LSB+:10] = 10'(o < 2 ? 3 : 4);
         tuser[STU_OCCASION_BIT] = 1'(o % 2);
@@ -69,9 +69,10 @@ module tb_top_selftest;
     mailbox #(esm_beat) beats = new();
     esm_sinr_board board = new(cfg, sys, beats);
     $display("selftest: SINR scenario: %s", scenario);
-    if (!board.load({out_dir, "/expected_sinr.txt"})) $fatal(1, "selftest: cannot load the SINR file");
+    if (!board.load({out_dir, "/expected_sinr.txt"}))
+      $fatal(1, "selftest: cannot load the SINR file");
     board.drops_allowed = drops;
-    board.expect_drop = expect_drop;
+    board.expect_drop   = expect_drop;
     board.flush_allowed = flush;
     fork
       board.run();
@@ -148,18 +149,18 @@ module tb_top_selftest;
   // AXI4 master: one burst, data after the address
   task automatic write_burst(longint address, int length, bit [255:0] data[$],
                              output bit [1:0] resp);
-    axi.awaddr = 32'(address);
-    axi.awlen = 8'(length - 1);
-    axi.awsize = 3'd5;
+    axi.awaddr  = 32'(address);
+    axi.awlen   = 8'(length - 1);
+    axi.awsize  = 3'd5;
     axi.awburst = 2'b01;
     axi.awvalid = 1'b1;
     do @(posedge clk); while (!axi.awready);
     @(negedge clk);
     axi.awvalid = 1'b0;
     for (int b = 0; b < length; b++) begin
-      axi.wdata = data[b];
-      axi.wstrb = '1;
-      axi.wlast = b == length - 1;
+      axi.wdata  = data[b];
+      axi.wstrb  = '1;
+      axi.wlast  = b == length - 1;
       axi.wvalid = 1'b1;
       do @(posedge clk); while (!axi.wready);
       @(negedge clk);
@@ -184,8 +185,8 @@ module tb_top_selftest;
       for (int burst = 0; burst < 8; burst++) begin
         bit [255:0] data[$];
         for (int b = 0; b < 16; b++) data.push_back(record[16*burst+b]);
-        write_burst(64'h0010_0000 + 4096 * (2 * region + longint'(p)) + 512 * longint'(burst), 16, data,
-                    resp);
+        write_burst(64'h0010_0000 + 4096 * (2 * region + longint'(p)) + 512 * longint'(burst), 16,
+                    data, resp);
         if (resp != 2'b00) error_responses++;
       end
       entry[127:0] = {4{values.next()}};
@@ -236,8 +237,8 @@ module tb_top_selftest;
     repeat (30) @(negedge clk);
     disable fork;
     memory.finish();
-    verdict($sformatf("%0d SLVERR responses counted by the memory and by the master",
-                      memory.error_responses),
+    verdict($sformatf(
+            "%0d SLVERR responses counted by the memory and by the master", memory.error_responses),
             memory.error_responses == longint'(error_responses) && error_responses > 0 &&
                 memory.quiet());
 
