@@ -273,21 +273,31 @@ module esm_top_chk (
   logic sinr_open;
   logic [10:0] sinr_open_occasion;
   logic [8:0] sinr_last_prb;
+  // Occasion closed by the last TLAST, forgotten at a slot strobe that may reuse its number
+  logic sinr_closed;
+  logic [10:0] sinr_closed_occasion;
   logic fault_sinr_keep;
   logic fault_sinr_packet;
   logic fault_sinr_prb_order;
   logic fault_sinr_null;
+  logic fault_sinr_after_tlast;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sinr_open <= 1'b0;
       sinr_open_occasion <= '0;
       sinr_last_prb <= '0;
-      {fault_sinr_keep, fault_sinr_packet, fault_sinr_prb_order, fault_sinr_null} <= '0;
+      sinr_closed <= 1'b0;
+      sinr_closed_occasion <= '0;
+      {fault_sinr_keep, fault_sinr_packet, fault_sinr_prb_order, fault_sinr_null,
+       fault_sinr_after_tlast} <= '0;
     end else begin
-      {fault_sinr_keep, fault_sinr_packet, fault_sinr_prb_order, fault_sinr_null} <= '0;
+      {fault_sinr_keep, fault_sinr_packet, fault_sinr_prb_order, fault_sinr_null,
+       fault_sinr_after_tlast} <= '0;
+      if (slot_strobe) sinr_closed <= 1'b0;
       if (reg_dp_clear) begin
         sinr_open <= 1'b0;
+        sinr_closed <= 1'b0;
       end else if (sinr_fire) begin
         for (int l = 0; l < 16; l++) begin
           if (!(m_sinr_tkeep[2*l+:2] inside {2'b00, 2'b11})) fault_sinr_keep <= 1'b1;
@@ -303,9 +313,17 @@ module esm_top_chk (
           if (m_sinr_tuser[STU_FLUSH_BIT]) fault_sinr_null <= 1'b1;
           if (sinr_open && sinr_occasion != sinr_open_occasion) fault_sinr_packet <= 1'b1;
           if (sinr_open && sinr_prb <= sinr_last_prb) fault_sinr_prb_order <= 1'b1;
+          if (!sinr_open && sinr_closed && !slot_strobe &&
+              sinr_occasion == sinr_closed_occasion) begin
+            fault_sinr_after_tlast <= 1'b1;
+          end
           sinr_open <= !m_sinr_tlast;
           sinr_open_occasion <= sinr_occasion;
           sinr_last_prb <= sinr_prb;
+          if (m_sinr_tlast) begin
+            sinr_closed <= 1'b1;
+            sinr_closed_occasion <= sinr_occasion;
+          end
         end
       end
     end
@@ -322,6 +340,9 @@ module esm_top_chk (
 
   a_sinr_null_beat :
   assert property (@(posedge clk) disable iff (!rst_n) !fault_sinr_null);
+
+  a_sinr_tlast_last_prb :
+  assert property (@(posedge clk) disable iff (!rst_n) !fault_sinr_after_tlast);
 
   // Cover points of the options
   c_sinr_flush_null :
