@@ -91,7 +91,8 @@ First review
        record.
      - minor
      - Separate exponent table per region.
-     - export test pending (option not built)
+     - ``export_basic``, ``top_export_occasions`` (image and exponent
+       entries against the model)
    * - DR-10
      - The smoothing look-ahead reaches PRB k+3, 96 cycles later, not 72.
      - minor
@@ -109,14 +110,15 @@ First review
      - SINR beats of PRBs with a clamped pivot were not flagged.
      - minor
      - Pivot-floor flags on the SINR stream.
-     - SINR test pending (option not built)
+     - ``sinr_basic_s1`` (floored pivots), ``top_sinr_identical_users``
    * - DR-13
      - A masked calibration reference leaves the sweeps without an anchor,
        and one correction RAM lets an export mix two solutions.
      - minor
      - Commit rejects a masked reference. Corrections are double-buffered.
-     - ``regs_full_s1`` (masked reference), calibration test pending
-       (option not built)
+     - ``regs_full_s1`` (masked reference), ``cal_basic_s1`` (export lock),
+       ``top_cal_dead_antenna``, ``top_cal_export``,
+       ``top_cal_export_overlap`` (each solve finishes during an export)
    * - DR-14
      - A tag check against slice 0 zeroes the 15 good slices when slice 0 is
        the faulty one.
@@ -128,7 +130,8 @@ First review
        a legal export under backpressure has finished.
      - minor
      - Rewrite and export positions compared PRB by PRB.
-     - export test pending (option not built)
+     - ``export_dr15``, ``export_dr15_vl`` (occasions at symbols 12, 13 and
+       0 with memory backpressure)
 
 Second review
 -------------
@@ -180,8 +183,9 @@ settles it.
      - Each group transmits in four calibration symbols, stepping its
        antennas through all four offsets, and the responses are accumulated
        together.
-     - calibration test against true gains with delay, pending (option not
-       built)
+     - ``model_cal_accuracy`` (bit-true against float64 and the true
+       chains with 50 ns delays, and the error without stepping),
+       ``top_cal_run``
    * - SR-5
      - A slice misses the symbol in which a group transmits. Its h(i->j)
        terms are zero while h(j->i) are measured, biasing b_i by 0.6 dB with
@@ -190,4 +194,4 @@ settles it.
      - A valid bit per transmitting group and receiving slice. A pair enters
        the sums only when both directions are valid, and exclusions are
        reported in status.
-     - calibration test with a missed symbol, pending (option not built)
+     - ``top_cal_missed_symbol``, ``cal_half_groups_s3``
