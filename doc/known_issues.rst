@@ -14,17 +14,6 @@ run.
    * - Item
      - Kind
      - Reason
-   * - SINR unit
-     - not built
-     - The SINR stream is idle in both builds. Its rules are in the
-       specification, and the design review cases DR-12 is pending.
-   * - Reciprocity calibration
-     - not built
-     - The estimator accepts calibration symbols and ignores them. The rules
-       for the second-review cases SR-4 and SR-5 are in the specification.
-   * - Channel export
-     - not built
-     - The AXI4 master is idle. DR-9 and DR-15 are pending.
    * - Clock of esm_det
      - missed target
      - ``make synth UNIT=esm_det`` misses 2,034 ps by 155 ps at the slow
@@ -47,24 +36,67 @@ run.
        build of the whole design did not finish within 25 minutes, so no
        line or branch coverage has been measured and ``make coverage`` does
        not exist yet.
-   * - Unit reset clears
+   * - Calibration convergence
      - weakness
-     - ``reg_dp_clear`` in mid-traffic is covered at the top level
-       (``top_soft_reset``) and in the LDL^H unit test, but not in the unit
-       tests of the scheduler, FFT, estimator or matched filter.
-   * - Ingest body timeout
+     - The sweeps start from ``b = 1`` as specified, and Gauss-Seidel moves
+       slowly from there. The bit-true corrections meet the 0.5 degree and
+       0.05 dB target against float64 after the same sweeps, but with at
+       most 15 sweeps the solution is still far from the true chain ratios
+       (``model_cal_accuracy``: float64 is 6.6 degrees and 13.5 dB from the
+       true chains after 8 sweeps at 35 dB with 16 groups, and needs about
+       200 sweeps to come within 0.2 degrees). Starting each antenna from
+       its own pair with the reference antenna would start near the
+       solution. It is not built.
+   * - Calibration against the true chains
      - weakness
-     - A port that stops in mid-body leaves its symbol open until the next
-       marker or a datapath reset. The FFT then gets no abort until then.
+     - Even when converged, subband averaging over a frequency-selective
+       coupling leaves about 0.08 dB of magnitude error against the true
+       chain ratios (``cal_run``), above 0.05 dB. The requirement's target
+       is stated against float64 and is met.
+   * - Correction range
+     - weakness
+     - Corrections are int16 with 13 fraction bits and saturate at 4.0
+       (12 dB). Chains spread over +-6 dB on both directions give ratios up
+       to 24 dB against the reference, so the generator keeps the reference
+       antenna's chains at 0 dB. Corrections below about 0.015 lose the
+       0.05 dB target to the final rounding alone.
+   * - Calibration run during a solve
+     - weakness
+     - A run that ends while the previous solve still sweeps waits for it,
+       and no new run starts meanwhile, so short runs back to back with many
+       sweeps can miss calibration symbols.
+   * - Readback FIFO area
+     - weakness
+     - Each slice keeps its 16-word readback FIFO in flops (about 4,600 per
+       slice, 73,000 in the block). A RAM wrapper would save most of them.
+   * - SINR unit size
+     - weakness
+     - The SINR unit runs 34 single-PRB engines to reach one PRB per 24
+       cycles (22.97 cycles measured by ``sinr_rate_s4``). One engine meets
+       the clock alone, but the whole 34-engine unit has not been
+       synthesized, and its area is larger than the LDL^H datapath.
+   * - Export decisions
+     - weakness
+     - The export document fixes what the specification leaves open: the
+       ring pointer, the sequence number and the occasion reference survive
+       a datapath reset, ``ENABLE`` is sampled when an occasion completes,
+       and an occasion dropped while waiting counts ``min(n, EXPORT_SIZE)``
+       aborts. Bursts answered with SLVERR are not repeated.
+   * - Random slots
+     - weakness
+     - The random case generator makes 1024-point slots only, without
+       calibration symbols, dead ports or port gaps, and every slot has its
+       own occasion. No listed seed has a cadence-4 slot (seed 11 has one
+       and passed, but takes about 8 minutes).
+   * - Ingest deadline
+     - weakness
+     - Ingest closes a symbol at ``T_s + 64``, which assumes exactly one
+       sample every ``c`` cycles. A port whose samples drift more than 64
+       cycles late is cut where it used to be accepted.
    * - Misalignment count
      - weakness
      - Ingest merges misalignment events less than 130 cycles apart into
        one count, so two stray markers close together count once.
-   * - CP length for a leading port
-     - weakness
-     - A port that leads by 64 cycles needs a CP of at least ``64 / c + 1``
-       samples per antenna. The specification states it, but no commit
-       check enforces it.
    * - RE buffer region conflict
      - weakness
      - A backlog read and a pre-pilot write of the same region in one cycle
@@ -75,11 +107,6 @@ run.
      - The scheduler releases a retiring descriptor bank 4,096 cycles after
        its last use. The figure covers the LDL^H engine's descriptor reads
        but was chosen, not measured.
-   * - Early strobe and the register file
-     - weakness
-     - The register file swaps a committed bank at any strobe, also at an
-       early one that the scheduler ignores. The scheduler keeps the bank it
-       captured for the running slot, so the slot is not affected.
    * - Descriptor after a hard reset
      - weakness
      - After a hard reset the active bank holds zeros, and the transition
@@ -118,7 +145,10 @@ run.
      - The bit-true model has no backpressure. Under a hold-off past the
        budget the scoreboard accepts any cut of the rest of a symbol that
        ends with the right null beat and counter, and in the reset tests the
-       model's counters are upper bounds.
+       model's counters are upper bounds. The same holds for the options:
+       SINR drops, export aborts under memory backpressure and write errors
+       are checked by rule (a proper prefix, the closing null beat, counters
+       equal to the events seen), not bit for bit.
    * - Latency limits
      - weakness
      - The latency and spread limits are enforced in ``top_full_4096`` only.
