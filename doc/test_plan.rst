@@ -55,6 +55,25 @@ tests for the rules that the top-level tests reach only rarely.
      - substitution against scipy.linalg.solve_triangular, TKEEP, TUSER and
        TLAST, live overflow with the null beat, backlog credit, arbiter
        boundaries, flush sequence, random backpressure
+   * - Calibration accumulator and slice readback
+     - exact sums with exponents, all four steps, both buffers, one to eight
+       subbands, ok flags, int24 normalization, FIFO pops with gaps, H reads
+       through a busy port, against a reference written from the
+       specification
+   * - Calibration unit
+     - run control, readback of groups, valid bits, masked and flagged
+       antennas, the solve against its bit-true reference and float64
+       Gauss-Seidel, the correction lock, run and solve aborts, host window,
+       random initial state
+   * - Readback multiplexer and export
+     - image and exponent entries, ring, bursts, SLVERR, the overtaking case
+       of DR-15 under memory backpressure, a dropped waiting occasion, flush
+       in mid-burst, hard reset, calibration requests between H requests
+   * - SINR unit
+     - random factors of the bit-true model with 1 to 16 layers and floored
+       pivots, against its reference and float64, random TREADY, a drop and
+       recovery, a cut PRB, flush with the stream stalled, the rate of one
+       PRB per 24 cycles with detection loads, detection never waiting
 
 Review cases
 ------------
@@ -68,9 +87,9 @@ review document. The cases of the second review map to these tests:
   a top-level hold-off during a backlog drain;
 * comb-4 cover codes: estimator unit test with both codes and PRBs of odd and
   even first pilot index;
-* calibration subcarriers and missed calibration symbols: calibration tests
-  against the channel generator's true gains with delay, when the option is
-  built.
+* calibration subcarriers and missed calibration symbols:
+  ``model_cal_accuracy`` against the channel generator's true gains with
+  delay, and ``top_cal_missed_symbol``.
 
 Cover points
 ------------
@@ -362,8 +381,93 @@ Tests
      - ``slot_change_4096c1_1024c2_short``
      - as ``top_slot_1024c2_edge`` with a CP of 527 (drain condition fails
        by seven cycles): SLVERR, code 15 alone, the old descriptor carries on
-
-No case yet has a calibration symbol, expected SINR beats or export.
+   * - ``top_cal_run``
+     - ``cal_run``
+     - calibration run of 4 groups, 3 subbands, 3 sweeps, reference antenna 5, corrections, valid bits and status read back
+   * - ``top_cal_dead_antenna``
+     - ``cal_dead_antenna``
+     - masked antenna excluded from the sums and flagged
+   * - ``top_cal_missed_symbol``
+     - ``cal_missed_symbol``
+     - a port misses a calibration symbol, its (group, slice) pairs invalid and reported
+   * - ``top_cal_export``
+     - ``cal_export``
+     - occasion exported before and after a solve, each with one correction buffer
+   * - ``top_cal_export_overlap``
+     - ``cal_export_overlap``
+     - each solve finishes while an export of 85 PRBs holds the other buffer
+   * - ``top_cal_eight_subbands``
+     - ``cal_eight_subbands``
+     - eight subbands, 32 readback words per slice
+   * - ``top_export_occasions``
+     - ``export_occasions``
+     - several occasions, region ring wrapping, image and exponent entries
+   * - ``top_export_errors``
+     - ``export_occasions``
+     - memory backpressure on every channel and SLVERR responses, EXPORT_ERR
+   * - ``top_soft_reset_export``
+     - ``export_occasions``
+     - datapath reset with a burst in flight and WREADY low 80% of the time
+   * - ``top_hard_reset_export``
+     - ``export_occasions``
+     - hard reset during an export
+   * - ``top_sinr_one_symbol``
+     - ``sinr_one_symbol``
+     - SINR beats of a one-symbol occasion
+   * - ``top_sinr_two_symbol``
+     - ``sinr_two_symbol``
+     - SINR beats of a two-symbol occasion, 16 layers
+   * - ``top_sinr_mask_changes``
+     - ``sinr_mask_changes``
+     - masks of 1 to 16 layers and an empty PRB
+   * - ``top_sinr_identical_users``
+     - ``sinr_identical_users``
+     - floored pivots flagged on the SINR stream
+   * - ``top_sinr_cond1000``
+     - ``sinr_cond1000``
+     - condition number 1,000
+   * - ``top_sinr_dead_port``
+     - ``sinr_dead_port``
+     - a dead port
+   * - ``top_sinr_masked_antenna``
+     - ``sinr_masked_antenna``
+     - a masked antenna
+   * - ``top_sinr_last_prb_empty``
+     - ``sinr_last_prb_empty``
+     - last PRB without layers, the packet closed by a null beat
+   * - ``top_sinr_random_ready``
+     - ``sinr_mask_changes``
+     - SINR TREADY high 30% and layer TREADY 70% of the time
+   * - ``top_sinr_holdoff_drop``
+     - ``sinr_two_slots``
+     - SINR hold-off of 70,000 cycles past the bank reuse: a cut occasion closed by a null beat, SINR_DROP, recovery
+   * - ``top_soft_reset_sinr``
+     - ``sinr_two_slots``
+     - datapath reset with the SINR stream stalled
+   * - ``top_base_options``
+     - ``export_occasions``
+     - base build: option streams idle, option registers and window zero
+   * - ``top_random_s1`` to ``s4``, ``s12``
+     - generated
+     - random slots from the seed, random sink backpressure; s12 keeps the active descriptor
+   * - ``top_gap_body_stop``
+     - ``gap_body_stop``
+     - a port stops inside a data symbol body and resumes later
+   * - ``top_gap_pilot_stop``
+     - ``gap_pilot_stop``
+     - a port stops inside a pilot symbol, zero-forcing over the other slices
+   * - ``top_gap_lag_short``
+     - ``gap_lag_short``
+     - a lagging port cut at its deadline
+   * - ``top_gap_stop_end``
+     - ``gap_stop_end``
+     - a port stops in the last symbol, one MISALIGN per missing symbol
+   * - ``tb_top_selftest``
+     - none
+     - the option checks of the testbench fed made-up beats and bursts, each fault must be reported
+   * - ``tb_expect_missing``
+     - ``top_one_symbol``
+     - a test whose expected file is missing must fail
 
 Formal proofs
 -------------
