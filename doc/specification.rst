@@ -212,6 +212,28 @@ prefix of that unit. The field layouts are localparams in ``rtl/include``
    * - detection to esm_sched
      - ``det_bl_credit``
      - One pulse per backlog beat that leaves the backlog queue.
+   * - LDL^H to SINR
+     - ``sinr_fac_rd_*``, ``ldl_sinr_*``, ``ldl_ready_start``
+     - A factor RAM read port that takes only cycles without a detection
+       read or a queued LDL^H write, and a pulse at the start of each
+       occasion's factors.
+   * - calibration to slices
+     - ``cal_run_*``
+     - Active flag, step ``u`` and accumulation buffer of the calibration
+       symbol in flight.
+   * - readback multiplexer to slices
+     - ``rb_req_*``, ``rb_pop_all``
+     - Request broadcast (kind, bank, PRB, words) and one pop per slice.
+   * - slices to readback multiplexer
+     - ``rb_valid_all``, ``rb_data_all``, ``rb_exp_all``, ``rb_ok_all``
+     - The head of each slice's readback FIFO.
+   * - readback multiplexer to calibration and export
+     - ``rb_rsp_*``
+     - One word per cycle, slice and word index, kind, last flag.
+   * - calibration to export
+     - ``cal_cor_*``, ``exp_cor_*``
+     - Correction reads of one buffer, the current buffer and its subband
+       size, and the export's lock of the buffer it uses.
 
 Timeline and lockstep
 ---------------------
