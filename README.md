@@ -22,12 +22,19 @@ The RTL is Verilog-2005 and the testbench SystemVerilog, for one clock at
                 (descriptor banks,            ▼             ▼
                  counters, irq)         LDL^H engine ──► detection engine ──► m_layer
                                         (factor RAM)     (output queues)      (512-bit
-                                                                               AXI4-Stream)
+                                              │                               AXI4-Stream)
+                                              └──► SINR unit ──────────────► m_sinr
+ slices ──readback bus──► readback mux ──► calibration (response RAM, sweeps,
+                                      │     correction RAM)
+                                      └──► export ──────────────────────────► m_axi
 ```
+
+The SINR unit, calibration and export are build options. The full build has
+all three and the base build none.
 
 ## Features
 
-Built and tested in the default (full) and base builds:
+Built and tested in the full and base builds:
 
 - sixteen slices of ingest (slot alignment with a 64-cycle window, per-antenna
   gain and saturation counts, antenna mask, CP removal, misalignment drop and
@@ -49,9 +56,24 @@ Built and tested in the default (full) and base builds:
   descriptor banks with commit checks including the transition check,
   counters, sticky status and interrupt, datapath reset sequence).
 
-Not built yet: the SINR unit, reciprocity calibration and channel export.
-Their ports are present and idle, and the ID register reports the options of
-the build. `doc/known_issues.rst` lists these and every other open point.
+Built and tested in the full build only:
+
+- the SINR unit (L^-1 and the diagonal of the regularized inverse from every
+  factor, per-layer SINR in 1/256 dB with the pivot-floor flags, one PRB per
+  24 cycles, drop and count when held off past the bank's reuse);
+- reciprocity calibration (per-slice accumulation of the stepped comb
+  responses per subband, a valid bit per transmitting group and receiving
+  slice, Gauss-Seidel sweeps with the reference antenna held at 1, reciprocals
+  from a seed table and Newton steps, double-buffered corrections, status and
+  corrections in a register window);
+- channel export (each occasion's H from all slices over the readback bus,
+  multiplied by the corrections of the PRB's subband, 4 KB records and
+  exponent tables in a ring of regions, 16-beat bursts, overtaking checked
+  PRB by PRB, write errors counted).
+
+In the base build their ports are idle and their registers read as zero, and
+the ID register reports the options of the build. `doc/known_issues.rst`
+lists every open point.
 
 ## Documents
 
@@ -98,8 +120,12 @@ compares every output beat and counter with the model.
 | Factor readiness, 16 layers | at most 2,500 cycles | 1,147 cycles (from the issue of the PRB's last pilot RE) | `make test TESTS=top_full_4096` |
 | Detection accuracy, condition number 1,000, 35 dB SNR, worst layer, bit-true model against float64 | at least 40 dB below signal | 64.3 dB | `make test TESTS=model_accuracy_cond1000_35` |
 | Detection accuracy, i.i.d. and correlated channels, 10 to 35 dB SNR | at least 40 dB | 74.9 dB or better | `make test TESTS=model_accuracy` |
+| Reported SINR against float64, i.i.d., correlated and condition 1,000, 10 to 35 dB, worst layer | within 0.5 dB | 0.0059 dB | `make test TESTS=model_sinr_accuracy` |
+| Calibration corrections against float64 after the same sweeps, 10 to 35 dB | within 0.5 degrees and 0.05 dB | 0.068 degrees, 0.012 dB | `make test TESTS=model_cal_accuracy` |
+| SINR unit rate, 16 layers | one PRB per 24 cycles | 22.97 cycles per PRB | `make test TESTS=sinr_rate_s4` |
 | Clock, 491.52 MHz, slow corner, units synthesized alone | no negative slack | met except esm_det and esm_ldl (see `syn/README.rst`) | `make synth UNIT=...` |
 
 The accuracy figures compare the bit-true model with the float64 reference,
 and every top-level test checks that the RTL matches the bit-true model beat
-for beat. No layout, hold timing or full-top synthesis has been run.
+for beat, SINR beat for SINR beat, export memory image and calibration
+register read for read. No layout, hold timing or full-top synthesis has been run.
