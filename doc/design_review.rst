@@ -183,9 +183,9 @@ settles it.
      - Each group transmits in four calibration symbols, stepping its
        antennas through all four offsets, and the responses are accumulated
        together.
-     - ``model_cal_accuracy`` (bit-true against float64 and the true
-       chains with 50 ns delays, and the error without stepping),
-       ``top_cal_run``
+     - ``model_cal_run`` (float64 against the true chains with 50 ns
+       delays: 0.21 degrees with stepping, 1.84 without),
+       ``model_cal_accuracy``, ``top_cal_run``
    * - SR-5
      - A slice misses the symbol in which a group transmits. Its h(i->j)
        terms are zero while h(j->i) are measured, biasing b_i by 0.6 dB with

@@ -88,8 +88,8 @@ review document. The cases of the second review map to these tests:
 * comb-4 cover codes: estimator unit test with both codes and PRBs of odd and
   even first pilot index;
 * calibration subcarriers and missed calibration symbols:
-  ``model_cal_accuracy`` against the channel generator's true gains with
-  delay, and ``top_cal_missed_symbol``.
+  ``model_cal_run`` against the channel generator's true gains with delay,
+  with and without stepping, and ``top_cal_missed_symbol``.
 
 Cover points
 ------------
