@@ -303,9 +303,9 @@ module esm_top_chk (
           if (!(m_sinr_tkeep[2*l+:2] inside {2'b00, 2'b11})) fault_sinr_keep <= 1'b1;
         end
         if (sinr_null) begin
-          // Flush null beat closes the open occasion
-          if (!m_sinr_tuser[STU_FLUSH_BIT] || !sinr_open || !m_sinr_tlast ||
-              m_sinr_tdata != '0 || sinr_occasion != sinr_open_occasion) begin
+          // A null beat closes the open occasion at a flush, a drop or an empty last PRB
+          if (!sinr_open || !m_sinr_tlast || m_sinr_tdata != '0 ||
+              sinr_occasion != sinr_open_occasion) begin
             fault_sinr_null <= 1'b1;
           end
           sinr_open <= 1'b0;

@@ -502,7 +502,11 @@ module tb_top;
         continue;
       end
       if (sink.holding || !radio_model.started || board.open_packets == 0) continue;
-      if (sys.rst_n !== 1'b1 || longint'(sys.cycle) < watch_from) continue;
+      // Count only from the first slot that is checked after a reset
+      if (sys.rst_n !== 1'b1 || longint'(sys.cycle) < watch_from) begin
+        idle = 0;
+        continue;
+      end
       if (board.drops_allowed && longint'(sys.cycle) > due) continue;
       idle++;
       if (idle > watchdog_limit) begin
