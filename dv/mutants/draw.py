@@ -44,6 +44,10 @@ UNITS = {
     "comb": ("rtl/core/esm_comb", "comb_random_s1"),
     "ldl": ("rtl/core/esm_ldl", "ldl_band_s1"),
     "det": ("rtl/core/esm_det", "det_random_s1"),
+    "cal": ("rtl/core/esm_cal", "cal_basic_s1"),
+    "calacc": (("rtl/slice/esm_calacc", "rtl/slice/esm_rbslice"), "calacc_unit"),
+    "export": (("rtl/core/esm_export", "rtl/core/esm_rbmux"), "export_basic"),
+    "sinr": ("rtl/core/esm_sinr", "sinr_basic_s1"),
 }
 
 SKIP = re.compile(r"^\s*(//|`|for\b|end\b|module\b|endmodule|input\b|output\b|wire\b|reg\b|localparam\b|parameter\b|genvar\b|\.|\)|\();?")
@@ -55,16 +59,22 @@ RESET = re.compile(r"^\s*if \(!rst_n\)")
 CONSTANT = re.compile(r"^\s*[\w\[\]:+*.]+\s*<?=\s*(\{+[^,]*\{1'b[01]\}\}+|\d*'[bdh][0-9a-fA-F_]+|1'b[01]);\s*$")
 
 
-def unit_files(prefix):
-    base = ROOT / prefix
-    if base.is_dir():
-        return sorted(base.glob("*.v"))
-    return sorted(base.parent.glob(base.name + "*.v"))
+def unit_files(prefixes):
+    files = []
+    for prefix in ([prefixes] if isinstance(prefixes, str) else prefixes):
+        base = ROOT / prefix
+        if base.is_dir():
+            files += sorted(base.glob("*.v"))
+        else:
+            files += sorted(base.parent.glob(base.name + "*.v"))
+    return files
 
 
-def candidates():
+def candidates(units):
     rows = []
     for unit, (prefix, test) in UNITS.items():
+        if units and unit not in units:
+            continue
         for path in unit_files(prefix):
             for number, text in enumerate(path.read_text().splitlines(), 1):
                 if SKIP.match(text) or RESET.match(text) or CONSTANT.match(text) or not text.strip():
@@ -100,13 +110,18 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="estragon")
+    parser.add_argument("--units", help="comma-separated units to draw from (default: every unit)")
     arguments = parser.parse_args()
+    units = set(arguments.units.split(",")) if arguments.units else set()
+    unknown = units - set(UNITS)
+    if unknown:
+        sys.exit(f"draw: unknown units {', '.join(sorted(unknown))}")
 
     table_lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")] \
         if TABLE.exists() else []
     existing = table_lines[1:]
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in existing}
-    pool = [row for row in candidates() if tuple(row.split("\t")[1:3]) not in taken]
+    pool = [row for row in candidates(units) if tuple(row.split("\t")[1:3]) not in taken]
     seed_file = ROOT / "build" / "mutants" / "seed"
     seed_file.parent.mkdir(parents=True, exist_ok=True)
     seed_file.write_bytes((arguments.seed * 4096).encode())
