@@ -81,6 +81,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=1200.0)
+    parser.add_argument("--rows", help="run only the rows whose id matches this regular expression")
     arguments = parser.parse_args()
 
     lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
@@ -90,6 +91,9 @@ def main():
     selected = [row for row in rows if row["unit"] in enabled and row["status"] != "waived"]
     skipped = len(rows) - len(selected)
     print(f"mutants: {len(selected)} to run, {skipped} rows of units whose tests are not in CI yet or waived")
+    if arguments.rows:
+        selected = [row for row in selected if re.fullmatch(arguments.rows, row["id"])]
+        print(f"mutants: {len(selected)} of them match --rows {arguments.rows}")
 
     failures = 0
     with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
