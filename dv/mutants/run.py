@@ -50,7 +50,24 @@ def prepare(row):
     return tree, None
 
 
+def prove(row, timeout):
+    # Check the equivalence proof of the row again, because a later RTL change can break it
+    with open(WORK / f"{row['id']}.prove.log", "w") as log:
+        process = subprocess.Popen([sys.executable, str(ROOT / "dv" / "mutants" / "prove.py"), row["id"]], cwd=ROOT,
+                                   stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                   start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return row, "error", f"no proof within {timeout} s"
+    return row, ("proved" if status == 0 else "error"), "" if status == 0 else "equivalence not proved"
+
+
 def run(row, timeout):
+    if row["status"] == "equivalent":
+        return prove(row, timeout)
     tree, problem = prepare(row)
     if problem:
         return row, "error", problem
@@ -96,12 +113,13 @@ def main():
         print(f"mutants: {len(selected)} of them match --rows {arguments.rows}")
 
     failures = 0
+    WORK.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         for row, verdict, note in pool.map(lambda row: run(row, arguments.timeout), selected):
             print(f"mutants: {row['id']} {row['unit']:6} {row['file']}:{row['line']} {verdict} {note}", flush=True)
-            if verdict != "killed":
+            if verdict not in ("killed", "proved"):
                 failures += 1
-    print(f"mutants: {len(selected) - failures} killed, {failures} survived or without a verdict")
+    print(f"mutants: {len(selected) - failures} killed or proved equivalent, {failures} survived or without a verdict")
     sys.exit(1 if failures else 0)
 
 
