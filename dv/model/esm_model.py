@@ -723,7 +723,7 @@ class Model:
     """Bit-true model of esm_top for one case, without backpressure."""
 
     # Earliest and latest count of a factor after its first Gram word, from the LDL^H document
-    def __init__(self, inputs, ready_latency=(985, 1009), log=print):
+    def __init__(self, inputs, ready_latency=(987, 1011), log=print):
         self.inputs = inputs
         self.desc = inputs.desc
         self.n = FFT_SIZES[self.desc["fft_size"]]

@@ -109,32 +109,32 @@ module esm_ldl_engine #(
     input [3:0] column;
     begin
       case (column)
-        4'd0: request_slot = 5'd12;
-        4'd1: request_slot = 5'd6;
-        4'd2: request_slot = 5'd0;
-        4'd3: request_slot = 5'd19;
-        4'd4: request_slot = 5'd1;
-        4'd5: request_slot = 5'd13;
-        4'd6: request_slot = 5'd8;
-        4'd7: request_slot = 5'd7;
-        4'd8: request_slot = 5'd9;
-        4'd9: request_slot = 5'd10;
-        4'd10: request_slot = 5'd11;
-        4'd11: request_slot = 5'd14;
-        4'd12: request_slot = 5'd2;
-        4'd13: request_slot = 5'd15;
-        4'd14: request_slot = 5'd16;
-        default: request_slot = 5'd17;
+        4'd0: request_slot = 5'd13;
+        4'd1: request_slot = 5'd8;
+        4'd2: request_slot = 5'd3;
+        4'd3: request_slot = 5'd22;
+        4'd4: request_slot = 5'd4;
+        4'd5: request_slot = 5'd16;
+        4'd6: request_slot = 5'd11;
+        4'd7: request_slot = 5'd10;
+        4'd8: request_slot = 5'd12;
+        4'd9: request_slot = 5'd15;
+        4'd10: request_slot = 5'd17;
+        4'd11: request_slot = 5'd18;
+        4'd12: request_slot = 5'd14;
+        4'd13: request_slot = 5'd21;
+        4'd14: request_slot = 5'd23;
+        default: request_slot = 5'd19;
       endcase
     end
   endfunction
 
   // Cycles the W rows of a column still need before its L products read them
-  function [2:0] drain_cycles;
+  function [3:0] drain_cycles;
     input [3:0] column;
     begin
-      if (column >= 4'd8 && column <= 4'd14) drain_cycles = column[2:0] + 3'd1;
-      else drain_cycles = 3'd0;
+      if (column >= 4'd7 && column <= 4'd14) drain_cycles = column - 4'd6;
+      else drain_cycles = 4'd0;
     end
   endfunction
 
@@ -165,7 +165,7 @@ module esm_ldl_engine #(
   reg [3:0] column_q;
   reg [3:0] row_q;
   reg [3:0] inner_q;
-  reg [2:0] drain_q;
+  reg [3:0] drain_q;
   reg recip_have_q;
   reg request_pending_q;
   reg [24:0] request_pivot_q;
@@ -207,31 +207,37 @@ module esm_ldl_engine #(
   reg [3:0] l_slot_a;
 
   // Issue pipeline tags
-  reg [6:0] slot_valid_q;
-  reg [6:0] slot_lmul_q;
-  reg [6:0] slot_first_q;
-  reg [4:0] slot_zero_q;
-  reg [6:0] slot_last_q;
-  reg [3:0] slot_row_q[1:7];
-  reg [3:0] slot_inner_q[1:3];
+  reg [7:0] slot_valid_q;
+  reg [7:0] slot_lmul_q;
+  reg [7:0] slot_first_q;
+  reg [5:0] slot_zero_q;
+  reg [7:0] slot_last_q;
+  reg [3:0] slot_row_q[1:8];
+  reg [3:0] slot_inner_q[1:4];
   reg bypass_s1;
   reg [ENTRY_W-1:0] bypass_entry_s1;
   reg [3:0] entry_slot_s1;
   reg [2:0] lane_s1;
+  reg signed [25:0] a_re_s2;
+  reg signed [25:0] a_im_s2;
+  reg signed [24:0] b_re_s2;
+  reg signed [24:0] b_im_s2;
+  reg conj_s2;
   reg [W_ENTRY_W-1:0] matrix_s2;
   reg [W_ENTRY_W-1:0] matrix_s3;
   reg [W_ENTRY_W-1:0] matrix_s4;
   reg [W_ENTRY_W-1:0] matrix_s5;
   reg [W_ENTRY_W-1:0] matrix_s6;
-  reg [4:0] product_shift_s4;
-  reg signed [HALF_W-1:0] half_re_s5;
-  reg signed [HALF_W-1:0] half_im_s5;
-  reg signed [27:0] term_re_s6;
-  reg signed [27:0] term_im_s6;
-  reg signed [23:0] lval_re_s6;
-  reg signed [23:0] lval_im_s6;
-  reg signed [31:0] addend_re_s7;
-  reg signed [31:0] addend_im_s7;
+  reg [W_ENTRY_W-1:0] matrix_s7;
+  reg [4:0] product_shift_s5;
+  reg signed [HALF_W-1:0] half_re_s6;
+  reg signed [HALF_W-1:0] half_im_s6;
+  reg signed [27:0] term_re_s7;
+  reg signed [27:0] term_im_s7;
+  reg signed [23:0] lval_re_s7;
+  reg signed [23:0] lval_im_s7;
+  reg signed [31:0] addend_re_s8;
+  reg signed [31:0] addend_im_s8;
   reg signed [31:0] acc_re_q;
   reg signed [31:0] acc_im_q;
   reg acc_done_q;
@@ -315,7 +321,7 @@ module esm_ldl_engine #(
       column_q    <= 4'd0;
       row_q       <= 4'd0;
       inner_q     <= 4'd0;
-      drain_q     <= 3'd0;
+      drain_q     <= 4'd0;
       out_count_q <= 4'd0;
     end else if (reg_dp_clear) begin
       pending_q   <= 1'b0;
@@ -324,11 +330,11 @@ module esm_ldl_engine #(
       column_q    <= 4'd0;
       row_q       <= 4'd0;
       inner_q     <= 4'd0;
-      drain_q     <= 3'd0;
+      drain_q     <= 4'd0;
       out_count_q <= 4'd0;
     end else begin
       if (start) pending_q <= 1'b1;
-      if (drain_q != 3'd0) drain_q <= drain_q - 3'd1;
+      if (drain_q != 4'd0) drain_q <= drain_q - 4'd1;
 
       if (pending_q && !running_q && grid_phase == 5'd0) begin
         pending_q <= 1'b0;
@@ -353,7 +359,7 @@ module esm_ldl_engine #(
             end
           end
           PH_WAIT: begin
-            if (recip_have_q && drain_q == 3'd0) begin
+            if (recip_have_q && drain_q == 4'd0) begin
               if (column_q == 4'd15) begin
                 phase_q     <= PH_OUT;
                 out_count_q <= 4'd0;
@@ -430,25 +436,25 @@ module esm_ldl_engine #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid_q <= 7'd0;
+      slot_valid_q <= 8'd0;
     end else if (reg_dp_clear) begin
-      slot_valid_q <= 7'd0;
+      slot_valid_q <= 8'd0;
     end else begin
-      slot_valid_q <= {slot_valid_q[5:0], read_valid_a};
+      slot_valid_q <= {slot_valid_q[6:0], read_valid_a};
     end
   end
 
   always @(posedge clk) begin
-    slot_lmul_q <= {slot_lmul_q[5:0], read_lmul_a};
-    slot_first_q <= {slot_first_q[5:0], read_first_a};
-    slot_zero_q <= {slot_zero_q[3:0], read_zero_a};
-    slot_last_q <= {slot_last_q[5:0], read_last_a};
+    slot_lmul_q <= {slot_lmul_q[6:0], read_lmul_a};
+    slot_first_q <= {slot_first_q[6:0], read_first_a};
+    slot_zero_q <= {slot_zero_q[4:0], read_zero_a};
+    slot_last_q <= {slot_last_q[6:0], read_last_a};
     slot_row_q[1] <= read_row_a;
     slot_inner_q[1] <= read_inner_a;
-    for (stage = 2; stage <= 7; stage = stage + 1) begin
+    for (stage = 2; stage <= 8; stage = stage + 1) begin
       slot_row_q[stage] <= slot_row_q[stage-1];
     end
-    for (stage = 2; stage <= 3; stage = stage + 1) begin
+    for (stage = 2; stage <= 4; stage = stage + 1) begin
       slot_inner_q[stage] <= slot_inner_q[stage-1];
     end
   end
@@ -468,12 +474,22 @@ module esm_ldl_engine #(
       (column_zero_s1 ? 25'sd0 : {l_entry_s1[23], l_entry_s1[23:0]});
   wire signed [24:0] b_im_s1 = (slot_lmul_q[0] || column_zero_s1) ? 25'sd0 :
       {l_entry_s1[47], l_entry_s1[47:24]};
+
+  // Register the operands after the RAM reads and selects
+  always @(posedge clk) begin
+    a_re_s2 <= w_rdata[25:0];
+    a_im_s2 <= w_rdata[51:26];
+    b_re_s2 <= b_re_s1;
+    b_im_s2 <= b_im_s1;
+    conj_s2 <= !slot_lmul_q[0];
+  end
+
   // The slot tags carry the valid
   /* verilator lint_off UNUSEDSIGNAL */
-  wire product_valid_s4;
+  wire product_valid_s5;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [51:0] product_re_s4;
-  wire signed [51:0] product_im_s4;
+  wire signed [51:0] product_re_s5;
+  wire signed [51:0] product_im_s5;
 
   esm_cmul3 #(
       .A_WIDTH(26),
@@ -481,15 +497,15 @@ module esm_ldl_engine #(
   ) u_mac (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(slot_valid_q[0]),
-      .in_conj(!slot_lmul_q[0]),
-      .in_a_re(w_rdata[25:0]),
-      .in_a_im(w_rdata[51:26]),
-      .in_b_re(b_re_s1),
-      .in_b_im(b_im_s1),
-      .out_valid(product_valid_s4),
-      .out_re(product_re_s4),
-      .out_im(product_im_s4)
+      .in_valid(slot_valid_q[1]),
+      .in_conj(conj_s2),
+      .in_a_re(a_re_s2),
+      .in_a_im(a_im_s2),
+      .in_b_re(b_re_s2),
+      .in_b_im(b_im_s2),
+      .out_valid(product_valid_s5),
+      .out_re(product_re_s5),
+      .out_im(product_im_s5)
   );
 
   // Carry the matrix entry to the accumulator
@@ -500,84 +516,85 @@ module esm_ldl_engine #(
     matrix_s3 <= matrix_s2;
     matrix_s4 <= matrix_s3;
     matrix_s5 <= matrix_s4;
-    matrix_s6 <= slot_first_q[4] ? matrix_s5 : {W_ENTRY_W{1'b0}};
+    matrix_s6 <= matrix_s5;
+    matrix_s7 <= slot_first_q[5] ? matrix_s6 : {W_ENTRY_W{1'b0}};
   end
 
   // Pick the rounding shift of the product a cycle ahead
   // Only floor(p / 2) is needed for a term
-  wire [4:0] shift_bitlen = bitlen_q[slot_inner_q[3]];
+  wire [4:0] shift_bitlen = bitlen_q[slot_inner_q[4]];
   wire [4:0] term_shift = 5'd10 + {1'b0, shift_bitlen[4:1]};
   wire [4:0] lmul_shift = 5'd13 + {1'b0, shift_bitlen[4:1]} + {4'd0, shift_bitlen[0]};
 
   always @(posedge clk) begin
-    product_shift_s4 <= slot_lmul_q[2] ? lmul_shift : term_shift;
+    product_shift_s5 <= slot_lmul_q[3] ? lmul_shift : term_shift;
   end
 
   // Round in two steps: shift by one bit less, then add one and halve.
   // The shift is at least 10, so the halved product fits HALF_W bits.
-  wire [4:0] half_shift_s4 = product_shift_s4 - 5'd1;
+  wire [4:0] half_shift_s5 = product_shift_s5 - 5'd1;
   // Bits below the shift are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [51:0] half_re_full = product_re_s4 >>> half_shift_s4;
-  wire signed [51:0] half_im_full = product_im_s4 >>> half_shift_s4;
+  wire signed [51:0] half_re_full = product_re_s5 >>> half_shift_s5;
+  wire signed [51:0] half_im_full = product_im_s5 >>> half_shift_s5;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    half_re_s5 <= half_re_full[HALF_W-1:0];
-    half_im_s5 <= half_im_full[HALF_W-1:0];
+    half_re_s6 <= half_re_full[HALF_W-1:0];
+    half_im_s6 <= half_im_full[HALF_W-1:0];
   end
 
   // Only the halved sum is kept
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [  HALF_W:0] sum_re_s5 = {half_re_s5[HALF_W-1], half_re_s5} + {{HALF_W{1'b0}}, 1'b1};
-  wire signed [  HALF_W:0] sum_im_s5 = {half_im_s5[HALF_W-1], half_im_s5} + {{HALF_W{1'b0}}, 1'b1};
+  wire signed [  HALF_W:0] sum_re_s6 = {half_re_s6[HALF_W-1], half_re_s6} + {{HALF_W{1'b0}}, 1'b1};
+  wire signed [  HALF_W:0] sum_im_s6 = {half_im_s6[HALF_W-1], half_im_s6} + {{HALF_W{1'b0}}, 1'b1};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [HALF_W-1:0] rounded_re_n = sum_re_s5[HALF_W:1];
-  wire signed [HALF_W-1:0] rounded_im_n = sum_im_s5[HALF_W:1];
+  wire signed [HALF_W-1:0] rounded_re_n = sum_re_s6[HALF_W:1];
+  wire signed [HALF_W-1:0] rounded_im_n = sum_im_s6[HALF_W:1];
 
   always @(posedge clk) begin
-    term_re_s6 <= slot_zero_q[4] ? 28'sd0 : (rounded_re_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
+    term_re_s7 <= slot_zero_q[5] ? 28'sd0 : (rounded_re_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
         (rounded_re_n < TERM_MIN_WIDE) ? TERM_MIN[27:0] : rounded_re_n[27:0];
-    term_im_s6 <= slot_zero_q[4] ? 28'sd0 : (rounded_im_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
+    term_im_s7 <= slot_zero_q[5] ? 28'sd0 : (rounded_im_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
         (rounded_im_n < TERM_MIN_WIDE) ? TERM_MIN[27:0] : rounded_im_n[27:0];
-    lval_re_s6 <= (rounded_re_n > L_MAX) ? L_MAX[23:0] :
+    lval_re_s7 <= (rounded_re_n > L_MAX) ? L_MAX[23:0] :
         (rounded_re_n < L_MIN) ? L_MIN[23:0] : rounded_re_n[23:0];
-    lval_im_s6 <= (rounded_im_n > L_MAX) ? L_MAX[23:0] :
+    lval_im_s7 <= (rounded_im_n > L_MAX) ? L_MAX[23:0] :
         (rounded_im_n < L_MIN) ? L_MIN[23:0] : rounded_im_n[23:0];
   end
 
   // Fold the matrix entry into the first term of an accumulation
-  wire signed [31:0] matrix_re_s6 = {{6{matrix_s6[25]}}, matrix_s6[25:0]};
-  wire signed [31:0] matrix_im_s6 = {{6{matrix_s6[51]}}, matrix_s6[51:26]};
-  wire signed [31:0] term_re_wide = {{4{term_re_s6[27]}}, term_re_s6};
-  wire signed [31:0] term_im_wide = {{4{term_im_s6[27]}}, term_im_s6};
+  wire signed [31:0] matrix_re_s7 = {{6{matrix_s7[25]}}, matrix_s7[25:0]};
+  wire signed [31:0] matrix_im_s7 = {{6{matrix_s7[51]}}, matrix_s7[51:26]};
+  wire signed [31:0] term_re_wide = {{4{term_re_s7[27]}}, term_re_s7};
+  wire signed [31:0] term_im_wide = {{4{term_im_s7[27]}}, term_im_s7};
 
   always @(posedge clk) begin
-    addend_re_s7 <= matrix_re_s6 - term_re_wide;
-    addend_im_s7 <= matrix_im_s6 - term_im_wide;
+    addend_re_s8 <= matrix_re_s7 - term_re_wide;
+    addend_im_s8 <= matrix_im_s7 - term_im_wide;
   end
 
   // Accumulate
-  wire dot_s7 = slot_valid_q[6] && !slot_lmul_q[6];
-  wire lmul_s6 = slot_valid_q[5] && slot_lmul_q[5];
-  wire signed [31:0] acc_re_kept = slot_first_q[6] ? 32'sd0 : acc_re_q;
-  wire signed [31:0] acc_im_kept = slot_first_q[6] ? 32'sd0 : acc_im_q;
+  wire dot_s8 = slot_valid_q[7] && !slot_lmul_q[7];
+  wire lmul_s7 = slot_valid_q[6] && slot_lmul_q[6];
+  wire signed [31:0] acc_re_kept = slot_first_q[7] ? 32'sd0 : acc_re_q;
+  wire signed [31:0] acc_im_kept = slot_first_q[7] ? 32'sd0 : acc_im_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_done_q <= 1'b0;
     end else begin
-      acc_done_q <= dot_s7 && slot_last_q[6] && !reg_dp_clear;
+      acc_done_q <= dot_s8 && slot_last_q[7] && !reg_dp_clear;
     end
   end
 
   always @(posedge clk) begin
-    if (dot_s7) begin
-      acc_re_q <= acc_re_kept + addend_re_s7;
-      acc_im_q <= acc_im_kept + addend_im_s7;
+    if (dot_s8) begin
+      acc_re_q <= acc_re_kept + addend_re_s8;
+      acc_im_q <= acc_im_kept + addend_im_s8;
     end
-    acc_pivot_q <= (slot_row_q[7] == column_q);
-    acc_row_q   <= slot_row_q[7];
+    acc_pivot_q <= (slot_row_q[8] == column_q);
+    acc_row_q   <= slot_row_q[8];
   end
 
   // Write W entries
@@ -625,7 +642,7 @@ module esm_ldl_engine #(
       else if (request_now) request_pending_q <= 1'b0;
 
       if (response_mine) recip_have_q <= 1'b1;
-      else if (phase_q == PH_WAIT && recip_have_q && drain_q == 3'd0) recip_have_q <= 1'b0;
+      else if (phase_q == PH_WAIT && recip_have_q && drain_q == 4'd0) recip_have_q <= 1'b0;
     end
   end
 
@@ -680,25 +697,25 @@ module esm_ldl_engine #(
       part_word_q  <= 4'd0;
       part_write_q <= 1'b0;
     end else begin
-      part_write_q <= lmul_s6 && (part_count_q == 4'd9);
+      part_write_q <= lmul_s7 && (part_count_q == 4'd9);
       if (part_write_q) part_word_q <= part_word_q + 4'd1;
-      if (lmul_s6) part_count_q <= (part_count_q == 4'd9) ? 4'd0 : part_count_q + 4'd1;
+      if (lmul_s7) part_count_q <= (part_count_q == 4'd9) ? 4'd0 : part_count_q + 4'd1;
     end
   end
 
   always @(posedge clk) begin
-    if (lmul_s6) begin
+    if (lmul_s7) begin
       case (part_count_q)
-        4'd0: part_word_data_q[0+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
-        4'd1: part_word_data_q[48+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
-        4'd2: part_word_data_q[96+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
-        4'd3: part_word_data_q[144+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
-        4'd4: part_word_data_q[192+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
-        4'd5: part_word_data_q[240+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
-        4'd6: part_word_data_q[288+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
-        4'd7: part_word_data_q[336+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
-        4'd8: part_word_data_q[384+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
-        default: part_word_data_q[432+:ENTRY_W] <= {lval_im_s6, lval_re_s6};
+        4'd0: part_word_data_q[0+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
+        4'd1: part_word_data_q[48+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
+        4'd2: part_word_data_q[96+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
+        4'd3: part_word_data_q[144+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
+        4'd4: part_word_data_q[192+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
+        4'd5: part_word_data_q[240+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
+        4'd6: part_word_data_q[288+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
+        4'd7: part_word_data_q[336+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
+        4'd8: part_word_data_q[384+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
+        default: part_word_data_q[432+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
       endcase
     end
   end
