@@ -31,7 +31,7 @@ module esm_det_stage #(
   localparam integer PRODUCT_W = VAL_W + COEF_HALF_W + 1;
   localparam integer QUOTIENT_W = 35;
   localparam integer ADDR_W = SLOT_IDX_W + 1;
-  localparam integer DELAY = 7;
+  localparam integer DELAY = 8;
   localparam integer SLOT_DEPTH = 1 << ADDR_W;
 
   // Modes
@@ -197,7 +197,7 @@ module esm_det_stage #(
         assign coef_im = entry_im;
       end
 
-      // Copy the second-half select for this multiplier's rows, since one register cannot drive
+      // Copy the second-half selects for this multiplier's rows, since one register cannot drive
       // the selects and enables of every row in time
       reg second_s5;
       always @(posedge clk or negedge rst_n) begin
@@ -249,13 +249,17 @@ module esm_det_stage #(
       wire signed [QUOTIENT_W:0] half_im = {
         {2{quotient_im_s5[QUOTIENT_W-1]}}, quotient_im_s5[QUOTIENT_W-1:1]
       };
+      wire signed [QUOTIENT_W:0] round_re = {{QUOTIENT_W{1'b0}}, quotient_re_s5[0]};
+      wire signed [QUOTIENT_W:0] round_im = {{QUOTIENT_W{1'b0}}, quotient_im_s5[0]};
       wire signed [QUOTIENT_W:0] next_re;
       wire signed [QUOTIENT_W:0] next_im;
+      reg signed [QUOTIENT_W:0] next_re_s6;
+      reg signed [QUOTIENT_W:0] next_im_s6;
 
-      // Round in the carry of the final adder
+      // Round, as the half plus the dropped bit
       if (MODE == MODE_SCALE) begin : g_scale
-        assign next_re = half_re + {{QUOTIENT_W{1'b0}}, quotient_re_s5[0]};
-        assign next_im = half_im + {{QUOTIENT_W{1'b0}}, quotient_im_s5[0]};
+        assign next_re = half_re + round_re;
+        assign next_im = half_im + round_im;
       end else begin : g_subtract
         wire [ELEM_W-1:0] base = second_s5 ? vec_c_q[ROW_SECOND*ELEM_W+:ELEM_W] :
             vec_c_q[ROW_FIRST*ELEM_W+:ELEM_W];
@@ -267,23 +271,36 @@ module esm_det_stage #(
         wire signed [QUOTIENT_W:0] base_im_wide = {
           {(QUOTIENT_W - VAL_W + 1) {base_im[VAL_W-1]}}, base_im
         };
-        assign next_re = base_re_wide + ~half_re + {{QUOTIENT_W{1'b0}}, !quotient_re_s5[0]};
-        assign next_im = base_im_wide + ~half_im + {{QUOTIENT_W{1'b0}}, !quotient_im_s5[0]};
+        assign next_re = base_re_wide - half_re - round_re;
+        assign next_im = base_im_wide - half_im - round_im;
+      end
+
+      // Register the rounded update ahead of the saturation
+      always @(posedge clk) begin
+        next_re_s6 <= next_re;
+        next_im_s6 <= next_im;
       end
 
       // Write the first row in the first cycle and the second row in the next
       always @(posedge clk) begin
-        if (valid_q[5]) begin
-          result_q[ROW_FIRST*ELEM_W+:VAL_W] <= sat_value(next_re);
-          result_q[ROW_FIRST*ELEM_W+VAL_W+:VAL_W] <= sat_value(next_im);
+        if (valid_q[6]) begin
+          result_q[ROW_FIRST*ELEM_W+:VAL_W] <= sat_value(next_re_s6);
+          result_q[ROW_FIRST*ELEM_W+VAL_W+:VAL_W] <= sat_value(next_im_s6);
         end
       end
 
       if (HAS_SECOND != 0) begin : g_second_row
+        reg second_s6;
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) second_s6 <= 1'b0;
+          else if (clear) second_s6 <= 1'b0;
+          else second_s6 <= second_s5;
+        end
+
         always @(posedge clk) begin
-          if (second_s5) begin
-            result_q[ROW_SECOND*ELEM_W+:VAL_W] <= sat_value(next_re);
-            result_q[ROW_SECOND*ELEM_W+VAL_W+:VAL_W] <= sat_value(next_im);
+          if (second_s6) begin
+            result_q[ROW_SECOND*ELEM_W+:VAL_W] <= sat_value(next_re_s6);
+            result_q[ROW_SECOND*ELEM_W+VAL_W+:VAL_W] <= sat_value(next_im_s6);
           end
         end
       end
