@@ -14,6 +14,8 @@ SYN_MACRO_LIBS = $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(MACRO_NAMES)))
 # Cells the layout flow of the platform does not use
 SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# Modules that synthesis builds once and keeps, for example KEEP=esm_slice
+KEEP ?=
 SYN_THREADS ?= $(JOBS)
 SYN_EFFORT ?= medium
 SYN_PATHS ?= 10
@@ -23,6 +25,6 @@ SYN_RUN = gatesyn --run-record $(SYN_OUT)/run.json tools/synth.tcl \
 	top=$(UNIT) out=$(SYN_OUT) sdc=$(SYN_SDC) \
 	"lists=$(BUILD_LIST) $(MACRO_STUBS)" params=$(PARAMS) \
 	"cells=$(SYN_CELL_LIBS)" "macros=$(SYN_MACRO_LIBS)" \
-	"dont_use=$(SYN_DONT_USE)" threads=$(SYN_THREADS) \
+	"dont_use=$(SYN_DONT_USE)" "keep=$(KEEP)" threads=$(SYN_THREADS) \
 	effort=$(SYN_EFFORT) paths=$(SYN_PATHS)
 SYN_SUMMARY = python3 tools/synth_summary.py $(SYN_OUT) $(UNIT)

@@ -2,7 +2,8 @@
 #
 # Words, each name=value: top, out, sdc, lists (file lists), params
 # (name=value pairs joined by commas), cells and macros (Liberty files),
-# dont_use (cell patterns), threads, effort, paths.
+# dont_use (cell patterns), keep (modules built once and kept as modules),
+# threads, effort, paths.
 
 array set opt {
   top ""
@@ -13,6 +14,7 @@ array set opt {
   cells ""
   macros ""
   dont_use ""
+  keep ""
   threads 1
   effort medium
   paths 10
@@ -72,6 +74,11 @@ foreach pair [split $opt(params) ","] {
   }
 }
 read_rtl {*}$read_words {*}$sources
+
+# Build each kept module once, so that a large block fits in memory
+if {$opt(keep) ne ""} {
+  set_keep_hierarchy -ports {*}$opt(keep)
+}
 
 # Registers keep their polarity, so that equivalence checks can pair them
 set_design_rules -same_polarity
