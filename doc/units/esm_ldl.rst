@@ -12,7 +12,7 @@ The factoring is done by 42 identical engines. Each engine
 holds one PRB and works through it alone with one three-stage complex
 multiplier, so 42 PRBs are interleaved and the pivot recurrence of one PRB is
 hidden behind the work of the others. PRBs are handed to the engines in
-round-robin order. Every engine runs the same fixed schedule of 935 cycles
+round-robin order. Every engine runs the same fixed schedule of 937 cycles
 and starts only on a 24-cycle grid, so engines never compete for the shared
 reciprocal unit or the record bus and PRBs complete in arrival order. An
 engine is free again before its next PRB arrives, because 42 PRB periods
@@ -151,15 +151,15 @@ PRB index.
    * - schedule time 0 (first multiply slot)
      - ``Y + 1``
    * - record words leave the engine
-     - schedule times 921 to 934
+     - schedule times 923 to 936
    * - PRB counted in ``ldl_ready_count``
      - 5 cycles after word 13 left the engine, 6 if a factor read holds the
        array
 
 The grid is a free-running count of cycles modulo 24, cleared by reset and
-``reg_dp_clear``. The factor of a PRB is therefore counted 985 to 1,009
+``reg_dp_clear``. The factor of a PRB is therefore counted 987 to 1,011
 cycles after its first Gram word (``Y - t - 45`` is 0 to 23). The unit test
-(``make test TESTS=^ldl``) measured 985 to 1,008 cycles, against the
+(``make test TESTS=^ldl``) measured 987 to 1,010 cycles, against the
 specification's factor readiness budget of 2,500 cycles from the last pilot
 leaving the FFT.
 
@@ -303,28 +303,30 @@ accumulation (the single slot of column 0 multiplies by zero):
    written far enough ahead of their L products;
 #. the L products of rows ``j+1`` to 15, one slot each.
 
-A slot is registered with its RAM addresses before the RAMs are read. Its
-product is rounded in two stages (a shift by one bit less than the rounding
+A slot is registered with its RAM addresses before the RAMs are read, and the
+multiplier operands are registered again after the RAM reads and the operand
+selects. The product is rounded in two stages (a shift by one bit less than the rounding
 shift, then an increment and a halving, which gives exactly ``round_shift``),
 and the matrix entry is folded into the first term of an accumulation one
-stage before the accumulator. An accumulation therefore ends 9 cycles after
+stage before the accumulator. An accumulation therefore ends 10 cycles after
 its last slot was issued, and its W entry is written in that cycle.
 
 With the last pivot slot of column ``j`` at schedule time ``P`` and the last W
-slot at ``X``, the pivot leaves the floor stage at ``P + 10``. The reciprocal
-request is made at the first cycle ``R >= P + 11`` whose grid phase equals
-``RES[j]``, with ``RES = 12, 6, 0, 19, 1, 13, 8, 7, 9, 10, 11, 14, 2, 15, 16,
-17`` for ``j = 0`` to 15. The engine registers the request before it leaves
+slot at ``X``, the pivot leaves the floor stage at ``P + 11``. The reciprocal
+request is made at the first cycle ``R >= P + 12`` whose grid phase equals
+``RES[j]``, with ``RES = 13, 8, 3, 22, 4, 16, 11, 10, 12, 15, 17, 18, 14, 21,
+23, 19`` for ``j = 0`` to 15. Each entry is the first phase at or after the
+column's earliest request that no earlier column takes. The engine registers the request before it leaves
 for the reciprocal unit, which answers at ``R + 14``. The L products start at
-``max(R + 16, X + 2 + K_j)``, with ``K_j = max(0, j - 7)`` for ``j < 15`` and
+``max(R + 16, X + 2 + K_j)``, with ``K_j = max(0, j - 6)`` for ``j < 15`` and
 ``K_15 = 0``. ``K_j`` is the shortest wait for which the W entry of row 15,
-written at ``X + 9``, is read no earlier than the next cycle (its L product is
+written at ``X + 10``, is read no earlier than the next cycle (its L product is
 issued ``14 - j`` cycles after the first one and reads W one cycle after
 issue). The next column starts in the cycle after the last L product of this
 one. After column 15 the engine sends its 14 record words on consecutive
 cycles from ``R + 17``. The phases are distinct and every engine starts on the
 grid, so no two engines ever request in the same cycle, and the schedule is
-935 cycles long whatever the data.
+937 cycles long whatever the data.
 
 Reciprocal unit
 ~~~~~~~~~~~~~~~
