@@ -99,7 +99,7 @@ prefetch, well before the first RE arrives 48 cycles after it.
 The slot of a PRB is rewritten 16 prefetches later. Prefetches are at least
 24 cycles apart (one PRB period, a checker assertion watches it), so this is
 at least 403 cycles after the PRB's own prefetch, and the PRB's last RE has
-left the solver 294 cycles after its prefetch. The slots need no handshake.
+left the solver 325 cycles after its prefetch. The slots need no handshake.
 The ring holds several PRBs because the solver pipeline is deeper than a PRB
 period and every stage reads the coefficients of the slot of the RE it
 holds.
@@ -326,14 +326,14 @@ Pipeline and memories
      - pair the two RE words and look up the slot, word peaks, ``bitlen``,
        vector exponent, shift into int32 with one extra fraction bit, round
    * - forward stages 0 to 14
-     - 7 each
+     - 8 each
      - coefficient RAM read, three-stage complex multiplier, shift,
-       subtract and saturate, the two halves one cycle apart
+       rounded subtract, saturate, the two halves one cycle apart
    * - scaling
-     - 7
+     - 8
      - as a substitution stage, with the reciprocal pivots
    * - back stages 15 to 1
-     - 7 each
+     - 8 each
      - as forward
    * - peak
      - 4
@@ -342,7 +342,7 @@ Pipeline and memories
      - 24 + 3
      - the PRB's 12 REs in a double-buffered RAM, then one beat per cycle
 
-From part 1 of an RE to the end of back substitution the solver takes 223
+From part 1 of an RE to the end of back substitution the solver takes 254
 cycles. Each of the 31 stages reads its coefficients from its own
 coefficient RAM (32 words of 54 bits per multiplier) through the RAM
 wrapper, so no register array holds the factor. The record register (the 12 L
@@ -357,18 +357,24 @@ one beat per cycle.
 Timing
 ------
 
-``make synth UNIT=esm_det`` misses the clock by 155 ps in the estimate of the
-layout. Every stream output starts at a register, and the latest output
-path (``hold_q`` to ``m_layer_tuser``) has 27 ps to spare. Each multiplier and
-each passed row of a stage has its own copy of the second-half select
-(``valid_q[6]``), which drives the base multiplexers and the row enables.
-Synthesis joins equal registers, though, and kept 62 of the 376 copies.
+``make synth UNIT=esm_det`` meets the clock with 6 ps to spare in the
+estimate of the layout. The latest paths are the base select and subtract
+of a stage (``vec_c_q`` to ``next_im_s6`` in forward stage 6, 6 ps) and the
+product stage of a complex multiplier (``b_re_s1`` to ``im_re_s2``, 15 ps).
+Every stream output starts at a register, and the latest output path has
+102 ps to spare.
 
-The latest path is the subtract and rounding carry of one multiplier in
-forward stage 12 (``quotient_re_s5[0]`` to ``result_q``), which synthesis
-built as a ripple chain of full adders. The product stages of the complex
-multipliers miss by up to 366 ps at an ideal clock. The same multiplier met
-the clock by 12 ps when it was synthesized alone.
+The rounded update ``base - half - dropped bit`` is written as one plain
+difference and registered before the saturation. Written with an inverted
+operand and a carry-in, it was built as a ripple chain of full adders that
+missed the clock by 155 ps.
+
+Each multiplier and each passed row of a stage has its own copy of the
+second-half select (``second_s5``), which drives the base multiplexers and
+the row enables, and each multiplier with a second row has a copy one cycle
+later (``second_s6``) for the enable of that row. Synthesis joins equal
+registers, though, and kept 24 of the 376 first copies and 22 of the 120
+second copies.
 
 Unit test
 ---------
