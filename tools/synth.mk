@@ -27,4 +27,4 @@ SYN_RUN = gatesyn --run-record $(SYN_OUT)/run.json tools/synth.tcl \
 	"cells=$(SYN_CELL_LIBS)" "macros=$(SYN_MACRO_LIBS)" \
 	"dont_use=$(SYN_DONT_USE)" "keep=$(KEEP)" threads=$(SYN_THREADS) \
 	effort=$(SYN_EFFORT) paths=$(SYN_PATHS)
-SYN_SUMMARY = python3 tools/synth_summary.py $(SYN_OUT) $(UNIT)
+SYN_SUMMARY = python3 tools/synth_summary.py $(SYN_OUT) $(UNIT) --macros "$(MACRO_NAMES)"

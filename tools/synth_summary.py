@@ -27,6 +27,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out", type=Path)
     parser.add_argument("unit")
+    parser.add_argument("--macros", default="", help="names of the SRAM macro cells")
     args = parser.parse_args()
 
     # Check that the run came to its end
@@ -89,6 +90,17 @@ def main():
     if not critical:
         fail(f"{args.unit}: {log_path} names no latest path")
 
+    # Count the SRAM macros in the cell usage
+    cells_path = args.out / "cells.txt"
+    if not cells_path.is_file():
+        fail(f"{cells_path} is missing")
+    macro_names = set(args.macros.split())
+    macros = 0
+    for line in cells_path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) == 3 and fields[2] in macro_names and fields[0].isdigit():
+            macros += int(fields[0])
+
     met = estimate_slack >= 0
     summary = [
         f"unit {args.unit}",
@@ -98,6 +110,7 @@ def main():
         f"cells {match['cells']}",
         f"registers {match['registers']}",
         f"area_um2 {match['area']}",
+        f"sram_macros {macros}",
         f"speed_build_spare_ps {headroom['headroom'] if headroom else 'not_given'}",
         f"clock {'met' if met else 'missed'}",
         f"critical_path {critical['start']} -> {critical['end']}",
