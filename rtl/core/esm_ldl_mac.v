@@ -1,0 +1,262 @@
+// LDL^H engine multiply-accumulate path
+
+module esm_ldl_mac (
+    input clk,
+    input rst_n,
+    input reg_dp_clear,
+    input read_valid_a,
+    input read_lmul_a,
+    input read_first_a,
+    input read_zero_a,
+    input read_last_a,
+    input [3:0] read_row_a,
+    input [3:0] read_inner_a,
+    input [2:0] lane_a,
+    input [3:0] l_word_a,
+    input [3:0] l_slot_a,
+    input [3:0] part_word_q,
+    input [479:0] part_word_data_q,
+    input [415:0] matrix_rdata,
+    input [51:0] w_rdata,
+    input [479:0] l_rdata,
+    input [23:0] recip_q,
+    input [79:0] bitlens,
+    input [3:0] column_q,
+    output lmul_s7,
+    output reg signed [23:0] lval_re_s7,
+    output reg signed [23:0] lval_im_s7,
+    output reg acc_done_q,
+    output reg acc_pivot_q,
+    output reg [3:0] acc_row_q,
+    output reg signed [31:0] acc_re_q,
+    output reg signed [31:0] acc_im_q
+);
+
+  localparam integer ENTRY_W = 48;
+  localparam integer W_ENTRY_W = 52;
+  localparam signed [31:0] TERM_MAX = 32'sd134217727;
+  localparam signed [31:0] TERM_MIN = -32'sd134217728;
+  localparam integer HALF_W = 43;
+  localparam signed [HALF_W-1:0] L_MAX = 43'sd8388607;
+  localparam signed [HALF_W-1:0] L_MIN = -43'sd8388608;
+  localparam signed [HALF_W-1:0] TERM_MAX_WIDE = 43'sd134217727;
+  localparam signed [HALF_W-1:0] TERM_MIN_WIDE = -43'sd134217728;
+
+  // Entry of a record word, slots 0 to 9
+  function [47:0] word_entry;
+    input [479:0] word;
+    input [3:0] slot;
+    begin
+      case (slot)
+        4'd0: word_entry = word[0+:48];
+        4'd1: word_entry = word[48+:48];
+        4'd2: word_entry = word[96+:48];
+        4'd3: word_entry = word[144+:48];
+        4'd4: word_entry = word[192+:48];
+        4'd5: word_entry = word[240+:48];
+        4'd6: word_entry = word[288+:48];
+        4'd7: word_entry = word[336+:48];
+        4'd8: word_entry = word[384+:48];
+        default: word_entry = word[432+:48];
+      endcase
+    end
+  endfunction
+
+  // Issue pipeline tags
+  reg [7:0] slot_valid_q;
+  reg [7:0] slot_lmul_q;
+  reg [7:0] slot_first_q;
+  reg [5:0] slot_zero_q;
+  reg [7:0] slot_last_q;
+  reg [3:0] slot_row_q[1:8];
+  reg [3:0] slot_inner_q[1:4];
+  reg bypass_s1;
+  reg [ENTRY_W-1:0] bypass_entry_s1;
+  reg [3:0] entry_slot_s1;
+  reg [2:0] lane_s1;
+  reg signed [25:0] a_re_s2;
+  reg signed [25:0] a_im_s2;
+  reg signed [24:0] b_re_s2;
+  reg signed [24:0] b_im_s2;
+  reg conj_s2;
+  reg [W_ENTRY_W-1:0] matrix_s2;
+  reg [W_ENTRY_W-1:0] matrix_s3;
+  reg [W_ENTRY_W-1:0] matrix_s4;
+  reg [W_ENTRY_W-1:0] matrix_s5;
+  reg [W_ENTRY_W-1:0] matrix_s6;
+  reg [W_ENTRY_W-1:0] matrix_s7;
+  reg [4:0] product_shift_s5;
+  reg signed [HALF_W-1:0] half_re_s6;
+  reg signed [HALF_W-1:0] half_im_s6;
+  reg signed [27:0] term_re_s7;
+  reg signed [27:0] term_im_s7;
+  reg signed [31:0] addend_re_s8;
+  reg signed [31:0] addend_im_s8;
+
+  // Move the slot tags down the pipeline
+  integer stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= 8'd0;
+    end else if (reg_dp_clear) begin
+      slot_valid_q <= 8'd0;
+    end else begin
+      slot_valid_q <= {slot_valid_q[6:0], read_valid_a};
+    end
+  end
+
+  always @(posedge clk) begin
+    slot_lmul_q <= {slot_lmul_q[6:0], read_lmul_a};
+    slot_first_q <= {slot_first_q[6:0], read_first_a};
+    slot_zero_q <= {slot_zero_q[4:0], read_zero_a};
+    slot_last_q <= {slot_last_q[6:0], read_last_a};
+    slot_row_q[1] <= read_row_a;
+    slot_inner_q[1] <= read_inner_a;
+    for (stage = 2; stage <= 8; stage = stage + 1) begin
+      slot_row_q[stage] <= slot_row_q[stage-1];
+    end
+    for (stage = 2; stage <= 4; stage = stage + 1) begin
+      slot_inner_q[stage] <= slot_inner_q[stage-1];
+    end
+  end
+
+  // Read the L operand from the open record word when it is not written yet
+  always @(posedge clk) begin
+    bypass_s1       <= (l_word_a == part_word_q);
+    bypass_entry_s1 <= word_entry(part_word_data_q, l_slot_a);
+    entry_slot_s1   <= l_slot_a;
+    lane_s1         <= lane_a;
+  end
+
+  // Multiply
+  wire [ENTRY_W-1:0] l_entry_s1 = bypass_s1 ? bypass_entry_s1 : word_entry(l_rdata, entry_slot_s1);
+  wire column_zero_s1 = slot_zero_q[0];
+  wire signed [24:0] b_re_s1 = slot_lmul_q[0] ? {1'b0, recip_q} :
+      (column_zero_s1 ? 25'sd0 : {l_entry_s1[23], l_entry_s1[23:0]});
+  wire signed [24:0] b_im_s1 = (slot_lmul_q[0] || column_zero_s1) ? 25'sd0 :
+      {l_entry_s1[47], l_entry_s1[47:24]};
+
+  // Register the operands after the RAM reads and selects
+  always @(posedge clk) begin
+    a_re_s2 <= w_rdata[25:0];
+    a_im_s2 <= w_rdata[51:26];
+    b_re_s2 <= b_re_s1;
+    b_im_s2 <= b_im_s1;
+    conj_s2 <= !slot_lmul_q[0];
+  end
+
+  // The slot tags carry the valid
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire product_valid_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [51:0] product_re_s5;
+  wire signed [51:0] product_im_s5;
+
+  esm_cmul3 #(
+      .A_WIDTH(26),
+      .B_WIDTH(25)
+  ) u_cmul (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(slot_valid_q[1]),
+      .in_conj(conj_s2),
+      .in_a_re(a_re_s2),
+      .in_a_im(a_im_s2),
+      .in_b_re(b_re_s2),
+      .in_b_im(b_im_s2),
+      .out_valid(product_valid_s5),
+      .out_re(product_re_s5),
+      .out_im(product_im_s5)
+  );
+
+  // Carry the matrix entry to the accumulator
+  // The entry is zeroed here, a stage before the subtract, to keep the
+  // first-slot select off the add-in path.
+  always @(posedge clk) begin
+    matrix_s2 <= matrix_rdata[lane_s1*W_ENTRY_W+:W_ENTRY_W];
+    matrix_s3 <= matrix_s2;
+    matrix_s4 <= matrix_s3;
+    matrix_s5 <= matrix_s4;
+    matrix_s6 <= matrix_s5;
+    matrix_s7 <= slot_first_q[5] ? matrix_s6 : {W_ENTRY_W{1'b0}};
+  end
+
+  // Pick the rounding shift of the product a cycle ahead
+  // Only floor(p / 2) is needed for a term
+  wire [4:0] shift_bitlen = bitlens[slot_inner_q[4]*5+:5];
+  wire [4:0] term_shift = 5'd10 + {1'b0, shift_bitlen[4:1]};
+  wire [4:0] lmul_shift = 5'd13 + {1'b0, shift_bitlen[4:1]} + {4'd0, shift_bitlen[0]};
+
+  always @(posedge clk) begin
+    product_shift_s5 <= slot_lmul_q[3] ? lmul_shift : term_shift;
+  end
+
+  // Round in two steps: shift by one bit less, then add one and halve.
+  // The shift is at least 10, so the halved product fits HALF_W bits.
+  wire [4:0] half_shift_s5 = product_shift_s5 - 5'd1;
+  // Bits below the shift are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [51:0] half_re_full = product_re_s5 >>> half_shift_s5;
+  wire signed [51:0] half_im_full = product_im_s5 >>> half_shift_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    half_re_s6 <= half_re_full[HALF_W-1:0];
+    half_im_s6 <= half_im_full[HALF_W-1:0];
+  end
+
+  // Only the halved sum is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [  HALF_W:0] sum_re_s6 = {half_re_s6[HALF_W-1], half_re_s6} + {{HALF_W{1'b0}}, 1'b1};
+  wire signed [  HALF_W:0] sum_im_s6 = {half_im_s6[HALF_W-1], half_im_s6} + {{HALF_W{1'b0}}, 1'b1};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [HALF_W-1:0] rounded_re_n = sum_re_s6[HALF_W:1];
+  wire signed [HALF_W-1:0] rounded_im_n = sum_im_s6[HALF_W:1];
+
+  always @(posedge clk) begin
+    term_re_s7 <= slot_zero_q[5] ? 28'sd0 : (rounded_re_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
+        (rounded_re_n < TERM_MIN_WIDE) ? TERM_MIN[27:0] : rounded_re_n[27:0];
+    term_im_s7 <= slot_zero_q[5] ? 28'sd0 : (rounded_im_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
+        (rounded_im_n < TERM_MIN_WIDE) ? TERM_MIN[27:0] : rounded_im_n[27:0];
+    lval_re_s7 <= (rounded_re_n > L_MAX) ? L_MAX[23:0] :
+        (rounded_re_n < L_MIN) ? L_MIN[23:0] : rounded_re_n[23:0];
+    lval_im_s7 <= (rounded_im_n > L_MAX) ? L_MAX[23:0] :
+        (rounded_im_n < L_MIN) ? L_MIN[23:0] : rounded_im_n[23:0];
+  end
+
+  // Fold the matrix entry into the first term of an accumulation
+  wire signed [31:0] matrix_re_s7 = {{6{matrix_s7[25]}}, matrix_s7[25:0]};
+  wire signed [31:0] matrix_im_s7 = {{6{matrix_s7[51]}}, matrix_s7[51:26]};
+  wire signed [31:0] term_re_wide = {{4{term_re_s7[27]}}, term_re_s7};
+  wire signed [31:0] term_im_wide = {{4{term_im_s7[27]}}, term_im_s7};
+
+  always @(posedge clk) begin
+    addend_re_s8 <= matrix_re_s7 - term_re_wide;
+    addend_im_s8 <= matrix_im_s7 - term_im_wide;
+  end
+
+  // Accumulate
+  wire dot_s8 = slot_valid_q[7] && !slot_lmul_q[7];
+  assign lmul_s7 = slot_valid_q[6] && slot_lmul_q[6];
+  wire signed [31:0] acc_re_kept = slot_first_q[7] ? 32'sd0 : acc_re_q;
+  wire signed [31:0] acc_im_kept = slot_first_q[7] ? 32'sd0 : acc_im_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_done_q <= 1'b0;
+    end else begin
+      acc_done_q <= dot_s8 && slot_last_q[7] && !reg_dp_clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dot_s8) begin
+      acc_re_q <= acc_re_kept + addend_re_s8;
+      acc_im_q <= acc_im_kept + addend_im_s8;
+    end
+    acc_pivot_q <= (slot_row_q[8] == column_q);
+    acc_row_q   <= slot_row_q[8];
+  end
+
+endmodule
