@@ -12,6 +12,9 @@ TESTS ?=
 PROOFS ?=
 JOBS ?= $(shell nproc)
 VSIM_JOBS ?= 2
+VSIM_FLAGS ?=
+VSIM_COVERAGE ?=
+COVERAGE_JOBS ?= 2
 
 BUILDS := full base
 BUILD_LIST = rtl/esm_$(BUILD).f
@@ -36,7 +39,7 @@ SYN_OUT ?= build/synth/$(BUILD)/$(SYN_TAG)
 include tools/tools.mk
 include tools/synth.mk
 
-.PHONY: lint elab sim vsim test synth mutants formal
+.PHONY: lint elab sim vsim test synth mutants formal coverage
 
 # Lint each build with Verilator and slang
 lint: $(addprefix lint-,$(BUILDS))
@@ -71,19 +74,27 @@ sim:
 	@mkdir -p $(OUT)
 	@set -o pipefail; $(SIM_RUN) 2>&1 | tee $(OUT)/sim.log
 
-# Run one testbench through Verilator, with the same variables
+# Run one testbench through Verilator, with the same variables, VSIM_FLAGS (options and
+# configuration files) and VSIM_COVERAGE=1 for line and branch coverage in OUT/coverage.dat
 vsim:
 	@test -n "$(TB)" -a -n "$(F)" || { echo "vsim: set TB and F"; exit 1; }
 	@mkdir -p $(OUT)
 	@set -o pipefail; \
 	verilator --binary --timing --assert --timescale 1ns/1ps -j $(VSIM_JOBS) \
+	  $(if $(VSIM_COVERAGE),--coverage-line) $(VSIM_FLAGS) \
 	  --top-module $(TB) -Mdir $(OUT)/verilator -o sim \
 	  -f $(BUILD_LIST) -f $(MACRO_MODELS) $(CHECKERS) -f $(F) 2>&1 | tee $(OUT)/build.log
-	@set -o pipefail; $(OUT)/verilator/sim +verilator+seed+$(SEED) $(SIMARGS) 2>&1 | tee $(OUT)/sim.log
+	@set -o pipefail; $(OUT)/verilator/sim +verilator+seed+$(SEED) \
+	  $(if $(VSIM_COVERAGE),+verilator+coverage+file+$(OUT)/coverage.dat) \
+	  $(SIMARGS) 2>&1 | tee $(OUT)/sim.log
 
 # Run dv/tests.list, or the tests whose names match the regular expression TESTS
 test:
 	@python3 dv/run_tests -j $(JOBS) $(if $(TESTS),--tests '$(TESTS)')
+
+# Run the Verilator tests of dv/tests.list with coverage and report line and branch figures
+coverage:
+	@python3 dv/coverage/run_coverage.py -j $(COVERAGE_JOBS)
 
 # Synthesize one unit, or esm_top, at the slow corner against the clock of syn/esm.sdc
 synth:

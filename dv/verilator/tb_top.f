@@ -1,0 +1,2 @@
+dv/verilator/tb_top.vlt
+-CFLAGS -O0
