@@ -63,7 +63,10 @@ module esm_det_stage #(
   reg [SIDE_W-1:0] side_q[1:DELAY];
   reg [VEC_W-1:0] vec_a_q;
   reg [VEC_W-1:0] vec_b_q;
+  // The first rows of a substitution stage take their base from vec_b_q
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [VEC_W-1:0] vec_c_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [VEC_W-1:0] result_q;
   reg [MULTS*SHIFT_W-1:0] shift_s1;
   reg [MULTS*SHIFT_W-1:0] shift_s2;
@@ -197,14 +200,6 @@ module esm_det_stage #(
         assign coef_im = entry_im;
       end
 
-      // Copy the second-half selects for this multiplier's rows, since one register cannot drive
-      // the selects and enables of every row in time
-      reg second_s5;
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) second_s5 <= 1'b0;
-        else if (clear) second_s5 <= 1'b0;
-        else second_s5 <= valid_q[5];
-      end
 
       wire [ELEM_W-1:0] source = second_s1 ? vec_a_q[SOURCE_SECOND*ELEM_W+:ELEM_W] :
           vec_a_q[SOURCE_FIRST*ELEM_W+:ELEM_W];
@@ -261,10 +256,23 @@ module esm_det_stage #(
         assign next_re = half_re + round_re;
         assign next_im = half_im + round_im;
       end else begin : g_subtract
-        wire [ELEM_W-1:0] base = second_s5 ? vec_c_q[ROW_SECOND*ELEM_W+:ELEM_W] :
-            vec_c_q[ROW_FIRST*ELEM_W+:ELEM_W];
-        wire signed [VAL_W-1:0] base_re = base[VAL_W-1:0];
-        wire signed [VAL_W-1:0] base_im = base[ELEM_W-1:VAL_W];
+        // Register the base of each half ahead of the subtract, the first row from the
+        // vector that is still in vec_b_q
+        reg first_s4;
+        reg [ELEM_W-1:0] base_s5;
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) first_s4 <= 1'b0;
+          else if (clear) first_s4 <= 1'b0;
+          else first_s4 <= valid_q[3];
+        end
+
+        always @(posedge clk) begin
+          base_s5 <= first_s4 ? vec_b_q[ROW_FIRST*ELEM_W+:ELEM_W] :
+              vec_c_q[ROW_SECOND*ELEM_W+:ELEM_W];
+        end
+
+        wire signed [VAL_W-1:0] base_re = base_s5[VAL_W-1:0];
+        wire signed [VAL_W-1:0] base_im = base_s5[ELEM_W-1:VAL_W];
         wire signed [QUOTIENT_W:0] base_re_wide = {
           {(QUOTIENT_W - VAL_W + 1) {base_re[VAL_W-1]}}, base_re
         };
@@ -289,12 +297,14 @@ module esm_det_stage #(
         end
       end
 
+      // Copy the second-half select for each multiplier with a second row, since one register
+      // cannot drive the enables of every row in time
       if (HAS_SECOND != 0) begin : g_second_row
         reg second_s6;
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) second_s6 <= 1'b0;
           else if (clear) second_s6 <= 1'b0;
-          else second_s6 <= second_s5;
+          else second_s6 <= valid_q[6];
         end
 
         always @(posedge clk) begin
