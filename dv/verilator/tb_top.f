@@ -1,2 +1,2 @@
 dv/verilator/tb_top.vlt
--CFLAGS -O0
+-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
