@@ -30,6 +30,8 @@ module esm_det_stage #(
   localparam integer COEF_HALF_W = (MODE == 2) ? (MANT_W + 1) : MANT_W;
   localparam integer PRODUCT_W = VAL_W + COEF_HALF_W + 1;
   localparam integer QUOTIENT_W = 35;
+  localparam integer SPLIT_W = 18;
+  localparam integer UPPER_W = QUOTIENT_W + 1 - SPLIT_W;
   localparam integer ADDR_W = SLOT_IDX_W + 1;
   localparam integer DELAY = 8;
   localparam integer SLOT_DEPTH = 1 << ADDR_W;
@@ -244,17 +246,28 @@ module esm_det_stage #(
       wire signed [QUOTIENT_W:0] half_im = {
         {2{quotient_im_s5[QUOTIENT_W-1]}}, quotient_im_s5[QUOTIENT_W-1:1]
       };
-      wire signed [QUOTIENT_W:0] round_re = {{QUOTIENT_W{1'b0}}, quotient_re_s5[0]};
-      wire signed [QUOTIENT_W:0] round_im = {{QUOTIENT_W{1'b0}}, quotient_im_s5[0]};
-      wire signed [QUOTIENT_W:0] next_re;
-      wire signed [QUOTIENT_W:0] next_im;
-      reg signed [QUOTIENT_W:0] next_re_s6;
-      reg signed [QUOTIENT_W:0] next_im_s6;
+      wire round_re = quotient_re_s5[0];
+      wire round_im = quotient_im_s5[0];
+      wire signed [QUOTIENT_W:0] next_re_s6;
+      wire signed [QUOTIENT_W:0] next_im_s6;
+      reg [SPLIT_W:0] lower_re_s6;
+      reg [SPLIT_W:0] lower_im_s6;
+      reg [UPPER_W-1:0] upper_a_re_s6;
+      reg [UPPER_W-1:0] upper_a_im_s6;
 
-      // Round, as the half plus the dropped bit
+      // Round, as the half plus the dropped bit, with the carry chain split over two cycles
       if (MODE == MODE_SCALE) begin : g_scale
-        assign next_re = half_re + round_re;
-        assign next_im = half_im + round_im;
+        always @(posedge clk) begin
+          lower_re_s6   <= {1'b0, half_re[SPLIT_W-1:0]} + {{SPLIT_W{1'b0}}, round_re};
+          lower_im_s6   <= {1'b0, half_im[SPLIT_W-1:0]} + {{SPLIT_W{1'b0}}, round_im};
+          upper_a_re_s6 <= half_re[QUOTIENT_W:SPLIT_W];
+          upper_a_im_s6 <= half_im[QUOTIENT_W:SPLIT_W];
+        end
+
+        wire [UPPER_W-1:0] upper_re = upper_a_re_s6 + {{(UPPER_W - 1) {1'b0}}, lower_re_s6[SPLIT_W]};
+        wire [UPPER_W-1:0] upper_im = upper_a_im_s6 + {{(UPPER_W - 1) {1'b0}}, lower_im_s6[SPLIT_W]};
+        assign next_re_s6 = {upper_re, lower_re_s6[SPLIT_W-1:0]};
+        assign next_im_s6 = {upper_im, lower_im_s6[SPLIT_W-1:0]};
       end else begin : g_subtract
         // Register the base of each half ahead of the subtract, the first row from the
         // vector that is still in vec_b_q
@@ -279,14 +292,27 @@ module esm_det_stage #(
         wire signed [QUOTIENT_W:0] base_im_wide = {
           {(QUOTIENT_W - VAL_W + 1) {base_im[VAL_W-1]}}, base_im
         };
-        assign next_re = base_re_wide - half_re - round_re;
-        assign next_im = base_im_wide - half_im - round_im;
-      end
+        // Subtract the lower part with its borrow out, and register the upper parts
+        reg [UPPER_W-1:0] upper_b_re_s6;
+        reg [UPPER_W-1:0] upper_b_im_s6;
+        always @(posedge clk) begin
+          lower_re_s6 <= {1'b0, base_re_wide[SPLIT_W-1:0]} - {1'b0, half_re[SPLIT_W-1:0]} -
+              {{SPLIT_W{1'b0}}, round_re};
+          lower_im_s6 <= {1'b0, base_im_wide[SPLIT_W-1:0]} - {1'b0, half_im[SPLIT_W-1:0]} -
+              {{SPLIT_W{1'b0}}, round_im};
+          upper_a_re_s6 <= base_re_wide[QUOTIENT_W:SPLIT_W];
+          upper_a_im_s6 <= base_im_wide[QUOTIENT_W:SPLIT_W];
+          upper_b_re_s6 <= half_re[QUOTIENT_W:SPLIT_W];
+          upper_b_im_s6 <= half_im[QUOTIENT_W:SPLIT_W];
+        end
 
-      // Register the rounded update ahead of the saturation
-      always @(posedge clk) begin
-        next_re_s6 <= next_re;
-        next_im_s6 <= next_im;
+        // Subtract the upper part with the borrow
+        wire [UPPER_W-1:0] upper_re = upper_a_re_s6 - upper_b_re_s6 -
+            {{(UPPER_W - 1) {1'b0}}, lower_re_s6[SPLIT_W]};
+        wire [UPPER_W-1:0] upper_im = upper_a_im_s6 - upper_b_im_s6 -
+            {{(UPPER_W - 1) {1'b0}}, lower_im_s6[SPLIT_W]};
+        assign next_re_s6 = {upper_re, lower_re_s6[SPLIT_W-1:0]};
+        assign next_im_s6 = {upper_im, lower_im_s6[SPLIT_W-1:0]};
       end
 
       // Write the first row in the first cycle and the second row in the next
