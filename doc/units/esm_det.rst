@@ -357,24 +357,27 @@ one beat per cycle.
 Timing
 ------
 
-``make synth UNIT=esm_det`` meets the clock with 6 ps to spare in the
-estimate of the layout. The latest paths are the base select and subtract
-of a stage (``vec_c_q`` to ``next_im_s6`` in forward stage 6, 6 ps) and the
-product stage of a complex multiplier (``b_re_s1`` to ``im_re_s2``, 15 ps).
-Every stream output starts at a register, and the latest output path has
-102 ps to spare.
+``make synth UNIT=esm_det`` meets the clock with 36 ps to spare in the
+estimate of the layout. The latest path is the product stage of a complex
+multiplier in back stage 9, from the pivot operand (``a_re_s1``, which
+synthesis shares between the multipliers of the stage) to a half product
+(``re_re_high_s2``). Every stream output starts at a register, and the
+latest output path has 82 ps to spare.
 
-The rounded update ``base - half - dropped bit`` is written as one plain
-difference and registered before the saturation. Written with an inverted
-operand and a carry-in, it was built as a ripple chain of full adders that
-missed the clock by 155 ps.
+The rounded update ``base - half - dropped bit`` is computed over the last
+two cycles of a stage: the lower 18 bits and their borrow before a register,
+the upper 18 bits and the saturation after it. The base of each half is
+registered ahead of the subtract, the first row's from ``vec_b_q`` and the
+second row's from ``vec_c_q``. Written as one 36-bit difference, the update
+was built as a ripple chain of full adders, and four runs with small changes
+to the stage gave slacks from -155 ps to +6 ps on it.
 
-Each multiplier and each passed row of a stage has its own copy of the
-second-half select (``second_s5``), which drives the base multiplexers and
-the row enables, and each multiplier with a second row has a copy one cycle
-later (``second_s6``) for the enable of that row. Synthesis joins equal
-registers, though, and kept 24 of the 376 first copies and 22 of the 120
-second copies.
+Each passed row of a stage has its own copy of the second-half select
+(``second_s5``), and each multiplier has its own base select
+(``first_s4``) and, where it updates a second row, its own enable for that
+row (``second_s6``), because one register cannot drive the selects and
+enables of every row in time. Synthesis joins equal registers, though, so
+some of the copies are merged again.
 
 Unit test
 ---------
