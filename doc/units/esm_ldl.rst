@@ -31,8 +31,11 @@ engine is free again before its next PRB arrives, because 42 PRB periods
      - Gram buffer, regularization, normalization, pivot floor threshold,
        engine load
    * - ``esm_ldl_engine``
-     - one PRB at a time: left-looking LDL^H with one complex MAC, L and W
-       RAMs, record output
+     - one PRB at a time: left-looking LDL^H schedule, L, W and matrix
+       RAMs, reciprocal request, record output
+   * - ``esm_ldl_mac``
+     - the engine's complex multiply-accumulate path: slot tags, operand
+       registers, multiplier, rounding, accumulator
    * - ``esm_ldl_floor``
      - pivot saturation, floor compare and clamp
    * - ``esm_ldl_recip``
