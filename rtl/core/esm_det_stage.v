@@ -30,8 +30,10 @@ module esm_det_stage #(
   localparam integer COEF_HALF_W = (MODE == 2) ? (MANT_W + 1) : MANT_W;
   localparam integer PRODUCT_W = VAL_W + COEF_HALF_W + 1;
   localparam integer QUOTIENT_W = 35;
+  localparam integer SPLIT_W = 18;
+  localparam integer UPPER_W = QUOTIENT_W + 1 - SPLIT_W;
   localparam integer ADDR_W = SLOT_IDX_W + 1;
-  localparam integer DELAY = 7;
+  localparam integer DELAY = 8;
   localparam integer SLOT_DEPTH = 1 << ADDR_W;
 
   // Modes
@@ -63,7 +65,10 @@ module esm_det_stage #(
   reg [SIDE_W-1:0] side_q[1:DELAY];
   reg [VEC_W-1:0] vec_a_q;
   reg [VEC_W-1:0] vec_b_q;
+  // The first rows of a substitution stage take their base from vec_b_q
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [VEC_W-1:0] vec_c_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [VEC_W-1:0] result_q;
   reg [MULTS*SHIFT_W-1:0] shift_s1;
   reg [MULTS*SHIFT_W-1:0] shift_s2;
@@ -197,14 +202,6 @@ module esm_det_stage #(
         assign coef_im = entry_im;
       end
 
-      // Copy the second-half select for this multiplier's rows, since one register cannot drive
-      // the selects and enables of every row in time
-      reg second_s5;
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) second_s5 <= 1'b0;
-        else if (clear) second_s5 <= 1'b0;
-        else second_s5 <= valid_q[5];
-      end
 
       wire [ELEM_W-1:0] source = second_s1 ? vec_a_q[SOURCE_SECOND*ELEM_W+:ELEM_W] :
           vec_a_q[SOURCE_FIRST*ELEM_W+:ELEM_W];
@@ -249,41 +246,97 @@ module esm_det_stage #(
       wire signed [QUOTIENT_W:0] half_im = {
         {2{quotient_im_s5[QUOTIENT_W-1]}}, quotient_im_s5[QUOTIENT_W-1:1]
       };
-      wire signed [QUOTIENT_W:0] next_re;
-      wire signed [QUOTIENT_W:0] next_im;
+      wire round_re = quotient_re_s5[0];
+      wire round_im = quotient_im_s5[0];
+      wire signed [QUOTIENT_W:0] next_re_s6;
+      wire signed [QUOTIENT_W:0] next_im_s6;
+      reg [SPLIT_W:0] lower_re_s6;
+      reg [SPLIT_W:0] lower_im_s6;
+      reg [UPPER_W-1:0] upper_a_re_s6;
+      reg [UPPER_W-1:0] upper_a_im_s6;
 
-      // Round in the carry of the final adder
+      // Round, as the half plus the dropped bit, with the carry chain split over two cycles
       if (MODE == MODE_SCALE) begin : g_scale
-        assign next_re = half_re + {{QUOTIENT_W{1'b0}}, quotient_re_s5[0]};
-        assign next_im = half_im + {{QUOTIENT_W{1'b0}}, quotient_im_s5[0]};
+        always @(posedge clk) begin
+          lower_re_s6   <= {1'b0, half_re[SPLIT_W-1:0]} + {{SPLIT_W{1'b0}}, round_re};
+          lower_im_s6   <= {1'b0, half_im[SPLIT_W-1:0]} + {{SPLIT_W{1'b0}}, round_im};
+          upper_a_re_s6 <= half_re[QUOTIENT_W:SPLIT_W];
+          upper_a_im_s6 <= half_im[QUOTIENT_W:SPLIT_W];
+        end
+
+        wire [UPPER_W-1:0] upper_re = upper_a_re_s6 + {{(UPPER_W - 1) {1'b0}}, lower_re_s6[SPLIT_W]};
+        wire [UPPER_W-1:0] upper_im = upper_a_im_s6 + {{(UPPER_W - 1) {1'b0}}, lower_im_s6[SPLIT_W]};
+        assign next_re_s6 = {upper_re, lower_re_s6[SPLIT_W-1:0]};
+        assign next_im_s6 = {upper_im, lower_im_s6[SPLIT_W-1:0]};
       end else begin : g_subtract
-        wire [ELEM_W-1:0] base = second_s5 ? vec_c_q[ROW_SECOND*ELEM_W+:ELEM_W] :
-            vec_c_q[ROW_FIRST*ELEM_W+:ELEM_W];
-        wire signed [VAL_W-1:0] base_re = base[VAL_W-1:0];
-        wire signed [VAL_W-1:0] base_im = base[ELEM_W-1:VAL_W];
+        // Register the base of each half ahead of the subtract, the first row from the
+        // vector that is still in vec_b_q
+        reg first_s4;
+        reg [ELEM_W-1:0] base_s5;
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) first_s4 <= 1'b0;
+          else if (clear) first_s4 <= 1'b0;
+          else first_s4 <= valid_q[3];
+        end
+
+        always @(posedge clk) begin
+          base_s5 <= first_s4 ? vec_b_q[ROW_FIRST*ELEM_W+:ELEM_W] :
+              vec_c_q[ROW_SECOND*ELEM_W+:ELEM_W];
+        end
+
+        wire signed [VAL_W-1:0] base_re = base_s5[VAL_W-1:0];
+        wire signed [VAL_W-1:0] base_im = base_s5[ELEM_W-1:VAL_W];
         wire signed [QUOTIENT_W:0] base_re_wide = {
           {(QUOTIENT_W - VAL_W + 1) {base_re[VAL_W-1]}}, base_re
         };
         wire signed [QUOTIENT_W:0] base_im_wide = {
           {(QUOTIENT_W - VAL_W + 1) {base_im[VAL_W-1]}}, base_im
         };
-        assign next_re = base_re_wide + ~half_re + {{QUOTIENT_W{1'b0}}, !quotient_re_s5[0]};
-        assign next_im = base_im_wide + ~half_im + {{QUOTIENT_W{1'b0}}, !quotient_im_s5[0]};
+        // Subtract the lower part with its borrow out, and register the upper parts
+        reg [UPPER_W-1:0] upper_b_re_s6;
+        reg [UPPER_W-1:0] upper_b_im_s6;
+        always @(posedge clk) begin
+          lower_re_s6 <= {1'b0, base_re_wide[SPLIT_W-1:0]} - {1'b0, half_re[SPLIT_W-1:0]} -
+              {{SPLIT_W{1'b0}}, round_re};
+          lower_im_s6 <= {1'b0, base_im_wide[SPLIT_W-1:0]} - {1'b0, half_im[SPLIT_W-1:0]} -
+              {{SPLIT_W{1'b0}}, round_im};
+          upper_a_re_s6 <= base_re_wide[QUOTIENT_W:SPLIT_W];
+          upper_a_im_s6 <= base_im_wide[QUOTIENT_W:SPLIT_W];
+          upper_b_re_s6 <= half_re[QUOTIENT_W:SPLIT_W];
+          upper_b_im_s6 <= half_im[QUOTIENT_W:SPLIT_W];
+        end
+
+        // Subtract the upper part with the borrow
+        wire [UPPER_W-1:0] upper_re = upper_a_re_s6 - upper_b_re_s6 -
+            {{(UPPER_W - 1) {1'b0}}, lower_re_s6[SPLIT_W]};
+        wire [UPPER_W-1:0] upper_im = upper_a_im_s6 - upper_b_im_s6 -
+            {{(UPPER_W - 1) {1'b0}}, lower_im_s6[SPLIT_W]};
+        assign next_re_s6 = {upper_re, lower_re_s6[SPLIT_W-1:0]};
+        assign next_im_s6 = {upper_im, lower_im_s6[SPLIT_W-1:0]};
       end
 
       // Write the first row in the first cycle and the second row in the next
       always @(posedge clk) begin
-        if (valid_q[5]) begin
-          result_q[ROW_FIRST*ELEM_W+:VAL_W] <= sat_value(next_re);
-          result_q[ROW_FIRST*ELEM_W+VAL_W+:VAL_W] <= sat_value(next_im);
+        if (valid_q[6]) begin
+          result_q[ROW_FIRST*ELEM_W+:VAL_W] <= sat_value(next_re_s6);
+          result_q[ROW_FIRST*ELEM_W+VAL_W+:VAL_W] <= sat_value(next_im_s6);
         end
       end
 
+      // Copy the second-half select for each multiplier with a second row, since one register
+      // cannot drive the enables of every row in time
       if (HAS_SECOND != 0) begin : g_second_row
+        reg second_s6;
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) second_s6 <= 1'b0;
+          else if (clear) second_s6 <= 1'b0;
+          else second_s6 <= valid_q[6];
+        end
+
         always @(posedge clk) begin
-          if (second_s5) begin
-            result_q[ROW_SECOND*ELEM_W+:VAL_W] <= sat_value(next_re);
-            result_q[ROW_SECOND*ELEM_W+VAL_W+:VAL_W] <= sat_value(next_im);
+          if (second_s6) begin
+            result_q[ROW_SECOND*ELEM_W+:VAL_W] <= sat_value(next_re_s6);
+            result_q[ROW_SECOND*ELEM_W+VAL_W+:VAL_W] <= sat_value(next_im_s6);
           end
         end
       end

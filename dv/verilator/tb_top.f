@@ -1,0 +1,2 @@
+dv/verilator/tb_top.vlt
+-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
