@@ -14,28 +14,58 @@ run.
    * - Item
      - Kind
      - Reason
-   * - Clock of esm_det
-     - missed target
-     - ``make synth UNIT=esm_det`` misses 2,034 ps by 155 ps at the slow
-       corner after two attempts (best figure -60 ps, in an attempt that
-       still had an input-to-output path). The worst path is a subtract and
-       round in a forward stage, then the multipliers of ``esm_cmul3``.
+   * - Clock margin of esm_det
+     - weakness
+     - ``make synth UNIT=esm_det`` now meets 2,034 ps with 36 ps of slack,
+       after the subtract of each update was split over two cycles. Four
+       runs of nearly the same subtract gave between -155 ps and +6 ps, so
+       the margin is not firm.
    * - Clock of esm_ldl
      - missed target
-     - ``make synth UNIT=esm_ldl`` misses by 80 ps after two attempts, inside
-       ``esm_cmul3`` at 26 x 25 bits (product and final add). The same
-       multiplier meets the clock when synthesized alone.
-   * - Layout, hold and full-top timing
+     - ``make synth UNIT=esm_ldl`` misses 2,034 ps by 148 ps after the
+       multiplier operands were registered (best figure of the attempts,
+       -80 ps, before that change). One engine alone
+       (``make synth UNIT=esm_ldl_engine``) meets it with 11 ps, so the miss
+       is wire length across the 42-engine array and its 991 SRAM macros,
+       which needs a floorplan or the engines' small RAMs in registers.
+   * - Clock of the option units
+     - missed target
+     - Units synthesized alone: ``esm_rbmux`` misses by 26 ps on a path from
+       ``rb_valid_all`` to ``rb_pop_all`` that the half-cycle split of the
+       unit constraints cannot hold, ``esm_ldl_fram`` by 97 ps on the path
+       from the SINR request to its grant, and ``esm_sinr`` with 4 of its 34
+       engines by 72 ps in the weighted-norm multiplier. ``esm_ldl_norm``
+       shows -56 ps on one path. ``esm_cal`` (+8 ps), ``esm_calacc``
+       (+1 ps), ``esm_export`` (+4 ps) and ``esm_rbslice`` (+80 ps) meet it.
+       The 34-engine SINR unit has not been synthesized.
+   * - Whole-block synthesis, layout and hold
      - not run
-     - Only units synthesized alone have been timed. No layout, hold check,
-       equivalence check or gate-level simulation has been run, and
-       ``make pnr`` does not exist yet.
+     - The whole block did not synthesize on this machine:
+       ``make synth UNIT=esm_top`` ran out of its 12 GB memory limit after 4
+       minutes, with ``KEEP=esm_slice`` after 13 minutes, and a run keeping
+       the six largest units was stopped unfinished after 26 minutes (see
+       the synthesis README). Only units synthesized alone have been timed.
+       No layout, hold check, equivalence check or gate-level simulation has
+       been run, and ``make pnr`` does not exist yet.
    * - Coverage
-     - not run
-     - The top-level testbench passes Verilator's front end, but its C++
-       build of the whole design did not finish within 25 minutes, so no
-       line or branch coverage has been measured and ``make coverage`` does
-       not exist yet.
+     - missed target
+     - ``make coverage`` merges the Verilator unit tests and
+       ``top_one_symbol_vl`` and measures 80.4% of lines (901 of 1,120
+       coverage points) and 82.7% of branches (978 of 1,182) against 90%,
+       so it fails. It is not run in CI, because it takes about 30 minutes
+       and fails its target. Verilator counts blocks of statements rather
+       than lines, and ``esm_top``, ``esm_slice`` and ``esm_fft`` have no
+       coverage points. The test plan's cover points are not yet counted.
+   * - Verilator top-level build time
+     - weakness
+     - ``top_one_symbol_vl`` builds the top testbench in about 11 minutes on
+       a loaded machine, because the hierarchical mode refuses the
+       testbench package's delays.
+   * - Modules past 600 lines
+     - weakness
+     - ``esm_regs.v``, ``esm_chest.v``, ``esm_chest_smooth.v`` and
+       ``esm_det_solve.v`` are still well past 600 lines of logic.
+       ``esm_ldl_engine.v`` was split.
    * - Calibration convergence
      - weakness
      - The sweeps start from ``b = 1`` as specified, and Gauss-Seidel moves
