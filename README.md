@@ -95,7 +95,9 @@ lists every open point.
 You need Verilator 5, slang, SymbiYosys with Yices, Python 3 with NumPy and
 SciPy, and the team's synthesis and simulation tools, which are named in
 `tools/README.rst`. The test command is `make test`. CI runs `bash .ci/run`,
-which installs the Python packages and runs `make lint elab formal mutants test`. A clean run took 17 minutes on 8 cores (88 tests, 11 proofs, 28 planted faults run).
+which installs the Python packages and runs `make lint elab formal mutants test`.
+`make coverage` is not part of CI yet, because it takes about 30 minutes and
+misses its 90% target (see the known-issues list).
 
 | Target | What it does |
 | --- | --- |
@@ -103,7 +105,8 @@ which installs the Python packages and runs `make lint elab formal mutants test`
 | `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make test` | every test of `dv/tests.list` (unit, model and top-level), ending with `N passed, N failed` |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (combining tags, pre-pilot buffer release, bank swaps) |
-| `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree): 28 killed, 2 waived |
+| `make mutants` | the 40 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree): 37 to be killed by their test, 1 proved equivalent, 2 waived |
+| `make coverage` | line and branch coverage of the tests that run under Verilator, per unit and in total, against 90% |
 | `make synth UNIT=...` | synthesis of one unit at the slow corner against `syn/esm.sdc` |
 | `make sim TB=... F=...` | one testbench in the simulator (`RANDOM_INIT=N` starts the design from a random state) |
 
@@ -115,17 +118,19 @@ compares every output beat and counter with the model.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Latency, 4096 points, 273 PRBs, 16 layers, last beat after the symbol's last sample | at most 17,700 cycles | 15,221 cycles | `make test TESTS=top_full_4096` |
+| Latency, 4096 points, 273 PRBs, 16 layers, last beat after the symbol's last sample | at most 17,700 cycles | 15,252 cycles | `make test TESTS=top_full_4096` |
 | Latency spread across REs and symbols | at most 32 cycles | 11 cycles | `make test TESTS=top_full_4096` |
-| Factor readiness, 16 layers | at most 2,500 cycles | 1,147 cycles (from the issue of the PRB's last pilot RE) | `make test TESTS=top_full_4096` |
+| Factor readiness, 16 layers | at most 2,500 cycles | 1,149 cycles (from the issue of the PRB's last pilot RE) | `make test TESTS=top_full_4096` |
 | Detection accuracy, condition number 1,000, 35 dB SNR, worst layer, bit-true model against float64 | at least 40 dB below signal | 64.3 dB | `make test TESTS=model_accuracy_cond1000_35` |
 | Detection accuracy, i.i.d. and correlated channels, 10 to 35 dB SNR | at least 40 dB | 74.9 dB or better | `make test TESTS=model_accuracy` |
 | Reported SINR against float64, i.i.d., correlated and condition 1,000, 10 to 35 dB, worst layer | within 0.5 dB | 0.0059 dB | `make test TESTS=model_sinr_accuracy` |
 | Calibration corrections against float64 after the same sweeps, 10 to 35 dB | within 0.5 degrees and 0.05 dB | 0.068 degrees, 0.012 dB | `make test TESTS=model_cal_accuracy` |
 | SINR unit rate, 16 layers | one PRB per 24 cycles | 22.97 cycles per PRB | `make test TESTS=sinr_rate_s4` |
-| Clock, 491.52 MHz, slow corner, units synthesized alone | no negative slack | met except esm_det and esm_ldl (see `syn/README.rst`) | `make synth UNIT=...` |
+| Clock, 491.52 MHz, slow corner, units synthesized alone | no negative slack | met except esm_ldl (-148 ps), esm_rbmux (-26 ps), esm_ldl_fram (-97 ps) and a 4-engine esm_sinr (-72 ps) (see `syn/README.rst`) | `make synth UNIT=...` |
+| Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl` | at least 90% | 80.4% of lines, 82.7% of branches | `make coverage` |
 
 The accuracy figures compare the bit-true model with the float64 reference,
 and every top-level test checks that the RTL matches the bit-true model beat
 for beat, SINR beat for SINR beat, export memory image and calibration
-register read for read. No layout, hold timing or full-top synthesis has been run.
+register read for read. No layout, hold timing or full-top synthesis has been run;
+the whole block did not synthesize on this machine (see the known-issues list).
