@@ -64,7 +64,6 @@ rtl/slice/esm_calacc.v
 rtl/slice/esm_rbslice.v
 rtl/slice/esm_mf.v
 rtl/slice/esm_slice.v
-rtl/core/esm_export_fifo.v
 rtl/core/esm_rbmux.v
 rtl/core/esm_export_occ.v
 rtl/core/esm_export_req.v

@@ -37,8 +37,6 @@ export's request input of the multiplexer must be tied low.
      - correction reads, complex multiplies, rounding, exponent entry
    * - ``esm_export_axi``
      - W data buffer, entry FIFO, AW and W channels, write responses
-   * - ``esm_export_fifo``
-     - small register FIFO with a synchronous clear
 
 Readback multiplexer ports
 --------------------------

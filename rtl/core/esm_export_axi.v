@@ -158,7 +158,7 @@ module esm_export_axi (
   wire fetch_last = fetch_entry || (fetch_pos_q[3:0] == 4'd15);
   wire w_take = !out_empty && m_axi_wready;
 
-  esm_export_fifo #(
+  esm_det_regfifo #(
       .DEPTH(ADDR_DEPTH),
       .WIDTH(64)
   ) u_addr (
@@ -174,7 +174,7 @@ module esm_export_axi (
       .count(addr_count)
   );
 
-  esm_export_fifo #(
+  esm_det_regfifo #(
       .DEPTH(ENTRY_DEPTH),
       .WIDTH(RB_DATA_W)
   ) u_entry (
@@ -203,7 +203,7 @@ module esm_export_axi (
       .wdata(beat_data)
   );
 
-  esm_export_fifo #(
+  esm_det_regfifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH(OUT_W)
   ) u_out (

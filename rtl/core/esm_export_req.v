@@ -201,7 +201,7 @@ module esm_export_req (
   wire advance = skip || granted;
 
   // Receive queue, one entry per granted request
-  esm_export_fifo #(
+  esm_det_regfifo #(
       .DEPTH(RX_DEPTH),
       .WIDTH(RX_W)
   ) u_rx (
