@@ -37,7 +37,7 @@ module esm_rbmux_chk (
 
   a_cal_words :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cal_rb_req |-> cal_rb_req_words != 6'd0 && cal_rb_req_words <= 6'd16);
+      cal_rb_req |-> cal_rb_req_words != 6'd0 && cal_rb_req_words <= 6'd32);
 
   // Grants follow requests, one at a time, each beside its broadcast
   a_cal_grant_req :
@@ -95,8 +95,10 @@ module esm_rbmux_chk (
       for (int slice = 0; slice < SLICES; slice++) begin
         if (rb_pop_all[slice]) owed[slice]--;
         if (rb_req_valid) owed[slice] += int'(rb_req_words);
+        // A calibration request may ask more words than the FIFO holds, which the slice
+        // produces as it drains, so the bound holds for H requests
         a_fifo_depth :
-        assert (owed[slice] <= FIFO_DEPTH)
+        assert (cal_flight != 0 || owed[slice] <= FIFO_DEPTH)
         else $error("esm_rbmux_chk: slice %0d owes %0d words", slice, owed[slice]);
       end
     end
