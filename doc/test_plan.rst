@@ -117,10 +117,11 @@ one by hand, for example::
    make -s sim TB=tb_top F=dv/tb/top.f SEED=1 \
        SIMARGS="+case=build/test/top_one_symbol +seed=1" OUT=build/test/top_one_symbol
 
-Replace ``sim`` with ``vsim`` to run the same test in Verilator. The
-testbench passes Verilator's front end with the whole design, but the C++
-build of ``top_one_symbol`` had compiled 3 of its 150 files after 25 minutes
-(two compile jobs), so no test line uses Verilator yet.
+Replace ``sim`` with ``vsim`` to run the same test in Verilator.
+``top_one_symbol_vl`` does so with the build settings of ``dv/verilator``,
+and ``make coverage`` merges its line and branch coverage with that of the
+unit tests that run under Verilator. The build takes 10 to 30 minutes,
+depending on the load of the machine.
 
 Testbench
 ~~~~~~~~~
