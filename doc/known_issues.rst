@@ -58,9 +58,9 @@ run.
        coverage points. The test plan's cover points are not yet counted.
    * - Verilator top-level build time
      - weakness
-     - ``top_one_symbol_vl`` builds the top testbench in about 11 minutes on
-       a loaded machine, because the hierarchical mode refuses the
-       testbench package's delays.
+     - ``top_one_symbol_vl`` took 24 to 29 minutes in the CI runs, because
+       the hierarchical mode refuses the testbench package's delays. A clean
+       ``bash .ci/run`` took 55 minutes on 8 cores, against an aim of ten.
    * - Modules past 600 lines
      - weakness
      - ``esm_regs.v``, ``esm_chest.v``, ``esm_chest_smooth.v`` and
