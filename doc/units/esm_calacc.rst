@@ -208,9 +208,15 @@ enter the FIFO in request order.
      - see the accumulator
      - accumulator read commands and words
 
-The FIFO holds ``RB_FIFO_DEPTH`` (16) words in two register arrays (16 x 256
-data bits and 16 x 9 exponent and ok bits) and keeps a copy of the head entry
-in the output registers. With the H RAM free, the first word of an H request
+The FIFO holds ``RB_FIFO_DEPTH`` (16) words of 265 bits (256 data bits, the
+exponent and the ok flag). The head word sits in the output registers and the
+next word in a spare register, and the words behind them are written to a
+16-word ``esm_ram_1r1w``, which tiles six ``fakeregfile_32x46`` macros. A word
+goes to the registers when the RAM is empty and a register is free, and to the
+RAM otherwise. The RAM is read one word ahead whenever a register will be free
+for it, so a pop in every cycle is served from the RAM without a gap, and
+``rb_valid`` is high whenever the FIFO holds a word, exactly as with a FIFO in
+registers. With the H RAM free, the first word of an H request
 is at the head 6 cycles after ``rb_req_valid``, and the first word of a
 calibration request 8 cycles after it. After that the FIFO fills at one word
 per free read cycle. Every output of the two modules comes from registers or
@@ -368,11 +374,15 @@ as in the synthesis document.
      - high 36 bits of a sum (``old_high_s5`` to ``write_s6``)
    * - esm_rbslice
      - ``make synth UNIT=esm_rbslice``
-     - 80
-     - 16,362
-     - 4,589
-     - 2,426
-     - ``rb_pop`` to the head registers
+     - 53
+     - 2,533
+     - 622
+     - 880
+     - ``rb_pop`` to the spare register
+
+The area of ``esm_rbslice`` includes its six macros (613 um2). With the
+whole FIFO in registers the same target gave a slack of 80 ps, 16,362 cells,
+4,589 registers and 2,426 um2.
 
 The estimator with its readback port (``make synth UNIT=esm_chest``) has a
 slack of 15 ps, on a smoothing sum, away from the readback logic.

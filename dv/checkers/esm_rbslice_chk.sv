@@ -22,7 +22,10 @@ module esm_rbslice_chk (
     input logic [1:0] h_port,
     input logic [2:0] h_open,
     input logic [1:0] cal_port,
-    input logic [2:0] cal_open
+    input logic [2:0] cal_open,
+    input logic [1:0] held,
+    input logic ram_wait,
+    input logic [4:0] ram_count
 );
 
   // Requests stay within what the readback bus promises
@@ -53,6 +56,19 @@ module esm_rbslice_chk (
 
   a_valid_count :
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear) rb_valid == (count != 5'd0));
+
+  // Every word is held, on its way out of the RAM or in the RAM, and the head is held
+  a_fifo_split :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      {1'b0, count} == {3'b0, held} + {5'b0, ram_wait} + {1'b0, ram_count});
+
+  a_head_held :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      rb_valid == (held != 2'd0) && held <= 2'd2);
+
+  // The RAM never wraps onto the word it is reading
+  a_ram_room :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear) ram_count < 5'd16);
 
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear) !(h_valid && cal_valid));
@@ -90,5 +106,8 @@ bind esm_rbslice esm_rbslice_chk u_esm_rbslice_chk (
     .h_port(h_port_q),
     .h_open(h_open_q),
     .cal_port(cal_port_q),
-    .cal_open(cal_open_q)
+    .cal_open(cal_open_q),
+    .held(held_q),
+    .ram_wait(ram_wait_q),
+    .ram_count(ram_count_q)
 );

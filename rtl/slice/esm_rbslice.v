@@ -86,6 +86,7 @@ module esm_rbslice #(
   localparam [COUNT_W-1:0] FIFO_WORDS = RB_FIFO_DEPTH[COUNT_W-1:0];
   localparam integer OPEN_W = 3;
   localparam [1:0] PORT_QUEUE = 2'd2;
+  localparam integer FIFO_RAM_W = RB_DATA_W + SIDE_W;
 
   // ---------------------------------------------------------------------------
   // Request intake
@@ -213,56 +214,97 @@ module esm_rbslice #(
   end
 
   // ---------------------------------------------------------------------------
-  // Readback FIFO with the head in registers
+  // Readback FIFO: the head and one spare word in registers, the rest in RAM
   // ---------------------------------------------------------------------------
   wire push = che_rbrd_valid || cac_rd_valid;
   wire [RB_DATA_W-1:0] push_data = cac_rd_valid ? cac_rd_data : che_rbrd_word;
   wire [SIDE_W-1:0] push_side = cac_rd_valid ? {cac_rd_ok, cac_rd_exp} : {1'b1, che_rbrd_exp};
-  reg [RB_DATA_W-1:0] data_mem[0:RB_FIFO_DEPTH-1];
-  reg [SIDE_W-1:0] side_mem[0:RB_FIFO_DEPTH-1];
-  reg [PTR_W-1:0] wr_ptr_q;
-  reg [PTR_W-1:0] rd_ptr_q;
-  wire [PTR_W-1:0] rd_next = rd_ptr_q + 1'b1;
   wire [COUNT_W-1:0] count_next = count_q + {{(COUNT_W - 1) {1'b0}}, push} -
       {{(COUNT_W - 1) {1'b0}}, pop};
-  wire load_mem = pop && count_q > 5'd1;
-  wire load_push = push && (count_q == {COUNT_W{1'b0}} || pop && count_q == 5'd1);
+
+  reg [RB_DATA_W-1:0] spare_data_q;
+  reg [SIDE_W-1:0] spare_side_q;
+  reg [1:0] held_q;
+  reg ram_wait_q;
+  reg [COUNT_W-1:0] ram_count_q;
+  reg [PTR_W-1:0] wr_ptr_q;
+  reg [PTR_W-1:0] rd_ptr_q;
+  wire [FIFO_RAM_W-1:0] ram_rdata;
+
+  // Words held in registers after the pop, and words arriving this cycle
+  wire [1:0] kept = held_q - {1'b0, pop};
+  wire ram_empty = ram_count_q == {COUNT_W{1'b0}};
+  wire push_held = push && ram_empty && kept + {1'b0, ram_wait_q} < 2'd2;
+  wire push_ram = push && !push_held;
+  wire ram_read = !ram_empty && kept + {1'b0, ram_wait_q} < 2'd2;
+  wire [1:0] arrive = {1'b0, ram_wait_q} + {1'b0, push_held};
+
+  // Older words come first: held words, then the RAM word, then the push
+  wire [RB_DATA_W-1:0] first_data = ram_wait_q ? ram_rdata[RB_DATA_W-1:0] : push_data;
+  wire [SIDE_W-1:0] first_side = ram_wait_q ? ram_rdata[RB_DATA_W+:SIDE_W] : push_side;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      held_q <= 2'd0;
+      ram_wait_q <= 1'b0;
+      ram_count_q <= {COUNT_W{1'b0}};
       wr_ptr_q <= {PTR_W{1'b0}};
       rd_ptr_q <= {PTR_W{1'b0}};
-      count_q  <= {COUNT_W{1'b0}};
+      count_q <= {COUNT_W{1'b0}};
       rb_valid <= 1'b0;
     end else if (reg_dp_clear) begin
+      held_q <= 2'd0;
+      ram_wait_q <= 1'b0;
+      ram_count_q <= {COUNT_W{1'b0}};
       wr_ptr_q <= {PTR_W{1'b0}};
       rd_ptr_q <= {PTR_W{1'b0}};
-      count_q  <= {COUNT_W{1'b0}};
+      count_q <= {COUNT_W{1'b0}};
       rb_valid <= 1'b0;
     end else begin
-      if (push) wr_ptr_q <= wr_ptr_q + 1'b1;
-      if (pop) rd_ptr_q <= rd_next;
+      held_q <= kept + arrive;
+      ram_wait_q <= ram_read;
+      ram_count_q <= ram_count_q + {{(COUNT_W - 1) {1'b0}}, push_ram} -
+          {{(COUNT_W - 1) {1'b0}}, ram_read};
+      if (push_ram) wr_ptr_q <= wr_ptr_q + 1'b1;
+      if (ram_read) rd_ptr_q <= rd_ptr_q + 1'b1;
       count_q  <= count_next;
       rb_valid <= count_next != {COUNT_W{1'b0}};
     end
   end
 
+  // Fill the head, then the spare, in word order
   always @(posedge clk) begin
-    if (push) begin
-      data_mem[wr_ptr_q] <= push_data;
-      side_mem[wr_ptr_q] <= push_side;
+    if (kept == 2'd0 && arrive != 2'd0) begin
+      rb_data <= first_data;
+      {rb_ok, rb_exp} <= first_side;
+    end else if (pop && held_q == 2'd2) begin
+      rb_data <= spare_data_q;
+      {rb_ok, rb_exp} <= spare_side_q;
     end
   end
 
-  // Keep a copy of the head entry at the outputs
   always @(posedge clk) begin
-    if (load_mem) begin
-      rb_data <= data_mem[rd_next];
-      {rb_ok, rb_exp} <= side_mem[rd_next];
-    end else if (load_push) begin
-      rb_data <= push_data;
-      {rb_ok, rb_exp} <= push_side;
+    if (kept == 2'd1 && arrive != 2'd0) begin
+      spare_data_q <= first_data;
+      spare_side_q <= first_side;
+    end else if (kept == 2'd0 && arrive == 2'd2) begin
+      spare_data_q <= push_data;
+      spare_side_q <= push_side;
     end
   end
+
+  // Words behind the spare
+  esm_ram_1r1w #(
+      .DEPTH(RB_FIFO_DEPTH),
+      .WIDTH(FIFO_RAM_W)
+  ) u_fifo_ram (
+      .clk  (clk),
+      .ren  (ram_read),
+      .raddr(rd_ptr_q),
+      .rdata(ram_rdata),
+      .wen  (push_ram),
+      .waddr(wr_ptr_q),
+      .wdata({push_side, push_data})
+  );
 
 endmodule
