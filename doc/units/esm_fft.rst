@@ -230,18 +230,91 @@ Memories
    * - Front RAM
      - 4096 x 64
      - two raw input samples per word
-   * - Path stage, delay D (D = 1024 to 1)
+   * - Path stage, delay D = 1024 to 128
      - 2D x 4 (18 + i)
-     - per path; stage ``i`` = 1 to 11 has ``D = 2^(11-i)``; two samples
+     - per path; stage ``i`` = 1 to 4 has ``D = 2^(11-i)``; two samples
        per word, read on even and written on odd tokens
+   * - Path stage, delay D = 64 to 1
+     - 4D x 2 (18 + i)
+     - per path, stages 5 to 11; one sample per word
    * - Reorder banks, even and odd
      - 2 x 2048 x 192
      - four antennas of one bin per word
 
-All of them use ``esm_ram_sp``, which keeps the small ones (stages 7 to 11) in
-registers. A delay line of ``4D`` tokens reads, on token ``2i``, the word of
-tokens ``2i+2`` and ``2i+3`` and writes, on token ``2i+1``, the word of tokens
-``2i`` and ``2i+1``.
+The front RAM, the reorder banks and the delay lines of stages 1 to 4 use
+``esm_ram_sp``. A delay line of ``4D`` tokens in one of them reads, on token
+``2i``, the word of tokens ``2i+2`` and ``2i+3`` and writes, on token
+``2i+1``, the word of tokens ``2i`` and ``2i+1``.
+
+The delay lines of stages 5 to 11 use ``esm_ram_1r1w`` with one sample per
+word. Each token writes its own slot and reads the slot of the next token,
+whose word the RAM holds at its output until that token comes, so tokens may
+arrive in any cycle. Lines of 32 tokens and more (stages 5 to 8) are
+register-file macros, and the three shortest lines (16, 8 and 4 tokens) stay
+in registers, where a macro would cost more than it saves. The stage keeps
+no hold or prefetch register for these lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 30 30
+
+   * - Stage
+     - Line
+     - Before
+     - Now
+   * - 5
+     - 256 x 46
+     - 2 ``fakeram7_128x64``
+     - 2 ``fakeregfile_128x64``
+   * - 6
+     - 128 x 48
+     - 2 ``fakeram7_128x64``
+     - 1 ``fakeregfile_128x64``
+   * - 7
+     - 64 x 50
+     - 3,200 register bits
+     - 1 ``fakeregfile_64x64``
+   * - 8
+     - 32 x 52
+     - 1,664 register bits
+     - 2 ``fakeregfile_32x46``
+   * - 9 to 11
+     - 16 x 54, 8 x 56, 4 x 58
+     - 1,544 register bits
+     - 1,544 register bits
+
+Synthesis
+---------
+
+``make synth UNIT=esm_fft`` at the slow corner, before and after the delay
+lines of stages 5 to 8 moved to register files (the area includes the
+macros):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 24
+
+   * - Delay lines
+     - Slack (ps)
+     - Cells
+     - Registers
+     - SRAM macros
+     - Area (um2)
+     - Latest path
+   * - stages 7 to 11 in registers
+     - 31
+     - 123,672
+     - 26,805
+     - 182
+     - 92,970
+     - even path stage 10 select (``odd_q``) to the odd path output register
+   * - stages 9 to 11 in registers
+     - 20
+     - 79,092
+     - 14,150
+     - 186
+     - 86,058
+     - product stage of the stage 9 rotation (``b_re_s1`` to ``im_re_high_s2``)
 
 Numerics
 --------

@@ -3,7 +3,8 @@
 module esm_ram_1r1w #(
     parameter DEPTH = 64,
     parameter WIDTH = 64,
-    parameter ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter FLOP_MAX_BITS = 4096
 ) (
     input clk,
     input ren,
@@ -14,8 +15,7 @@ module esm_ram_1r1w #(
     input [WIDTH-1:0] wdata
 );
 
-  // Arrays above this size go to register-file macros
-  localparam FLOP_MAX_BITS = 4096;
+  // Arrays above FLOP_MAX_BITS go to register-file macros
   localparam USE_MACRO = (DEPTH * WIDTH > FLOP_MAX_BITS) ? 1 : 0;
   localparam MACRO_COUNT = 3;
 

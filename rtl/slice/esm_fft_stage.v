@@ -23,21 +23,18 @@ module esm_fft_stage #(
 
   localparam integer OUT_WIDTH = IN_WIDTH + 1;
   localparam integer LINE = 4 * DELAY;
-  localparam integer WORDS = 2 * DELAY;
   localparam integer COUNT_W = $clog2(2 * LINE);
-  localparam integer ADDR_W = $clog2(WORDS);
   localparam integer SAMPLE_W = 2 * OUT_WIDTH;
   localparam [COUNT_W-1:0] BLOCK_HALF = LINE[COUNT_W-1:0];
-  localparam integer LAST_WORD_INT = WORDS - 1;
-  localparam [ADDR_W-1:0] LAST_WORD = LAST_WORD_INT[ADDR_W-1:0];
+
+  // Lines up to 256 tokens use one sample per word in a register file, longer
+  // ones two samples per single-port word. The register file is a macro from
+  // 32 tokens up, shorter lines stay in registers.
+  localparam integer PAIR_DELAY_MAX = 64;
   localparam [1:0] ACTIVE_CODE = ACTIVE_SIZE[1:0];
 
   reg [COUNT_W-1:0] count_q;
   reg armed_q;
-  reg odd_q;
-  reg [ADDR_W-1:0] pointer_q;
-  reg [SAMPLE_W-1:0] hold_q;
-  reg [2*SAMPLE_W-1:0] line_word_q;
   reg valid_s1;
   reg first_s1;
   reg [1:0] size_s1;
@@ -50,8 +47,7 @@ module esm_fft_stage #(
   wire butterfly = position[COUNT_W-1];
   wire rotate = (TRIVIAL != 0) && !butterfly && position[COUNT_W-2];
   wire emit_first = token && armed_q && (position == BLOCK_HALF);
-  wire [ADDR_W-1:0] next_pointer = (pointer_q == LAST_WORD) ? {ADDR_W{1'b0}} : pointer_q + 1'b1;
-  wire [2*SAMPLE_W-1:0] line_rdata;
+  wire [SAMPLE_W-1:0] delayed;
 
   // Stage in use at the size of the token
   generate
@@ -63,7 +59,6 @@ module esm_fft_stage #(
   endgenerate
 
   // Delayed sample and the input at the output width
-  wire [SAMPLE_W-1:0] delayed = odd_q ? line_word_q[SAMPLE_W+:SAMPLE_W] : line_word_q[0+:SAMPLE_W];
   wire signed [OUT_WIDTH-1:0] delayed_re = delayed[0+:OUT_WIDTH];
   wire signed [OUT_WIDTH-1:0] delayed_im = delayed[OUT_WIDTH+:OUT_WIDTH];
   wire signed [OUT_WIDTH-1:0] wide_re = {in_re[IN_WIDTH-1], in_re};
@@ -77,44 +72,103 @@ module esm_fft_stage #(
   wire signed [OUT_WIDTH-1:0] turned_im = -delayed_re;
   wire [SAMPLE_W-1:0] line_in = butterfly ? {diff_im, diff_re} : {wide_im, wide_re};
 
-  // Block position, first flag and delay line pointers
+  // Block position and first flag
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= {COUNT_W{1'b0}};
       armed_q <= 1'b0;
-      odd_q <= 1'b0;
-      pointer_q <= {ADDR_W{1'b0}};
     end else if (clear) begin
       count_q <= {COUNT_W{1'b0}};
       armed_q <= 1'b0;
-      odd_q <= 1'b0;
-      pointer_q <= {ADDR_W{1'b0}};
     end else if (token) begin
       count_q <= position + 1'b1;
       armed_q <= in_first || (armed_q && !emit_first);
-      odd_q   <= !odd_q;
-      if (odd_q) pointer_q <= next_pointer;
     end
   end
 
-  // Keep the even sample for the pair write and take the prefetched word
-  always @(posedge clk) begin
-    if (token && !odd_q) hold_q <= line_in;
-    if (token && odd_q) line_word_q <= line_rdata;
-  end
+  // Delay line of LINE tokens
+  generate
+    if (DELAY > PAIR_DELAY_MAX) begin : g_pair
+      localparam integer WORDS = 2 * DELAY;
+      localparam integer PAIR_ADDR_W = $clog2(WORDS);
+      localparam integer LAST_WORD_INT = WORDS - 1;
+      localparam [PAIR_ADDR_W-1:0] LAST_WORD = LAST_WORD_INT[PAIR_ADDR_W-1:0];
 
-  // Read the next pair on even tokens, write this pair on odd tokens
-  esm_ram_sp #(
-      .DEPTH(WORDS),
-      .WIDTH(2 * SAMPLE_W)
-  ) u_line (
-      .clk(clk),
-      .ce(token),
-      .we(odd_q),
-      .addr(odd_q ? pointer_q : next_pointer),
-      .wdata({line_in, hold_q}),
-      .rdata(line_rdata)
-  );
+      reg odd_q;
+      reg [PAIR_ADDR_W-1:0] pointer_q;
+      reg [SAMPLE_W-1:0] hold_q;
+      reg [2*SAMPLE_W-1:0] line_word_q;
+      wire [2*SAMPLE_W-1:0] line_rdata;
+      wire [PAIR_ADDR_W-1:0] next_pointer = (pointer_q == LAST_WORD) ? {PAIR_ADDR_W{1'b0}} :
+          pointer_q + 1'b1;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          odd_q <= 1'b0;
+          pointer_q <= {PAIR_ADDR_W{1'b0}};
+        end else if (clear) begin
+          odd_q <= 1'b0;
+          pointer_q <= {PAIR_ADDR_W{1'b0}};
+        end else if (token) begin
+          odd_q <= !odd_q;
+          if (odd_q) pointer_q <= next_pointer;
+        end
+      end
+
+      // Keep the even sample for the pair write and take the prefetched word
+      always @(posedge clk) begin
+        if (token && !odd_q) hold_q <= line_in;
+        if (token && odd_q) line_word_q <= line_rdata;
+      end
+
+      // Read the next pair on even tokens, write this pair on odd tokens
+      esm_ram_sp #(
+          .DEPTH(WORDS),
+          .WIDTH(2 * SAMPLE_W)
+      ) u_line (
+          .clk(clk),
+          .ce(token),
+          .we(odd_q),
+          .addr(odd_q ? pointer_q : next_pointer),
+          .wdata({line_in, hold_q}),
+          .rdata(line_rdata)
+      );
+
+      assign delayed = odd_q ? line_word_q[SAMPLE_W+:SAMPLE_W] : line_word_q[0+:SAMPLE_W];
+    end else begin : g_single
+      localparam integer LINE_ADDR_W = $clog2(LINE);
+      localparam integer LINE_FLOP_MAX_BITS = 1024;
+
+      reg  [LINE_ADDR_W-1:0] slot_q;
+      wire [LINE_ADDR_W-1:0] next_slot = slot_q + 1'b1;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_q <= {LINE_ADDR_W{1'b0}};
+        end else if (clear) begin
+          slot_q <= {LINE_ADDR_W{1'b0}};
+        end else if (token) begin
+          slot_q <= next_slot;
+        end
+      end
+
+      // Write this token's slot and read the next one, which the next token uses.
+      // The read data holds between tokens, so tokens may come in any cycle.
+      esm_ram_1r1w #(
+          .DEPTH(LINE),
+          .WIDTH(SAMPLE_W),
+          .FLOP_MAX_BITS(LINE_FLOP_MAX_BITS)
+      ) u_line (
+          .clk  (clk),
+          .ren  (token),
+          .raddr(next_slot),
+          .rdata(delayed),
+          .wen  (token),
+          .waddr(slot_q),
+          .wdata(line_in)
+      );
+    end
+  endgenerate
 
   // Output register
   always @(posedge clk or negedge rst_n) begin
