@@ -283,6 +283,11 @@ no hold or prefetch register for these lines.
      - 1,544 register bits
      - 1,544 register bits
 
+The twiddle table (``esm_twiddle_rom``, 513 entries of two 18-bit values)
+stays in logic in each of the eleven rotations. Alone it synthesizes to
+1,221 cells and 118 um2 (``make synth UNIT=esm_twiddle_rom``), where a RAM
+of 513 x 36 bits would take five ``fakeregfile_128x64`` macros (1,405 um2).
+
 Synthesis
 ---------
 
@@ -315,6 +320,13 @@ macros):
      - 186
      - 86,058
      - product stage of the stage 9 rotation (``b_re_s1`` to ``im_re_high_s2``)
+
+The whole slice (``make synth UNIT=esm_slice``), with this change and the
+readback FIFO in a register file, went from 528,794 cells, 113,430 registers,
+563 SRAM macros and 290,911 um2 (slack 24 ps) to 468,727 cells,
+96,801 registers, 573 SRAM macros and 282,220 um2. Its slack is then -0.4 ps
+on a smoothing sum of the estimator, which the synthesis counts as met, and
+1 ps on the product stage of the stage 3 rotation of the FFT.
 
 Numerics
 --------
