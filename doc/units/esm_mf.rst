@@ -74,6 +74,17 @@ For the Gram, the eight ``che_h`` words are collected into a third buffer and
 copied to a fourth when word 7 arrives, so the next PRB's words can arrive
 while the Gram runs.
 
+The four buffers (7,936 bits) are the only storage of the unit, and they stay
+in registers. An RE reads 1,024 bits of its buffer in every cycle and a Gram
+part reads 64 entries of 32 bits at addresses that differ from lane to lane,
+so a RAM would need a word as wide as the read. The two RE buffers as four
+register files of 4 x 256 bits would take 24 ``fakeregfile_32x46`` macros
+(2,451 um2), about twice the 1,194 um2 of their 4,096 flip-flops, and the
+Gram buffers would need 64 read ports. The other registers of the unit belong to
+the pipelines of the 32 complex multipliers. ``make synth UNIT=esm_mf`` gives
+a slack of 1 ps, 128,425 cells, 21,051 registers, no SRAM macro and
+19,097 um2.
+
 Link timing
 -----------
 
