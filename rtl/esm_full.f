@@ -58,6 +58,9 @@ rtl/core/esm_sinr_engine.v
 rtl/core/esm_sinr_out.v
 rtl/core/esm_sinr.v
 rtl/tables/esm_chest_noise_k.v
+rtl/slice/esm_chest_fir.v
+rtl/slice/esm_chest_noise.v
+rtl/slice/esm_chest_out.v
 rtl/slice/esm_chest_smooth.v
 rtl/slice/esm_chest.v
 rtl/slice/esm_calacc.v

@@ -15,6 +15,27 @@ the estimator of every slice produces its words in the same cycles whatever
 its data. The estimator keeps up with one PRB every 24 cycles (one RE every
 two cycles), which is the fastest pilot readout.
 
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - ``esm_chest``
+     - RE intake, occasion state, conjugate multiply, pilot hold RAM, time
+       and frequency despreading, PRB records, H RAM and readback port
+   * - ``esm_chest_smooth``
+     - allocation windows, layer sequencer, raw store and tap select
+   * - ``esm_chest_fir``
+     - smoothing FIR, PRB peak and exponent
+   * - ``esm_chest_noise``
+     - pair store, noise residual and noise partial
+   * - ``esm_chest_out``
+     - smoothed values buffer and output words
+
 Ports
 -----
 

@@ -24,11 +24,7 @@ module esm_chest_chk (
     input logic [3:0] despread_layer,
     input logic [71:0] despread_pick,
     input logic buffer_write,
-    input logic [3:0] buffer_sc,
-    input logic smooth_write,
-    input logic smooth_write_half,
-    input logic output_read,
-    input logic output_read_half
+    input logic [3:0] buffer_sc
 );
 
   // Pilot REs come at most every second cycle
@@ -129,11 +125,6 @@ module esm_chest_chk (
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
       buffer_write |-> buffer_sc < 4'd12);
 
-  // The smoothed values of a PRB stay in place until its eight words are read
-  a_smooth_buffer_free :
-  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
-      !(smooth_write && output_read && smooth_write_half == output_read_half));
-
 endmodule
 
 bind esm_chest esm_chest_chk u_esm_chest_chk (
@@ -160,9 +151,33 @@ bind esm_chest esm_chest_chk u_esm_chest_chk (
     .despread_layer(dsp_layer_q),
     .despread_pick(pick_s1),
     .buffer_write(u_valid_s4),
-    .buffer_sc(u_sc_s4),
-    .smooth_write(u_smooth.valid_at7),
-    .smooth_write_half(u_smooth.half_at7),
-    .output_read(u_smooth.out_run_q),
-    .output_read_half(u_smooth.out_buf_q)
+    .buffer_sc(u_sc_s4)
+);
+
+// Estimator output words checker
+module esm_chest_out_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic smooth_write,
+    input logic smooth_write_half,
+    input logic output_read,
+    input logic output_read_half
+);
+
+  // The smoothed values of a PRB stay in place until its eight words are read
+  a_smooth_buffer_free :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      !(smooth_write && output_read && smooth_write_half == output_read_half));
+
+endmodule
+
+bind esm_chest_out esm_chest_out_chk u_esm_chest_out_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .smooth_write(valid_at7),
+    .smooth_write_half(half_at7),
+    .output_read(out_run_q),
+    .output_read_half(out_buf_q)
 );
