@@ -62,6 +62,9 @@ rtl/slice/esm_chest_fir.v
 rtl/slice/esm_chest_noise.v
 rtl/slice/esm_chest_out.v
 rtl/slice/esm_chest_smooth.v
+rtl/slice/esm_chest_pilot.v
+rtl/slice/esm_chest_despread.v
+rtl/slice/esm_chest_hram.v
 rtl/slice/esm_chest.v
 rtl/slice/esm_calacc.v
 rtl/slice/esm_rbslice.v

@@ -25,8 +25,13 @@ Structure
    * - Module
      - Contents
    * - ``esm_chest``
-     - RE intake, occasion state, conjugate multiply, pilot hold RAM, time
-       and frequency despreading, PRB records, H RAM and readback port
+     - RE intake, occasion state and descriptor fields, PRB records and
+       start pipeline
+   * - ``esm_chest_pilot``
+     - conjugate multiply, pilot hold RAM, exponent alignment, time
+       despreading and the pilot buffers
+   * - ``esm_chest_despread``
+     - frequency despreading, pair values and raw estimates
    * - ``esm_chest_smooth``
      - allocation windows, layer sequencer, raw store and tap select
    * - ``esm_chest_fir``
@@ -35,6 +40,8 @@ Structure
      - pair store, noise residual and noise partial
    * - ``esm_chest_out``
      - smoothed values buffer and output words
+   * - ``esm_chest_hram``
+     - H RAM, matched-filter read port and readback command queue
 
 Ports
 -----

@@ -10,21 +10,7 @@ module esm_chest_chk (
     input logic pilot_last,
     input logic symbol_start,
     input logic che_h_valid,
-    input logic [2:0] che_h_idx,
-    input logic mf_h_rd_en,
-    input logic che_hrd_valid,
-    input logic [2:0] che_hrd_idx,
-    input logic hram_read,
-    input logic rb_command,
-    input logic [1:0] rb_queued,
-    input logic rb_read,
-    input logic che_rbrd_valid,
-    input logic despread_arm,
-    input logic despread_run,
-    input logic [3:0] despread_layer,
-    input logic [71:0] despread_pick,
-    input logic buffer_write,
-    input logic [3:0] buffer_sc
+    input logic [2:0] che_h_idx
 );
 
   // Pilot REs come at most every second cycle
@@ -77,6 +63,96 @@ module esm_chest_chk (
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
       che_h_valid && !$past(che_h_valid) |-> che_h_idx == 3'd0);
 
+endmodule
+
+bind esm_chest esm_chest_chk u_esm_chest_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .dmp_pilot_valid(dmp_pilot_valid),
+    .dmp_pilot_ok(dmp_pilot_ok),
+    .pilot_first(in_first),
+    .pilot_last(in_last),
+    .symbol_start(in_symbol_start),
+    .che_h_valid(che_h_valid),
+    .che_h_idx(che_h_idx)
+);
+
+// Estimator pilot buffer checker
+module esm_chest_pilot_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic buffer_write,
+    input logic [3:0] buffer_sc
+);
+
+  // Pilot buffer writes name one of the twelve subcarriers
+  a_buffer_sc :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      buffer_write |-> buffer_sc < 4'd12);
+
+endmodule
+
+bind esm_chest_pilot esm_chest_pilot_chk u_esm_chest_pilot_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .buffer_write(u_valid_s4),
+    .buffer_sc(u_sc_s4)
+);
+
+// Estimator despreader checker
+module esm_chest_despread_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic despread_arm,
+    input logic despread_run,
+    input logic [3:0] despread_layer,
+    input logic [71:0] despread_pick
+);
+
+  // PRBs are at least a PRB period apart, so the despreader never restarts mid-run
+  a_despread_free :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      despread_arm |-> !despread_run || despread_layer == 4'd15);
+
+  // Every pilot takes at most one subcarrier of the PRB
+  for (genvar pilot = 0; pilot < 6; pilot++) begin : g_pick
+    a_pick_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+        $onehot0(despread_pick[pilot*12+:12]));
+  end
+
+endmodule
+
+bind esm_chest_despread esm_chest_despread_chk u_esm_chest_despread_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .despread_arm(despread_arm),
+    .despread_run(dsp_run_q),
+    .despread_layer(dsp_layer_q),
+    .despread_pick(pick_s1)
+);
+
+// Estimator H RAM checker
+module esm_chest_hram_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic che_h_valid,
+    input logic mf_h_rd_en,
+    input logic che_hrd_valid,
+    input logic [2:0] che_hrd_idx,
+    input logic hram_read,
+    input logic rb_command,
+    input logic [1:0] rb_queued,
+    input logic rb_read,
+    input logic che_rbrd_valid
+);
+
   // The scheduler keeps H RAM writes and matched-filter reads apart
   a_hram_one_user :
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear) !(che_h_valid && hram_read));
@@ -108,36 +184,13 @@ module esm_chest_chk (
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
       che_rbrd_valid |-> $past(rb_read, 2));
 
-  // PRBs are at least a PRB period apart, so the despreader never restarts mid-run
-  a_despread_free :
-  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
-      despread_arm |-> !despread_run || despread_layer == 4'd15);
-
-  // Every pilot takes at most one subcarrier of the PRB
-  for (genvar pilot = 0; pilot < 6; pilot++) begin : g_pick
-    a_pick_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
-        $onehot0(despread_pick[pilot*12+:12]));
-  end
-
-  // Pilot buffer writes name one of the twelve subcarriers
-  a_buffer_sc :
-  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
-      buffer_write |-> buffer_sc < 4'd12);
-
 endmodule
 
-bind esm_chest esm_chest_chk u_esm_chest_chk (
+bind esm_chest_hram esm_chest_hram_chk u_esm_chest_hram_chk (
     .clk(clk),
     .rst_n(rst_n),
     .reg_dp_clear(reg_dp_clear),
-    .dmp_pilot_valid(dmp_pilot_valid),
-    .dmp_pilot_ok(dmp_pilot_ok),
-    .pilot_first(in_first),
-    .pilot_last(in_last),
-    .symbol_start(in_symbol_start),
-    .che_h_valid(che_h_valid),
-    .che_h_idx(che_h_idx),
+    .che_h_valid(out_valid),
     .mf_h_rd_en(mf_h_rd_en),
     .che_hrd_valid(che_hrd_valid),
     .che_hrd_idx(che_hrd_idx),
@@ -145,13 +198,7 @@ bind esm_chest esm_chest_chk u_esm_chest_chk (
     .rb_command(rbs_hrd_valid),
     .rb_queued(rb_count_q),
     .rb_read(rb_read),
-    .che_rbrd_valid(che_rbrd_valid),
-    .despread_arm(despread_arm),
-    .despread_run(dsp_run_q),
-    .despread_layer(dsp_layer_q),
-    .despread_pick(pick_s1),
-    .buffer_write(u_valid_s4),
-    .buffer_sc(u_sc_s4)
+    .che_rbrd_valid(che_rbrd_valid)
 );
 
 // Estimator output words checker

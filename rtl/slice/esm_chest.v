@@ -79,8 +79,8 @@ module esm_chest #(
   input wire mf_h_rd_en;
   input wire mf_h_rd_bank;
   input wire [PRB_W-1:0] mf_h_rd_prb;
-  output reg che_hrd_valid;
-  output reg [2:0] che_hrd_idx;
+  output wire che_hrd_valid;
+  output wire [2:0] che_hrd_idx;
   output wire [LINK_LANES*CPLX_W-1:0] che_hrd_word;
   output wire [EXP_W-1:0] che_hrd_exp;
 
@@ -90,40 +90,25 @@ module esm_chest #(
   input wire [PRB_W-1:0] rbs_hrd_prb;
   input wire [2:0] rbs_hrd_word;
   output wire che_rbrd_grant;
-  output reg che_rbrd_valid;
-  output reg [LINK_LANES*CPLX_W-1:0] che_rbrd_word;
-  output reg [EXP_W-1:0] che_rbrd_exp;
+  output wire che_rbrd_valid;
+  output wire [LINK_LANES*CPLX_W-1:0] che_rbrd_word;
+  output wire [EXP_W-1:0] che_rbrd_exp;
 
-  localparam integer Z_W = 18;
   localparam integer T_W = 19;
-  localparam integer S_W = 20;
   localparam integer PAIR_W = 21;
-  localparam integer SUM_W = 23;
   localparam integer RAW_W = 22;
   localparam integer X_W = 6;
   localparam integer PAIRS = 3;
-  localparam integer PILOTS = 6;
   localparam integer SLOTS = 8;
-  localparam integer PROD_W = 2 * IQ_W + 1;
-  localparam integer HOLD_W = ANT_PER_SLICE * 2 * Z_W;
   localparam integer T_ENTRY_W = ANT_PER_SLICE * 2 * 2 * T_W;
   localparam integer RAW_ENTRY_W = ANT_PER_SLICE * 2 * RAW_W;
   localparam integer PAIR_ENTRY_W = ANT_PER_SLICE * PAIRS * 2 * PAIR_W;
   localparam integer WORD_BITS = LINK_LANES * CPLX_W;
-  localparam integer HRAM_DEPTH = 2 * MAX_PRB * 8;
-  localparam integer HRAM_W = WORD_BITS + EXP_W;
-  localparam [PRB_W:0] BANK_PRBS = 10'd273;
   localparam integer COEF_BITS = SMOOTH_SETS * SMOOTH_TAPS * COEF_W;
   localparam integer DESPREAD_START = 27;
   localparam integer SMOOTH_START = LAT_CHE_H - 39;
-  localparam [15:0] TWO_THIRDS = 16'd43691;
-  localparam [LAYER_W-1:0] LAST_LAYER = 4'd15;
 
   genvar ant;
-  genvar pilot;
-  genvar pair;
-  genvar sub;
-
 
   // ---------------------------------------------------------------------------
   // RE intake
@@ -225,175 +210,28 @@ module esm_chest #(
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Conjugate multiply and pilot hold RAM
+  // Conjugate multiply, pilot hold RAM and time despreading
   // ---------------------------------------------------------------------------
-  reg [3:0] re_valid_q;
-  reg [3:0] re_first_q;
-  reg [4*RE_W-1:0] re_index_q;
-  reg [3*4-1:0] re_sc_q;
-  reg [2:0] re_half_q;
-  reg [ANT_PER_SLICE*CPLX_W-1:0] sample_s1;
-  reg [CPLX_W-1:0] pilot_s1;
-  reg hold_read_s1;
-  wire [HOLD_W-1:0] hold_rdata;
-  reg [HOLD_W-1:0] hold_s3;
-  reg [HOLD_W-1:0] z_s4;
+  wire [12*T_ENTRY_W-1:0] pilot_buf0_q;
+  wire [12*T_ENTRY_W-1:0] pilot_buf1_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      re_valid_q   <= 4'b0000;
-      hold_read_s1 <= 1'b0;
-    end else if (reg_dp_clear) begin
-      re_valid_q   <= 4'b0000;
-      hold_read_s1 <= 1'b0;
-    end else begin
-      re_valid_q   <= {re_valid_q[2:0], in_first || in_last};
-      hold_read_s1 <= in_last;
-    end
-  end
-
-  // Register the RE ahead of the multipliers and the hold RAM
-  always @(posedge clk) begin
-    re_first_q <= {re_first_q[2:0], in_first};
-    re_index_q <= {re_index_q[3*RE_W-1:0], in_re};
-    re_sc_q <= {re_sc_q[7:0], in_sc};
-    re_half_q <= {re_half_q[1:0], in_prb[0]};
-    sample_s1 <= dmp_pilot_y;
-    pilot_s1 <= in_pilot;
-    hold_s3 <= hold_rdata;
-  end
-
-  generate
-    for (ant = 0; ant < ANT_PER_SLICE; ant = ant + 1) begin : g_cmul
-      wire [CPLX_W-1:0] sample = sample_s1[ant*CPLX_W+:CPLX_W];
-      wire signed [PROD_W-1:0] prod_re;
-      wire signed [PROD_W-1:0] prod_im;
-      /* verilator lint_off UNUSEDSIGNAL */
-      // The rounding drops the 15 fraction bits
-      wire signed [PROD_W-1:0] prod_re_wide = prod_re;
-      wire signed [PROD_W-1:0] prod_im_wide = prod_im;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [Z_W-1:0] round_re = prod_re_wide[PROD_W-1:15] + {{(Z_W - 1) {1'b0}}, prod_re_wide[14]};
-      wire signed [Z_W-1:0] round_im = prod_im_wide[PROD_W-1:15] + {{(Z_W - 1) {1'b0}}, prod_im_wide[14]};
-      wire [FFT_EXP_W-1:0] shift = re_first_q[2] ? {FFT_EXP_W{1'b0}} : shift_last[ant*FFT_EXP_W+:FFT_EXP_W];
-
-      // Form y * conj(p)
-      esm_cmul2 #(
-          .A_WIDTH(IQ_W),
-          .B_WIDTH(IQ_W)
-      ) u_cmul (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid(re_valid_q[0]),
-          .in_conj(1'b1),
-          .in_a_re(sample[IQ_W-1:0]),
-          .in_a_im(sample[CPLX_W-1:IQ_W]),
-          .in_b_re(pilot_s1[IQ_W-1:0]),
-          .in_b_im(pilot_s1[CPLX_W-1:IQ_W]),
-          /* verilator lint_off PINCONNECTEMPTY */
-          // The RE valid pipeline runs beside the multiplier
-          .out_valid(),
-          /* verilator lint_on PINCONNECTEMPTY */
-          .out_re(prod_re),
-          .out_im(prod_im)
-      );
-
-      // Round to 18 bits, which holds every product of a pilot of magnitude one or less, and align
-      always @(posedge clk) begin
-        z_s4[ant*2*Z_W+:Z_W] <= round_re >>> shift;
-        z_s4[ant*2*Z_W+Z_W+:Z_W] <= round_im >>> shift;
-      end
-
-    end
-  endgenerate
-
-  // Read the held products beside the last symbol, write them in the first
-  wire hold_write = re_valid_q[3] && re_first_q[3];
-
-  esm_ram_sp #(
-      .DEPTH(MAX_SC),
-      .WIDTH(HOLD_W)
-  ) u_hold (
-      .clk  (clk),
-      .ce   (hold_read_s1 || hold_write),
-      .we   (hold_write),
-      .addr (hold_write ? re_index_q[3*RE_W+:RE_W] : re_index_q[0+:RE_W]),
-      .wdata(z_s4),
-      .rdata(hold_rdata)
+  esm_chest_pilot u_pilot (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .reg_dp_clear(reg_dp_clear),
+      .in_first    (in_first),
+      .in_last     (in_last),
+      .in_re       (in_re),
+      .in_sc       (in_sc),
+      .in_half     (in_prb[0]),
+      .in_pilot    (in_pilot),
+      .dmp_pilot_y (dmp_pilot_y),
+      .occ_two_q   (occ_two_q),
+      .shift_first (shift_first),
+      .shift_last  (shift_last),
+      .pilot_buf0_q(pilot_buf0_q),
+      .pilot_buf1_q(pilot_buf1_q)
   );
-
-  // ---------------------------------------------------------------------------
-  // Exponent alignment and time despreading
-  // ---------------------------------------------------------------------------
-  reg u_valid_s4;
-  reg [3:0] u_sc_s4;
-  reg u_half_s4;
-  reg [HOLD_W-1:0] u_first_s4;
-  reg [12*T_ENTRY_W-1:0] pilot_buf0_q;
-  reg [12*T_ENTRY_W-1:0] pilot_buf1_q;
-  integer comp;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      u_valid_s4 <= 1'b0;
-    end else if (reg_dp_clear) begin
-      u_valid_s4 <= 1'b0;
-    end else begin
-      u_valid_s4 <= re_valid_q[2] && !re_first_q[2];
-    end
-  end
-
-  always @(posedge clk) begin
-    u_sc_s4   <= re_sc_q[11:8];
-    u_half_s4 <= re_half_q[2];
-    for (comp = 0; comp < 2 * ANT_PER_SLICE; comp = comp + 1) begin
-      u_first_s4[comp*Z_W+:Z_W] <= $signed(hold_s3[comp*Z_W+:Z_W]) >>>
-          shift_first[(comp/2)*FFT_EXP_W+:FFT_EXP_W];
-    end
-  end
-
-  // Form T0 and T1 of the RE and the buffer entry it goes to
-  wire [T_ENTRY_W-1:0] t_entry;
-  reg [T_ENTRY_W-1:0] t_entry_s5;
-  reg [2*12-1:0] t_write_s5;
-
-  generate
-    for (pilot = 0; pilot < 2 * ANT_PER_SLICE; pilot = pilot + 1) begin : g_time
-      wire signed [Z_W-1:0] first_value = u_first_s4[pilot*Z_W+:Z_W];
-      wire signed [Z_W-1:0] last_value = z_s4[pilot*Z_W+:Z_W];
-      wire signed [T_W-1:0] first_wide = {first_value[Z_W-1], first_value};
-      wire signed [T_W-1:0] last_wide = {last_value[Z_W-1], last_value};
-      wire signed [T_W-1:0] sum = occ_two_q ? first_wide + last_wide : last_wide;
-      wire signed [T_W-1:0] difference = occ_two_q ? first_wide - last_wide : {T_W{1'b0}};
-      assign t_entry[pilot*T_W+:T_W] = sum;
-      assign t_entry[(2*ANT_PER_SLICE+pilot)*T_W+:T_W] = difference;
-    end
-
-    // Store the entry in the PRB's pilot buffer a cycle later
-    for (pilot = 0; pilot < 12; pilot = pilot + 1) begin : g_buf
-      localparam [3:0] SC_INDEX = pilot;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          t_write_s5[pilot] <= 1'b0;
-          t_write_s5[12+pilot] <= 1'b0;
-        end else if (reg_dp_clear) begin
-          t_write_s5[pilot] <= 1'b0;
-          t_write_s5[12+pilot] <= 1'b0;
-        end else begin
-          t_write_s5[pilot] <= u_valid_s4 && u_sc_s4 == SC_INDEX && !u_half_s4;
-          t_write_s5[12+pilot] <= u_valid_s4 && u_sc_s4 == SC_INDEX && u_half_s4;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (t_write_s5[pilot]) pilot_buf0_q[pilot*T_ENTRY_W+:T_ENTRY_W] <= t_entry_s5;
-        if (t_write_s5[12+pilot]) pilot_buf1_q[pilot*T_ENTRY_W+:T_ENTRY_W] <= t_entry_s5;
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) t_entry_s5 <= t_entry;
 
   // ---------------------------------------------------------------------------
   // PRB records and start pipeline
@@ -438,190 +276,37 @@ module esm_chest #(
   // ---------------------------------------------------------------------------
   // Frequency despreading, one layer per cycle
   // ---------------------------------------------------------------------------
-  reg dsp_run_q;
-  reg [LAYER_W-1:0] dsp_layer_q;
-  reg [2:0] dsp_slot_q;
   wire despread_arm = start_valid_q[DESPREAD_START-2];
+  wire raw_wen;
+  wire [2:0] raw_slot;
+  wire [LAYER_W-1:0] raw_layer;
+  wire [RAW_ENTRY_W-1:0] raw_wdata;
+  wire pair_wen;
+  wire [6:0] pair_waddr;
+  wire [PAIR_ENTRY_W-1:0] pair_wdata;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dsp_run_q   <= 1'b0;
-      dsp_layer_q <= {LAYER_W{1'b0}};
-      dsp_slot_q  <= 3'd0;
-    end else if (reg_dp_clear) begin
-      dsp_run_q   <= 1'b0;
-      dsp_layer_q <= {LAYER_W{1'b0}};
-    end else if (despread_arm) begin
-      dsp_run_q   <= 1'b1;
-      dsp_layer_q <= {LAYER_W{1'b0}};
-      dsp_slot_q  <= start_slot_q[(DESPREAD_START-2)*3+:3];
-    end else if (dsp_run_q) begin
-      if (dsp_layer_q == LAST_LAYER) dsp_run_q <= 1'b0;
-      dsp_layer_q <= dsp_layer_q + 1'b1;
-    end
-  end
-
-  // Code of the layer
-  wire [DESC_COMB_OFF_W-1:0] layer_offset = occ_offsets[dsp_layer_q*DESC_COMB_OFF_W+:DESC_COMB_OFF_W];
-  wire layer_fcode = occ_fcodes[dsp_layer_q];
-  wire layer_tsel = occ_two_q && occ_tcode_en && occ_tcodes[dsp_layer_q];
-  wire layer_parity = occ_comb4 && dsp_slot_q[0];
-
-  // Subcarrier select and sign of every pilot of the layer
-  reg [PILOTS*12-1:0] pick_s1;
-  reg [PILOTS-1:0] negative_s1;
-  reg tsel_s1;
-  reg half_s1;
-
-  always @(posedge clk) begin
-    tsel_s1 <= layer_tsel;
-    half_s1 <= dsp_slot_q[0];
-  end
-
-  generate
-    for (pilot = 0; pilot < PILOTS; pilot = pilot + 1) begin : g_pick
-      localparam [3:0] PILOT_INDEX = pilot;
-      wire [3:0] pilot_sc = occ_comb4 ? {2'b00, layer_offset} + {PILOT_INDEX[1:0], 2'b00} :
-          {3'b000, layer_offset[0]} + {PILOT_INDEX[2:0], 1'b0};
-      wire pilot_used = !occ_comb4 || pilot < 3;
-
-      // Only subcarriers 4n to 4n+3 (comb 4) and 2n, 2n+1 (comb 2) can hold pilot n
-      for (sub = 0; sub < 12; sub = sub + 1) begin : g_sc
-        localparam [3:0] SC_INDEX = sub;
-        if ((sub / 4 == pilot && pilot < 3) || sub / 2 == pilot) begin : g_reach
-          always @(posedge clk) pick_s1[pilot*12+sub] <= pilot_used && pilot_sc == SC_INDEX;
-        end else begin : g_out
-          always @(posedge clk) pick_s1[pilot*12+sub] <= 1'b0;
-        end
-      end
-
-      always @(posedge clk) begin
-        negative_s1[pilot] <= layer_fcode && (layer_parity ^ PILOT_INDEX[0]);
-      end
-    end
-  endgenerate
-
-  // Pick the T values of every pilot
-  reg [ANT_PER_SLICE*2*PILOTS*T_W-1:0] value_s2;
-  reg [PILOTS-1:0] negative_s2;
-  wire [12*2*ANT_PER_SLICE*T_W-1:0] sc_values;
-
-  always @(posedge clk) negative_s2 <= negative_s1;
-
-  generate
-    for (pilot = 0; pilot < 12; pilot = pilot + 1) begin : g_sc_value
-      wire [T_ENTRY_W-1:0] entry = half_s1 ? pilot_buf1_q[pilot*T_ENTRY_W+:T_ENTRY_W] :
-          pilot_buf0_q[pilot*T_ENTRY_W+:T_ENTRY_W];
-      assign sc_values[pilot*2*ANT_PER_SLICE*T_W+:2*ANT_PER_SLICE*T_W] = tsel_s1 ?
-          entry[2*ANT_PER_SLICE*T_W+:2*ANT_PER_SLICE*T_W] : entry[0+:2*ANT_PER_SLICE*T_W];
-    end
-
-    for (pilot = 0; pilot < PILOTS; pilot = pilot + 1) begin : g_value
-      integer sc;
-      reg [2*ANT_PER_SLICE*T_W-1:0] picked;
-
-      always @(*) begin
-        picked = {2 * ANT_PER_SLICE * T_W{1'b0}};
-        for (sc = 0; sc < 12; sc = sc + 1) begin
-          picked = picked | ({2 * ANT_PER_SLICE * T_W{pick_s1[pilot*12+sc]}} &
-              sc_values[sc*2*ANT_PER_SLICE*T_W+:2*ANT_PER_SLICE*T_W]);
-        end
-      end
-
-      for (ant = 0; ant < 2 * ANT_PER_SLICE; ant = ant + 1) begin : g_comp
-        always @(posedge clk) begin
-          value_s2[(ant*PILOTS+pilot)*T_W+:T_W] <= picked[ant*T_W+:T_W];
-        end
-      end
-    end
-  endgenerate
-
-  // Apply the frequency code signs
-  reg [ANT_PER_SLICE*2*PILOTS*S_W-1:0] signed_s3;
-
-  generate
-    for (pilot = 0; pilot < PILOTS; pilot = pilot + 1) begin : g_sign
-      for (ant = 0; ant < 2 * ANT_PER_SLICE; ant = ant + 1) begin : g_comp
-        wire signed [T_W-1:0] value = value_s2[(ant*PILOTS+pilot)*T_W+:T_W];
-        wire signed [S_W-1:0] value_wide = {value[T_W-1], value};
-
-        always @(posedge clk) begin
-          signed_s3[(ant*PILOTS+pilot)*S_W+:S_W] <= negative_s2[pilot] ? -value_wide : value_wide;
-        end
-      end
-    end
-  endgenerate
-
-  // Despreading control pipeline
-  reg [5:0] dsp_valid_q;
-  reg [6*LAYER_W-1:0] dsp_layer_pipe_q;
-  reg [6*3-1:0] dsp_slot_pipe_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dsp_valid_q <= 6'd0;
-    end else if (reg_dp_clear) begin
-      dsp_valid_q <= 6'd0;
-    end else begin
-      dsp_valid_q <= {dsp_valid_q[4:0], dsp_run_q};
-    end
-  end
-
-  always @(posedge clk) begin
-    dsp_layer_pipe_q <= {dsp_layer_pipe_q[5*LAYER_W-1:0], dsp_layer_q};
-    dsp_slot_pipe_q  <= {dsp_slot_pipe_q[14:0], dsp_slot_q};
-  end
-
-  // Pair values, raw sum and raw estimate
-  reg [PAIR_ENTRY_W-1:0] pair_s4;
-  reg [ANT_PER_SLICE*2*SUM_W-1:0] sum_s4;
-  reg [ANT_PER_SLICE*2*(SUM_W+17)-1:0] scaled_s5;
-  reg [ANT_PER_SLICE*2*SUM_W-1:0] sum_s5;
-  reg [RAW_ENTRY_W-1:0] raw_s6;
-
-  generate
-    for (ant = 0; ant < 2 * ANT_PER_SLICE; ant = ant + 1) begin : g_pair
-      wire signed [S_W-1:0] pilot_value[0:PILOTS-1];
-      wire signed [SUM_W-1:0] pilot_wide[0:PILOTS-1];
-      wire signed [PAIR_W-1:0] pair_value[0:PAIRS-1];
-      wire signed [SUM_W-1:0] sum_value = sum_s4[ant*SUM_W+:SUM_W];
-      wire signed [SUM_W+16:0] scaled = sum_value * $signed({1'b0, TWO_THIRDS});
-      wire signed [SUM_W+16:0] scaled_value = scaled_s5[ant*(SUM_W+17)+:SUM_W+17];
-      /* verilator lint_off UNUSEDSIGNAL */
-      // round_shift(.., 16) drops the fraction, and both raw forms fit 22 bits
-      wire signed [SUM_W+16:0] scaled_biased = scaled_value + (1 <<< 15);
-      wire signed [SUM_W-1:0] direct_value = sum_s5[ant*SUM_W+:SUM_W];
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      for (pilot = 0; pilot < PILOTS; pilot = pilot + 1) begin : g_value
-        assign pilot_value[pilot] = signed_s3[(ant*PILOTS+pilot)*S_W+:S_W];
-        assign pilot_wide[pilot] = {
-          {(SUM_W - S_W) {pilot_value[pilot][S_W-1]}}, pilot_value[pilot]
-        };
-      end
-
-      // Comb 4 pairs overlap, comb 2 pairs do not. Unused comb 4 pilots are zero.
-      assign pair_value[0] = pilot_value[0] + pilot_value[1];
-      assign pair_value[1] = occ_comb4 ? pilot_value[1] + pilot_value[2] :
-          pilot_value[2] + pilot_value[3];
-      assign pair_value[2] = pilot_value[4] + pilot_value[5];
-
-      for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_store
-        always @(posedge clk) begin
-          pair_s4[((ant/2*PAIRS+pair)*2+ant%2)*PAIR_W+:PAIR_W] <= pair_value[pair];
-        end
-      end
-
-      // Sum the pairs straight from the pilots, the overlapping comb 4 pilot twice
-      always @(posedge clk) begin
-        sum_s4[ant*SUM_W+:SUM_W] <= pilot_wide[0] + pilot_wide[1] + pilot_wide[2] + pilot_wide[3] +
-            pilot_wide[4] + pilot_wide[5] + (occ_comb4 ? pilot_wide[1] : {SUM_W{1'b0}});
-        scaled_s5[ant*(SUM_W+17)+:SUM_W+17] <= scaled;
-        sum_s5[ant*SUM_W+:SUM_W] <= sum_value;
-        raw_s6[ant*RAW_W+:RAW_W] <= occ_comb4 ? direct_value[RAW_W-1:0] : scaled_biased[RAW_W+15:16];
-      end
-    end
-  endgenerate
+  esm_chest_despread u_despread (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_dp_clear (reg_dp_clear),
+      .despread_arm (despread_arm),
+      .despread_slot(start_slot_q[(DESPREAD_START-2)*3+:3]),
+      .occ_two_q    (occ_two_q),
+      .occ_comb4    (occ_comb4),
+      .occ_tcode_en (occ_tcode_en),
+      .occ_offsets  (occ_offsets),
+      .occ_fcodes   (occ_fcodes),
+      .occ_tcodes   (occ_tcodes),
+      .pilot_buf0_q (pilot_buf0_q),
+      .pilot_buf1_q (pilot_buf1_q),
+      .raw_wen      (raw_wen),
+      .raw_slot     (raw_slot),
+      .raw_layer    (raw_layer),
+      .raw_wdata    (raw_wdata),
+      .pair_wen     (pair_wen),
+      .pair_waddr   (pair_waddr),
+      .pair_wdata   (pair_wdata)
+  );
 
   // ---------------------------------------------------------------------------
   // Smoothing, exponent and noise
@@ -638,13 +323,13 @@ module esm_chest #(
       .clk           (clk),
       .rst_n         (rst_n),
       .reg_dp_clear  (reg_dp_clear),
-      .raw_wen       (dsp_valid_q[5]),
-      .raw_slot      (dsp_slot_pipe_q[15+:3]),
-      .raw_layer     (dsp_layer_pipe_q[5*LAYER_W+:LAYER_W]),
-      .raw_wdata     (raw_s6),
-      .pair_wen      (dsp_valid_q[3]),
-      .pair_waddr    ({dsp_slot_pipe_q[9+:3], dsp_layer_pipe_q[3*LAYER_W+:LAYER_W]}),
-      .pair_wdata    (pair_s4),
+      .raw_wen       (raw_wen),
+      .raw_slot      (raw_slot),
+      .raw_layer     (raw_layer),
+      .raw_wdata     (raw_wdata),
+      .pair_wen      (pair_wen),
+      .pair_waddr    (pair_waddr),
+      .pair_wdata    (pair_wdata),
       .prb_start     (smooth_start),
       .prb_slot      (smooth_slot),
       .prb_ok        (occ_ok),
@@ -677,102 +362,30 @@ module esm_chest #(
   // ---------------------------------------------------------------------------
   // H RAM
   // ---------------------------------------------------------------------------
-  reg rd_run_q;
-  reg [2:0] rd_word_q;
-  reg [PRB_W:0] rd_base_q;
-  wire [PRB_W:0] wr_base = {1'b0, out_tag[TAG_PRB_LSB+:PRB_W]} +
-      (out_tag[TAG_HBANK_BIT] ? BANK_PRBS : {(PRB_W + 1) {1'b0}});
-  wire [HRAM_W-1:0] hram_rdata;
-
-  // Step through the eight words of a read request
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_run_q <= 1'b0;
-      rd_word_q <= 3'd0;
-      rd_base_q <= {(PRB_W + 1) {1'b0}};
-      che_hrd_valid <= 1'b0;
-      che_hrd_idx <= 3'd0;
-    end else if (reg_dp_clear) begin
-      rd_run_q <= 1'b0;
-      rd_word_q <= 3'd0;
-      che_hrd_valid <= 1'b0;
-      che_hrd_idx <= 3'd0;
-    end else begin
-      if (mf_h_rd_en) begin
-        rd_run_q  <= 1'b1;
-        rd_word_q <= 3'd0;
-        rd_base_q <= {1'b0, mf_h_rd_prb} + (mf_h_rd_bank ? BANK_PRBS : {(PRB_W + 1) {1'b0}});
-      end else if (rd_run_q) begin
-        if (rd_word_q == 3'd7) rd_run_q <= 1'b0;
-        rd_word_q <= rd_word_q + 1'b1;
-      end
-      che_hrd_valid <= rd_run_q;
-      che_hrd_idx   <= rd_word_q;
-    end
-  end
-
-  // Queue up to two readback commands, each with its RAM address
-  reg [1:0] rb_count_q;
-  reg [2*(PRB_W+4)-1:0] rb_addr_q;
-  wire [PRB_W:0] rb_base = {1'b0, rbs_hrd_prb} + (rbs_hrd_bank ? BANK_PRBS : {(PRB_W + 1) {1'b0}});
-
-  // Take a readback read only where neither the output words nor the matched filter use the RAM
-  wire rb_read = rb_count_q != 2'd0 && !out_valid && !rd_run_q;
-  wire [1:0] rb_slot = rb_count_q - {1'b0, rb_read};
-  wire [PRB_W+3:0] hram_addr = out_valid ? {wr_base, out_idx} :
-      rd_run_q ? {rd_base_q, rd_word_q} : rb_addr_q[PRB_W+3:0];
-  reg rb_read_r1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rb_count_q <= 2'd0;
-    end else if (reg_dp_clear) begin
-      rb_count_q <= 2'd0;
-    end else begin
-      rb_count_q <= rb_slot + {1'b0, rbs_hrd_valid};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rb_read) rb_addr_q[PRB_W+3:0] <= rb_addr_q[PRB_W+4+:PRB_W+4];
-    if (rbs_hrd_valid) rb_addr_q[rb_slot[0]*(PRB_W+4)+:PRB_W+4] <= {rb_base, rbs_hrd_word};
-  end
-
-  esm_ram_sp #(
-      .DEPTH(HRAM_DEPTH),
-      .WIDTH(HRAM_W)
-  ) u_hram (
-      .clk  (clk),
-      .ce   (out_valid || rd_run_q || rb_read),
-      .we   (out_valid),
-      .addr (hram_addr),
-      .wdata({out_exp, out_word}),
-      .rdata(hram_rdata)
+  esm_chest_hram u_hram (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reg_dp_clear  (reg_dp_clear),
+      .out_valid     (out_valid),
+      .out_idx       (out_idx),
+      .out_word      (out_word),
+      .out_exp       (out_exp),
+      .out_tag       (out_tag),
+      .mf_h_rd_en    (mf_h_rd_en),
+      .mf_h_rd_bank  (mf_h_rd_bank),
+      .mf_h_rd_prb   (mf_h_rd_prb),
+      .che_hrd_valid (che_hrd_valid),
+      .che_hrd_idx   (che_hrd_idx),
+      .che_hrd_word  (che_hrd_word),
+      .che_hrd_exp   (che_hrd_exp),
+      .rbs_hrd_valid (rbs_hrd_valid),
+      .rbs_hrd_bank  (rbs_hrd_bank),
+      .rbs_hrd_prb   (rbs_hrd_prb),
+      .rbs_hrd_word  (rbs_hrd_word),
+      .che_rbrd_grant(che_rbrd_grant),
+      .che_rbrd_valid(che_rbrd_valid),
+      .che_rbrd_word (che_rbrd_word),
+      .che_rbrd_exp  (che_rbrd_exp)
   );
-
-  assign che_hrd_word = hram_rdata[WORD_BITS-1:0];
-  assign che_hrd_exp = hram_rdata[WORD_BITS+:EXP_W];
-  assign che_rbrd_grant = rb_read;
-
-  // Return a readback word two cycles after its read
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rb_read_r1 <= 1'b0;
-      che_rbrd_valid <= 1'b0;
-    end else if (reg_dp_clear) begin
-      rb_read_r1 <= 1'b0;
-      che_rbrd_valid <= 1'b0;
-    end else begin
-      rb_read_r1 <= rb_read;
-      che_rbrd_valid <= rb_read_r1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rb_read_r1) begin
-      che_rbrd_word <= hram_rdata[WORD_BITS-1:0];
-      che_rbrd_exp  <= hram_rdata[WORD_BITS+:EXP_W];
-    end
-  end
 
 endmodule

@@ -205,10 +205,12 @@ module tb_esm_chest;
     repeat (clear_cycles - 1) @(negedge clk);
     reg_dp_clear = 1'b0;
     @(negedge clk);
-    if (u_dut.hold_valid_q || u_dut.occ_two_q || u_dut.last_ok_q || u_dut.re_valid_q != 4'd0 ||
-        u_dut.u_valid_s4 || u_dut.t_write_s5 != 24'd0 || u_dut.meta_present_q != 8'd0 ||
-        u_dut.start_valid_q != '0 || u_dut.dsp_run_q || u_dut.dsp_valid_q != 6'd0 ||
-        u_dut.rd_run_q || che_hrd_valid || che_rbrd_valid || che_h_valid || u_dut.u_smooth.u_out.out_run_q)
+    if (u_dut.hold_valid_q || u_dut.occ_two_q || u_dut.last_ok_q ||
+        u_dut.u_pilot.re_valid_q != 4'd0 || u_dut.u_pilot.u_valid_s4 ||
+        u_dut.u_pilot.t_write_s5 != 24'd0 || u_dut.meta_present_q != 8'd0 ||
+        u_dut.start_valid_q != '0 || u_dut.u_despread.dsp_run_q ||
+        u_dut.u_despread.dsp_valid_q != 6'd0 || u_dut.u_hram.rd_run_q || che_hrd_valid ||
+        che_rbrd_valid || che_h_valid || u_dut.u_smooth.u_out.out_run_q)
       fail("the estimator is not in its reset state after the datapath reset");
     clear_done = 1'b1;
   end
