@@ -24,6 +24,8 @@ rtl/slice/esm_fft_path.v
 rtl/slice/esm_fft_front.v
 rtl/slice/esm_fft_store.v
 rtl/slice/esm_fft.v
+rtl/regs/esm_regs_write.v
+rtl/regs/esm_regs_read.v
 rtl/regs/esm_regs.v
 rtl/regs/esm_regs_check.v
 rtl/regs/esm_regs_desc.v

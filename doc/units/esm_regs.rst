@@ -19,8 +19,14 @@ Structure
    * - Module
      - Contents
    * - ``esm_regs``
-     - AXI4-Lite channels, address decode, write and read sequencing, control
-       registers, bank state machine, datapath reset sequence
+     - bank events, bank state machine, datapath reset sequence and the
+       instances below
+   * - ``esm_regs_write``
+     - AXI4-Lite write channel: address and data hold, write address decode,
+       write sequencing and response
+   * - ``esm_regs_read``
+     - AXI4-Lite read channel: address hold, read address decode, control
+       register views, read sequencing and response
    * - ``esm_regs_desc``
      - one descriptor bank as registers, its flat bus and its read mux (two
        instances)

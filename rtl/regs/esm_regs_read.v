@@ -1,0 +1,339 @@
+// Register file read channel
+
+module esm_regs_read (
+    clk,
+    rst_n,
+    s_axil_araddr,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_rdata,
+    s_axil_rresp,
+    s_axil_rvalid,
+    s_axil_rready,
+    active_q,
+    shadow_state_q,
+    swap_count_q,
+    commit_code_q,
+    commit_fails_q,
+    dp_idle,
+    dp_done_q,
+    status,
+    irq_mask,
+    opt_rd_data,
+    counter_rd_data,
+    desc_rd_data0,
+    desc_rd_data1,
+    table_rd_grant0,
+    table_rd_grant1,
+    prb_rd_data0,
+    prb_rd_data1,
+    pilot_rd_data0,
+    pilot_rd_data1,
+    cal_rd_valid,
+    cal_rd_data,
+    ar_held_q,
+    rd_state_q,
+    rd_kind_q,
+    rd_word_q,
+    rd_bank_q,
+    rd_page_q,
+    rd_index_q
+);
+
+  // Include files are shared by every unit, so most of their names go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_desc.vh"
+  `include "esm_build.vh"
+  `include "esm_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+
+  localparam integer WORD_W = 10;
+  localparam integer INDEX_W = 12;
+
+  // Read kinds
+  localparam [2:0] RK_DECERR = 3'd0;
+  localparam [2:0] RK_CTRL = 3'd1;
+  localparam [2:0] RK_COUNTER = 3'd2;
+  localparam [2:0] RK_DESC = 3'd3;
+  localparam [2:0] RK_PRB = 3'd4;
+  localparam [2:0] RK_PILOT = 3'd5;
+  localparam [2:0] RK_CAL = 3'd6;
+
+  // Read states
+  localparam [2:0] RD_IDLE = 3'd0;
+  localparam [2:0] RD_SAMPLE = 3'd1;
+  localparam [2:0] RD_SELECT = 3'd2;
+  localparam [2:0] RD_TABLE = 3'd3;
+  localparam [2:0] RD_TABLE_DATA = 3'd4;
+  localparam [2:0] RD_RESP = 3'd5;
+  localparam [2:0] RD_CAL = 3'd6;
+
+  // Word indices of the control block
+  localparam [WORD_W-1:0] W_ID = REG_ID[11:2];
+  localparam [WORD_W-1:0] W_BANK_STATUS = REG_BANK_STATUS[11:2];
+  localparam [WORD_W-1:0] W_BANK_CMD = REG_BANK_CMD[11:2];
+  localparam [WORD_W-1:0] W_COMMIT_STATUS = REG_COMMIT_STATUS[11:2];
+  localparam [WORD_W-1:0] W_COMMIT_FAILS = REG_COMMIT_FAILS[11:2];
+  localparam [WORD_W-1:0] W_STATUS = REG_STATUS[11:2];
+  localparam [WORD_W-1:0] W_IRQ_MASK = REG_IRQ_MASK[11:2];
+  localparam [WORD_W-1:0] W_DP_CTRL = REG_DP_CTRL[11:2];
+  localparam [WORD_W-1:0] W_CNT_CLEAR = REG_CNT_CLEAR[11:2];
+  localparam [WORD_W-1:0] W_CAL_CTRL = REG_CAL_CTRL[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_CTRL = REG_EXPORT_CTRL[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_BASE = REG_EXPORT_BASE[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_SIZE = REG_EXPORT_SIZE[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_EXP_BASE = REG_EXPORT_EXP_BASE[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_POS = REG_EXPORT_POS[11:2];
+  localparam [WORD_W-1:0] W_CNT_SINGLE = REG_CNT_STROBE_ERR[11:2];
+  localparam [WORD_W-1:0] W_CNT_MISALIGN = REG_CNT_MISALIGN_BASE[11:2];
+  localparam [WORD_W-1:0] W_CNT_SAT = REG_CNT_SAT_BASE[11:2];
+  localparam [WORD_W-1:0] W_CNT_SAT_LAST = W_CNT_SAT + NUM_ANT[WORD_W-1:0] - 1'b1;
+  localparam [WORD_W-1:0] W_CNT_SINGLE_LAST = W_CNT_SINGLE + REG_CNT_SINGLES[WORD_W-1:0] - 1'b1;
+  localparam [WORD_W-1:0] W_CNT_PER_SLICE_LAST = W_CNT_MISALIGN + 2 * NUM_SLICES[WORD_W-1:0] - 1'b1;
+
+  // Word indices of the descriptor window
+  localparam [WORD_W-1:0] W_D_LAST_SCALAR = REG_D_ANT_MASK1[11:2];
+  localparam [WORD_W-1:0] W_D_LAYERS_USED = REG_D_LAYERS_USED[11:2];
+  localparam [WORD_W-1:0] W_D_CP = REG_D_CP_BASE[11:2];
+  localparam [WORD_W-1:0] W_D_GAIN = REG_D_GAIN_BASE[11:2];
+  localparam [WORD_W-1:0] W_D_SMOOTH = REG_D_SMOOTH_BASE[11:2];
+  localparam [WORD_W-1:0] W_D_CP_END = W_D_CP + REG_D_CP_ENTRIES[WORD_W-1:0];
+  localparam [WORD_W-1:0] W_D_GAIN_END = W_D_GAIN + REG_D_GAIN_ENTRIES[WORD_W-1:0];
+  localparam [WORD_W-1:0] W_D_SMOOTH_END = W_D_SMOOTH + REG_D_SMOOTH_ENTRIES[WORD_W-1:0];
+  localparam [WORD_W-1:0] PRB_LIMIT = REG_PRB_ENTRIES[WORD_W-1:0];
+  localparam [INDEX_W-1:0] PILOT_LIMIT = REG_PILOT_ENTRIES[INDEX_W-1:0];
+
+  // Region numbers, address bits 19:12
+  localparam [7:0] RG_CTRL = REG_CTRL_BASE[19:12];
+  localparam [7:0] RG_CAL = REG_CAL_BASE[19:12];
+  localparam [7:0] RG_DESC_SHADOW = REG_DESC_SHADOW_BASE[19:12];
+  localparam [7:0] RG_DESC_ACTIVE = REG_DESC_ACTIVE_BASE[19:12];
+  localparam [7:0] RG_PRB_SHADOW = REG_PRB_SHADOW_BASE[19:12];
+  localparam [7:0] RG_PRB_ACTIVE = REG_PRB_ACTIVE_BASE[19:12];
+  localparam [3:0] RG_PILOT_SHADOW = REG_PILOT_SHADOW_BASE[19:16];
+  localparam [3:0] RG_PILOT_ACTIVE = REG_PILOT_ACTIVE_BASE[19:16];
+
+
+  input clk;
+  input rst_n;
+
+  // AXI4-Lite read channels
+  input [REG_ADDR_W-1:0] s_axil_araddr;
+  input s_axil_arvalid;
+  input s_axil_arready;
+  output reg [REG_DATA_W-1:0] s_axil_rdata;
+  output reg [1:0] s_axil_rresp;
+  input s_axil_rvalid;
+  input s_axil_rready;
+
+  // Bank, datapath reset and event state for the control views
+  input active_q;
+  input [1:0] shadow_state_q;
+  input [REG_BANK_SWAP_COUNT_W-1:0] swap_count_q;
+  input [REG_COMMIT_CODE_W-1:0] commit_code_q;
+  input [REG_COMMIT_FAILS_W-1:0] commit_fails_q;
+  input dp_idle;
+  input dp_done_q;
+  input [REG_STATUS_W-1:0] status;
+  input [REG_STATUS_W-1:0] irq_mask;
+
+  // Read data of the option registers, counters, descriptor banks and tables
+  input [31:0] opt_rd_data;
+  input [31:0] counter_rd_data;
+  input [31:0] desc_rd_data0;
+  input [31:0] desc_rd_data1;
+  input table_rd_grant0;
+  input table_rd_grant1;
+  input [31:0] prb_rd_data0;
+  input [31:0] prb_rd_data1;
+  input [31:0] pilot_rd_data0;
+  input [31:0] pilot_rd_data1;
+
+  // Calibration window reads
+  input cal_rd_valid;
+  input [31:0] cal_rd_data;
+
+  // Read channel state
+  output reg ar_held_q;
+  output reg [2:0] rd_state_q;
+  output reg [2:0] rd_kind_q;
+  output reg [WORD_W-1:0] rd_word_q;
+  output reg rd_bank_q;
+  output reg [DESC_PAGE_W-1:0] rd_page_q;
+  output reg [INDEX_W-1:0] rd_index_q;
+
+  // Registers are word-addressed, so the byte offset is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [REG_ADDR_W-1:0] ar_addr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [REG_DATA_W-1:0] ctrl_rd_q;
+
+  // Decode a read address
+  function [2:0] read_kind;
+    input [REG_ADDR_W-1:2] address;
+    reg [WORD_W-1:0] word;
+    begin
+      word = address[11:2];
+      read_kind = RK_DECERR;
+      if (address[19:16] == RG_PILOT_SHADOW || address[19:16] == RG_PILOT_ACTIVE) begin
+        if (address[13:2] < PILOT_LIMIT) read_kind = RK_PILOT;
+      end else if (address[19:12] == RG_PRB_SHADOW || address[19:12] == RG_PRB_ACTIVE) begin
+        if (word < PRB_LIMIT) read_kind = RK_PRB;
+      end else if (address[19:12] == RG_DESC_SHADOW || address[19:12] == RG_DESC_ACTIVE) begin
+        if (desc_word_writable(word) || word == W_D_LAYERS_USED) read_kind = RK_DESC;
+      end else if (address[19:12] == RG_CAL) begin
+        read_kind = RK_CAL;
+      end else if (address[19:12] == RG_CTRL) begin
+        case (word)
+          W_ID, W_BANK_STATUS, W_BANK_CMD, W_COMMIT_STATUS, W_COMMIT_FAILS, W_STATUS, W_IRQ_MASK,
+              W_DP_CTRL, W_CNT_CLEAR, W_CAL_CTRL, W_EXPORT_CTRL, W_EXPORT_BASE, W_EXPORT_SIZE,
+              W_EXPORT_EXP_BASE, W_EXPORT_POS:
+          read_kind = RK_CTRL;
+          default: read_kind = counter_word(word) ? RK_COUNTER : RK_DECERR;
+        endcase
+      end
+    end
+  endfunction
+
+  // Words of the descriptor window that software writes
+  function desc_word_writable;
+    input [WORD_W-1:0] word;
+    begin
+      desc_word_writable = (word <= W_D_LAST_SCALAR) ||
+          (word >= W_D_CP && word < W_D_CP_END) ||
+          (word >= W_D_GAIN && word < W_D_GAIN_END) ||
+          (word >= W_D_SMOOTH && word < W_D_SMOOTH_END);
+    end
+  endfunction
+
+  // Words of the event counters
+  function counter_word;
+    input [WORD_W-1:0] word;
+    begin
+      counter_word = (word >= W_CNT_SINGLE && word <= W_CNT_SINGLE_LAST) ||
+          (word >= W_CNT_MISALIGN && word <= W_CNT_PER_SLICE_LAST) ||
+          (word >= W_CNT_SAT && word <= W_CNT_SAT_LAST);
+    end
+  endfunction
+
+  // Hold the read address
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_held_q <= 1'b0;
+      ar_addr_q <= {REG_ADDR_W{1'b0}};
+    end else begin
+      if (s_axil_arvalid && s_axil_arready) begin
+        ar_held_q <= 1'b1;
+        ar_addr_q <= s_axil_araddr;
+      end
+      if (s_axil_rvalid && s_axil_rready) ar_held_q <= 1'b0;
+    end
+  end
+
+  // Control register views
+  reg [31:0] ctrl_view;
+  always @(*) begin
+    case (rd_word_q)
+      W_ID:
+      ctrl_view = {
+        REG_ID_BLOCK_VALUE,
+        REG_ID_VERSION_VALUE,
+        5'd0,
+        (OPT_EXPORT != 0),
+        (OPT_CAL != 0),
+        (OPT_SINR != 0)
+      };
+      W_BANK_STATUS: ctrl_view = {swap_count_q, 13'd0, shadow_state_q, active_q};
+      W_COMMIT_STATUS: ctrl_view = {{(32 - REG_COMMIT_CODE_W) {1'b0}}, commit_code_q};
+      W_COMMIT_FAILS: ctrl_view = {{(32 - REG_COMMIT_FAILS_W) {1'b0}}, commit_fails_q};
+      W_STATUS: ctrl_view = {{(32 - REG_STATUS_W) {1'b0}}, status};
+      W_IRQ_MASK: ctrl_view = {{(32 - REG_STATUS_W) {1'b0}}, irq_mask};
+      W_DP_CTRL: ctrl_view = {23'd0, dp_done_q, 7'd0, !dp_idle};
+      default: ctrl_view = opt_rd_data;
+    endcase
+  end
+
+  // Sequence a read: decode, sample, select, respond
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_state_q <= RD_IDLE;
+      rd_kind_q <= RK_DECERR;
+      rd_word_q <= {WORD_W{1'b0}};
+      rd_bank_q <= 1'b0;
+      rd_page_q <= {DESC_PAGE_W{1'b0}};
+      rd_index_q <= {INDEX_W{1'b0}};
+      ctrl_rd_q <= 32'd0;
+      s_axil_rdata <= {REG_DATA_W{1'b0}};
+      s_axil_rresp <= REG_RESP_OKAY;
+    end else begin
+      case (rd_state_q)
+        RD_IDLE: begin
+          if (ar_held_q) begin
+            rd_kind_q  <= read_kind(ar_addr_q[REG_ADDR_W-1:2]);
+            rd_word_q  <= ar_addr_q[11:2];
+            rd_page_q  <= ar_addr_q[15:14];
+            rd_index_q <= ar_addr_q[13:2];
+            // Window bit: 0 for the shadow window, 1 for the active one
+            if (ar_addr_q[19:16] == RG_PILOT_SHADOW || ar_addr_q[19:16] == RG_PILOT_ACTIVE) begin
+              rd_bank_q <= active_q ^ !ar_addr_q[16];
+            end else if (ar_addr_q[19:12] == RG_PRB_SHADOW || ar_addr_q[19:12] == RG_PRB_ACTIVE) begin
+              rd_bank_q <= active_q ^ !ar_addr_q[12];
+            end else begin
+              rd_bank_q <= active_q ^ !ar_addr_q[13];
+            end
+            rd_state_q <= RD_SAMPLE;
+          end
+        end
+        RD_SAMPLE: begin
+          ctrl_rd_q <= ctrl_view;
+          if (rd_kind_q == RK_PRB || rd_kind_q == RK_PILOT) begin
+            rd_state_q <= RD_TABLE;
+          end else if (rd_kind_q == RK_CAL && (OPT_CAL != 0)) begin
+            rd_state_q <= RD_CAL;
+          end else begin
+            rd_state_q <= RD_SELECT;
+          end
+        end
+        RD_CAL: begin
+          if (cal_rd_valid) begin
+            rd_state_q   <= RD_RESP;
+            s_axil_rresp <= REG_RESP_OKAY;
+            s_axil_rdata <= cal_rd_data;
+          end
+        end
+        RD_SELECT: begin
+          rd_state_q   <= RD_RESP;
+          s_axil_rresp <= REG_RESP_OKAY;
+          case (rd_kind_q)
+            RK_CTRL: s_axil_rdata <= ctrl_rd_q;
+            RK_COUNTER: s_axil_rdata <= counter_rd_data;
+            RK_DESC: s_axil_rdata <= rd_bank_q ? desc_rd_data1 : desc_rd_data0;
+            RK_CAL: s_axil_rdata <= {REG_DATA_W{1'b0}};
+            default: begin
+              s_axil_rdata <= {REG_DATA_W{1'b0}};
+              s_axil_rresp <= REG_RESP_DECERR;
+            end
+          endcase
+        end
+        RD_TABLE: begin
+          if (rd_bank_q ? table_rd_grant1 : table_rd_grant0) rd_state_q <= RD_TABLE_DATA;
+        end
+        RD_TABLE_DATA: begin
+          rd_state_q   <= RD_RESP;
+          s_axil_rresp <= REG_RESP_OKAY;
+          if (rd_kind_q == RK_PRB) begin
+            s_axil_rdata <= rd_bank_q ? prb_rd_data1 : prb_rd_data0;
+          end else begin
+            s_axil_rdata <= rd_bank_q ? pilot_rd_data1 : pilot_rd_data0;
+          end
+        end
+        default: begin
+          if (s_axil_rready) rd_state_q <= RD_IDLE;
+        end
+      endcase
+    end
+  end
+
+endmodule

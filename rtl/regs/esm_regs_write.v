@@ -1,0 +1,303 @@
+// Register file write channel
+
+module esm_regs_write (
+    clk,
+    rst_n,
+    s_axil_awaddr,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_bvalid,
+    s_axil_bready,
+    shadow_writable,
+    table_write_ok,
+    commit_cmd,
+    uncommit_cmd,
+    both_cmd,
+    uncommit_ok,
+    commit_point,
+    commit_pass,
+    table_wr_done0,
+    table_wr_done1,
+    aw_held_q,
+    w_held_q,
+    w_data_q,
+    w_strb_q,
+    wr_state_q,
+    wr_kind_q,
+    wr_word_q,
+    wr_page_q,
+    wr_index_q,
+    check_count_q,
+    bresp_q
+);
+
+  // Include files are shared by every unit, so most of their names go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_desc.vh"
+  `include "esm_build.vh"
+  `include "esm_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+
+  localparam integer WORD_W = 10;
+  localparam integer INDEX_W = 12;
+  localparam integer CHECK_LAT = 8;
+
+  // Write kinds
+  localparam [2:0] WK_DECERR = 3'd0;
+  localparam [2:0] WK_SLVERR = 3'd1;
+  localparam [2:0] WK_IGNORE = 3'd2;
+  localparam [2:0] WK_CTRL = 3'd3;
+  localparam [2:0] WK_DESC = 3'd4;
+  localparam [2:0] WK_PRB = 3'd5;
+  localparam [2:0] WK_PILOT = 3'd6;
+
+  // Write states
+  localparam [2:0] WR_IDLE = 3'd0;
+  localparam [2:0] WR_APPLY = 3'd1;
+  localparam [2:0] WR_CHECK = 3'd2;
+  localparam [2:0] WR_TABLE = 3'd3;
+  localparam [2:0] WR_RESP = 3'd4;
+
+  // Word indices of the control block
+  localparam [WORD_W-1:0] W_ID = REG_ID[11:2];
+  localparam [WORD_W-1:0] W_BANK_STATUS = REG_BANK_STATUS[11:2];
+  localparam [WORD_W-1:0] W_BANK_CMD = REG_BANK_CMD[11:2];
+  localparam [WORD_W-1:0] W_COMMIT_STATUS = REG_COMMIT_STATUS[11:2];
+  localparam [WORD_W-1:0] W_COMMIT_FAILS = REG_COMMIT_FAILS[11:2];
+  localparam [WORD_W-1:0] W_STATUS = REG_STATUS[11:2];
+  localparam [WORD_W-1:0] W_IRQ_MASK = REG_IRQ_MASK[11:2];
+  localparam [WORD_W-1:0] W_DP_CTRL = REG_DP_CTRL[11:2];
+  localparam [WORD_W-1:0] W_CNT_CLEAR = REG_CNT_CLEAR[11:2];
+  localparam [WORD_W-1:0] W_CAL_CTRL = REG_CAL_CTRL[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_CTRL = REG_EXPORT_CTRL[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_BASE = REG_EXPORT_BASE[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_SIZE = REG_EXPORT_SIZE[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_EXP_BASE = REG_EXPORT_EXP_BASE[11:2];
+  localparam [WORD_W-1:0] W_EXPORT_POS = REG_EXPORT_POS[11:2];
+  localparam [WORD_W-1:0] W_CNT_SINGLE = REG_CNT_STROBE_ERR[11:2];
+  localparam [WORD_W-1:0] W_CNT_MISALIGN = REG_CNT_MISALIGN_BASE[11:2];
+  localparam [WORD_W-1:0] W_CNT_SAT = REG_CNT_SAT_BASE[11:2];
+  localparam [WORD_W-1:0] W_CNT_SAT_LAST = W_CNT_SAT + NUM_ANT[WORD_W-1:0] - 1'b1;
+  localparam [WORD_W-1:0] W_CNT_SINGLE_LAST = W_CNT_SINGLE + REG_CNT_SINGLES[WORD_W-1:0] - 1'b1;
+  localparam [WORD_W-1:0] W_CNT_PER_SLICE_LAST = W_CNT_MISALIGN + 2 * NUM_SLICES[WORD_W-1:0] - 1'b1;
+
+  // Word indices of the descriptor window
+  localparam [WORD_W-1:0] W_D_LAST_SCALAR = REG_D_ANT_MASK1[11:2];
+  localparam [WORD_W-1:0] W_D_LAYERS_USED = REG_D_LAYERS_USED[11:2];
+  localparam [WORD_W-1:0] W_D_CP = REG_D_CP_BASE[11:2];
+  localparam [WORD_W-1:0] W_D_GAIN = REG_D_GAIN_BASE[11:2];
+  localparam [WORD_W-1:0] W_D_SMOOTH = REG_D_SMOOTH_BASE[11:2];
+  localparam [WORD_W-1:0] W_D_CP_END = W_D_CP + REG_D_CP_ENTRIES[WORD_W-1:0];
+  localparam [WORD_W-1:0] W_D_GAIN_END = W_D_GAIN + REG_D_GAIN_ENTRIES[WORD_W-1:0];
+  localparam [WORD_W-1:0] W_D_SMOOTH_END = W_D_SMOOTH + REG_D_SMOOTH_ENTRIES[WORD_W-1:0];
+  localparam [WORD_W-1:0] PRB_LIMIT = REG_PRB_ENTRIES[WORD_W-1:0];
+  localparam [INDEX_W-1:0] PILOT_LIMIT = REG_PILOT_ENTRIES[INDEX_W-1:0];
+
+  // Region numbers, address bits 19:12
+  localparam [7:0] RG_CTRL = REG_CTRL_BASE[19:12];
+  localparam [7:0] RG_CAL = REG_CAL_BASE[19:12];
+  localparam [7:0] RG_DESC_SHADOW = REG_DESC_SHADOW_BASE[19:12];
+  localparam [7:0] RG_DESC_ACTIVE = REG_DESC_ACTIVE_BASE[19:12];
+  localparam [7:0] RG_PRB_SHADOW = REG_PRB_SHADOW_BASE[19:12];
+  localparam [7:0] RG_PRB_ACTIVE = REG_PRB_ACTIVE_BASE[19:12];
+  localparam [3:0] RG_PILOT_SHADOW = REG_PILOT_SHADOW_BASE[19:16];
+  localparam [3:0] RG_PILOT_ACTIVE = REG_PILOT_ACTIVE_BASE[19:16];
+
+
+  input clk;
+  input rst_n;
+
+  // AXI4-Lite write channels
+  input [REG_ADDR_W-1:0] s_axil_awaddr;
+  input s_axil_awvalid;
+  input s_axil_awready;
+  input [REG_DATA_W-1:0] s_axil_wdata;
+  input [3:0] s_axil_wstrb;
+  input s_axil_wvalid;
+  input s_axil_wready;
+  input s_axil_bvalid;
+  input s_axil_bready;
+
+  // Bank events of this cycle
+  input shadow_writable;
+  input table_write_ok;
+  input commit_cmd;
+  input uncommit_cmd;
+  input both_cmd;
+  input uncommit_ok;
+  input commit_point;
+  input commit_pass;
+  input table_wr_done0;
+  input table_wr_done1;
+
+  // Write channel state
+  output reg aw_held_q;
+  output reg w_held_q;
+  output reg [REG_DATA_W-1:0] w_data_q;
+  output reg [3:0] w_strb_q;
+  output reg [2:0] wr_state_q;
+  output reg [2:0] wr_kind_q;
+  output reg [WORD_W-1:0] wr_word_q;
+  output reg [DESC_PAGE_W-1:0] wr_page_q;
+  output reg [INDEX_W-1:0] wr_index_q;
+  output reg [3:0] check_count_q;
+  output reg [1:0] bresp_q;
+
+  // Registers are word-addressed, so the byte offset is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [REG_ADDR_W-1:0] aw_addr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Decode a write address
+  function [2:0] write_kind;
+    input [REG_ADDR_W-1:2] address;
+    reg [WORD_W-1:0] word;
+    begin
+      word = address[11:2];
+      write_kind = WK_DECERR;
+      if (address[19:16] == RG_PILOT_SHADOW) begin
+        if (address[13:2] < PILOT_LIMIT) write_kind = WK_PILOT;
+      end else if (address[19:16] == RG_PILOT_ACTIVE) begin
+        if (address[13:2] < PILOT_LIMIT) write_kind = WK_SLVERR;
+      end else if (address[19:12] == RG_PRB_SHADOW) begin
+        if (word < PRB_LIMIT) write_kind = WK_PRB;
+      end else if (address[19:12] == RG_PRB_ACTIVE) begin
+        if (word < PRB_LIMIT) write_kind = WK_SLVERR;
+      end else if (address[19:12] == RG_DESC_SHADOW || address[19:12] == RG_DESC_ACTIVE) begin
+        if (desc_word_writable(word)) begin
+          write_kind = (address[19:12] == RG_DESC_SHADOW) ? WK_DESC : WK_SLVERR;
+        end else if (word == W_D_LAYERS_USED) begin
+          write_kind = WK_SLVERR;
+        end
+      end else if (address[19:12] == RG_CAL) begin
+        write_kind = (OPT_CAL != 0) ? WK_SLVERR : WK_IGNORE;
+      end else if (address[19:12] == RG_CTRL) begin
+        case (word)
+          W_ID, W_BANK_STATUS, W_COMMIT_STATUS, W_COMMIT_FAILS: write_kind = WK_SLVERR;
+          W_BANK_CMD, W_STATUS, W_IRQ_MASK, W_DP_CTRL, W_CNT_CLEAR: write_kind = WK_CTRL;
+          W_CAL_CTRL: write_kind = (OPT_CAL != 0) ? WK_CTRL : WK_IGNORE;
+          W_EXPORT_CTRL, W_EXPORT_BASE, W_EXPORT_SIZE, W_EXPORT_EXP_BASE:
+          write_kind = (OPT_EXPORT != 0) ? WK_CTRL : WK_IGNORE;
+          W_EXPORT_POS: write_kind = (OPT_EXPORT != 0) ? WK_SLVERR : WK_IGNORE;
+          default: write_kind = counter_word(word) ? WK_SLVERR : WK_DECERR;
+        endcase
+      end
+    end
+  endfunction
+
+  // Words of the descriptor window that software writes
+  function desc_word_writable;
+    input [WORD_W-1:0] word;
+    begin
+      desc_word_writable = (word <= W_D_LAST_SCALAR) ||
+          (word >= W_D_CP && word < W_D_CP_END) ||
+          (word >= W_D_GAIN && word < W_D_GAIN_END) ||
+          (word >= W_D_SMOOTH && word < W_D_SMOOTH_END);
+    end
+  endfunction
+
+  // Words of the event counters
+  function counter_word;
+    input [WORD_W-1:0] word;
+    begin
+      counter_word = (word >= W_CNT_SINGLE && word <= W_CNT_SINGLE_LAST) ||
+          (word >= W_CNT_MISALIGN && word <= W_CNT_PER_SLICE_LAST) ||
+          (word >= W_CNT_SAT && word <= W_CNT_SAT_LAST);
+    end
+  endfunction
+
+  // Hold the write address and data
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held_q <= 1'b0;
+      aw_addr_q <= {REG_ADDR_W{1'b0}};
+      w_held_q  <= 1'b0;
+      w_data_q  <= {REG_DATA_W{1'b0}};
+      w_strb_q  <= 4'd0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_held_q <= 1'b1;
+        aw_addr_q <= s_axil_awaddr;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        w_held_q <= 1'b1;
+        w_data_q <= s_axil_wdata;
+        w_strb_q <= s_axil_wstrb;
+      end
+      if (s_axil_bvalid && s_axil_bready) begin
+        aw_held_q <= 1'b0;
+        w_held_q  <= 1'b0;
+      end
+    end
+  end
+
+  // Sequence a write: decode, apply, check or table access, respond
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_state_q <= WR_IDLE;
+      wr_kind_q <= WK_DECERR;
+      wr_word_q <= {WORD_W{1'b0}};
+      wr_page_q <= {DESC_PAGE_W{1'b0}};
+      wr_index_q <= {INDEX_W{1'b0}};
+      check_count_q <= 4'd0;
+      bresp_q <= REG_RESP_OKAY;
+    end else begin
+      case (wr_state_q)
+        WR_IDLE: begin
+          if (aw_held_q && w_held_q) begin
+            wr_kind_q  <= write_kind(aw_addr_q[REG_ADDR_W-1:2]);
+            wr_word_q  <= aw_addr_q[11:2];
+            wr_page_q  <= aw_addr_q[15:14];
+            wr_index_q <= aw_addr_q[13:2];
+            wr_state_q <= WR_APPLY;
+          end
+        end
+        WR_APPLY: begin
+          wr_state_q <= WR_RESP;
+          bresp_q <= REG_RESP_OKAY;
+          case (wr_kind_q)
+            WK_DECERR: bresp_q <= REG_RESP_DECERR;
+            WK_SLVERR: bresp_q <= REG_RESP_SLVERR;
+            WK_DESC:   if (!shadow_writable) bresp_q <= REG_RESP_SLVERR;
+            WK_PRB, WK_PILOT: begin
+              if (table_write_ok) wr_state_q <= WR_TABLE;
+              else bresp_q <= REG_RESP_SLVERR;
+            end
+            WK_CTRL: begin
+              if (both_cmd || (uncommit_cmd && !uncommit_ok)) bresp_q <= REG_RESP_SLVERR;
+              if (commit_cmd) begin
+                if (shadow_writable) begin
+                  wr_state_q <= WR_CHECK;
+                  check_count_q <= CHECK_LAT[3:0] - 4'd1;
+                end else begin
+                  bresp_q <= REG_RESP_SLVERR;
+                end
+              end
+            end
+            default:   bresp_q <= REG_RESP_OKAY;
+          endcase
+        end
+        WR_CHECK: begin
+          check_count_q <= check_count_q - 4'd1;
+          if (commit_point) begin
+            wr_state_q <= WR_RESP;
+            bresp_q <= commit_pass ? REG_RESP_OKAY : REG_RESP_SLVERR;
+          end
+        end
+        WR_TABLE: begin
+          if (table_wr_done0 || table_wr_done1) wr_state_q <= WR_RESP;
+        end
+        default: begin
+          if (s_axil_bready) wr_state_q <= WR_IDLE;
+        end
+      endcase
+    end
+  end
+
+endmodule
