@@ -63,9 +63,9 @@ run.
        ``bash .ci/run`` took 55 minutes on 8 cores, against an aim of ten.
    * - Modules past 600 lines
      - weakness
-     - ``esm_regs.v``, ``esm_chest.v``, ``esm_chest_smooth.v`` and
-       ``esm_det_solve.v`` are still well past 600 lines of logic.
-       ``esm_ldl_engine.v`` was split.
+     - ``esm_det_solve.v`` is still well past 600 lines of logic.
+       ``esm_ldl_engine.v``, ``esm_regs.v``, ``esm_chest.v``,
+       ``esm_chest_smooth.v`` and ``esm_cal_pre.v`` were split.
    * - Calibration convergence
      - weakness
      - The sweeps start from ``b = 1`` as specified, and Gauss-Seidel moves

@@ -18,6 +18,11 @@ handling: each row is one complex dot product of 64 terms, eight terms per
 cycle. The response RAM is free again once the precompute ends, long before
 the next run can overwrite it.
 
+The precompute is ``esm_cal_pre``: it sequences the two passes, sums the
+denominators in pass 1 and takes their reciprocals. Its sub-module
+``esm_cal_qword`` buffers the response words of pass 2 and computes the ``Q``
+entries.
+
 Ports
 -----
 
