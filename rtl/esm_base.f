@@ -26,6 +26,7 @@ rtl/slice/esm_fft_store.v
 rtl/slice/esm_fft.v
 rtl/regs/esm_regs_write.v
 rtl/regs/esm_regs_read.v
+rtl/regs/esm_regs_bank.v
 rtl/regs/esm_regs.v
 rtl/regs/esm_regs_check.v
 rtl/regs/esm_regs_desc.v

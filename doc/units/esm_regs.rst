@@ -19,8 +19,10 @@ Structure
    * - Module
      - Contents
    * - ``esm_regs``
-     - bank events, bank state machine, datapath reset sequence and the
-       instances below
+     - AXI4-Lite ready and valid signals, bank events and the instances below
+   * - ``esm_regs_bank``
+     - bank state machine, commit result, swap strobe and datapath reset
+       sequence
    * - ``esm_regs_write``
      - AXI4-Lite write channel: address and data hold, write address decode,
        write sequencing and response

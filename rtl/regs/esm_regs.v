@@ -86,7 +86,6 @@ module esm_regs (
 
   localparam integer WORD_W = 10;
   localparam integer INDEX_W = 12;
-  localparam integer DP_CLEAR_CYCLES = 16;
 
   // Write kinds
   localparam [2:0] WK_CTRL = 3'd3;
@@ -110,7 +109,6 @@ module esm_regs (
 
   // Datapath reset states
   localparam [1:0] DP_IDLE = 2'd0;
-  localparam [1:0] DP_STOP = 2'd1;
   localparam [1:0] DP_CLEAR = 2'd2;
 
   // Word indices of the control block
@@ -201,18 +199,6 @@ module esm_regs (
   input exp_busy;
   output irq;
 
-  // Lowest failing code
-  function [REG_COMMIT_CODE_W-1:0] lowest_code;
-    input [REG_COMMIT_FAILS_W-1:0] fails;
-    integer code;
-    begin
-      lowest_code = REG_COMMIT_OK;
-      for (code = REG_COMMIT_FAILS_W - 1; code > 0; code = code - 1) begin
-        if (fails[code]) lowest_code = code[REG_COMMIT_CODE_W-1:0];
-      end
-    end
-  endfunction
-
   reg live_q;
 
   // Write channel state
@@ -238,18 +224,18 @@ module esm_regs (
   wire [INDEX_W-1:0] rd_index_q;
 
   // Bank state
-  reg active_q;
-  reg [1:0] shadow_state_q;
-  reg active_valid_q;
-  reg [REG_BANK_SWAP_COUNT_W-1:0] swap_count_q;
-  reg [REG_COMMIT_CODE_W-1:0] commit_code_q;
-  reg [REG_COMMIT_FAILS_W-1:0] commit_fails_q;
+  wire active_q;
+  wire [1:0] shadow_state_q;
+  wire active_valid_q;
+  wire [REG_BANK_SWAP_COUNT_W-1:0] swap_count_q;
+  wire [REG_COMMIT_CODE_W-1:0] commit_code_q;
+  wire [REG_COMMIT_FAILS_W-1:0] commit_fails_q;
+  wire swap_q;
 
   // Datapath reset state
-  reg [1:0] dp_state_q;
-  reg [3:0] dp_count_q;
-  reg dp_quiet_q;
-  reg dp_done_q;
+  wire [1:0] dp_state_q;
+  wire [3:0] dp_count_q;
+  wire dp_done_q;
 
   wire [31:0] opt_rd_data;
 
@@ -353,88 +339,38 @@ module esm_regs (
     s_axil_bresp = bresp_q;
   end
 
-  // Move the banks between states
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-      shadow_state_q <= REG_BANK_WRITABLE;
-      active_valid_q <= 1'b0;
-      swap_count_q <= {REG_BANK_SWAP_COUNT_W{1'b0}};
-      commit_code_q <= REG_COMMIT_OK;
-      commit_fails_q <= {REG_COMMIT_FAILS_W{1'b0}};
-    end else begin
-      if (swap_now) begin
-        active_q <= !active_q;
-        shadow_state_q <= REG_BANK_RETIRING;
-        active_valid_q <= 1'b1;
-        swap_count_q <= swap_count_q + 1'b1;
-      end else if (commit_pass) begin
-        shadow_state_q <= REG_BANK_COMMITTED;
-      end else if (uncommit_ok) begin
-        shadow_state_q <= REG_BANK_WRITABLE;
-      end else if (release_now) begin
-        shadow_state_q <= REG_BANK_WRITABLE;
-      end
-
-      // Record the commit result
-      if (commit_cmd && !shadow_writable) begin
-        commit_code_q  <= REG_COMMIT_BANK_BUSY;
-        commit_fails_q <= {{(REG_COMMIT_FAILS_W - 2) {1'b0}}, 2'b10};
-      end else if (commit_point) begin
-        commit_code_q  <= lowest_code(check_fails);
-        commit_fails_q <= check_fails;
-      end
-    end
-  end
-
-  // Announce the swap from registers, one cycle after its strobe
-  reg swap_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      swap_q <= 1'b0;
-    end else begin
-      swap_q <= swap_now;
-    end
-  end
+  // Move the banks between states and run the datapath reset sequence
+  esm_regs_bank u_bank (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .swap_now       (swap_now),
+      .commit_cmd     (commit_cmd),
+      .commit_point   (commit_point),
+      .commit_pass    (commit_pass),
+      .check_fails    (check_fails),
+      .uncommit_ok    (uncommit_ok),
+      .release_now    (release_now),
+      .shadow_writable(shadow_writable),
+      .dp_request     (dp_request),
+      .dp_idle        (dp_idle),
+      .dp_finish      (dp_finish),
+      .det_quiet      (det_quiet),
+      .sinr_quiet     (sinr_quiet),
+      .exp_quiet      (exp_quiet),
+      .active_q       (active_q),
+      .shadow_state_q (shadow_state_q),
+      .active_valid_q (active_valid_q),
+      .swap_count_q   (swap_count_q),
+      .commit_code_q  (commit_code_q),
+      .commit_fails_q (commit_fails_q),
+      .swap_q         (swap_q),
+      .dp_state_q     (dp_state_q),
+      .dp_count_q     (dp_count_q),
+      .dp_done_q      (dp_done_q)
+  );
 
   assign reg_active_bank = active_q;
   assign reg_swap = swap_q;
-
-  // Run the datapath reset sequence
-  wire all_quiet = det_quiet && (sinr_quiet || (OPT_SINR == 0)) && (exp_quiet || (OPT_EXPORT == 0));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dp_state_q <= DP_IDLE;
-      dp_count_q <= 4'd0;
-      dp_quiet_q <= 1'b0;
-      dp_done_q  <= 1'b0;
-    end else begin
-      dp_quiet_q <= !dp_idle && all_quiet;
-      case (dp_state_q)
-        DP_IDLE: begin
-          if (dp_request) begin
-            dp_state_q <= DP_STOP;
-            dp_done_q  <= 1'b0;
-          end
-        end
-        DP_STOP: begin
-          if (dp_quiet_q) begin
-            dp_state_q <= DP_CLEAR;
-            dp_count_q <= DP_CLEAR_CYCLES[3:0] - 4'd1;
-          end
-        end
-        default: begin
-          dp_count_q <= dp_count_q - 4'd1;
-          if (dp_finish) begin
-            dp_state_q <= DP_IDLE;
-            dp_done_q  <= 1'b1;
-          end
-        end
-      endcase
-    end
-  end
 
   // Forward a calibration window read
   assign reg_cal_rd_en = (rd_state_q == RD_SAMPLE) && (rd_kind_q == RK_CAL) && (OPT_CAL != 0);

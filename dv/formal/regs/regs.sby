@@ -25,8 +25,8 @@ cover: smtbmc yices
 desc_cover: smtbmc yices
 
 [script]
-prove: read_slang regs_stubs.sv esm_regs_desc.v esm_regs_events.v esm_regs_opt.v esm_regs_tables.v esm_regs_write.v esm_regs_read.v esm_regs.v regs_formal.sv --top regs_formal
-cover: read_slang regs_stubs.sv esm_regs_desc.v esm_regs_events.v esm_regs_opt.v esm_regs_tables.v esm_regs_write.v esm_regs_read.v esm_regs.v regs_formal.sv --top regs_formal
+prove: read_slang regs_stubs.sv esm_regs_desc.v esm_regs_events.v esm_regs_opt.v esm_regs_tables.v esm_regs_write.v esm_regs_read.v esm_regs_bank.v esm_regs.v regs_formal.sv --top regs_formal
+cover: read_slang regs_stubs.sv esm_regs_desc.v esm_regs_events.v esm_regs_opt.v esm_regs_tables.v esm_regs_write.v esm_regs_read.v esm_regs_bank.v esm_regs.v regs_formal.sv --top regs_formal
 desc: read_slang esm_regs_desc.v regs_desc_formal.sv --top regs_desc_formal
 desc_cover: read_slang esm_regs_desc.v regs_desc_formal.sv --top regs_desc_formal
 prep
@@ -44,6 +44,7 @@ memory_map
 ../../../rtl/regs/esm_regs_tables.v
 ../../../rtl/regs/esm_regs_write.v
 ../../../rtl/regs/esm_regs_read.v
+../../../rtl/regs/esm_regs_bank.v
 ../../../rtl/regs/esm_regs.v
 regs_stubs.sv
 regs_formal.sv
