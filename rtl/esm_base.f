@@ -24,6 +24,9 @@ rtl/slice/esm_fft_path.v
 rtl/slice/esm_fft_front.v
 rtl/slice/esm_fft_store.v
 rtl/slice/esm_fft.v
+rtl/regs/esm_regs_write.v
+rtl/regs/esm_regs_read.v
+rtl/regs/esm_regs_bank.v
 rtl/regs/esm_regs.v
 rtl/regs/esm_regs_check.v
 rtl/regs/esm_regs_desc.v
@@ -47,6 +50,7 @@ rtl/core/esm_ldl_norm.v
 rtl/core/esm_ldl_fram.v
 rtl/core/esm_ldl.v
 rtl/core/esm_cal_run.v
+rtl/core/esm_cal_qword.v
 rtl/core/esm_cal_pre.v
 rtl/core/esm_cal_sweep.v
 rtl/core/esm_cal_solve.v
@@ -58,7 +62,13 @@ rtl/core/esm_sinr_engine.v
 rtl/core/esm_sinr_out.v
 rtl/core/esm_sinr.v
 rtl/tables/esm_chest_noise_k.v
+rtl/slice/esm_chest_fir.v
+rtl/slice/esm_chest_noise.v
+rtl/slice/esm_chest_out.v
 rtl/slice/esm_chest_smooth.v
+rtl/slice/esm_chest_pilot.v
+rtl/slice/esm_chest_despread.v
+rtl/slice/esm_chest_hram.v
 rtl/slice/esm_chest.v
 rtl/slice/esm_calacc.v
 rtl/slice/esm_rbslice.v
