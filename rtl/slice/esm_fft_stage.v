@@ -86,7 +86,7 @@ module esm_fft_stage #(
     end
   end
 
-  // Delay line of LINE tokens
+  // Delay the line input by LINE tokens
   generate
     if (DELAY > PAIR_DELAY_MAX) begin : g_pair
       localparam integer WORDS = 2 * DELAY;
@@ -102,6 +102,7 @@ module esm_fft_stage #(
       wire [PAIR_ADDR_W-1:0] next_pointer = (pointer_q == LAST_WORD) ? {PAIR_ADDR_W{1'b0}} :
           pointer_q + 1'b1;
 
+      // Alternate even and odd tokens and step the word pointer
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           odd_q <= 1'b0;
@@ -142,6 +143,7 @@ module esm_fft_stage #(
       reg  [LINE_ADDR_W-1:0] slot_q;
       wire [LINE_ADDR_W-1:0] next_slot = slot_q + 1'b1;
 
+      // Step the slot with every token
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           slot_q <= {LINE_ADDR_W{1'b0}};

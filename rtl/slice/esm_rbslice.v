@@ -231,7 +231,9 @@ module esm_rbslice #(
   reg [PTR_W-1:0] rd_ptr_q;
   wire [FIFO_RAM_W-1:0] ram_rdata;
 
-  // Words held in registers after the pop, and words arriving this cycle
+  // Count the words held after the pop and route the push. The RAM is read one
+  // word ahead whenever a register will be free for it, so a pop in every cycle
+  // finds its word.
   wire [1:0] kept = held_q - {1'b0, pop};
   wire ram_empty = ram_count_q == {COUNT_W{1'b0}};
   wire push_held = push && ram_empty && kept + {1'b0, ram_wait_q} < 2'd2;
@@ -239,10 +241,11 @@ module esm_rbslice #(
   wire ram_read = !ram_empty && kept + {1'b0, ram_wait_q} < 2'd2;
   wire [1:0] arrive = {1'b0, ram_wait_q} + {1'b0, push_held};
 
-  // Older words come first: held words, then the RAM word, then the push
+  // Take the RAM word ahead of the push, both behind the held words
   wire [RB_DATA_W-1:0] first_data = ram_wait_q ? ram_rdata[RB_DATA_W-1:0] : push_data;
   wire [SIDE_W-1:0] first_side = ram_wait_q ? ram_rdata[RB_DATA_W+:SIDE_W] : push_side;
 
+  // Track the words in registers, on their way out of the RAM and in the RAM
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= 2'd0;
@@ -283,6 +286,7 @@ module esm_rbslice #(
     end
   end
 
+  // Refill the spare behind the head
   always @(posedge clk) begin
     if (kept == 2'd1 && arrive != 2'd0) begin
       spare_data_q <= first_data;
@@ -293,7 +297,7 @@ module esm_rbslice #(
     end
   end
 
-  // Words behind the spare
+  // Keep the words behind the spare in the RAM
   esm_ram_1r1w #(
       .DEPTH(RB_FIFO_DEPTH),
       .WIDTH(FIFO_RAM_W)
