@@ -113,9 +113,9 @@ module esm_rbmux (
   wire [RB_WORDS_W-1:0] grant_words = cal_grant ? cal_rb_req_words : H_WORDS;
 
   // Pop the current slice of the head request
-  // The pop select is registered so that a slice's valid reaches its pop through one gate.
-  wire [NUM_SLICES-1:0] pop_all = pop_select_q & rb_valid_all;
-  wire pop = |pop_all;
+  // The registered select goes out as the pop and the slice takes it only with its valid, so
+  // that no path runs from rb_valid_all to rb_pop_all. The same product tells a pop here.
+  wire pop = |(pop_select_q & rb_valid_all);
   wire slice_done = (word_q == head_words_q - 1'b1);
   wire head_done = pop && slice_done && (slice_q == LAST_SLICE);
   wire head_valid_next = head_done ? (next_valid_q || grant) : (head_valid_q || grant);
@@ -241,7 +241,7 @@ module esm_rbmux (
   assign rb_req_bank = req_bank_q;
   assign rb_req_prb = req_prb_q;
   assign rb_req_words = req_words_q;
-  assign rb_pop_all = pop_all;
+  assign rb_pop_all = pop_select_q;
   assign rb_rsp_valid = rsp_valid_q;
   assign rb_rsp_kind = rsp_kind_q;
   assign rb_rsp_slice = rsp_slice_q;
