@@ -57,12 +57,15 @@ module esm_rbmux_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rb_req_valid == (cal_rb_grant || exp_rb_grant));
 
-  // Pops take one valid FIFO head
-  a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (rb_pop_all & ~rb_valid_all) == '0);
+  // A pop selects one slice, which takes it with its valid, and stays until taken
+  wire [SLICES-1:0] taken = rb_pop_all & rb_valid_all;
 
   a_pop_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rb_pop_all));
+
+  a_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      rb_pop_all != '0 && taken == '0 |=> rb_pop_all == $past(rb_pop_all));
 
   // Requests in flight by kind, and the words each slice still owes
   int h_flight;
@@ -93,7 +96,7 @@ module esm_rbmux_chk (
       if (cal_rb_grant) cal_flight++;
       if (exp_rb_grant) h_flight++;
       for (int slice = 0; slice < SLICES; slice++) begin
-        if (rb_pop_all[slice]) owed[slice]--;
+        if (taken[slice]) owed[slice]--;
         if (rb_req_valid) owed[slice] += int'(rb_req_words);
         // A calibration request may ask more words than the FIFO holds, which the slice
         // produces as it drains, so the bound holds for H requests

@@ -16,7 +16,6 @@ module esm_rbslice_chk (
     input logic [4:0] count,
     input logic [4:0] credit,
     input logic rb_valid,
-    input logic rb_pop,
     input logic h_valid,
     input logic cal_valid,
     input logic [1:0] h_port,
@@ -37,10 +36,6 @@ module esm_rbslice_chk (
   a_cal_words :
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
       new_cal |-> req_words <= 6'd32);
-
-  // The multiplexer pops only a valid head
-  a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear) rb_pop |-> rb_valid);
 
   // Reads are issued only against free FIFO entries
   a_no_overflow :
@@ -84,7 +79,6 @@ bind esm_rbslice esm_rbslice_chk u_esm_rbslice_chk (
     .count(count_q),
     .credit(credit_q),
     .rb_valid(rb_valid),
-    .rb_pop(rb_pop),
     .h_valid(che_rbrd_valid),
     .cal_valid(cac_rd_valid),
     .h_port(h_port_q),

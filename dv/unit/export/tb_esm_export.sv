@@ -450,7 +450,7 @@ module tb_esm_export;
     s_w_strb = m_axi_wstrb;
     s_w_last = m_axi_wlast;
     s_b_fire = m_axi_bvalid && m_axi_bready;
-    s_pop = rb_pop_all;
+    s_pop = rb_pop_all & rb_valid_all;
     s_req_valid = rb_req_valid;
     s_req_kind = rb_req_kind;
     s_req_bank = rb_req_bank;
