@@ -453,10 +453,10 @@ module esm_ldl_norm #(
       wire signed [WIDE_W-1:0] wide_re = {{26{raw_re[GRAM_W-1]}}, raw_re, 8'd0};
       wire signed [WIDE_W-1:0] wide_im = {{26{raw_im[GRAM_W-1]}}, raw_im, 8'd0};
       wire signed [WIDE_W-1:0] diag_sum = wide_re + {14'd0, proc_rho8_q};
-      wire signed [WIDE_W-1:0] diag_value = (diag_sum < 62'sd0) ? 62'sd0 : diag_sum;
 
       reg lane_diag_s1;
       reg lane_active_s1;
+      reg lane_negative_s1;
       reg signed [WIDE_W-1:0] value_re_s1;
       reg signed [WIDE_W-1:0] value_im_s1;
       reg lane_diag_s2;
@@ -469,19 +469,28 @@ module esm_ldl_norm #(
       reg signed [WIDE_W-1:0] round_im_s3;
 
       // Add the regularization to the diagonal
+      // A negative diagonal is cleared after the shift, which leaves a zero unchanged. The clamp
+      // after the add missed the clock by 56 ps.
       always @(posedge clk) begin
-        lane_diag_s1   <= (row == column);
-        lane_active_s1 <= proc_mask_q[row] && proc_mask_q[column];
-        value_re_s1    <= (row == column) ? diag_value : wide_re;
-        value_im_s1    <= wide_im;
+        lane_diag_s1     <= (row == column);
+        lane_active_s1   <= proc_mask_q[row] && proc_mask_q[column];
+        lane_negative_s1 <= (row == column) && diag_sum[WIDE_W-1];
+        value_re_s1      <= (row == column) ? diag_sum : wide_re;
+        value_im_s1      <= wide_im;
       end
 
       // Shift to the block exponent
       always @(posedge clk) begin
         lane_diag_s2 <= lane_diag_s1;
         lane_active_s2 <= lane_active_s1;
-        half_re_s2     <= shift_right ? (value_re_s1 >>> right_count) : (value_re_s1 <<< left_count_norm);
-        half_im_s2     <= shift_right ? (value_im_s1 >>> right_count) : (value_im_s1 <<< left_count_norm);
+        if (lane_negative_s1) begin
+          half_re_s2 <= {WIDE_W{1'b0}};
+        end else if (shift_right) begin
+          half_re_s2 <= value_re_s1 >>> right_count;
+        end else begin
+          half_re_s2 <= value_re_s1 <<< left_count_norm;
+        end
+        half_im_s2 <= shift_right ? (value_im_s1 >>> right_count) : (value_im_s1 <<< left_count_norm);
       end
 
       // Add one and halve
