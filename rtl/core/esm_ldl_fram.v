@@ -65,6 +65,11 @@ module esm_ldl_fram (
   reg out_valid_q;
   reg [3:0] out_idx_q;
 
+  // Step the burst, and know its next array a cycle ahead for the SINR port
+  wire read_active_next = det_fac_rd_en || (read_active_q && (read_count_q != LAST_READ));
+  wire [3:0] read_count_next = det_fac_rd_en ? 4'd0 :
+      (read_active_q ? read_count_q + 4'd1 : read_count_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_active_q <= 1'b0;
@@ -77,15 +82,10 @@ module esm_ldl_fram (
       out_valid_q   <= 1'b0;
       out_idx_q     <= 4'd0;
     end else begin
-      if (det_fac_rd_en) begin
-        read_active_q <= 1'b1;
-        read_count_q  <= 4'd0;
-      end else if (read_active_q) begin
-        if (read_count_q == LAST_READ) read_active_q <= 1'b0;
-        read_count_q <= read_count_q + 4'd1;
-      end
-      out_valid_q <= read_active_q;
-      out_idx_q   <= read_count_q;
+      read_active_q <= read_active_next;
+      read_count_q  <= read_count_next;
+      out_valid_q   <= read_active_q;
+      out_idx_q     <= read_count_q;
     end
   end
 
@@ -128,16 +128,16 @@ module esm_ldl_fram (
   wire even_write = !even_empty && !read_even && !reg_dp_clear;
   wire odd_write = !odd_empty && !read_odd && !reg_dp_clear;
 
-  // Grant a SINR read only where neither a detection read nor a queued write
-  // wants the array, and never in the cycle its bank's occasion starts or the
-  // next, before the SINR unit has seen the start
-  reg ready_bank_q;
+  // Promise a SINR read a cycle ahead, from registers alone, where neither a
+  // detection read nor a queued write will want the array of the reader's next
+  // word, and not in the cycle after an occasion starts, before the SINR unit
+  // has seen the start. The reader presents its words in order, so its next
+  // word takes the other array after a grant and the same one otherwise, or
+  // word 0 after the start it sees.
   reg ready_start_q;
+  reg sinr_ready_q;
   wire sinr_odd = sinr_fac_rd_idx[0];
-  wire sinr_array_free = sinr_odd ? (!read_odd && odd_empty) : (!read_even && even_empty);
-  wire sinr_bank_start = (occasion_start && (occasion_bank == sinr_fac_rd_bank)) ||
-      (ready_start_q && (ready_bank_q == sinr_fac_rd_bank));
-  wire sinr_grant = sinr_fac_rd_valid && sinr_array_free && !sinr_bank_start && !reg_dp_clear;
+  wire sinr_grant = sinr_fac_rd_valid && sinr_ready_q && !reg_dp_clear;
   wire sinr_read_even = sinr_grant && !sinr_odd;
   wire sinr_read_odd = sinr_grant && sinr_odd;
   wire [ADDR_W-1:0] sinr_addr = record_base(
@@ -145,22 +145,26 @@ module esm_ldl_fram (
   ) + {{(ADDR_W - 3) {1'b0}}, sinr_fac_rd_idx[3:1]};
 
   // Drop queued words during a datapath clear, one a cycle while any is left
+  wire [2:0] even_count;
+  wire [2:0] odd_count;
+  wire even_push = push_valid_q && !push_odd_q && !reg_dp_clear;
+  wire odd_push = push_valid_q && push_odd_q && !reg_dp_clear;
+  wire even_pop = even_write || (reg_dp_clear && !even_empty);
+  wire odd_pop = odd_write || (reg_dp_clear && !odd_empty);
+
   esm_fifo #(
       .DEPTH(4),
       .WIDTH(QUEUE_W)
   ) u_even_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push(push_valid_q && !push_odd_q && !reg_dp_clear),
+      .push(even_push),
       .wr_data(push_data_q),
       .full(even_queue_full),
-      .pop(even_write || (reg_dp_clear && !even_empty)),
+      .pop(even_pop),
       .rd_data(even_head),
       .empty(even_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The queue level is not needed: it never exceeds two words
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count(even_count)
   );
 
   esm_fifo #(
@@ -169,17 +173,33 @@ module esm_ldl_fram (
   ) u_odd_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push(push_valid_q && push_odd_q && !reg_dp_clear),
+      .push(odd_push),
       .wr_data(push_data_q),
       .full(odd_queue_full),
-      .pop(odd_write || (reg_dp_clear && !odd_empty)),
+      .pop(odd_pop),
       .rd_data(odd_head),
       .empty(odd_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The queue level is not needed: it never exceeds two words
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count(odd_count)
   );
+
+  // Arrays free in the next cycle
+  wire even_empty_next = even_empty ? !even_push : (even_count == 3'd1 && even_pop && !even_push);
+  wire odd_empty_next = odd_empty ? !odd_push : (odd_count == 3'd1 && odd_pop && !odd_push);
+  wire even_free_next = !(read_active_next && !read_count_next[0]) && even_empty_next;
+  wire odd_free_next = !(read_active_next && read_count_next[0]) && odd_empty_next;
+  wire sinr_next_odd = sinr_odd ^ sinr_grant;
+  wire sinr_word_free_next = (sinr_next_odd ? odd_free_next : even_free_next) &&
+      (!ready_start_q || even_free_next);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sinr_ready_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      sinr_ready_q <= 1'b0;
+    end else begin
+      sinr_ready_q <= sinr_word_free_next && !occasion_start;
+    end
+  end
 
   // Arrays of even and odd record words
   wire [511:0] even_rdata;
@@ -303,12 +323,13 @@ module esm_ldl_fram (
     end
   end
 
-  assign ldl_sinr_rd_ready = sinr_grant;
+  assign ldl_sinr_rd_ready = sinr_ready_q;
   assign ldl_sinr_valid    = sinr_out_valid_q;
   assign ldl_sinr_idx      = sinr_out_idx_q;
   assign ldl_sinr_word     = sinr_out_word_q;
 
   // Count completed records of the current bank
+  reg ready_bank_q;
   reg [9:0] even_done_q;
   reg [9:0] odd_done_q;
   wire even_final = even_write && even_head[FINAL_BIT] && (even_head[BANK_BIT] == ready_bank_q);

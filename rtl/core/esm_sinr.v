@@ -162,8 +162,8 @@ module esm_sinr #(
   wire cur_stuck = cur_frozen_q && (cur_next_q >= cur_count_q);
   reg [1:0] grant_d_q;
   wire retire = cur_valid_q && !reading_q && (grant_d_q == 2'b00) && (cur_complete || cur_stuck);
-  wire grant = ldl_sinr_rd_ready;
   wire request = reading_q && !flush_q;
+  wire grant = ldl_sinr_rd_ready && request;
   wire start_read = cur_valid_q && !reading_q && !close_pending_q && !retire && !flush_q &&
       !ldl_ready_start && (cur_next_q < cur_limit) && in_idle;
   wire start_close = close_pending_q && !reading_q && !flush_q && in_idle;
