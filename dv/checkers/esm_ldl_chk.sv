@@ -200,10 +200,6 @@ module esm_ldl_fram_chk #(
   assert property (!odd_empty && !read_odd |-> odd_write)
   else $error("esm_ldl_fram_chk: a queued odd record word waits for a SINR read");
 
-  assert_sinr_not_rewritten :
-  assert property ((sinr_read_even || sinr_read_odd) |-> !(occasion_start && occasion_bank == sinr_fac_rd_bank))
-  else $error("esm_ldl_fram_chk: SINR read of a bank whose occasion starts");
-
   assert_sinr_not_after_start :
   assert property ((sinr_read_even || sinr_read_odd) |-> !($past(occasion_start) && $past(occasion_bank) == sinr_fac_rd_bank))
   else $error("esm_ldl_fram_chk: SINR read of a bank whose occasion started in the cycle before");

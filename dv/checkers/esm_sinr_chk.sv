@@ -115,7 +115,7 @@ module esm_sinr_chk (
   wire fresh_now = ldl_ready_start ? (sinr_fac_rd_bank == ldl_ready_bank) : fresh_q[sinr_fac_rd_bank];
 
   assert_no_read_after_rewrite :
-  assert property (ldl_sinr_rd_ready |-> !fresh_now)
+  assert property (sinr_fac_rd_valid && ldl_sinr_rd_ready |-> !fresh_now)
   else $error("esm_sinr_chk: factor bank read after its rewrite started");
 
   // The drop event is a single pulse

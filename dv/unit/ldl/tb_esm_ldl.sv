@@ -91,16 +91,21 @@ module tb_esm_ldl;
 
   always #1 clk = ~clk;
 
-  // Make random low-priority SINR reads, held until granted, and count them
+  // Make random low-priority SINR reads, held until granted, and count them.
+  // The words follow each other in order, as the factor RAM expects of its reader.
   int sinr_grants = 0;
+  wire sinr_grant = sinr_fac_rd_valid && ldl_sinr_rd_ready;
 
   always @(posedge clk) begin
-    if (ldl_sinr_rd_ready) sinr_grants++;
-    if (!sinr_fac_rd_valid || ldl_sinr_rd_ready) begin
+    if (sinr_grant) begin
+      sinr_grants++;
+      sinr_fac_rd_idx <= (sinr_fac_rd_idx == FAC_WORD_IDX_W'(FAC_WORDS - 1)) ? '0 :
+          sinr_fac_rd_idx + 1'b1;
+    end
+    if (!sinr_fac_rd_valid || sinr_grant) begin
       sinr_fac_rd_valid <= rst_n && ($urandom_range(0, 3) != 0);
       sinr_fac_rd_bank  <= 1'($urandom_range(0, 1));
       sinr_fac_rd_prb   <= PRB_W'($urandom_range(0, MAX_PRB - 1));
-      sinr_fac_rd_idx   <= FAC_WORD_IDX_W'($urandom_range(0, FAC_WORDS - 1));
     end
   end
 
