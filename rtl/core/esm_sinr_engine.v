@@ -470,9 +470,11 @@ module esm_sinr_engine (
   wire [3:0] norm_row = x_wen_q ? x_row_q : diag_q[3:0];
   wire [3:0] norm_col = x_wen_q ? x_col_q : diag_q[3:0];
 
-  // Weighted norm: T = min(round_shift(wm * |x|^2, sw), QMAX), every
-  // multiply split into parts of at most 32 x 16 bits
-  localparam integer NORM_STAGES = 9;
+  // Weighted norm: T = min(round_shift(wm * |x|^2, sw), QMAX). The squares and
+  // the weight-norm product are formed from parts by 8-bit slices, and an extra
+  // stage adds the square parts in pairs, because the 16-bit slices missed the
+  // clock by 72 ps with four engines.
+  localparam integer NORM_STAGES = 10;
   reg [NORM_STAGES-1:0] norm_valid_q;
   reg [3:0] n_col_q[1:NORM_STAGES];
   reg signed [X_W-1:0] n1_re_q;
@@ -484,27 +486,31 @@ module esm_sinr_engine (
   reg [35:0] n2_weight_low_q;
   reg [35:0] n2_weight_high_q;
   reg signed [9:0] n2_wexp_q;
-  reg [47:0] n3_re_low_q;
-  reg [47:0] n3_re_high_q;
-  reg [47:0] n3_im_low_q;
-  reg [47:0] n3_im_high_q;
+  reg [39:0] n3_re_part_q[0:3];
+  reg [39:0] n3_im_part_q[0:3];
   reg [24:0] n3_weight_q;
   reg [6:0] n3_shift_q;
-  reg [63:0] n4_re_sq_q;
-  reg [63:0] n4_im_sq_q;
+  reg [47:0] n4_re_low_q;
+  reg [47:0] n4_re_high_q;
+  reg [47:0] n4_im_low_q;
+  reg [47:0] n4_im_high_q;
   reg [24:0] n4_weight_q;
   reg [6:0] n4_shift_q;
-  reg [63:0] n5_norm_q;
+  reg [63:0] n5_re_sq_q;
+  reg [63:0] n5_im_sq_q;
   reg [24:0] n5_weight_q;
   reg [6:0] n5_shift_q;
-  reg [40:0] n6_part_q[0:3];
+  reg [63:0] n6_norm_q;
+  reg [24:0] n6_weight_q;
   reg [6:0] n6_shift_q;
-  reg [56:0] n7_low_q;
-  reg [56:0] n7_high_q;
+  reg [32:0] n7_part_q[0:7];
   reg [6:0] n7_shift_q;
-  reg [89:0] n8_biased_q;
+  reg [56:0] n8_low_q;
+  reg [56:0] n8_high_q;
   reg [6:0] n8_shift_q;
-  reg [43:0] n9_term_q;
+  reg [89:0] n9_biased_q;
+  reg [6:0] n9_shift_q;
+  reg [43:0] n10_term_q;
   integer stage;
   integer part;
 
@@ -525,11 +531,11 @@ module esm_sinr_engine (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [48:0] weight_rounded = {13'd0, n2_weight_low_q} + {1'b0, n2_weight_high_q, 12'd0} + 49'h80_0000;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [88:0] norm_product = {32'd0, n7_low_q} + {n7_high_q, 32'd0};
-  wire [89:0] half_norm = (n7_shift_q == 7'd0) ? 90'd0 : (90'd1 << (n7_shift_q - 7'd1));
+  wire [88:0] norm_product = {32'd0, n8_low_q} + {n8_high_q, 32'd0};
+  wire [89:0] half_norm = (n8_shift_q == 7'd0) ? 90'd0 : (90'd1 << (n8_shift_q - 7'd1));
   // Bits above the clamp are tested, not kept
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [89:0] norm_shifted = n8_biased_q >> n8_shift_q;
+  wire [89:0] norm_shifted = n9_biased_q >> n9_shift_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -551,42 +557,52 @@ module esm_sinr_engine (
     n2_weight_high_q <= sigma_mant_q * n1_recip_q[23:12];
     n2_wexp_q        <= weight_exp;
 
-    // Square halves, rounded weight and its shift
-    n3_re_low_q      <= n2_re_q * n2_re_q[15:0];
-    n3_re_high_q     <= n2_re_q * n2_re_q[31:16];
-    n3_im_low_q      <= n2_im_q * n2_im_q[15:0];
-    n3_im_high_q     <= n2_im_q * n2_im_q[31:16];
-    n3_weight_q      <= weight_rounded[48:24];
-    n3_shift_q       <= shift_clamped;
+    // Square parts by byte, rounded weight and its shift
+    for (part = 0; part < 4; part = part + 1) begin
+      n3_re_part_q[part] <= n2_re_q * n2_re_q[8*part+:8];
+      n3_im_part_q[part] <= n2_im_q * n2_im_q[8*part+:8];
+    end
+    n3_weight_q <= weight_rounded[48:24];
+    n3_shift_q  <= shift_clamped;
+
+    // Square halves
+    n4_re_low_q  <= {8'd0, n3_re_part_q[0]} + {n3_re_part_q[1], 8'd0};
+    n4_re_high_q <= {8'd0, n3_re_part_q[2]} + {n3_re_part_q[3], 8'd0};
+    n4_im_low_q  <= {8'd0, n3_im_part_q[0]} + {n3_im_part_q[1], 8'd0};
+    n4_im_high_q <= {8'd0, n3_im_part_q[2]} + {n3_im_part_q[3], 8'd0};
+    n4_weight_q  <= n3_weight_q;
+    n4_shift_q   <= n3_shift_q;
 
     // Squares
-    n4_re_sq_q       <= {16'd0, n3_re_low_q} + {n3_re_high_q, 16'd0};
-    n4_im_sq_q       <= {16'd0, n3_im_low_q} + {n3_im_high_q, 16'd0};
-    n4_weight_q      <= n3_weight_q;
-    n4_shift_q       <= n3_shift_q;
+    n5_re_sq_q  <= {16'd0, n4_re_low_q} + {n4_re_high_q, 16'd0};
+    n5_im_sq_q  <= {16'd0, n4_im_low_q} + {n4_im_high_q, 16'd0};
+    n5_weight_q <= n4_weight_q;
+    n5_shift_q  <= n4_shift_q;
 
     // Norm
-    n5_norm_q        <= n4_re_sq_q + n4_im_sq_q;
-    n5_weight_q      <= n4_weight_q;
-    n5_shift_q       <= n4_shift_q;
-
-    // Weight times norm in four parts
-    for (part = 0; part < 4; part = part + 1) begin
-      n6_part_q[part] <= n5_weight_q * n5_norm_q[16*part+:16];
-    end
+    n6_norm_q   <= n5_re_sq_q + n5_im_sq_q;
+    n6_weight_q <= n5_weight_q;
     n6_shift_q  <= n5_shift_q;
 
-    // Add the parts in pairs
-    n7_low_q    <= {16'd0, n6_part_q[0]} + {n6_part_q[1], 16'd0};
-    n7_high_q   <= {16'd0, n6_part_q[2]} + {n6_part_q[3], 16'd0};
-    n7_shift_q  <= n6_shift_q;
+    // Weight times norm by byte
+    for (part = 0; part < 8; part = part + 1) begin
+      n7_part_q[part] <= n6_weight_q * n6_norm_q[8*part+:8];
+    end
+    n7_shift_q <= n6_shift_q;
+
+    // Add the parts in fours
+    n8_low_q <= {24'd0, n7_part_q[0]} + {16'd0, n7_part_q[1], 8'd0} +
+        {8'd0, n7_part_q[2], 16'd0} + {n7_part_q[3], 24'd0};
+    n8_high_q <= {24'd0, n7_part_q[4]} + {16'd0, n7_part_q[5], 8'd0} +
+        {8'd0, n7_part_q[6], 16'd0} + {n7_part_q[7], 24'd0};
+    n8_shift_q <= n7_shift_q;
 
     // Full product and rounding bias
-    n8_biased_q <= {1'b0, norm_product} + half_norm;
-    n8_shift_q  <= n7_shift_q;
+    n9_biased_q <= {1'b0, norm_product} + half_norm;
+    n9_shift_q  <= n8_shift_q;
 
     // Shift and clamp
-    n9_term_q   <= (norm_shifted > {46'd0, QMAX}) ? QMAX : norm_shifted[43:0];
+    n10_term_q  <= (norm_shifted > {46'd0, QMAX}) ? QMAX : norm_shifted[43:0];
   end
 
   // Accumulate the diagonal terms per column
@@ -598,7 +614,7 @@ module esm_sinr_engine (
       if (meta_in) begin
         q_q[layer] <= {Q_W{1'b0}};
       end else if (norm_valid_q[NORM_STAGES-1] && n_col_q[NORM_STAGES] == layer[3:0]) begin
-        q_q[layer] <= q_q[layer] + {4'd0, n9_term_q};
+        q_q[layer] <= q_q[layer] + {4'd0, n10_term_q};
       end
     end
   end
