@@ -121,7 +121,7 @@ Ports
    * - ``ldl_sinr_rd_ready``
      - out
      - 1
-     - the SINR request is granted in this cycle
+     - a request in this cycle is granted (a register output)
    * - ``ldl_sinr_valid``, ``ldl_sinr_idx``, ``ldl_sinr_word``
      - out
      - 1, 4, 512
@@ -409,15 +409,27 @@ VALID = 0, and so does a read of a PRB index of 273 or more. The other words
 and bits are returned as the array holds them.
 
 The SINR unit has a second, low-priority read port that reads one word at a
-time. A request for word ``w`` is granted in a cycle in which the detection
-read port does not read array ``w mod 2``, that array's write queue is empty,
-``reg_dp_clear`` is low, and no occasion of the requested bank starts in
-that cycle or started in the cycle before (``ldl_ready_start``). The
-word leaves two cycles after the grant on ``ldl_sinr_word``, with
-``FAC_VALID_BIT`` as stored. A detection request is never refused or delayed
-by a SINR read, because it reads the arrays only from the next cycle on, and
-a queued record word is never delayed, because a SINR read needs an empty
-queue.
+time. A request is granted when it is made in a cycle with
+``ldl_sinr_rd_ready`` high. The factor RAM sets ``ldl_sinr_rd_ready`` one
+cycle ahead, from its own state and the request of the cycle before, so that
+no path runs from the request inputs to it. Its reader must therefore present
+the words of a PRB in order: after a grant of word ``w`` it asks for word
+``w + 1`` (word 0 after word 13), and otherwise it holds its word, except that
+in the cycle of ``ldl_ready_start`` it may go back to word 0. The next word is
+then known to read array ``w + 1 mod 2`` after a grant and array ``w mod 2``
+otherwise. ``ldl_sinr_rd_ready`` is high in a cycle in which the detection
+read port does not read that array, that array's write queue is empty,
+``reg_dp_clear`` was low in the cycle before, and no occasion started in the
+cycle before (the cycle of ``ldl_ready_start``). In the cycle after
+``ldl_ready_start`` the even array must be free as well. A SINR read in the
+cycle in which an occasion starts is granted, because that cycle is not
+known in advance, and reads the records of the occasion before, which stay
+in the arrays until the new occasion's first record is written about 1,000
+cycles later. The word leaves two cycles after the grant on
+``ldl_sinr_word``, with ``FAC_VALID_BIT`` as stored. A detection request is
+never refused or delayed by a SINR read, because it reads the arrays only
+from the next cycle on, and a queued record word is never delayed, because a
+SINR read needs an empty queue.
 
 While ``reg_dp_clear`` is high, the engines, the normalizer, the reciprocal
 unit and the read port stop, the grid count restarts, the ready count and
@@ -452,8 +464,8 @@ The testbench drives the slot number ``PRB xor 0x155``, the symbol ``PRB mod
 14``, pilot symbols 2, 3 and 9 and ``n_PRB`` 200 (bank 0) or 201 (bank 1), so
 the slot, occasion and ``n_PRB`` fields of every record are checked exactly,
 as is the ``sigma2`` field against the regularization computed from the
-document. It also makes random SINR reads, held until granted, on every
-cycle, and fails if none is granted. The bound checker shows that a granted
+document. It also makes random SINR reads of the words in order, held until
+granted, and fails if none is granted. The bound checker shows that a granted
 SINR read never takes an array cycle of a detection read or of a queued
 write.
 

@@ -86,7 +86,7 @@ Ports
    * - ``ldl_sinr_rd_ready``
      - in
      - 1
-     - the request is granted in this cycle
+     - a request in this cycle is granted
    * - ``ldl_sinr_valid``, ``ldl_sinr_idx``, ``ldl_sinr_word``
      - in
      - 1, 4, 512
@@ -250,18 +250,22 @@ read, the rest of that occasion is dropped: no word of the bank is read from
 the cycle of the start on, the PRB whose words were partly read is dropped
 with the others, ``evt_sinr_drop`` pulses once, an open packet is closed by
 a null beat after the beats of the PRBs already read, and the next occasion
-starts normally. The factor RAM refuses a SINR read of a bank in the cycle
-in which that bank's occasion starts and in the next one, in which the
-reader sees ``ldl_ready_start`` and stops, so the bank is never read after
-its rewrite has started. An occasion whose last word was granted but whose
+starts normally. The factor RAM refuses every SINR read in the cycle in
+which the reader sees ``ldl_ready_start`` and stops, so the bank is never
+read after the reader has seen its rewrite start. A read in the cycle before,
+in which the factor RAM sees the start, still returns the records of the
+occasion before. An occasion whose last word was granted but whose
 count of PRBs is not yet back is not dropped.
 
 Factor reads
 ------------
 
 The reader reads the 14 words of a PRB one at a time in word order
-(``sinr_fac_rd_idx`` 0 to 13, array ``idx mod 2``). The factor RAM grants a
-read only in a cycle in which the detection engine does not read that array
+(``sinr_fac_rd_idx`` 0 to 13, array ``idx mod 2``). A request is granted in a
+cycle with ``ldl_sinr_rd_ready`` high. The factor RAM sets it a cycle ahead
+for the array of the reader's next word, which is the other array after a
+grant and the same one otherwise, so the reader must keep this order. It is
+high only in a cycle in which the detection engine does not read that array
 and that array's write queue is empty, so detection loads never wait and
 record writes are never delayed. During a detection burst the reader falls
 into step with the alternating arrays and loses at most one cycle.
@@ -288,7 +292,7 @@ It then runs a fixed schedule:
    each other that closely.
 
 The schedule is 691 cycles long whatever the data. Every finished ``x_jk`` is
-written into the X RAM (120 x 64 bits) and passes through the nine-stage
+written into the X RAM (120 x 64 bits) and passes through the ten-stage
 weighted norm pipeline into ``q_k``. The 16 diagonal terms ``T_kk`` enter
 the same pipeline in cycles without a finished ``x``. After all 136 terms
 the engine reports done and holds ``q`` until the collector takes it.
@@ -297,9 +301,10 @@ A product is issued, its RAM addresses are registered, the L and X RAMs are
 read, the product is formed in ``esm_cmul3``, rounded in two stages (add
 half an LSB, then shift) and subtracted from the accumulator, which is 64
 bits wide and cannot overflow. In the weighted norm every multiply is split
-into parts of at most 32 x 16 bits: the squares of the magnitudes in two
-halves, the weight ``sm * r_j`` in two halves and ``wm_j * n_jk`` in four
-parts. The engine registers ``q`` of the layer the collector selects, so the
+into parts: the squares of the magnitudes by 8-bit slices of one factor
+(four parts of 32 x 8 bits, added in pairs in a stage of their own), the
+weight ``sm * r_j`` in two halves of 24 x 12 bits and ``wm_j * n_jk`` by
+8-bit slices (eight parts of 25 x 8 bits, added in fours). The engine registers ``q`` of the layer the collector selects, so the
 collector sees it one cycle later.
 
 Datapath reset
