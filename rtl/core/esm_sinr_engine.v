@@ -563,26 +563,26 @@ module esm_sinr_engine (
       n3_im_part_q[part] <= n2_im_q * n2_im_q[8*part+:8];
     end
     n3_weight_q <= weight_rounded[48:24];
-    n3_shift_q  <= shift_clamped;
+    n3_shift_q <= shift_clamped;
 
     // Square halves
-    n4_re_low_q  <= {8'd0, n3_re_part_q[0]} + {n3_re_part_q[1], 8'd0};
+    n4_re_low_q <= {8'd0, n3_re_part_q[0]} + {n3_re_part_q[1], 8'd0};
     n4_re_high_q <= {8'd0, n3_re_part_q[2]} + {n3_re_part_q[3], 8'd0};
-    n4_im_low_q  <= {8'd0, n3_im_part_q[0]} + {n3_im_part_q[1], 8'd0};
+    n4_im_low_q <= {8'd0, n3_im_part_q[0]} + {n3_im_part_q[1], 8'd0};
     n4_im_high_q <= {8'd0, n3_im_part_q[2]} + {n3_im_part_q[3], 8'd0};
-    n4_weight_q  <= n3_weight_q;
-    n4_shift_q   <= n3_shift_q;
+    n4_weight_q <= n3_weight_q;
+    n4_shift_q <= n3_shift_q;
 
     // Squares
-    n5_re_sq_q  <= {16'd0, n4_re_low_q} + {n4_re_high_q, 16'd0};
-    n5_im_sq_q  <= {16'd0, n4_im_low_q} + {n4_im_high_q, 16'd0};
+    n5_re_sq_q <= {16'd0, n4_re_low_q} + {n4_re_high_q, 16'd0};
+    n5_im_sq_q <= {16'd0, n4_im_low_q} + {n4_im_high_q, 16'd0};
     n5_weight_q <= n4_weight_q;
-    n5_shift_q  <= n4_shift_q;
+    n5_shift_q <= n4_shift_q;
 
     // Norm
-    n6_norm_q   <= n5_re_sq_q + n5_im_sq_q;
+    n6_norm_q <= n5_re_sq_q + n5_im_sq_q;
     n6_weight_q <= n5_weight_q;
-    n6_shift_q  <= n5_shift_q;
+    n6_shift_q <= n5_shift_q;
 
     // Weight times norm by byte
     for (part = 0; part < 8; part = part + 1) begin
@@ -599,10 +599,10 @@ module esm_sinr_engine (
 
     // Full product and rounding bias
     n9_biased_q <= {1'b0, norm_product} + half_norm;
-    n9_shift_q  <= n8_shift_q;
+    n9_shift_q <= n8_shift_q;
 
     // Shift and clamp
-    n10_term_q  <= (norm_shifted > {46'd0, QMAX}) ? QMAX : norm_shifted[43:0];
+    n10_term_q <= (norm_shifted > {46'd0, QMAX}) ? QMAX : norm_shifted[43:0];
   end
 
   // Accumulate the diagonal terms per column
