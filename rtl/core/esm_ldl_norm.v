@@ -50,6 +50,8 @@ module esm_ldl_norm #(
   // An int28 entry scaled by 2^8 and shifted left by up to 25 bits fits 62
   // bits, so an off-diagonal entry larger than the peak still saturates
   localparam integer WIDE_W = 62;
+  localparam integer SUM_W = 50;
+  localparam integer SUM_SPLIT = 29;
   localparam signed [WIDE_W-1:0] ENTRY_MAX = 62'sd33554431;
   localparam signed [WIDE_W-1:0] ENTRY_MIN = -62'sd33554432;
   localparam [ENGINE_W-1:0] LAST_ENGINE = ENGINES - 1;
@@ -399,12 +401,14 @@ module esm_ldl_norm #(
   reg norm_valid_s2;
   reg norm_valid_s3;
   reg norm_valid_s4;
+  reg norm_valid_s5;
   reg [4:0] read_part_s1;
   reg [4:0] norm_part_s1;
   reg [4:0] norm_part_s2;
   reg [4:0] norm_part_s3;
   reg [4:0] norm_part_s4;
-  reg [415:0] norm_data_s4;
+  reg [4:0] norm_part_s5;
+  reg [415:0] norm_data_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,18 +417,21 @@ module esm_ldl_norm #(
       norm_valid_s2 <= 1'b0;
       norm_valid_s3 <= 1'b0;
       norm_valid_s4 <= 1'b0;
+      norm_valid_s5 <= 1'b0;
     end else if (reg_dp_clear) begin
       norm_valid_s0 <= 1'b0;
       norm_valid_s1 <= 1'b0;
       norm_valid_s2 <= 1'b0;
       norm_valid_s3 <= 1'b0;
       norm_valid_s4 <= 1'b0;
+      norm_valid_s5 <= 1'b0;
     end else begin
       norm_valid_s0 <= read_active_q;
       norm_valid_s1 <= norm_valid_s0;
       norm_valid_s2 <= norm_valid_s1;
       norm_valid_s3 <= norm_valid_s2;
       norm_valid_s4 <= norm_valid_s3;
+      norm_valid_s5 <= norm_valid_s4;
     end
   end
 
@@ -434,6 +441,7 @@ module esm_ldl_norm #(
     norm_part_s2 <= norm_part_s1;
     norm_part_s3 <= norm_part_s2;
     norm_part_s4 <= norm_part_s3;
+    norm_part_s5 <= norm_part_s4;
   end
 
   // Round in two steps as in the engine: shift by one bit less (or one bit
@@ -450,74 +458,96 @@ module esm_ldl_norm #(
       wire [3:0] column = position[3:0];
       wire signed [GRAM_W-1:0] raw_re = raw_rdata[lane*LANE_W+:GRAM_W];
       wire signed [GRAM_W-1:0] raw_im = raw_rdata[lane*LANE_W+GRAM_W+:GRAM_W];
-      wire signed [WIDE_W-1:0] wide_re = {{26{raw_re[GRAM_W-1]}}, raw_re, 8'd0};
+      wire [SUM_W-1:0] wide_re = {{(SUM_W - GRAM_W - 8) {raw_re[GRAM_W-1]}}, raw_re, 8'd0};
       wire signed [WIDE_W-1:0] wide_im = {{26{raw_im[GRAM_W-1]}}, raw_im, 8'd0};
-      wire signed [WIDE_W-1:0] diag_sum = wide_re + {14'd0, proc_rho8_q};
+      wire [47:0] addend = (row == column) ? proc_rho8_q : 48'd0;
+      wire [SUM_SPLIT:0] sum_low = {1'b0, wide_re[SUM_SPLIT-1:0]} + {1'b0, addend[SUM_SPLIT-1:0]};
 
       reg lane_diag_s1;
       reg lane_active_s1;
-      reg lane_negative_s1;
-      reg signed [WIDE_W-1:0] value_re_s1;
+      reg [SUM_SPLIT-1:0] low_re_s1;
+      reg carry_s1;
+      reg [SUM_W-SUM_SPLIT-1:0] high_re_s1;
+      reg [SUM_W-SUM_SPLIT-1:0] high_rho_s1;
       reg signed [WIDE_W-1:0] value_im_s1;
       reg lane_diag_s2;
       reg lane_active_s2;
-      reg signed [WIDE_W-1:0] half_re_s2;
-      reg signed [WIDE_W-1:0] half_im_s2;
+      reg lane_negative_s2;
+      reg signed [WIDE_W-1:0] value_re_s2;
+      reg signed [WIDE_W-1:0] value_im_s2;
       reg lane_diag_s3;
       reg lane_active_s3;
-      reg signed [WIDE_W-1:0] round_re_s3;
-      reg signed [WIDE_W-1:0] round_im_s3;
+      reg signed [WIDE_W-1:0] half_re_s3;
+      reg signed [WIDE_W-1:0] half_im_s3;
+      reg lane_diag_s4;
+      reg lane_active_s4;
+      reg signed [WIDE_W-1:0] round_re_s4;
+      reg signed [WIDE_W-1:0] round_im_s4;
+      wire [SUM_W-SUM_SPLIT-1:0] sum_high = high_re_s1 + high_rho_s1 +
+          {{(SUM_W - SUM_SPLIT - 1) {1'b0}}, carry_s1};
 
-      // Add the regularization to the diagonal
-      // A negative diagonal is cleared after the shift, which leaves a zero unchanged. The clamp
-      // after the add missed the clock by 56 ps.
+      // Add the regularization to the diagonal, in two halves
+      // The add is split over two stages, because in the full LDL^H unit it
+      // missed the clock by 37 ps as one add. The sum of a diagonal fits
+      // SUM_W bits and is sign-extended, and a negative one is cleared after
+      // the shift, which leaves a zero unchanged.
       always @(posedge clk) begin
-        lane_diag_s1     <= (row == column);
-        lane_active_s1   <= proc_mask_q[row] && proc_mask_q[column];
-        lane_negative_s1 <= (row == column) && diag_sum[WIDE_W-1];
-        value_re_s1      <= (row == column) ? diag_sum : wide_re;
-        value_im_s1      <= wide_im;
+        lane_diag_s1   <= (row == column);
+        lane_active_s1 <= proc_mask_q[row] && proc_mask_q[column];
+        low_re_s1      <= sum_low[SUM_SPLIT-1:0];
+        carry_s1       <= sum_low[SUM_SPLIT];
+        high_re_s1     <= wide_re[SUM_W-1:SUM_SPLIT];
+        high_rho_s1    <= {{(SUM_W - 48) {1'b0}}, addend[47:SUM_SPLIT]};
+        value_im_s1    <= wide_im;
+      end
+
+      always @(posedge clk) begin
+        lane_diag_s2     <= lane_diag_s1;
+        lane_active_s2   <= lane_active_s1;
+        lane_negative_s2 <= lane_diag_s1 && sum_high[SUM_W-SUM_SPLIT-1];
+        value_re_s2      <= {{(WIDE_W - SUM_W) {sum_high[SUM_W-SUM_SPLIT-1]}}, sum_high, low_re_s1};
+        value_im_s2      <= value_im_s1;
       end
 
       // Shift to the block exponent
       always @(posedge clk) begin
-        lane_diag_s2 <= lane_diag_s1;
-        lane_active_s2 <= lane_active_s1;
-        if (lane_negative_s1) begin
-          half_re_s2 <= {WIDE_W{1'b0}};
+        lane_diag_s3   <= lane_diag_s2;
+        lane_active_s3 <= lane_active_s2;
+        if (lane_negative_s2) begin
+          half_re_s3 <= {WIDE_W{1'b0}};
         end else if (shift_right) begin
-          half_re_s2 <= value_re_s1 >>> right_count;
+          half_re_s3 <= value_re_s2 >>> right_count;
         end else begin
-          half_re_s2 <= value_re_s1 <<< left_count_norm;
+          half_re_s3 <= value_re_s2 <<< left_count_norm;
         end
-        half_im_s2 <= shift_right ? (value_im_s1 >>> right_count) : (value_im_s1 <<< left_count_norm);
+        half_im_s3 <= shift_right ? (value_im_s2 >>> right_count) : (value_im_s2 <<< left_count_norm);
       end
 
       // Add one and halve
       // The low bit of each sum is dropped
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [WIDE_W-1:0] sum_re = half_re_s2 + 62'sd1;
-      wire signed [WIDE_W-1:0] sum_im = ~half_im_s2 + 62'sd1;
+      wire signed [WIDE_W-1:0] sum_re = half_re_s3 + 62'sd1;
+      wire signed [WIDE_W-1:0] sum_im = ~half_im_s3 + 62'sd1;
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
-        lane_diag_s3   <= lane_diag_s2;
-        lane_active_s3 <= lane_active_s2;
-        round_re_s3    <= {sum_re[WIDE_W-1], sum_re[WIDE_W-1:1]};
-        round_im_s3    <= {sum_im[WIDE_W-1], sum_im[WIDE_W-1:1]};
+        lane_diag_s4   <= lane_diag_s3;
+        lane_active_s4 <= lane_active_s3;
+        round_re_s4    <= {sum_re[WIDE_W-1], sum_re[WIDE_W-1:1]};
+        round_im_s4    <= {sum_im[WIDE_W-1], sum_im[WIDE_W-1:1]};
       end
 
       // Saturate and place the entry
-      wire [25:0] sat_re = (round_re_s3 > ENTRY_MAX) ? ENTRY_MAX[25:0] :
-          (round_re_s3 < ENTRY_MIN) ? ENTRY_MIN[25:0] : round_re_s3[25:0];
-      wire [25:0] sat_im = (round_im_s3 > ENTRY_MAX) ? ENTRY_MAX[25:0] :
-          (round_im_s3 < ENTRY_MIN) ? ENTRY_MIN[25:0] : round_im_s3[25:0];
+      wire [25:0] sat_re = (round_re_s4 > ENTRY_MAX) ? ENTRY_MAX[25:0] :
+          (round_re_s4 < ENTRY_MIN) ? ENTRY_MIN[25:0] : round_re_s4[25:0];
+      wire [25:0] sat_im = (round_im_s4 > ENTRY_MAX) ? ENTRY_MAX[25:0] :
+          (round_im_s4 < ENTRY_MIN) ? ENTRY_MIN[25:0] : round_im_s4[25:0];
 
       always @(posedge clk) begin
-        if (lane_diag_s3) begin
-          norm_data_s4[lane*52+:52] <= {26'd0, lane_active_s3 ? sat_re : IDENTITY};
+        if (lane_diag_s4) begin
+          norm_data_s5[lane*52+:52] <= {26'd0, lane_active_s4 ? sat_re : IDENTITY};
         end else begin
-          norm_data_s4[lane*52+:52] <= lane_active_s3 ? {sat_im, sat_re} : 52'd0;
+          norm_data_s5[lane*52+:52] <= lane_active_s4 ? {sat_im, sat_re} : 52'd0;
         end
       end
     end
@@ -533,7 +563,7 @@ module esm_ldl_norm #(
   reg [7:0] start_exp_q;
   reg [24:0] start_floor_q;
   reg [51:0] start_extra_q;
-  wire load_last = norm_valid_s4 && (norm_part_s4 == LAST_PART);
+  wire load_last = norm_valid_s5 && (norm_part_s5 == LAST_PART);
   wire start_capture = proc_valid_q[8];
 
   always @(posedge clk or negedge rst_n) begin
@@ -589,10 +619,10 @@ module esm_ldl_norm #(
     end
   end
 
-  assign load_valid         = norm_valid_s4;
+  assign load_valid         = norm_valid_s5;
   assign load_engine        = engine_q;
-  assign load_addr          = norm_part_s4;
-  assign load_data          = norm_data_s4;
+  assign load_addr          = norm_part_s5;
+  assign load_data          = norm_data_s5;
   assign start_valid        = start_q;
   assign start_engine       = engine_q;
   assign start_floor        = start_floor_q;
