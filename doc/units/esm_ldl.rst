@@ -169,9 +169,9 @@ PRB index.
    * - Event (cycle of part 0 is ``t``)
      - Cycle
    * - normalized matrix written into the engine
-     - ``t + 27`` to ``t + 43``
+     - ``t + 28`` to ``t + 44``
    * - engine waits for the grid
-     - from ``t + 45`` to the first cycle ``Y`` with grid phase 0
+     - from ``t + 46`` to the first cycle ``Y`` with grid phase 0
    * - schedule time 0 (first multiply slot)
      - ``Y + 1``
    * - record words leave the engine
@@ -181,9 +181,9 @@ PRB index.
        array
 
 The grid is a free-running count of cycles modulo 24, cleared by reset and
-``reg_dp_clear``. The factor of a PRB is therefore counted 987 to 1,011
-cycles after its first Gram word (``Y - t - 45`` is 0 to 23). The unit test
-(``make test TESTS=^ldl``) measured 987 to 1,010 cycles, against the
+``reg_dp_clear``. The factor of a PRB is therefore counted 988 to 1,012
+cycles after its first Gram word (``Y - t - 46`` is 0 to 23). The unit test
+(``make test TESTS=^ldl``) measured 988 to 1,011 cycles, against the
 specification's factor readiness budget of 2,500 cycles from the last pilot
 leaving the FFT.
 

@@ -386,21 +386,21 @@ Results
      - 0.0058 dB
      - ``make test TESTS='^sinr_(basic|drop|flush|rate|cut)'``
    * - Clock, one engine alone, slow corner
-     - met, estimate +3 ps, 4,928 um2
+     - met, estimate +15 ps, 5,267 um2
      - ``make synth UNIT=esm_sinr_engine``
    * - Clock, code conversion alone
      - met, estimate +48 ps
      - ``make synth UNIT=esm_sinr_log``
    * - Clock, the unit with 4 engines instead of 34
-     - missed, estimate -72 ps (multiplier parts of the weighted norm and
-       of ``esm_cmul3``), 21,471 um2
+     - missed, estimate -33 ps (weight-norm product parts), 22,814 um2
      - ``make synth UNIT=esm_sinr PARAMS=ENGINES=4,ENGINE_W=2``
+   * - Clock, the unit with 34 engines
+     - missed, estimate -242 ps (product stage of an engine's
+       ``esm_cmul3``), 182,510 um2
+     - ``make synth UNIT=esm_sinr``
 
-The unit with 34 engines was not synthesized. Its area is about 34 engines
-of 4,928 um2 plus their RAMs (an L RAM of 12 x 480 bits and an X RAM of 120 x
-64 bits each), far above that of the LDL^H engine's datapath. The factor
-RAM alone (``make synth UNIT=esm_ldl_fram``) misses by 97 ps on the path
-from the SINR request inputs to ``ldl_sinr_rd_ready``, which the split of
-the cycle between two units in ``esm.sdc`` leaves no time for. Inside
-``esm_top`` the path runs from the SINR unit's request registers through
-the grant back into its own registers.
+With 34 engines the estimate counts the wires of the engine array and its
+408 SRAM macros, and the latest paths move from the weighted norm to the
+engines' complex multipliers, which meet the clock in one engine alone. The
+factor RAM alone (``make synth UNIT=esm_ldl_fram``) meets the clock, because
+its grant is a register.
