@@ -128,12 +128,11 @@ module esm_ldl_fram (
   wire even_write = !even_empty && !read_even && !reg_dp_clear;
   wire odd_write = !odd_empty && !read_odd && !reg_dp_clear;
 
-  // Promise a SINR read a cycle ahead, from registers alone, where neither a
-  // detection read nor a queued write will want the array of the reader's next
-  // word, and not in the cycle after an occasion starts, before the SINR unit
-  // has seen the start. The reader presents its words in order, so its next
-  // word takes the other array after a grant and the same one otherwise, or
-  // word 0 after the start it sees.
+  // Grant a SINR read from a register set a cycle ahead, so that no path runs
+  // from the request to the grant. The reader asks for its words in order, so
+  // its next word reads the other array after a grant and the same one
+  // otherwise, or word 0 after a start. No read is granted in the cycle after
+  // an occasion starts, before the SINR unit has seen the start.
   reg ready_start_q;
   reg sinr_ready_q;
   wire sinr_odd = sinr_fac_rd_idx[0];

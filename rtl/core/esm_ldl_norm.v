@@ -487,10 +487,9 @@ module esm_ldl_norm #(
           {{(SUM_W - SUM_SPLIT - 1) {1'b0}}, carry_s1};
 
       // Add the regularization to the diagonal, in two halves
-      // The add is split over two stages, because in the full LDL^H unit it
-      // missed the clock by 37 ps as one add. The sum of a diagonal fits
-      // SUM_W bits and is sign-extended, and a negative one is cleared after
-      // the shift, which leaves a zero unchanged.
+      // The add takes two stages, because as one it missed the clock by 37 ps
+      // in the full LDL^H unit. A diagonal sum fits SUM_W bits, and a negative
+      // one is cleared after the shift, which leaves a zero unchanged.
       always @(posedge clk) begin
         lane_diag_s1   <= (row == column);
         lane_active_s1 <= proc_mask_q[row] && proc_mask_q[column];

@@ -113,8 +113,8 @@ module esm_rbmux (
   wire [RB_WORDS_W-1:0] grant_words = cal_grant ? cal_rb_req_words : H_WORDS;
 
   // Pop the current slice of the head request
-  // The registered select goes out as the pop and the slice takes it only with its valid, so
-  // that no path runs from rb_valid_all to rb_pop_all. The same product tells a pop here.
+  // The registered select leaves as the pop, and the slice takes it only with its own
+  // valid, so that no path runs from rb_valid_all to rb_pop_all.
   wire pop = |(pop_select_q & rb_valid_all);
   wire slice_done = (word_q == head_words_q - 1'b1);
   wire head_done = pop && slice_done && (slice_q == LAST_SLICE);

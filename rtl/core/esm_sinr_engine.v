@@ -470,10 +470,10 @@ module esm_sinr_engine (
   wire [3:0] norm_row = x_wen_q ? x_row_q : diag_q[3:0];
   wire [3:0] norm_col = x_wen_q ? x_col_q : diag_q[3:0];
 
-  // Weighted norm: T = min(round_shift(wm * |x|^2, sw), QMAX). The squares and
-  // the weight-norm product are formed from parts by 8-bit slices, and an extra
-  // stage adds the square parts in pairs, because the 16-bit slices missed the
-  // clock by 72 ps with four engines.
+  // Weighted norm: T = min(round_shift(wm * |x|^2, sw), QMAX)
+  // The squares and the weight-norm product are formed by 8-bit slices, and a
+  // stage of its own adds the square parts in pairs, because 16-bit slices
+  // missed the clock by 72 ps with four engines.
   localparam integer NORM_STAGES = 10;
   reg [NORM_STAGES-1:0] norm_valid_q;
   reg [3:0] n_col_q[1:NORM_STAGES];
