@@ -34,6 +34,8 @@ rtl/core/esm_comb_node.v
 rtl/core/esm_comb.v
 rtl/core/esm_det_regfifo.v
 rtl/core/esm_det_stage.v
+rtl/core/esm_det_factor.v
+rtl/core/esm_det_align.v
 rtl/core/esm_det_solve.v
 rtl/core/esm_det_output.v
 rtl/core/esm_det_queue.v
