@@ -36,6 +36,7 @@ rtl/core/esm_det_regfifo.v
 rtl/core/esm_det_stage.v
 rtl/core/esm_det_factor.v
 rtl/core/esm_det_align.v
+rtl/core/esm_det_delay.v
 rtl/core/esm_det_solve.v
 rtl/core/esm_det_output.v
 rtl/core/esm_det_queue.v

@@ -52,12 +52,12 @@ module esm_det_solve (
   localparam integer COLUMNS = NUM_LAYERS - 1;
   localparam integer VEXP_W = 10;
   localparam integer XEXP_W = 11;
-  localparam integer SIDE_W = SLOT_IDX_W + VEXP_W + TAG_W + 1;
-  localparam integer SIDE_SLOT_LSB = 0;
-  localparam integer SIDE_EXP_LSB = SLOT_IDX_W;
-  localparam integer SIDE_TAG_LSB = SLOT_IDX_W + VEXP_W;
-  localparam integer SIDE_INCOMPLETE_BIT = SLOT_IDX_W + VEXP_W + TAG_W;
   localparam integer STAGES = 2 * COLUMNS + 1;
+  localparam integer STAGE_CYCLES = 8;
+  localparam integer DELAY_MIN_STAGES = 4;
+  localparam integer ROW_DELAY_DEPTH = 128;
+  localparam integer TAG_DELAY_W = 1 + TAG_W + VEXP_W;
+  localparam integer TAG_DELAY_DEPTH = 256;
   localparam integer PF_W = TAG_W + SLOT_IDX_W;
   localparam integer SCALE_BIAS = 23;
   localparam signed [10:0] SCALE_BIAS_11 = SCALE_BIAS[10:0];
@@ -99,6 +99,39 @@ module esm_det_solve (
       entry_index = 0;
       for (c = 0; c < column; c = c + 1) entry_index = entry_index + (NUM_LAYERS - 1 - c);
       entry_index = entry_index + row - column - 1;
+    end
+  endfunction
+
+  // Forward pass rows that wait in a delay line from their pivot stage to the scaling
+  function integer forward_delayed;
+    input integer row;
+    begin
+      forward_delayed = (COLUMNS - row >= DELAY_MIN_STAGES) ? 1 : 0;
+    end
+  endfunction
+
+  // Back pass rows that wait in a delay line from their pivot stage to the solution
+  function integer back_delayed;
+    input integer row;
+    begin
+      back_delayed = (row >= DELAY_MIN_STAGES) ? 1 : 0;
+    end
+  endfunction
+
+  // Rows that a stage passes on, all but those in a delay line
+  function integer pass_mask;
+    input integer stage;
+    integer row;
+    begin
+      pass_mask = 0;
+      for (row = 0; row < ELEMENTS; row = row + 1) begin
+        if (!(((forward_delayed(
+                row
+            ) != 0) && (stage >= row) && (stage < COLUMNS)) || ((back_delayed(
+                row
+            ) != 0) && (stage >= STAGES - row))))
+          pass_mask = pass_mask | (1 << row);
+      end
     end
   endfunction
 
@@ -188,14 +221,19 @@ module esm_det_solve (
       .evt_no_factor(evt_no_factor)
   );
 
-  wire [SIDE_W-1:0] side_s6 = {incomplete_s6, tag_s6, exp_s6, slot_s6};
-
-  // Chain the forward, scaling and back stages
+  // Chain the forward, scaling and back stages, each with its coefficients
   wire stage_valid[0:STAGES];
-  wire [SIDE_W-1:0] stage_side[0:STAGES];
+  wire [SLOT_IDX_W-1:0] stage_slot[0:STAGES];
+  // Rows that a delay line carries are zero at the stage outputs
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [VEC_W-1:0] stage_vec[0:STAGES];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [VEC_W-1:0] stage_in[0:STAGES-1];
+  wire [VEC_W-1:0] solved_vec;
+  wire [ELEM_W-1:0] forward_out[0:ELEMENTS-1];
+  wire [ELEM_W-1:0] back_out[0:ELEMENTS-1];
   assign stage_valid[0] = valid_s6;
-  assign stage_side[0]  = side_s6;
+  assign stage_slot[0]  = slot_s6;
   assign stage_vec[0]   = vec_s6;
 
   genvar stage;
@@ -230,27 +268,90 @@ module esm_det_solve (
         end
       end
 
+      // Take the rows of a forward delay line back at the scaling stage
+      for (row = 0; row < ELEMENTS; row = row + 1) begin : g_in
+        if ((stage == COLUMNS) && (forward_delayed(row) != 0)) begin : g_delayed
+          assign stage_in[stage][row*ELEM_W+:ELEM_W] = forward_out[row];
+        end else begin : g_chained
+          assign stage_in[stage][row*ELEM_W+:ELEM_W] = stage_vec[stage][row*ELEM_W+:ELEM_W];
+        end
+      end
+
       esm_det_stage #(
           .PIVOT(PIVOT),
           .MODE(MODE),
-          .SIDE_W(SIDE_W),
-          .SLOT_IDX_W(SLOT_IDX_W)
+          .SIDE_W(SLOT_IDX_W),
+          .SLOT_IDX_W(SLOT_IDX_W),
+          .PASS(pass_mask(stage))
       ) u_stage (
           .clk(clk),
           .rst_n(rst_n),
           .clear(reg_dp_clear),
           .in_valid(stage_valid[stage]),
-          .in_side(stage_side[stage]),
-          .in_vec(stage_vec[stage]),
+          .in_side(stage_slot[stage]),
+          .in_vec(stage_in[stage]),
           .wr_en(coef_wr_en),
           .wr_addr(coef_wr_addr),
           .wr_entries(entries),
           .out_valid(stage_valid[stage+1]),
-          .out_side(stage_side[stage+1]),
+          .out_side(stage_slot[stage+1]),
           .out_vec(stage_vec[stage+1])
       );
     end
+
+    // Carry each row that waits for four stages or more in a RAM delay line, from the input of
+    // the stage where it is last read to the input of the next stage that reads it
+    for (row = 0; row < ELEMENTS; row = row + 1) begin : g_delay
+      if (forward_delayed(row) != 0) begin : g_forward
+        esm_det_delay #(
+            .DELAY(STAGE_CYCLES * (COLUMNS - row)),
+            .WIDTH(ELEM_W),
+            .DEPTH(ROW_DELAY_DEPTH)
+        ) u_delay (
+            .clk(clk),
+            .rst_n(rst_n),
+            .clear(reg_dp_clear),
+            .in_data(stage_in[row][row*ELEM_W+:ELEM_W]),
+            .out_data(forward_out[row])
+        );
+      end else begin : g_no_forward
+        assign forward_out[row] = {ELEM_W{1'b0}};
+      end
+
+      if (back_delayed(row) != 0) begin : g_back
+        esm_det_delay #(
+            .DELAY(STAGE_CYCLES * row),
+            .WIDTH(ELEM_W),
+            .DEPTH(ROW_DELAY_DEPTH)
+        ) u_delay (
+            .clk(clk),
+            .rst_n(rst_n),
+            .clear(reg_dp_clear),
+            .in_data(stage_in[STAGES-row][row*ELEM_W+:ELEM_W]),
+            .out_data(back_out[row])
+        );
+        assign solved_vec[row*ELEM_W+:ELEM_W] = back_out[row];
+      end else begin : g_no_back
+        assign back_out[row] = {ELEM_W{1'b0}};
+        assign solved_vec[row*ELEM_W+:ELEM_W] = stage_vec[STAGES][row*ELEM_W+:ELEM_W];
+      end
+    end
   endgenerate
+
+  // Carry the tag and exponent of each RE past the stages
+  wire [TAG_DELAY_W-1:0] tag_delayed;
+
+  esm_det_delay #(
+      .DELAY(STAGE_CYCLES * STAGES),
+      .WIDTH(TAG_DELAY_W),
+      .DEPTH(TAG_DELAY_DEPTH)
+  ) u_tag_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(reg_dp_clear),
+      .in_data({incomplete_s6, tag_s6, exp_s6}),
+      .out_data(tag_delayed)
+  );
 
   // Attach the PRB constants of the slot
   reg sol_valid_q;
@@ -261,9 +362,8 @@ module esm_det_solve (
   reg [NUM_LAYERS-1:0] sol_mask_q;
   reg sol_floored_q;
 
-  wire [SIDE_W-1:0] last_side = stage_side[STAGES];
-  wire signed [VEXP_W-1:0] last_exp = last_side[SIDE_EXP_LSB+:VEXP_W];
-  assign last_slot = last_side[SIDE_SLOT_LSB+:SLOT_IDX_W];
+  wire signed [VEXP_W-1:0] last_exp = tag_delayed[VEXP_W-1:0];
+  assign last_slot = stage_slot[STAGES];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) sol_valid_q <= 1'b0;
@@ -272,11 +372,11 @@ module esm_det_solve (
   end
 
   always @(posedge clk) begin
-    sol_vec_q <= stage_vec[STAGES];
+    sol_vec_q <= solved_vec;
     sol_exp_q <= {last_exp[VEXP_W-1], last_exp} + {{(XEXP_W - EXP_W) {last_dmax[EXP_W-1]}}, last_dmax}
         + SCALE_BIAS_11;
-    sol_tag_q <= last_side[SIDE_TAG_LSB+:TAG_W];
-    sol_incomplete_q <= last_side[SIDE_INCOMPLETE_BIT] || last_incomplete;
+    sol_tag_q <= tag_delayed[VEXP_W+:TAG_W];
+    sol_incomplete_q <= tag_delayed[TAG_DELAY_W-1] || last_incomplete;
     sol_mask_q <= last_mask;
     sol_floored_q <= last_floored;
   end

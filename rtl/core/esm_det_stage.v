@@ -4,7 +4,8 @@ module esm_det_stage #(
     parameter integer PIVOT      = 0,
     parameter integer MODE       = 0,
     parameter integer SIDE_W     = 8,
-    parameter integer SLOT_IDX_W = 4
+    parameter integer SLOT_IDX_W = 4,
+    parameter integer PASS       = 32'h0000ffff
 ) (
     clk,
     rst_n,
@@ -63,13 +64,13 @@ module esm_det_stage #(
 
   reg valid_q[1:DELAY];
   reg [SIDE_W-1:0] side_q[1:DELAY];
-  reg [VEC_W-1:0] vec_a_q;
-  reg [VEC_W-1:0] vec_b_q;
-  // The first rows of a substitution stage take their base from vec_b_q
+  // Rows that a step does not need read as zero
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [VEC_W-1:0] vec_c_q;
+  wire [VEC_W-1:0] vec_a;
+  wire [VEC_W-1:0] vec_b;
+  wire [VEC_W-1:0] vec_c;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [VEC_W-1:0] result_q;
+  wire [VEC_W-1:0] result;
   reg [MULTS*SHIFT_W-1:0] shift_s1;
   reg [MULTS*SHIFT_W-1:0] shift_s2;
   reg [MULTS*SHIFT_W-1:0] shift_s3;
@@ -128,13 +129,6 @@ module esm_det_stage #(
   always @(posedge clk) begin
     side_q[1] <= in_side;
     for (stage = 2; stage <= DELAY; stage = stage + 1) side_q[stage] <= side_q[stage-1];
-  end
-
-  // Hold the vector two cycles per step, since REs are at least two cycles apart
-  always @(posedge clk) begin
-    if (in_valid) vec_a_q <= in_vec;
-    if (valid_q[2]) vec_b_q <= vec_a_q;
-    if (valid_q[4]) vec_c_q <= vec_b_q;
   end
 
   // Read the coefficients of the RE's slot, first half then second half
@@ -203,8 +197,8 @@ module esm_det_stage #(
       end
 
 
-      wire [ELEM_W-1:0] source = second_s1 ? vec_a_q[SOURCE_SECOND*ELEM_W+:ELEM_W] :
-          vec_a_q[SOURCE_FIRST*ELEM_W+:ELEM_W];
+      wire [ELEM_W-1:0] source = second_s1 ? vec_a[SOURCE_SECOND*ELEM_W+:ELEM_W] :
+          vec_a[SOURCE_FIRST*ELEM_W+:ELEM_W];
 
       always @(posedge clk) begin
         shift_s1[mult*SHIFT_W+:SHIFT_W] <= entry[2*MANT_W+:SHIFT_W];
@@ -270,18 +264,24 @@ module esm_det_stage #(
         assign next_im_s6 = {upper_im, lower_im_s6[SPLIT_W-1:0]};
       end else begin : g_subtract
         // Register the base of each half ahead of the subtract, the first row from the
-        // vector that is still in vec_b_q
-        reg first_s4;
+        // vector that is still in vec_b
         reg [ELEM_W-1:0] base_s5;
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) first_s4 <= 1'b0;
-          else if (clear) first_s4 <= 1'b0;
-          else first_s4 <= valid_q[3];
-        end
+        if (HAS_SECOND != 0) begin : g_base_select
+          reg first_s4;
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) first_s4 <= 1'b0;
+            else if (clear) first_s4 <= 1'b0;
+            else first_s4 <= valid_q[3];
+          end
 
-        always @(posedge clk) begin
-          base_s5 <= first_s4 ? vec_b_q[ROW_FIRST*ELEM_W+:ELEM_W] :
-              vec_c_q[ROW_SECOND*ELEM_W+:ELEM_W];
+          always @(posedge clk) begin
+            base_s5 <= first_s4 ? vec_b[ROW_FIRST*ELEM_W+:ELEM_W] : vec_c[ROW_SECOND*ELEM_W+:ELEM_W];
+          end
+        end else begin : g_base_first
+          // The second half of a multiplier without a second row is never written
+          always @(posedge clk) begin
+            base_s5 <= vec_b[ROW_FIRST*ELEM_W+:ELEM_W];
+          end
         end
 
         wire signed [VAL_W-1:0] base_re = base_s5[VAL_W-1:0];
@@ -316,17 +316,21 @@ module esm_det_stage #(
       end
 
       // Write the first row in the first cycle and the second row in the next
+      reg [ELEM_W-1:0] first_q;
       always @(posedge clk) begin
         if (valid_q[6]) begin
-          result_q[ROW_FIRST*ELEM_W+:VAL_W] <= sat_value(next_re_s6);
-          result_q[ROW_FIRST*ELEM_W+VAL_W+:VAL_W] <= sat_value(next_im_s6);
+          first_q[VAL_W-1:0] <= sat_value(next_re_s6);
+          first_q[ELEM_W-1:VAL_W] <= sat_value(next_im_s6);
         end
       end
+
+      assign result[ROW_FIRST*ELEM_W+:ELEM_W] = first_q;
 
       // Copy the second-half select for each multiplier with a second row, since one register
       // cannot drive the enables of every row in time
       if (HAS_SECOND != 0) begin : g_second_row
         reg second_s6;
+        reg [ELEM_W-1:0] second_q;
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) second_s6 <= 1'b0;
           else if (clear) second_s6 <= 1'b0;
@@ -335,10 +339,12 @@ module esm_det_stage #(
 
         always @(posedge clk) begin
           if (second_s6) begin
-            result_q[ROW_SECOND*ELEM_W+:VAL_W] <= sat_value(next_re_s6);
-            result_q[ROW_SECOND*ELEM_W+VAL_W+:VAL_W] <= sat_value(next_im_s6);
+            second_q[VAL_W-1:0] <= sat_value(next_re_s6);
+            second_q[ELEM_W-1:VAL_W] <= sat_value(next_im_s6);
           end
         end
+
+        assign result[ROW_SECOND*ELEM_W+:ELEM_W] = second_q;
       end
 
       /* verilator lint_off UNUSEDSIGNAL */
@@ -347,18 +353,56 @@ module esm_det_stage #(
       /* verilator lint_on UNUSEDSIGNAL */
     end
 
-    // The scaling stage updates every row from the first register
-    if (MODE == MODE_SCALE) begin : g_no_base
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [VEC_W-1:0] unused_vec = vec_c_q;
-      /* verilator lint_on UNUSEDSIGNAL */
-    end
-
-    // Pass the rows that the stage does not update
+    // Hold each row for as long as a step reads it, since REs are at least two cycles apart
     for (row = 0; row < ELEMENTS; row = row + 1) begin : g_row
-      if ((row < FIRST_ROW) || (row >= FIRST_ROW + ROWS)) begin : g_pass
-        // Copy the second-half select for each passed row too
+      localparam integer UPDATED = ((row >= FIRST_ROW) && (row < FIRST_ROW + ROWS)) ? 1 : 0;
+      localparam integer SECOND = ((row >= FIRST_ROW + MULTS) && (row < FIRST_ROW + ROWS)) ? 1 : 0;
+      localparam integer OPERAND = ((MODE == MODE_SCALE) || (row == PIVOT)) ? 1 : 0;
+      localparam integer PASSED = ((UPDATED == 0) && (((PASS >> row) & 1) != 0)) ? 1 : 0;
+      localparam integer SUBTRACT = ((MODE != MODE_SCALE) && (UPDATED != 0)) ? 1 : 0;
+      localparam integer HOLD_A = ((UPDATED != 0) || (OPERAND != 0) || (PASSED != 0)) ? 1 : 0;
+      localparam integer HOLD_B = ((SUBTRACT != 0) || (PASSED != 0)) ? 1 : 0;
+      localparam integer HOLD_C = (((SUBTRACT != 0) && (SECOND != 0)) || (PASSED != 0)) ? 1 : 0;
+
+      if (HOLD_A != 0) begin : g_a
+        reg [ELEM_W-1:0] vec_a_q;
+        always @(posedge clk) begin
+          if (in_valid) vec_a_q <= in_vec[row*ELEM_W+:ELEM_W];
+        end
+        assign vec_a[row*ELEM_W+:ELEM_W] = vec_a_q;
+      end else begin : g_no_a
+        assign vec_a[row*ELEM_W+:ELEM_W] = {ELEM_W{1'b0}};
+        /* verilator lint_off UNUSEDSIGNAL */
+        // A delay line carries the row past the stage
+        wire [ELEM_W-1:0] unused_in = in_vec[row*ELEM_W+:ELEM_W];
+        /* verilator lint_on UNUSEDSIGNAL */
+      end
+
+      if (HOLD_B != 0) begin : g_b
+        reg [ELEM_W-1:0] vec_b_q;
+        always @(posedge clk) begin
+          if (valid_q[2]) vec_b_q <= vec_a[row*ELEM_W+:ELEM_W];
+        end
+        assign vec_b[row*ELEM_W+:ELEM_W] = vec_b_q;
+      end else begin : g_no_b
+        assign vec_b[row*ELEM_W+:ELEM_W] = {ELEM_W{1'b0}};
+      end
+
+      if (HOLD_C != 0) begin : g_c
+        reg [ELEM_W-1:0] vec_c_q;
+        always @(posedge clk) begin
+          if (valid_q[4]) vec_c_q <= vec_b[row*ELEM_W+:ELEM_W];
+        end
+        assign vec_c[row*ELEM_W+:ELEM_W] = vec_c_q;
+      end else begin : g_no_c
+        assign vec_c[row*ELEM_W+:ELEM_W] = {ELEM_W{1'b0}};
+      end
+
+      // Pass the rows that the stage does not update, with a copy of the second-half select
+      // for each
+      if (PASSED != 0) begin : g_pass
         reg second_s5;
+        reg [ELEM_W-1:0] pass_q;
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) second_s5 <= 1'b0;
           else if (clear) second_s5 <= 1'b0;
@@ -366,9 +410,15 @@ module esm_det_stage #(
         end
 
         always @(posedge clk) begin
-          if (second_s5) result_q[row*ELEM_W+:ELEM_W] <= vec_c_q[row*ELEM_W+:ELEM_W];
+          if (second_s5) pass_q <= vec_c[row*ELEM_W+:ELEM_W];
         end
 
+        assign result[row*ELEM_W+:ELEM_W] = pass_q;
+      end else if (UPDATED == 0) begin : g_drop
+        assign result[row*ELEM_W+:ELEM_W] = {ELEM_W{1'b0}};
+      end
+
+      if (UPDATED == 0) begin : g_no_entry
         /* verilator lint_off UNUSEDSIGNAL */
         // Rows outside the stage have no coefficient
         wire [ENTRY_W-1:0] unused_entry = wr_entries[row*ENTRY_W+:ENTRY_W];
@@ -379,6 +429,6 @@ module esm_det_stage #(
 
   assign out_valid = valid_q[DELAY];
   assign out_side  = side_q[DELAY];
-  assign out_vec   = result_q;
+  assign out_vec   = result;
 
 endmodule
