@@ -345,7 +345,9 @@ Pipeline and memories
 From part 1 of an RE to the end of back substitution the solver takes 254
 cycles. Each of the 31 stages reads its coefficients from its own
 coefficient RAM (32 words of 54 bits per multiplier) through the RAM
-wrapper, so no register array holds the factor. The record register (the 12 L
+wrapper. The eight stages with one or two multipliers (forward 11 to 14 and
+back 4 to 1) have RAMs of 4,096 bits or less, which the wrapper builds from
+flops. The record register (the 12 L
 words and the ``D^-1`` word, 6,272 bits) is a plain register, written once per
 prefetch and copied to the stage RAMs before the next record arrives. The
 hold RAM (2 x 16 entries of the vector, exponent, tag and flags),
@@ -354,15 +356,96 @@ wrappers. A queue entry holds TDATA, the layer mask, TUSER and TLAST, and
 the queue keeps its next beats in a three-entry register FIFO so it can give
 one beat per cycle.
 
+Delay lines
+~~~~~~~~~~~
+
+A stage holds a row only while one of its steps reads it: the pivot row as
+the multiplier operand, the updated rows until their rounded subtract, and
+the rows that it passes on. A row that would wait for four stages or more
+without being read goes through a RAM delay line instead:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 26 22 16
+
+   * - Content
+     - Rows ``j``
+     - From
+     - To
+     - Cycles
+   * - forward pass row
+     - 0 to 11
+     - input of forward stage ``j``
+     - input of the scaling stage
+     - ``8 (15 - j)``
+   * - back pass row
+     - 4 to 15
+     - input of back stage ``j``
+     - solution register
+     - ``8 j``
+   * - tag, incomplete flag and vector exponent of the RE
+     - none
+     - input of forward stage 0
+     - solution register
+     - 248
+
+A delay line (``esm_det_delay``) is a 1R1W RAM written every cycle at a
+free-running address and read at the address ``DELAY - 1`` behind it. The
+RAM registers its output, so a word comes out exactly ``DELAY`` cycles after
+it went in, and the schedule and the latency are the same as with stage
+registers. Each row line is one 128 x 64 register-file macro and the tag
+line takes two. Beside the vector, the stages carry only the slot index.
+Forward rows 12 to 14 and back rows 1 to 3 wait for one to three stages and
+stay in the stage registers, because a macro would take more area than the
+192 to 704 flops that it replaces. The checker ``esm_det_delay_chk`` asserts
+the delay of every line.
+
+Modules
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Content
+   * - ``esm_det``
+     - queues, arbiter, stream, flush and backlog credits
+   * - ``esm_det_solve``
+     - stage chain, delay lines, PRB constants of each solution
+   * - ``esm_det_factor``
+     - prefetch requests and queue, record register, per-PRB constants,
+       slot registers
+   * - ``esm_det_align``
+     - pairing of the RE words, drop decision, block exponent
+   * - ``esm_det_stage``
+     - one substitution or scaling stage
+   * - ``esm_det_delay``
+     - fixed delay line in a 1R1W RAM
+   * - ``esm_det_output``
+     - PRB exponent, rounding and queue writes
+   * - ``esm_det_queue``
+     - output queue, a RAM with a three-entry register FIFO
+   * - ``esm_det_regfifo``
+     - small register FIFO
+
 Timing
 ------
 
-``make synth UNIT=esm_det`` meets the clock with 36 ps to spare in the
-estimate of the layout. The latest path is the product stage of a complex
-multiplier in back stage 9, from the pivot operand (``a_re_s1``, which
-synthesis shares between the multipliers of the stage) to a half product
-(``re_re_high_s2``). Every stream output starts at a register, and the
-latest output path has 82 ps to spare.
+``make synth UNIT=esm_det`` meets the clock with 1 ps to spare in the
+estimate of the layout. The latest path is the sum stage of a complex
+multiplier in forward stage 9 (``re_re_low_s2`` to ``re_s3``), a ripple
+chain of full adders inside ``esm_cmul3``, which the delay lines did not
+change. The same make target gave 22 ps on the stage registers before the
+delay lines, on a product stage of back stage 12 (``a_re_s1`` to
+``re_im_low_s2``), so the margin moves by tens of picoseconds between
+netlists and is not firm. Every stream output starts at a register, and the
+latest output path has 96 ps to spare.
+
+Synthesis merges the equal write counters of the 26 delay lines into one
+register set, which then drives the address pins of every delay line macro.
+The estimate meets the clock on these nets, and the layout's repair step
+buffers them.
 
 The rounded update ``base - half - dropped bit`` is computed over the last
 two cycles of a stage: the lower 18 bits and their borrow before a register,
@@ -373,11 +456,93 @@ was built as a ripple chain of full adders, and four runs with small changes
 to the stage gave slacks from -155 ps to +6 ps on it.
 
 Each passed row of a stage has its own copy of the second-half select
-(``second_s5``), and each multiplier has its own base select
-(``first_s4``) and, where it updates a second row, its own enable for that
-row (``second_s6``), because one register cannot drive the selects and
-enables of every row in time. Synthesis joins equal registers, though, so
+(``second_s5``), and each multiplier that updates a second row has its own
+base select (``first_s4``) and its own enable for that row (``second_s6``),
+because one register cannot drive the selects and enables of every row in
+time. A multiplier without a second row takes its base from ``vec_b_q``
+alone. Synthesis joins equal registers, though, so
 some of the copies are merged again.
+
+Registers
+---------
+
+The figures below are from ``make synth UNIT=esm_det`` (full build, ASAP7
+slow corner, estimate of the layout), before and after the delay lines:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18
+
+   * - Figure
+     - Stage registers
+     - Delay lines
+     - Change
+   * - registers
+     - 270,477
+     - 202,917
+     - -67,560
+   * - cells
+     - 1,512,733
+     - 1,377,217
+     - -135,516
+   * - area (um2, macros included)
+     - 260,473
+     - 238,782
+     - -21,691
+   * - SRAM and register-file macros
+     - 218
+     - 244
+     - +26
+   * - slack (ps)
+     - +22
+     - +1
+     - -21
+
+The registers of the engine with the delay lines, counted by name in the
+netlist:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Block
+     - Registers
+     - Kind
+   * - complex multipliers of the stages (136 ``esm_cmul3``)
+     - 70,921
+     - pipeline
+   * - rows held by the stages (``vec_a_q``, ``vec_b_q``, ``vec_c_q``)
+     - 42,752
+     - pipeline
+   * - shift, quotient, subtract and base registers of each multiplier
+     - 33,328
+     - pipeline
+   * - coefficient RAMs of the eight smallest stages, in flops
+     - 17,154
+     - storage
+   * - stage results (``first_q``, ``second_q``, ``pass_q``)
+     - 17,152
+     - pipeline
+   * - record register, per-PRB constants and prefetch (``esm_det_factor``)
+     - 7,129
+     - storage
+   * - input alignment (``esm_det_align``)
+     - 6,088
+     - pipeline
+   * - queue buffers, pointers and counts
+     - 3,486
+     - pipeline
+   * - output exponent, hold read and rounding (``esm_det_output``)
+     - 2,546
+     - pipeline
+   * - solution register, stage slots and valids, arbiter, counters
+     - 2,361
+     - control
+
+The coefficient RAMs of the stages with one or two multipliers are 1,728 or
+3,456 bits, under the 4,096-bit limit at which the RAM wrapper places a
+macro, so they stay in flops. The record register is read in parallel by
+every stage RAM write.
 
 Unit test
 ---------
