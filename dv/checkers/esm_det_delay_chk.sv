@@ -12,13 +12,26 @@ module esm_det_delay_chk #(
     input logic [WIDTH-1:0] out_data
 );
 
-  // Cycles since reset or clear, up to the delay
+  // Keep every input word in a ring of its own, indexed by the cycles since reset or clear
   int filled;
+  int index;
+  logic [WIDTH-1:0] history[DEPTH];
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) filled <= 0;
-    else if (clear) filled <= 0;
-    else if (filled < DELAY) filled <= filled + 1;
+    if (!rst_n) begin
+      filled <= 0;
+      index  <= 0;
+    end else if (clear) begin
+      filled <= 0;
+      index  <= 0;
+    end else begin
+      if (filled < DELAY) filled <= filled + 1;
+      index <= (index + 1) % DEPTH;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    history[index] <= in_data;
   end
 
   // The pointer distance needs a power-of-two depth of at least the delay
@@ -31,7 +44,7 @@ module esm_det_delay_chk #(
   // Every word comes out exactly DELAY cycles after it went in
   a_delayed_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-      filled == DELAY && !clear |-> out_data === $past(in_data, DELAY));
+      filled == DELAY && !clear |-> out_data === history[(index + DEPTH - DELAY) % DEPTH]);
 
 endmodule
 
