@@ -122,15 +122,14 @@ module esm_det_solve (
   function integer pass_mask;
     input integer stage;
     integer row;
+    reg in_forward;
+    reg in_back;
     begin
       pass_mask = 0;
       for (row = 0; row < ELEMENTS; row = row + 1) begin
-        if (!(((forward_delayed(
-                row
-            ) != 0) && (stage >= row) && (stage < COLUMNS)) || ((back_delayed(
-                row
-            ) != 0) && (stage >= STAGES - row))))
-          pass_mask = pass_mask | (1 << row);
+        in_forward = (forward_delayed(row) != 0) && (stage >= row) && (stage < COLUMNS);
+        in_back = (back_delayed(row) != 0) && (stage >= STAGES - row);
+        if (!in_forward && !in_back) pass_mask = pass_mask | (1 << row);
       end
     end
   endfunction
