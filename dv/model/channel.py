@@ -654,6 +654,8 @@ def counter_addresses(header):
 def commit_codes(case, used_layers, active=None):
     """Failing commit codes of the interface document for a descriptor written as case.
 
+    The codes are those of the full build, which also checks CAL_REF and CAL_SUBBAND.
+
     used_layers is D_LAYERS_USED of the shadow bank, active the case of the active descriptor
     (None while the active bank holds the reset values, which every transition passes).
     """
@@ -690,6 +692,13 @@ def commit_codes(case, used_layers, active=None):
         codes.append(13)
     if case.ant_mask[case.cal_ref]:
         codes.append(14)
+    if "C" in types:
+        subbands, width = case.cal_subband, case.cal_sb_prbs
+        if not (1 <= subbands <= 8 and width > 0 and (subbands - 1) * width < case.n_prb
+                <= subbands * width):
+            codes.append(17)
+    if c * min(case.cp) < P.PORT_SKEW_MAX + c:
+        codes.append(18)
 
     # Transition from the active descriptor, the new slot's first sample at cycle 0
     if active is not None:

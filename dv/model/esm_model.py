@@ -891,10 +891,13 @@ class Model:
         slot_index, s = readout["slot"], readout["sym"]
         info = self.slot_info[slot_index]
         source = self.slot_info[occasion["slot"]]
-        if source["desc"] is not info["desc"] and source["desc"] != info["desc"]:
-            raise ValueError(f"slot {slot_index} symbol {s} is detected against an occasion of slot "
-                             f"{occasion['slot']}, which has another descriptor; not modelled")
         n_prb, n_sc = info["n_prb"], info["n_sc"]
+        # The RE control of a data symbol carries its own bank's layer masks, the factor those of
+        # the occasion's bank, so only a carrier with the same PRB table is modelled
+        if source is not info and (source["n_prb"] != n_prb
+                                   or list(source["prb_table"][:n_prb]) != list(info["prb_table"][:n_prb])):
+            raise ValueError(f"slot {slot_index} symbol {s} is detected against an occasion of slot "
+                             f"{occasion['slot']}, whose PRB table differs; not modelled")
         lanes_re, lanes_im, exps, oks = [], [], [], []
         for port in range(P.NUM_SLICES):
             symbol = self.demapped(port, slot_index, s)
