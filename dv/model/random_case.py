@@ -172,9 +172,9 @@ def random_channel(rng, splits):
     return settings
 
 
-def random_descriptor(rng, cadence):
+def random_descriptor(rng, cadence, size=FFT_SIZE, max_prb=24, pattern=None):
     """Descriptor keys of one slot."""
-    symbols, occasions = symbol_pattern(rng)
+    symbols, occasions = pattern if pattern is not None else symbol_pattern(rng)
     comb4 = bool(rng.random() < 0.6)
     tcode_en = all(length == 2 for length in occasions) and bool(rng.random() < 0.7)
     keys = layer_keys(rng, comb4, tcode_en)
@@ -185,12 +185,13 @@ def random_descriptor(rng, cadence):
     tcode = [0] * 16
     for number, layer in enumerate(layers):
         comb_off[layer], fcode[layer], tcode[layer] = keys[number]
-    n_prb = int(rng.integers(2, 25))
+    n_prb = int(rng.integers(2, max_prb + 1))
     masks, boundaries, splits = allocations(rng, n_prb, layers)
+    scale = size // FFT_SIZE
     entry = {
-        "fft_size": FFT_SIZE, "cadence": cadence, "n_prb": n_prb,
-        "first_bin": int(rng.integers(0, FFT_SIZE - 12 * n_prb + 1)),
-        "cp": [CP_LONG] + [CP_SHORT] * (P.SYM_PER_SLOT - 1),
+        "fft_size": size, "cadence": cadence, "n_prb": n_prb,
+        "first_bin": int(rng.integers(0, size - 12 * n_prb + 1)),
+        "cp": [CP_LONG * scale] + [CP_SHORT * scale] * (P.SYM_PER_SLOT - 1),
         "symbols": symbols, "comb4": comb4, "tcode_en": tcode_en,
         "comb_off": comb_off, "fcode": fcode, "tcode": tcode,
         "prb_masks": [f"{m:#06x}" for m in masks],
@@ -262,6 +263,165 @@ def generate(seed):
     return config
 
 
+# Version 2: slot sizes, port gaps, slots without an occasion, calibration symbols
+MAX_PRB = {1024: 24, 2048: 36, 4096: 36}
+KEEP_CHANCE = 0.15
+REUSE_CHANCE = 0.25
+GAP_CHANCE = 0.5
+DEAD_CHANCE = 0.4
+CAL_CHANCE = 0.35
+
+
+def slot_cost(size, cadence):
+    """Slot length in 1024-point slots at cadence 1."""
+    return cadence * size // FFT_SIZE
+
+
+def add_calibration_symbols(rng, symbols):
+    """Turn one or two symbols after the last occasion into calibration symbols."""
+    letters = list(symbols)
+    spots = list(range(symbols.rfind("P") + 1, P.SYM_PER_SLOT))
+    if not spots:
+        return symbols
+    count = min(len(spots), int(rng.integers(1, 3)))
+    for s in rng.choice(spots, size=count, replace=False):
+        letters[int(s)] = "C"
+    return "".join(letters)
+
+
+def reuse_pattern(rng):
+    """Symbols of a slot without an occasion: one to three data symbols, the rest empty or
+    calibration."""
+    letters = ["E"] * P.SYM_PER_SLOT
+    for s in rng.choice(P.SYM_PER_SLOT, size=int(rng.integers(1, 4)), replace=False):
+        letters[int(s)] = "D"
+    if rng.random() < CAL_CHANCE:
+        spots = [s for s, letter in enumerate(letters) if letter == "E"]
+        letters[int(rng.choice(spots))] = "C"
+    return "".join(letters)
+
+
+def calibration_fields(rng, n_prb, masked):
+    """D_CAL fields that pass the commit check: subbands covering n_PRB, an unmasked reference."""
+    subbands = int(rng.integers(1, min(8, n_prb) + 1))
+    width = -(-n_prb // subbands)
+    subbands = -(-n_prb // width)
+    reference = int(rng.integers(0, P.NUM_ANT))
+    while reference in masked:
+        reference = (reference + 1) % P.NUM_ANT
+    return {"cal_subband": subbands, "cal_sb_prbs": width, "cal_ref": reference,
+            "cal_sweeps": int(rng.integers(0, 4))}
+
+
+def random_gaps(rng, number, size, cp):
+    """Port gaps of one slot: dead ports, and ports that stop inside a symbol and come back."""
+    gaps = []
+    for port in rng.permutation(P.NUM_SLICES)[:int(rng.integers(1, 3))]:
+        if rng.random() < DEAD_CHANCE:
+            # Silent for the whole slot, or from a symbol on
+            symbol = 0 if rng.random() < 0.5 else int(rng.integers(1, P.SYM_PER_SLOT))
+            gaps.append({"port": int(port), "slot": number, "symbol": symbol, "offset": 0,
+                         "resume": P.SYM_PER_SLOT})
+            continue
+        symbol = int(rng.integers(0, P.SYM_PER_SLOT))
+        length = cp[symbol] + size
+        if rng.random() < 0.8:
+            offset = int(rng.integers(cp[symbol], length))
+        else:
+            offset = int(rng.integers(1, cp[symbol]))
+        resume = int(rng.integers(symbol + 1, P.SYM_PER_SLOT + 1))
+        gaps.append({"port": int(port), "slot": number, "symbol": symbol, "offset": offset,
+                     "resume": resume})
+    return gaps
+
+
+def generate_v2(seed, sizes, budget):
+    """Slots of the given FFT sizes (one of the largest at least) within a budget of slot cost."""
+    rng = np.random.default_rng(seed)
+    name = f"random_v2_s{seed}"
+    case_seed = int(rng.integers(1, 1 << 20))
+    slot_count = int(rng.integers(2, 5))
+    while slot_count > 1 and slot_count * slot_cost(max(sizes), 1) > budget + slot_count - 1:
+        slot_count -= 1
+    first_number = int(rng.integers(0, 16))
+    numbers = [first_number + i for i in range(slot_count)]
+    large = int(rng.integers(0, slot_count)) if len(sizes) > 1 else -1
+
+    descriptors, gaps, kinds = [], [], []
+    active = None
+    played = None
+    occasion_seed = None
+    spent = 0
+    for index in range(slot_count):
+        reserve = sum(slot_cost(max(sizes) if i == large else min(sizes), 1)
+                      for i in range(index + 1, slot_count))
+        room = budget - spent - reserve
+        kind = "new"
+        if index > 0 and kinds[-1] != "reuse" and slot_cost(played["fft_size"], played["cadence"]) <= room:
+            draw = rng.random()
+            if draw < KEEP_CHANCE:
+                kind = "keep"
+            elif draw < KEEP_CHANCE + REUSE_CHANCE and index != large:
+                kind = "reuse"
+
+        if kind == "keep":
+            entry = played
+            occasion_seed = case_seed + 7919 * index
+        elif kind == "reuse":
+            # The previous slot's carrier and channel, data detected against its occasion
+            entry = dict(played)
+            entry["symbols"] = reuse_pattern(rng)
+            entry["seed"] = occasion_seed
+            if "C" in entry["symbols"] and "cal_subband" not in entry:
+                entry.update(calibration_fields(rng, entry["n_prb"], entry["masked_antennas"]))
+            case, codes = slot_case(name, case_seed, numbers, [None] * index + [entry], index, active)
+            if codes:
+                raise RuntimeError(f"seed {seed}: slot {index} without an occasion fails with {codes}")
+        else:
+            for _ in range(MAX_TRIES):
+                size = int(max(sizes)) if index == large else int(rng.choice(sizes[:1] if large >= 0 else sizes))
+                choices = [c for c in (1, 1, 2, 4) if slot_cost(size, c) <= room]
+                if not choices:
+                    raise RuntimeError(f"seed {seed}: slot {index} does not fit the budget")
+                cadence = int(rng.choice(choices))
+                pattern = symbol_pattern(rng)
+                if rng.random() < CAL_CHANCE:
+                    pattern = (add_calibration_symbols(rng, pattern[0]), pattern[1])
+                entry = random_descriptor(rng, cadence, size, MAX_PRB[size], pattern)
+                if "C" in entry["symbols"]:
+                    entry.update(calibration_fields(rng, entry["n_prb"], entry["masked_antennas"]))
+                case, codes = slot_case(name, case_seed, numbers, [None] * index + [entry], index,
+                                        active)
+                if not codes:
+                    break
+            else:
+                raise RuntimeError(f"seed {seed}: no legal descriptor for slot {index}")
+            occasion_seed = case_seed + 7919 * index
+
+        if kind != "keep":
+            active = case
+            played = entry
+        kinds.append(kind)
+        descriptors.append(None if kind == "keep" else entry)
+        spent += slot_cost(played["fft_size"], played["cadence"])
+        if rng.random() < GAP_CHANCE:
+            gaps += random_gaps(rng, numbers[index], played["fft_size"], played["cp"])
+
+    options = f" --sizes {','.join(str(s) for s in sizes)} --budget {budget}"
+    config = {
+        "name": name,
+        "generated_by": f"dv/model/random_case.py gen --version 2 --seed {seed}{options}",
+        "seed": case_seed,
+        "slots": numbers,
+        "slot_descriptors": [dict(d) if d is not None else None for d in descriptors],
+        "slot_kinds": kinds,
+        "port_gaps": gaps,
+    }
+    config["slot_descriptors"][0] = {}
+    config.update(descriptors[0])
+    return config
+
+
 def describe(config):
     lines = []
     entries = config["slot_descriptors"]
@@ -275,12 +435,20 @@ def describe(config):
         masks = [int(m, 0) for m in merged["prb_masks"]]
         layers = bin(np.bitwise_or.reduce(masks)).count("1")
         lines.append(
-            f"slot {number}: cadence {merged['cadence']}, {merged['n_prb']} PRBs from bin "
+            f"slot {number}: {merged['fft_size']} points at cadence {merged['cadence']}, "
+            f"{merged['n_prb']} PRBs from bin "
             f"{merged['first_bin']}, symbols {merged['symbols']}, comb {4 if merged['comb4'] else 2}"
             f"{', time codes' if merged['tcode_en'] else ''}, {layers} layers, "
             f"{merged['channel']['model']} at {merged['channel']['snr_db']} dB, masked antennas "
             f"{merged['masked_antennas']}, noise override "
-            f"{merged['noise_override'] or 'off'}")
+            f"{merged['noise_override'] or 'off'}"
+            f"{', data against the previous occasion' if 'P' not in merged['symbols'] else ''}")
+    for gap in config.get("port_gaps", []):
+        stop = "whole slot" if gap["offset"] == 0 and gap["symbol"] == 0 else \
+            f"symbol {gap['symbol']} from sample {gap['offset']}"
+        back = "for the rest of the slot" if gap["resume"] == P.SYM_PER_SLOT else \
+            f"back at symbol {gap['resume']}"
+        lines.append(f"slot {gap['slot']}: port {gap['port']} silent, {stop}, {back}")
     return lines
 
 
@@ -289,6 +457,14 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     gen = commands.add_parser("gen", help="write a random case of several 1024-point slots")
     gen.add_argument("--seed", type=int, required=True)
+    gen.add_argument("--version", type=int, choices=(1, 2), default=1,
+                     help="1: 1024-point slots only (the listed seeds of version 1 keep their "
+                     "cases); 2: slot sizes, port gaps, slots without an occasion, calibration "
+                     "symbols")
+    gen.add_argument("--sizes", default="1024",
+                     help="version 2: FFT sizes, with at least one slot of the largest")
+    gen.add_argument("--budget", type=int, default=MAX_CADENCE_SUM,
+                     help="version 2: sum of slot lengths in 1024-point slots at cadence 1")
     gen.add_argument("out", help="case file to write (JSON)")
     runner = commands.add_parser("run", help="run_case.py with the case's port_gaps, then check "
                                  "its expected counters and accuracy")
@@ -300,7 +476,11 @@ def main():
     if arguments.command == "run":
         return run(arguments.case, arguments.outdir, ["--no-float"] if arguments.no_float else [])
 
-    config = generate(arguments.seed)
+    if arguments.version == 1:
+        config = generate(arguments.seed)
+    else:
+        sizes = sorted(int(size) for size in arguments.sizes.split(","))
+        config = generate_v2(arguments.seed, sizes, arguments.budget)
     out = Path(arguments.out)
     out.parent.mkdir(parents=True, exist_ok=True)
     out.write_text(json.dumps(config, indent=1) + "\n")
