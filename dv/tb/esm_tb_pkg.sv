@@ -138,6 +138,7 @@ package esm_tb_pkg;
   `include "esm_tb_sink.sv"
   `include "esm_tb_axil.sv"
   `include "esm_tb_axi_mem.sv"
+  `include "esm_tb_beat_file.sv"
   `include "esm_tb_scoreboard.sv"
   `include "esm_tb_sinr.sv"
   `include "esm_tb_export.sv"

@@ -111,32 +111,12 @@ class esm_scoreboard;
   // Read expected_beats.txt and group it into packets
   function bit load();
     string path = {cfg.dir, "/expected_beats.txt"};
-    int fd = $fopen(path, "r");
-    string line;
-    int number = 0;
-    if (fd == 0) begin
-      $display("scoreboard: cannot open %s", path);
-      return 0;
-    end
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      logic [LAYER_TUSER_W-1:0] tuser;
-      logic [LAYER_TKEEP_W-1:0] tkeep;
-      logic [3:0] tlast;
-      logic [LAYER_TDATA_W-1:0] tdata;
-      number++;
-      if ($sscanf(line, "%h %h %h %h", tuser, tkeep, tlast, tdata) != 4) begin
-        $display("scoreboard: %s:%0d: unparsed line", path, number);
-        $fclose(fd);
-        return 0;
-      end
-      exp_tuser.push_back(tuser);
-      exp_tkeep.push_back(tkeep);
-      exp_tlast.push_back(tlast[0]);
-      exp_tdata.push_back(tdata);
-    end
-    $fclose(fd);
+    esm_beat_file #(LAYER_TUSER_W, LAYER_TKEEP_W, LAYER_TDATA_W) expected = new();
+    if (!expected.read(path, "scoreboard")) return 0;
+    exp_tuser = expected.tuser;
+    exp_tkeep = expected.tkeep;
+    exp_tlast = expected.tlast;
+    exp_tdata = expected.tdata;
 
     // Packets end with TLAST
     for (int i = 0; i < exp_tuser.size(); i++) begin

@@ -74,32 +74,12 @@ class esm_sinr_board;
 
   // Read expected_sinr.txt and group it into occasions
   function bit load(string path);
-    int fd = $fopen(path, "r");
-    string line;
-    int number = 0;
-    if (fd == 0) begin
-      $display("sinr_board: cannot open %s", path);
-      return 0;
-    end
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      logic [SINR_TUSER_W-1:0] tuser;
-      logic [SINR_TKEEP_W-1:0] tkeep;
-      logic [3:0] tlast;
-      logic [SINR_TDATA_W-1:0] tdata;
-      number++;
-      if ($sscanf(line, "%h %h %h %h", tuser, tkeep, tlast, tdata) != 4) begin
-        $display("sinr_board: %s:%0d: unparsed line", path, number);
-        $fclose(fd);
-        return 0;
-      end
-      exp_tuser.push_back(tuser);
-      exp_tkeep.push_back(tkeep);
-      exp_tlast.push_back(tlast[0]);
-      exp_tdata.push_back(tdata);
-    end
-    $fclose(fd);
+    esm_beat_file #(SINR_TUSER_W, SINR_TKEEP_W, SINR_TDATA_W) expected = new();
+    if (!expected.read(path, "sinr_board")) return 0;
+    exp_tuser = expected.tuser;
+    exp_tkeep = expected.tkeep;
+    exp_tlast = expected.tlast;
+    exp_tdata = expected.tdata;
 
     // Occasions end with TLAST
     for (int i = 0; i < exp_tuser.size(); i++) begin

@@ -136,6 +136,8 @@ module tb_top;
   longint reset_hold = 300;
   longint latency_limit;
   longint spread_limit;
+  longint bank_poll = 64;
+  bit bank_probe;
 
   esm_case cfg;
   esm_rng rng;
@@ -218,6 +220,34 @@ module tb_top;
     end
   endtask
 
+  // Write a retiring shadow bank: a write that reaches it must get SLVERR and change nothing.
+  // The value written is the one read, so a write let through alters no descriptor.
+  task automatic probe_retiring(int number);
+    logic [31:0] before;
+    logic [31:0] after;
+    logic [31:0] bank;
+    logic [ 1:0] resp;
+    bit [19:0] address = REG_DESC_SHADOW_BASE + 20'(REG_D_FLOOR);
+    host.read_ok(address, before);
+    host.write(address, before, resp);
+    host.read_ok(REG_BANK_STATUS, bank);
+    host.read_ok(address, after);
+    if (after !== before) begin
+      fail($sformatf("retiring bank's D_FLOOR changed from %08h to %08h", before, after));
+    end
+    if (resp === 2'b10) begin
+      $display("tb_top: write to the retiring bank before slot %0d refused with SLVERR in cycle %0d",
+               number, sys.cycle);
+    end else if (resp === 2'b00 &&
+                 bank[REG_BANK_SHADOW_STATE_LSB+:REG_BANK_SHADOW_STATE_W] == REG_BANK_WRITABLE) begin
+      // The release came between the poll and the write
+      $display("tb_top: bank released before the probe write of slot %0d", number);
+    end else begin
+      fail($sformatf("write to the retiring bank before slot %0d returned %b, BANK_STATUS %08h",
+                     number, resp, bank));
+    end
+  endtask
+
   // Program the descriptor of each later slot while the slot before it runs: wait for the
   // shadow to be writable after the strobe, play the list, check the commit outcome
   task automatic program_slots();
@@ -229,6 +259,7 @@ module tb_top;
       longint polls = 0;
       longint started;
       int count;
+      bit probed = 0;
       if (!cfg.slot_regs[i]) continue;
       while (longint'(sys.cycle) <= radio_model.strobe_at[i-1] + 4) @(negedge clk);
 
@@ -238,7 +269,12 @@ module tb_top;
         polls++;
         if (bank[REG_BANK_SHADOW_STATE_LSB+:REG_BANK_SHADOW_STATE_W] == REG_BANK_WRITABLE) break;
         if (longint'(sys.cycle) >= radio_model.strobe_at[i]) break;
-        wait_cycles(64);
+        if (bank_probe && !probed &&
+            bank[REG_BANK_SHADOW_STATE_LSB+:REG_BANK_SHADOW_STATE_W] == REG_BANK_RETIRING) begin
+          probe_retiring(cfg.slot_number[i]);
+          probed = 1;
+        end
+        wait_cycles(bank_poll);
       end
       if (bank[REG_BANK_SHADOW_STATE_LSB+:REG_BANK_SHADOW_STATE_W] != REG_BANK_WRITABLE) begin
         fail($sformatf("shadow bank not writable before the strobe of slot %0d, BANK_STATUS %08h",
@@ -248,6 +284,8 @@ module tb_top;
       started = longint'(sys.cycle);
       $display("tb_top: shadow writable in cycle %0d after %0d polls, BANK_STATUS %08h", started,
                polls, bank);
+      $display("tb_top: that is %0d cycles after the strobe of slot %0d",
+               started - radio_model.strobe_at[i-1], cfg.slot_number[i-1]);
 
       commit_resp = cfg.commit_code[i] == 0 ? 2'b00 : 2'b10;
       host.play($sformatf("%s/regs_slot%0d.txt", case_dir, i), count, commit_resp);
@@ -601,6 +639,8 @@ module tb_top;
     if ($value$plusargs("reset_hold=%d", value)) reset_hold = value;
     if ($value$plusargs("latency_limit=%d", value)) latency_limit = value;
     if ($value$plusargs("spread_limit=%d", value)) spread_limit = value;
+    if ($value$plusargs("bank_poll=%d", value)) bank_poll = value;
+    bank_probe = $test$plusargs("bank_probe");
     if (!(test inside {"normal", "soft_reset", "hard_reset"}))
       $fatal(1, "tb_top: unknown +test=%s", test);
     $display(
