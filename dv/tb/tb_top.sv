@@ -223,21 +223,21 @@ module tb_top;
   // Write a retiring shadow bank: a write that reaches it must get SLVERR and change nothing.
   // The value written is the one read, so a write let through alters no descriptor.
   task automatic probe_retiring(int number);
-    logic [31:0] before;
-    logic [31:0] after;
+    logic [31:0] original;
+    logic [31:0] read_back;
     logic [31:0] bank;
     logic [ 1:0] resp;
-    bit [19:0] address = REG_DESC_SHADOW_BASE + 20'(REG_D_FLOOR);
-    host.read_ok(address, before);
-    host.write(address, before, resp);
+    bit   [19:0] address = REG_DESC_SHADOW_BASE + 20'(REG_D_FLOOR);
+    host.read_ok(address, original);
+    host.write(address, original, resp);
     host.read_ok(REG_BANK_STATUS, bank);
-    host.read_ok(address, after);
-    if (after !== before) begin
-      fail($sformatf("retiring bank's D_FLOOR changed from %08h to %08h", before, after));
+    host.read_ok(address, read_back);
+    if (read_back !== original) begin
+      fail($sformatf("retiring bank's D_FLOOR changed from %08h to %08h", original, read_back));
     end
     if (resp === 2'b10) begin
-      $display("tb_top: write to the retiring bank before slot %0d refused with SLVERR in cycle %0d",
-               number, sys.cycle);
+      $display("tb_top: write to the retiring bank before slot %0d refused in cycle %0d", number,
+               sys.cycle);
     end else if (resp === 2'b00 &&
                  bank[REG_BANK_SHADOW_STATE_LSB+:REG_BANK_SHADOW_STATE_W] == REG_BANK_WRITABLE) begin
       // The release came between the poll and the write
@@ -280,6 +280,12 @@ module tb_top;
         fail($sformatf("shadow bank not writable before the strobe of slot %0d, BANK_STATUS %08h",
                        cfg.slot_number[i], bank));
         continue;
+      end
+      // The bank of the slot before last is read until its last symbol's readout, which ends
+      // after this strobe, so a probe must have found it retiring
+      if (bank_probe && !probed && i >= 2 && cfg.commit_code[i-1] == 0) begin
+        fail($sformatf("shadow bank writable at the first poll after the strobe of slot %0d",
+                       cfg.slot_number[i-1]));
       end
       started = longint'(sys.cycle);
       $display("tb_top: shadow writable in cycle %0d after %0d polls, BANK_STATUS %08h", started,
