@@ -172,7 +172,7 @@ def random_channel(rng, splits):
     return settings
 
 
-def random_descriptor(rng, cadence, size=FFT_SIZE, max_prb=24, pattern=None):
+def random_descriptor(rng, cadence, size=FFT_SIZE, max_prb=24, pattern=None, min_prb=2):
     """Descriptor keys of one slot."""
     symbols, occasions = pattern if pattern is not None else symbol_pattern(rng)
     comb4 = bool(rng.random() < 0.6)
@@ -185,7 +185,7 @@ def random_descriptor(rng, cadence, size=FFT_SIZE, max_prb=24, pattern=None):
     tcode = [0] * 16
     for number, layer in enumerate(layers):
         comb_off[layer], fcode[layer], tcode[layer] = keys[number]
-    n_prb = int(rng.integers(2, max_prb + 1))
+    n_prb = int(rng.integers(min_prb, max_prb + 1))
     masks, boundaries, splits = allocations(rng, n_prb, layers)
     scale = size // FFT_SIZE
     entry = {
@@ -277,13 +277,13 @@ def slot_cost(size, cadence):
     return cadence * size // FFT_SIZE
 
 
-def add_calibration_symbols(rng, symbols):
-    """Turn one or two symbols after the last occasion into calibration symbols."""
+def add_calibration_symbols(rng, symbols, most=2):
+    """Turn up to most symbols after the last occasion into calibration symbols."""
     letters = list(symbols)
     spots = list(range(symbols.rfind("P") + 1, P.SYM_PER_SLOT))
     if not spots:
         return symbols
-    count = min(len(spots), int(rng.integers(1, 3)))
+    count = min(len(spots), int(rng.integers(1, most + 1)))
     for s in rng.choice(spots, size=count, replace=False):
         letters[int(s)] = "C"
     return "".join(letters)
@@ -335,11 +335,30 @@ def random_gaps(rng, number, size, cp):
     return gaps
 
 
-def generate_v2(seed, sizes, budget):
-    """Slots of the given FFT sizes (one of the largest at least) within a budget of slot cost."""
+def calibration_run(rng, case_seed):
+    """Case-wide D_CAL, antenna mask and calibration settings, which must hold through a run."""
+    subbands = int(rng.integers(1, 4))
+    width = int(rng.integers(2, 7))
+    reference = int(rng.integers(0, P.NUM_ANT))
+    masked = [] if rng.random() < 0.5 else [int((reference + rng.integers(1, P.NUM_ANT)) % P.NUM_ANT)]
+    fields = {"cal_subband": subbands, "cal_sb_prbs": width, "cal_ref": reference,
+              "cal_sweeps": int(rng.integers(1, 4)), "masked_antennas": masked}
+    settings = {"groups": int(rng.integers(1, 3)), "seed": case_seed + 104729, "snr_db": 30,
+                "chain_db": 3, "delay_ns": 20}
+    return fields, settings, (max(2, (subbands - 1) * width + 1), subbands * width)
+
+
+def generate_v2(seed, sizes, budget, calibration=False):
+    """Slots of the given FFT sizes (one of the largest at least) within a budget of slot cost.
+
+    With calibration, every slot with an occasion gets calibration symbols and the case enables
+    calibration runs, with one D_CAL, antenna mask and n_PRB range for every slot.
+    """
     rng = np.random.default_rng(seed)
-    name = f"random_v2_s{seed}"
+    name = f"random_v2{'_cal' if calibration else ''}_s{seed}"
     case_seed = int(rng.integers(1, 1 << 20))
+    if calibration:
+        cal_fields, cal_settings, prb_range = calibration_run(rng, case_seed)
     slot_count = int(rng.integers(2, 5))
     while slot_count > 1 and slot_count * slot_cost(max(sizes), 1) > budget + slot_count - 1:
         slot_count -= 1
@@ -385,11 +404,16 @@ def generate_v2(seed, sizes, budget):
                     raise RuntimeError(f"seed {seed}: slot {index} does not fit the budget")
                 cadence = int(rng.choice(choices))
                 pattern = symbol_pattern(rng)
-                if rng.random() < CAL_CHANCE:
-                    pattern = (add_calibration_symbols(rng, pattern[0]), pattern[1])
-                entry = random_descriptor(rng, cadence, size, MAX_PRB[size], pattern)
-                if "C" in entry["symbols"]:
-                    entry.update(calibration_fields(rng, entry["n_prb"], entry["masked_antennas"]))
+                if calibration or rng.random() < CAL_CHANCE:
+                    pattern = (add_calibration_symbols(rng, pattern[0], 4 if calibration else 2),
+                               pattern[1])
+                if calibration:
+                    entry = random_descriptor(rng, cadence, size, prb_range[1], pattern, prb_range[0])
+                    entry.update(cal_fields)
+                else:
+                    entry = random_descriptor(rng, cadence, size, MAX_PRB[size], pattern)
+                    if "C" in entry["symbols"]:
+                        entry.update(calibration_fields(rng, entry["n_prb"], entry["masked_antennas"]))
                 case, codes = slot_case(name, case_seed, numbers, [None] * index + [entry], index,
                                         active)
                 if not codes:
@@ -408,6 +432,7 @@ def generate_v2(seed, sizes, budget):
             gaps += random_gaps(rng, numbers[index], played["fft_size"], played["cp"])
 
     options = f" --sizes {','.join(str(s) for s in sizes)} --budget {budget}"
+    options += " --calibration" if calibration else ""
     config = {
         "name": name,
         "generated_by": f"dv/model/random_case.py gen --version 2 --seed {seed}{options}",
@@ -417,6 +442,8 @@ def generate_v2(seed, sizes, budget):
         "slot_kinds": kinds,
         "port_gaps": gaps,
     }
+    if calibration:
+        config["calibration"] = cal_settings
     config["slot_descriptors"][0] = {}
     config.update(descriptors[0])
     return config
@@ -465,6 +492,8 @@ def main():
                      help="version 2: FFT sizes, with at least one slot of the largest")
     gen.add_argument("--budget", type=int, default=MAX_CADENCE_SUM,
                      help="version 2: sum of slot lengths in 1024-point slots at cadence 1")
+    gen.add_argument("--calibration", action="store_true",
+                     help="version 2: calibration runs over the slots' calibration symbols")
     gen.add_argument("out", help="case file to write (JSON)")
     runner = commands.add_parser("run", help="run_case.py with the case's port_gaps, then check "
                                  "its expected counters and accuracy")
@@ -480,7 +509,7 @@ def main():
         config = generate(arguments.seed)
     else:
         sizes = sorted(int(size) for size in arguments.sizes.split(","))
-        config = generate_v2(arguments.seed, sizes, arguments.budget)
+        config = generate_v2(arguments.seed, sizes, arguments.budget, arguments.calibration)
     out = Path(arguments.out)
     out.parent.mkdir(parents=True, exist_ok=True)
     out.write_text(json.dumps(config, indent=1) + "\n")
