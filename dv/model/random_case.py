@@ -360,7 +360,7 @@ def generate_v2(seed, sizes, budget, calibration=False):
     if calibration:
         cal_fields, cal_settings, prb_range = calibration_run(rng, case_seed)
     slot_count = int(rng.integers(2, 5))
-    while slot_count > 1 and slot_count * slot_cost(max(sizes), 1) > budget + slot_count - 1:
+    while slot_count > 1 and slot_count - 1 + slot_cost(max(sizes), 1) > budget:
         slot_count -= 1
     first_number = int(rng.integers(0, 16))
     numbers = [first_number + i for i in range(slot_count)]
@@ -377,10 +377,13 @@ def generate_v2(seed, sizes, budget, calibration=False):
         room = budget - spent - reserve
         kind = "new"
         if index > 0 and kinds[-1] != "reuse" and slot_cost(played["fft_size"], played["cadence"]) <= room:
+            # The slot of the largest size brings its own descriptor
             draw = rng.random()
-            if draw < KEEP_CHANCE:
+            if index == large:
+                pass
+            elif draw < KEEP_CHANCE:
                 kind = "keep"
-            elif draw < KEEP_CHANCE + REUSE_CHANCE and index != large:
+            elif draw < KEEP_CHANCE + REUSE_CHANCE:
                 kind = "reuse"
 
         if kind == "keep":
