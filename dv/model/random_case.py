@@ -153,6 +153,8 @@ def allocations(rng, n_prb, layers):
         if not both:
             continue
         candidates = [l for l in range(16) if (both >> l) & 1 and (boundaries[prb] >> l) & 1 == 0]
+        if not candidates:
+            continue
         layer = int(rng.choice(candidates))
         boundaries[prb] |= 1 << layer
         if rng.random() < 0.7 and all(l != layer for l, _ in splits):
@@ -372,7 +374,8 @@ def generate_v2(seed, sizes, budget, calibration=False):
     occasion_seed = None
     spent = 0
     for index in range(slot_count):
-        reserve = sum(slot_cost(max(sizes) if i == large else min(sizes), 1)
+        # A smaller size after the largest needs a slower cadence to pass the transition check
+        reserve = sum(slot_cost(max(sizes), 1) if i in (large, large + 1) else 1
                       for i in range(index + 1, slot_count))
         room = budget - spent - reserve
         kind = "new"
