@@ -817,8 +817,19 @@ class Model:
         c, window, n = info["cadence"], P.PORT_SKEW_MAX, info["n"]
         cp = info["desc"]["cp"][s]
         reach = (4 * (cp + n)) // 2
+
+        # Look back no further than halfway to the symbol before, whose marker is its own even
+        # when this symbol is longer (a larger FFT size in the next slot)
+        if s > 0:
+            before = 4 * (info["desc"]["cp"][s - 1] + n)
+        elif slot_index > 0:
+            previous = self.slot_info[slot_index - 1]
+            before = 4 * (previous["desc"]["cp"][P.SYM_PER_SLOT - 1] + previous["n"])
+        else:
+            before = 4 * (cp + n)
+        back = min(reach, before // 2)
         index = np.searchsorted(markers, nominal)
-        candidates = [m for m in markers[max(index - 1, 0):index + 1] if abs(m - nominal) <= reach]
+        candidates = [m for m in markers[max(index - 1, 0):index + 1] if -back <= m - nominal <= reach]
         if not candidates:
             return None, 0 if kind == P.SYMT_EMPTY else 1
         marker = min(candidates, key=lambda m: abs(c * (m - nominal) + skew))
