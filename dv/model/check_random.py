@@ -79,18 +79,17 @@ def main():
     first, last = (int(v) for v in arguments.seeds.split(":"))
     settings = [([1024], 5, False), ([1024, 2048], 7, False), ([1024], 5, True)]
     failures = 0
-    counts = {"keep": 0, "reuse": 0, "new": 0, "gaps": 0, "cal": 0}
+    counts = {"keep": 0, "reuse": 0, "new": 0, "gaps": 0}
     for sizes, budget, calibration in settings:
         for seed in range(first, last):
             config = random_case.generate_v2(seed, sizes, budget, calibration)
             for kind in config["slot_kinds"]:
                 counts[kind] += 1
             counts["gaps"] += len(config["port_gaps"])
-            counts["cal"] += sum("C" in (d or {}).get("symbols", "") for d in config["slot_descriptors"])
             problems = problems_of(config, sizes, budget, calibration)
             for problem in problems:
-                print(f"check_random: seed {seed} sizes {sizes}{' calibration' if calibration else ''}: "
-                      f"{problem}  FAILED", flush=True)
+                label = f"sizes {sizes}{' calibration' if calibration else ''}"
+                print(f"check_random: seed {seed} {label}: {problem}  FAILED", flush=True)
             failures += bool(problems)
         print(f"check_random: sizes {sizes}, budget {budget}"
               f"{', calibration' if calibration else ''}: seeds {first} to {last - 1} checked",

@@ -342,7 +342,9 @@ def calibration_run(rng, case_seed):
     subbands = int(rng.integers(1, 4))
     width = int(rng.integers(2, 7))
     reference = int(rng.integers(0, P.NUM_ANT))
-    masked = [] if rng.random() < 0.5 else [int((reference + rng.integers(1, P.NUM_ANT)) % P.NUM_ANT)]
+    masked = []
+    if rng.random() >= 0.5:
+        masked = [int((reference + rng.integers(1, P.NUM_ANT)) % P.NUM_ANT)]
     fields = {"cal_subband": subbands, "cal_sb_prbs": width, "cal_ref": reference,
               "cal_sweeps": int(rng.integers(1, 4)), "masked_antennas": masked}
     settings = {"groups": int(rng.integers(1, 3)), "seed": case_seed + 104729, "snr_db": 30,
@@ -379,7 +381,8 @@ def generate_v2(seed, sizes, budget, calibration=False):
                       for i in range(index + 1, slot_count))
         room = budget - spent - reserve
         kind = "new"
-        if index > 0 and kinds[-1] != "reuse" and slot_cost(played["fft_size"], played["cadence"]) <= room:
+        repeatable = index > 0 and slot_cost(played["fft_size"], played["cadence"]) <= room
+        if repeatable and kinds[-1] != "reuse":
             # The slot of the largest size brings its own descriptor
             draw = rng.random()
             if index == large:
@@ -399,12 +402,17 @@ def generate_v2(seed, sizes, budget, calibration=False):
             entry["seed"] = occasion_seed
             if "C" in entry["symbols"] and "cal_subband" not in entry:
                 entry.update(calibration_fields(rng, entry["n_prb"], entry["masked_antennas"]))
-            case, codes = slot_case(name, case_seed, numbers, [None] * index + [entry], index, active)
+            case, codes = slot_case(name, case_seed, numbers, [None] * index + [entry], index,
+                                    active)
             if codes:
-                raise RuntimeError(f"seed {seed}: slot {index} without an occasion fails with {codes}")
+                raise RuntimeError(f"seed {seed}: slot {index} without an occasion fails with "
+                                   f"{codes}")
         else:
             for _ in range(MAX_TRIES):
-                size = int(max(sizes)) if index == large else int(rng.choice(sizes[:1] if large >= 0 else sizes))
+                if index == large:
+                    size = int(max(sizes))
+                else:
+                    size = int(rng.choice(sizes[:1] if large >= 0 else sizes))
                 choices = [c for c in (1, 1, 2, 4) if slot_cost(size, c) <= room]
                 if not choices:
                     raise RuntimeError(f"seed {seed}: slot {index} does not fit the budget")
@@ -414,12 +422,14 @@ def generate_v2(seed, sizes, budget, calibration=False):
                     pattern = (add_calibration_symbols(rng, pattern[0], 4 if calibration else 2),
                                pattern[1])
                 if calibration:
-                    entry = random_descriptor(rng, cadence, size, prb_range[1], pattern, prb_range[0])
+                    entry = random_descriptor(rng, cadence, size, prb_range[1], pattern,
+                                              prb_range[0])
                     entry.update(cal_fields)
                 else:
                     entry = random_descriptor(rng, cadence, size, MAX_PRB[size], pattern)
                     if "C" in entry["symbols"]:
-                        entry.update(calibration_fields(rng, entry["n_prb"], entry["masked_antennas"]))
+                        entry.update(calibration_fields(rng, entry["n_prb"],
+                                                        entry["masked_antennas"]))
                 case, codes = slot_case(name, case_seed, numbers, [None] * index + [entry], index,
                                         active)
                 if not codes:
