@@ -817,8 +817,19 @@ class Model:
         c, window, n = info["cadence"], P.PORT_SKEW_MAX, info["n"]
         cp = info["desc"]["cp"][s]
         reach = (4 * (cp + n)) // 2
+
+        # Look back no further than halfway to the symbol before, whose marker is its own even
+        # when this symbol is longer (a larger FFT size in the next slot)
+        if s > 0:
+            before = 4 * (info["desc"]["cp"][s - 1] + n)
+        elif slot_index > 0:
+            previous = self.slot_info[slot_index - 1]
+            before = 4 * (previous["desc"]["cp"][P.SYM_PER_SLOT - 1] + previous["n"])
+        else:
+            before = 4 * (cp + n)
+        back = min(reach, before // 2)
         index = np.searchsorted(markers, nominal)
-        candidates = [m for m in markers[max(index - 1, 0):index + 1] if abs(m - nominal) <= reach]
+        candidates = [m for m in markers[max(index - 1, 0):index + 1] if -back <= m - nominal <= reach]
         if not candidates:
             return None, 0 if kind == P.SYMT_EMPTY else 1
         marker = min(candidates, key=lambda m: abs(c * (m - nominal) + skew))
@@ -891,10 +902,13 @@ class Model:
         slot_index, s = readout["slot"], readout["sym"]
         info = self.slot_info[slot_index]
         source = self.slot_info[occasion["slot"]]
-        if source["desc"] is not info["desc"] and source["desc"] != info["desc"]:
-            raise ValueError(f"slot {slot_index} symbol {s} is detected against an occasion of slot "
-                             f"{occasion['slot']}, which has another descriptor; not modelled")
         n_prb, n_sc = info["n_prb"], info["n_sc"]
+        # The RE control of a data symbol carries its own bank's layer masks, the factor those of
+        # the occasion's bank, so only a carrier with the same PRB table is modelled
+        if source is not info and (source["n_prb"] != n_prb
+                                   or list(source["prb_table"][:n_prb]) != list(info["prb_table"][:n_prb])):
+            raise ValueError(f"slot {slot_index} symbol {s} is detected against an occasion of slot "
+                             f"{occasion['slot']}, whose PRB table differs; not modelled")
         lanes_re, lanes_im, exps, oks = [], [], [], []
         for port in range(P.NUM_SLICES):
             symbol = self.demapped(port, slot_index, s)
