@@ -63,6 +63,7 @@ rtl/slice/esm_chest.v
 rtl/slice/esm_calacc.v
 rtl/slice/esm_rbslice.v
 rtl/slice/esm_mf.v
+rtl/slice/esm_slice_bank.v
 rtl/slice/esm_slice.v
 rtl/core/esm_rbmux.v
 rtl/core/esm_export_occ.v

@@ -40,7 +40,8 @@ module esm_cal (
     reg_cal_rd_word,
     cal_rd_valid,
     cal_rd_data,
-    evt_cal_done
+    evt_cal_done,
+    cal_dbank_busy
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -104,6 +105,7 @@ module esm_cal (
   output cal_rd_valid;
   output [31:0] cal_rd_data;
   output evt_cal_done;
+  output [1:0] cal_dbank_busy;
 
   wire resp_wr_en;
   wire resp_wr_bank;
@@ -139,6 +141,12 @@ module esm_cal (
   wire cor_busy;
   wire host_rd_valid;
   wire [COR_W-1:0] host_rd_data;
+
+  // Report the bank read by a calibration RE
+  // The run copies the descriptor fields of every calibration RE in the cycle it is issued.
+  wire cal_re = sch_re_valid && (sch_re_tag[TAG_KIND_LSB+:KIND_W] == KIND_CAL);
+  assign cal_dbank_busy[0] = cal_re && !sch_re_tag[TAG_DBANK_BIT];
+  assign cal_dbank_busy[1] = cal_re && sch_re_tag[TAG_DBANK_BIT];
 
   // Start a finished run's solve once the previous solve has written its corrections
   reg pending_q;

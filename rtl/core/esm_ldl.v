@@ -33,7 +33,8 @@ module esm_ldl (
     ldl_ready_start,
     ldl_ready_bank,
     ldl_ready_count,
-    evt_floor
+    evt_floor,
+    ldl_dbank_busy
 );
 
   // Shared include files declare more localparams than one unit uses
@@ -78,6 +79,7 @@ module esm_ldl (
   output wire ldl_ready_bank;
   output wire [PRB_W:0] ldl_ready_count;
   output wire evt_floor;
+  output wire [1:0] ldl_dbank_busy;
 
   localparam integer ENGINES = 42;
   localparam integer ENGINE_W = 6;
@@ -91,6 +93,11 @@ module esm_ldl (
   wire [EXP_W-1:0] ovr_exp = desc[DESC_NOISE_OVR_EXP_LSB+:EXP_W];
   wire [DESC_FLOOR_W-1:0] pivot_floor = desc[DESC_FLOOR_LSB+:DESC_FLOOR_W];
   wire [PRB_W-1:0] desc_prbs = desc[DESC_NPRB_LSB+:PRB_W];
+
+  // Report the bank read by the Gram word
+  // The normalizer copies the descriptor fields with the Gram word, so the read lasts one cycle.
+  assign ldl_dbank_busy[0] = cmb_gram_valid && !cmb_gram_tag[TAG_DBANK_BIT];
+  assign ldl_dbank_busy[1] = cmb_gram_valid && cmb_gram_tag[TAG_DBANK_BIT];
 
   // Find the occasion within the slot: a pilot symbol two or more symbols
   // before the Gram symbol belongs to an earlier occasion

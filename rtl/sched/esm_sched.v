@@ -10,6 +10,9 @@ module esm_sched (
     reg_desc1,
     reg_active_bank,
     reg_swap,
+    slice_dbank_busy,
+    ldl_dbank_busy,
+    cal_dbank_busy,
     sch_bank_release,
     sch_release_bank,
     sch_prb_rd_en,
@@ -66,6 +69,9 @@ module esm_sched (
   input [DESC_W-1:0] reg_desc1;
   input reg_active_bank;
   input reg_swap;
+  input [1:0] slice_dbank_busy;
+  input [1:0] ldl_dbank_busy;
+  input [1:0] cal_dbank_busy;
   output sch_bank_release;
   output sch_release_bank;
 
@@ -373,6 +379,7 @@ module esm_sched (
   wire re_full;
   wire gram_full;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] link_bank_busy;
 
   esm_sched_link #(
       .TIME_W(TIME_W)
@@ -391,15 +398,17 @@ module esm_sched (
       .re_due(re_due),
       .gram_due(gram_due),
       .re_full(re_full),
-      .gram_full(gram_full)
+      .gram_full(gram_full),
+      .link_busy(link_bank_busy)
   );
 
   // Bank release
-  wire [1:0] bank_busy;
-  assign bank_busy[0] = launch_bank_busy[0] || backlog_bank_busy[0] ||
-      tl_busy && !tl_dbank || issue_busy && !issue_dbank;
-  assign bank_busy[1] = launch_bank_busy[1] || backlog_bank_busy[1] ||
-      tl_busy && tl_dbank || issue_busy && issue_dbank;
+  wire re_dbank = sch_re_tag[TAG_DBANK_BIT];
+  wire [1:0] sched_bank_busy;
+  assign sched_bank_busy[0] = launch_bank_busy[0] || backlog_bank_busy[0] || link_bank_busy[0] ||
+      tl_busy && !tl_dbank || issue_busy && !issue_dbank || sch_re_valid && !re_dbank;
+  assign sched_bank_busy[1] = launch_bank_busy[1] || backlog_bank_busy[1] || link_bank_busy[1] ||
+      tl_busy && tl_dbank || issue_busy && issue_dbank || sch_re_valid && re_dbank;
 
   esm_sched_bank u_bank (
       .clk(clk),
@@ -407,7 +416,10 @@ module esm_sched (
       .reg_dp_clear(reg_dp_clear),
       .reg_swap(reg_swap),
       .reg_active_bank(reg_active_bank),
-      .bank_busy(bank_busy),
+      .sched_busy(sched_bank_busy),
+      .slice_busy(slice_dbank_busy),
+      .ldl_busy(ldl_dbank_busy),
+      .cal_busy(cal_dbank_busy),
       .sch_bank_release(sch_bank_release),
       .sch_release_bank(sch_release_bank)
   );

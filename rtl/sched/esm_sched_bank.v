@@ -6,42 +6,36 @@ module esm_sched_bank (
     input reg_dp_clear,
     input reg_swap,
     input reg_active_bank,
-    input [1:0] bank_busy,
+    input [1:0] sched_busy,
+    input [1:0] slice_busy,
+    input [1:0] ldl_busy,
+    input [1:0] cal_busy,
     output reg sch_bank_release,
     output reg sch_release_bank
 );
 
-  localparam integer DRAIN_W = 13;
-  localparam [DRAIN_W-1:0] RELEASE_DRAIN = 13'd4096;
-
   reg retiring_q;
   reg retiring_bank_q;
-  reg [DRAIN_W-1:0] drain_q[0:1];
+  reg [1:0] unit_busy_q;
 
-  wire release_now = retiring_q && !bank_busy[retiring_bank_q] &&
-      (drain_q[retiring_bank_q] == {DRAIN_W{1'b0}});
-
-  // Count quiet cycles per bank
-  integer b;
+  // Register the busy bits of the other units
+  // Every read of a bank is preceded by a busy bit of some unit in the cycle before, because
+  // each unit holds its bit until the next unit in the chain holds its own, so the one-cycle
+  // lag cannot release a bank that is still read.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_q[0] <= {DRAIN_W{1'b0}};
-      drain_q[1] <= {DRAIN_W{1'b0}};
+      unit_busy_q <= 2'b00;
     end else if (reg_dp_clear) begin
-      drain_q[0] <= {DRAIN_W{1'b0}};
-      drain_q[1] <= {DRAIN_W{1'b0}};
+      unit_busy_q <= 2'b00;
     end else begin
-      for (b = 0; b < 2; b = b + 1) begin
-        if (bank_busy[b]) begin
-          drain_q[b] <= RELEASE_DRAIN;
-        end else if (drain_q[b] != {DRAIN_W{1'b0}}) begin
-          drain_q[b] <= drain_q[b] - 1'b1;
-        end
-      end
+      unit_busy_q <= slice_busy | ldl_busy | cal_busy;
     end
   end
 
-  // Release the retiring bank once quiet
+  wire [1:0] bank_busy = sched_busy | unit_busy_q;
+  wire release_now = retiring_q && !reg_swap && !bank_busy[retiring_bank_q];
+
+  // Release the retiring bank once no unit holds it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retiring_q <= 1'b0;

@@ -17,7 +17,8 @@ module esm_sched_link #(
     re_due,
     gram_due,
     re_full,
-    gram_full
+    gram_full,
+    link_busy
 );
 
   // Shared include files declare more than this module uses
@@ -46,6 +47,7 @@ module esm_sched_link #(
   output gram_due;
   output re_full;
   output gram_full;
+  output [1:0] link_busy;
 
   localparam integer ENTRY_W = TIME_W + TAG_W + NUM_LAYERS;
   localparam integer RE_DELAY = LAT_DMP + LAT_MF_RE - 1;
@@ -176,5 +178,61 @@ module esm_sched_link #(
       end
     end
   end
+
+  // Count the words of each descriptor bank until the combining network has passed them on
+  localparam integer PENDING_W = 5;
+  localparam integer FLIGHT_W = 4;
+  localparam [FLIGHT_W-1:0] FLIGHT_LOAD = LAT_CMB[FLIGHT_W-1:0];
+
+  wire re_push_bank = re_tag[TAG_DBANK_BIT];
+  wire re_pop_bank = re_head[NUM_LAYERS+TAG_DBANK_BIT];
+  wire gram_pop_bank = gram_head[NUM_LAYERS+TAG_DBANK_BIT];
+  wire out_bank = sch_cmb_tag[TAG_DBANK_BIT];
+
+  reg [PENDING_W-1:0] pending_q[0:1];
+  reg [FLIGHT_W-1:0] flight_q[0:1];
+  reg [PENDING_W-1:0] pending_add[0:1];
+  reg [PENDING_W-1:0] pending_sub[0:1];
+  integer b;
+
+  always @(*) begin
+    for (b = 0; b < 2; b = b + 1) begin
+      pending_add[b] = {{(PENDING_W - 1) {1'b0}}, re_is_data && (re_push_bank == b[0])} +
+          {{(PENDING_W - 1) {1'b0}}, re_is_gram && (re_push_bank == b[0])};
+      pending_sub[b] = {{(PENDING_W - 1) {1'b0}}, re_due && (re_pop_bank == b[0])} +
+          {{(PENDING_W - 1) {1'b0}}, gram_due && (gram_pop_bank == b[0])};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (b = 0; b < 2; b = b + 1) begin
+        pending_q[b] <= {PENDING_W{1'b0}};
+        flight_q[b]  <= {FLIGHT_W{1'b0}};
+      end
+    end else if (reg_dp_clear) begin
+      for (b = 0; b < 2; b = b + 1) begin
+        pending_q[b] <= {PENDING_W{1'b0}};
+        flight_q[b]  <= {FLIGHT_W{1'b0}};
+      end
+    end else begin
+      for (b = 0; b < 2; b = b + 1) begin
+        pending_q[b] <= pending_q[b] + pending_add[b] - pending_sub[b];
+        if (sch_cmb_valid && (out_bank == b[0])) begin
+          flight_q[b] <= FLIGHT_LOAD;
+        end else if (flight_q[b] != {FLIGHT_W{1'b0}}) begin
+          flight_q[b] <= flight_q[b] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Words between a queue pop and their expected output are held by the output registers
+  assign link_busy[0] = (pending_q[0] != {PENDING_W{1'b0}}) || (flight_q[0] != {FLIGHT_W{1'b0}}) ||
+      sch_cmb_valid && !out_bank || re_second_q && !hold_tag_q[TAG_DBANK_BIT] ||
+      gram_active_q && !hold_tag_q[TAG_DBANK_BIT];
+  assign link_busy[1] = (pending_q[1] != {PENDING_W{1'b0}}) || (flight_q[1] != {FLIGHT_W{1'b0}}) ||
+      sch_cmb_valid && out_bank || re_second_q && hold_tag_q[TAG_DBANK_BIT] ||
+      gram_active_q && hold_tag_q[TAG_DBANK_BIT];
 
 endmodule

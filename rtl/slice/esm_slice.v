@@ -41,7 +41,8 @@ module esm_slice #(
     rb_data,
     rb_exp,
     rb_ok,
-    rb_pop
+    rb_pop,
+    slice_dbank_busy
 );
 
   // Shared include files declare more than this module uses
@@ -111,6 +112,9 @@ module esm_slice #(
   output wire [EXP_W-1:0] rb_exp;
   output wire rb_ok;
   input wire rb_pop;
+
+  // Descriptor banks in use
+  output wire [1:0] slice_dbank_busy;
 
   // Ingest to FFT
   wire                       ing_valid;
@@ -404,6 +408,22 @@ module esm_slice #(
       assign rb_ok         = 1'b0;
     end
   endgenerate
+
+  // Descriptor bank use
+  esm_slice_bank u_bank (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_dp_clear    (reg_dp_clear),
+      .sch_sym_valid   (sch_sym_valid),
+      .sch_sym_dbank   (sch_sym_dbank),
+      .sch_re_valid    (sch_re_valid),
+      .sch_re_tag      (sch_re_tag),
+      .dmp_pilot_valid (dmp_pilot_valid),
+      .dmp_pilot_tag   (dmp_pilot_tag),
+      .che_h_valid     (che_h_valid),
+      .che_h_tag       (che_h_tag),
+      .slice_dbank_busy(slice_dbank_busy)
+  );
 
   // Matched filter
   esm_mf u_mf (

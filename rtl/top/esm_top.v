@@ -273,6 +273,20 @@ module esm_top (
   wire sch_slot_accept;
   wire sch_bank_release;
   wire sch_release_bank;
+
+  // Descriptor banks in use
+  wire [2*NUM_SLICES-1:0] slice_dbank_busy_all;
+  wire [1:0] ldl_dbank_busy;
+  wire [1:0] cal_dbank_busy;
+  reg [1:0] slice_dbank_busy;
+  integer busy_slice;
+
+  always @(*) begin
+    slice_dbank_busy = 2'b00;
+    for (busy_slice = 0; busy_slice < NUM_SLICES; busy_slice = busy_slice + 1) begin
+      slice_dbank_busy = slice_dbank_busy | slice_dbank_busy_all[2*busy_slice+:2];
+    end
+  end
   wire sch_prb_rd_en;
   wire sch_prb_rd_bank;
   wire [PRB_W-1:0] sch_prb_rd_addr;
@@ -562,6 +576,9 @@ module esm_top (
       .reg_desc1          (reg_desc1),
       .reg_active_bank    (reg_active_bank),
       .reg_swap           (reg_swap),
+      .slice_dbank_busy   (slice_dbank_busy),
+      .ldl_dbank_busy     (ldl_dbank_busy),
+      .cal_dbank_busy     (cal_dbank_busy),
       .sch_bank_release   (sch_bank_release),
       .sch_release_bank   (sch_release_bank),
       .sch_prb_rd_en      (sch_prb_rd_en),
@@ -643,7 +660,8 @@ module esm_top (
           .rb_data          (rb_data_all[slice*RB_DATA_W+:RB_DATA_W]),
           .rb_exp           (rb_exp_all[slice*EXP_W+:EXP_W]),
           .rb_ok            (rb_ok_all[slice]),
-          .rb_pop           (rb_pop_all[slice])
+          .rb_pop           (rb_pop_all[slice]),
+          .slice_dbank_busy (slice_dbank_busy_all[2*slice+:2])
       );
     end
   endgenerate
@@ -712,7 +730,8 @@ module esm_top (
       .ldl_sinr_valid     (ldl_sinr_valid),
       .ldl_sinr_idx       (ldl_sinr_idx),
       .ldl_sinr_word      (ldl_sinr_word),
-      .evt_floor          (evt_floor)
+      .evt_floor          (evt_floor),
+      .ldl_dbank_busy     (ldl_dbank_busy)
   );
 
   // Detection engine
@@ -834,9 +853,11 @@ module esm_top (
           .reg_cal_rd_word (reg_cal_rd_word),
           .cal_rd_valid    (cal_rd_valid),
           .cal_rd_data     (cal_rd_data),
-          .evt_cal_done    (evt_cal_done)
+          .evt_cal_done    (evt_cal_done),
+          .cal_dbank_busy  (cal_dbank_busy)
       );
     end else begin : g_no_cal
+      assign cal_dbank_busy = 2'b00;
       assign cal_run_active = 1'b0;
       assign cal_run_step = {CAL_STEP_W{1'b0}};
       assign cal_run_buf = 1'b0;

@@ -13,7 +13,7 @@ import sys
 SLOT_START_DELAY = 128
 READOUT = {1024: 2256, 2048: 4304, 4096: 8400}
 SIZE_CODE = {1024: 0, 2048: 1, 4096: 2}
-LAT_DMP, LAT_MF_RE, LAT_CHE_H, LAT_MF_GRAM = 6, 8, 144, 16
+LAT_DMP, LAT_MF_RE, LAT_CHE_H, LAT_MF_GRAM, LAT_CMB = 6, 8, 144, 16, 10
 LAT_PREFETCH, PRB_PERIOD, GRAM_CYCLES, BACKLOG_GUARD = 24, 24, 17, 160
 BACKLOG_QUEUE_DEPTH = 160
 SYMT_EMPTY, SYMT_DATA, SYMT_PILOT, SYMT_CAL = 0, 1, 2, 3
@@ -128,6 +128,10 @@ def build(scenario, seed):
         # No pre-pilot symbols, so no backlog is pending at the clears
         for i in range(6):
             slots.append(make_desc(rng, 1024, rng.choice([1, 2]), 0, rng.random() < 0.5))
+    elif scenario == 'release':
+        # No pre-pilot symbols, so only the readers held by the testbench keep a retiring bank
+        for i in range(7):
+            slots.append(make_desc(rng, 1024, rng.choice([1, 2]), 0, rng.random() < 0.5))
     elif scenario == 'backlog':
         for i in range(7):
             slots.append(make_desc(rng, 1024, 1, 3 if i != 3 else rng.randint(1, 2), False,
@@ -152,6 +156,27 @@ def build(scenario, seed):
         d['bank'] = bank
         events.append(('S', t, (37 * i + 5) & 1023, int(swap)))
         length = slot_length(d)
+        if scenario == 'release':
+            retiring = bank ^ 1
+            if i == 1:
+                events.append(('B', t, t + 4096 + rng.randint(1000, 2000), retiring, 0))
+            elif i == 2:
+                events.append(('B', t, t + 4096 + rng.randint(500, 1500), retiring, 1))
+                events.append(('B', t + 10, t + 9000, bank, 0))
+            elif i == 3:
+                events.append(('B', t, t + 7000, retiring, 2))
+            elif i == 4:
+                events.append(('B', t, t + 4500, retiring, 0))
+                events.append(('B', t + 4000, t + 4096 + rng.randint(2000, 3000), retiring, 1))
+            elif i == 6:
+                events.append(('B', t, t + 50, retiring, 2))
+        if scenario == 'release' and i == 3:
+            # Datapath reset while the retiring bank is still held by a reader
+            at = t + 3000
+            events.append(('I', at - 100, at + CLEAR_CYCLES + 60))
+            events.append(('C', at))
+            t = at + CLEAR_CYCLES + 2100 + rng.randint(0, 500)
+            continue
         if scenario == 'clear' and i in (1, 3):
             # Datapath reset inside the slot: intake stop, a 16-cycle clear, then the next strobe
             at = t + rng.randint(length // 5, 4 * length // 5)
@@ -198,6 +223,8 @@ def gen(scenario, outdir, seed):
                 f.write('I %d %d\n' % e[1:])
             elif e[0] == 'C':
                 f.write('C %d %d\n' % (e[1], CLEAR_CYCLES))
+            elif e[0] == 'B':
+                f.write('B %d %d %d %d\n' % e[1:])
         for k, (delay, period) in enumerate(ready):
             f.write('R %d %d %d\n' % (k, delay, period))
         for h in holds:
@@ -205,7 +232,7 @@ def gen(scenario, outdir, seed):
         f.write('E %d\n' % end)
     with open(outdir + '/scenario.json', 'w') as f:
         json.dump(dict(slots=slots, events=[list(e) if e[0] != 'D' else list(e[:3]) for e in events],
-                       end=end), f)
+                       end=end, scenario=scenario), f)
     print('sched_model: %s seed %d, %d slots, %d cycles' % (scenario, seed, len(slots), end))
 
 
@@ -532,6 +559,42 @@ def check(outdir):
                     break
     if len(rel) < len(swaps) - 1:
         fail('only %d releases for %d swaps' % (len(rel), len(swaps)))
+
+    # release by the readers: never while a reader holds the retiring bank, and once the last
+    # reader and the last link word of the bank are done, within the two registers of the release
+    busy = [e[1:] for e in sc['events'] if e[0] == 'B']
+    clear_ends = set(c + CLEAR_CYCLES - 1 for c in clears)
+    delays = []
+    for k, (ts, b) in enumerate(swaps):
+        old = b ^ 1
+        nxt = swaps[k + 1][0] if k + 1 < len(swaps) else end
+        cut = [c for c in clears if ts < c < nxt]
+        got = [t for t, rb in rel if ts < t <= nxt and rb == old]
+        if cut:
+            late = [t for t in got if t not in clear_ends and t > cut[0]]
+            if late:
+                fail('bank %d released at %s after the datapath reset at %d' % (old, late, cut[0]))
+            continue
+        if not got:
+            fail('retiring bank %d of the swap at %d never released' % (old, ts))
+            continue
+        t_rel = got[0]
+        uses = [e[0] for e in log if ts <= e[0] < nxt and e[1] in ('RE', 'CMB') and (e[2][0] >> 30) & 1 == old]
+        last_re = max([e[0] for e in log if e[1] == 'RE' and (e[2][0] >> 30) & 1 == old and ts <= e[0] < t_rel],
+                      default=None)
+        bound = max([u + LAT_CMB + 2 for u in uses] + [ts + 2])
+        for f, t_end, bb, unit in busy:
+            if bb == old and f <= t_rel and t_end > ts:
+                if t_rel < t_end + 2:
+                    fail('bank %d released at %d while reader %d holds it until %d' % (old, t_rel, unit, t_end))
+                bound = max(bound, t_end + 2)
+        if sc.get('scenario') == 'release' and t_rel != bound:
+            fail('bank %d released at %d, expected at %d' % (old, t_rel, bound))
+        delays.append((None if last_re is None else t_rel - last_re, t_rel - ts))
+    if delays:
+        print('check: releases after the last RE of the bank (cycles): %s'
+              % ['-' if d[0] is None else d[0] for d in delays])
+        print('check: releases after the swap (cycles): %s' % [d[1] for d in delays])
 
     print('check: %s (%d failures)' % ('PASS' if not fails else 'FAIL', len(fails)))
     return 1 if fails else 0

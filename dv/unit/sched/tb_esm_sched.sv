@@ -29,6 +29,9 @@ module tb_esm_sched;
   logic [PRB_W:0] ldl_ready_count = '0;
   logic det_bl_credit = 1'b0;
   logic reg_intake_stop = 1'b0;
+  logic [1:0] slice_dbank_busy = 2'b00;
+  logic [1:0] ldl_dbank_busy = 2'b00;
+  logic [1:0] cal_dbank_busy = 2'b00;
 
   // Responses
   wire sch_bank_release;
@@ -71,6 +74,9 @@ module tb_esm_sched;
       .reg_desc1(reg_desc1),
       .reg_active_bank(reg_active_bank),
       .reg_swap(reg_swap),
+      .slice_dbank_busy(slice_dbank_busy),
+      .ldl_dbank_busy(ldl_dbank_busy),
+      .cal_dbank_busy(cal_dbank_busy),
       .sch_bank_release(sch_bank_release),
       .sch_release_bank(sch_release_bank),
       .sch_prb_rd_en(sch_prb_rd_en),
@@ -134,6 +140,11 @@ module tb_esm_sched;
     longint hold_to[64];
     int ready_delay[64];
     int ready_period[64];
+    int n_busy;
+    longint busy_from[64];
+    longint busy_to[64];
+    int busy_bank[64];
+    int busy_unit[64];
     longint end_cycle;
 
     function void load(string path);
@@ -182,6 +193,11 @@ module tb_esm_sched;
             int k;
             code = $fscanf(fd, "%d", k);
             code = $fscanf(fd, "%d %d", ready_delay[k], ready_period[k]);
+          end
+          "B": begin
+            code = $fscanf(fd, "%d %d %d %d", busy_from[n_busy], busy_to[n_busy], busy_bank[n_busy],
+                           busy_unit[n_busy]);
+            n_busy++;
           end
           "E": code = $fscanf(fd, "%d", end_cycle);
           default: $fatal(1, "unparsed scenario line kind %s", kind);
@@ -251,6 +267,20 @@ module tb_esm_sched;
     return 0;
   endfunction
 
+  // Hold the busy bits of the other readers as the scenario says
+  task automatic drive_busy(longint t);
+    logic [1:0] busy[3];
+    busy[0] = 2'b00;
+    busy[1] = 2'b00;
+    busy[2] = 2'b00;
+    for (int i = 0; i < sc.n_busy; i++) begin
+      if (t >= sc.busy_from[i] && t < sc.busy_to[i]) busy[sc.busy_unit[i]][sc.busy_bank[i]] = 1'b1;
+    end
+    slice_dbank_busy <= busy[0];
+    ldl_dbank_busy <= busy[1];
+    cal_dbank_busy <= busy[2];
+  endtask
+
   // Drive the inputs of the next cycle
   int desc_next = 0;
   int prb_next = 0;
@@ -284,6 +314,7 @@ module tb_esm_sched;
         strobe_next++;
       end
       reg_intake_stop <= in_intake(cycle);
+      drive_busy(cycle);
       reg_dp_clear <= in_clear(cycle);
       // The register file releases a retiring bank at the end of a datapath reset
       if (in_clear(cycle) && !in_clear(cycle + 1) && retiring_valid) begin
