@@ -164,7 +164,7 @@ def build(scenario, seed):
                 events.append(('B', t, t + 4096 + rng.randint(500, 1500), retiring, 1))
                 events.append(('B', t + 10, t + 9000, bank, 0))
             elif i == 3:
-                events.append(('B', t, t + 7000, retiring, 2))
+                events.append(('B', t, t + 3000 + CLEAR_CYCLES, retiring, 2))
             elif i == 4:
                 events.append(('B', t, t + 4500, retiring, 0))
                 events.append(('B', t + 4000, t + 4096 + rng.randint(2000, 3000), retiring, 1))
