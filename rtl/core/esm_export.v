@@ -56,6 +56,7 @@ module esm_export (
     exp_busy,
     exp_quiet,
     evt_export_abort,
+    export_hbank_busy,
     evt_export_err
 );
 
@@ -125,6 +126,7 @@ module esm_export (
   output exp_busy;
   output exp_quiet;
   output evt_export_abort;
+  output [1:0] export_hbank_busy;
   output evt_export_err;
 
   wire occ_ready;
@@ -158,6 +160,10 @@ module esm_export (
   wire [RB_DATA_W-1:0] entry_data;
   wire axi_quiet;
   reg quiet_q;
+
+  // Report the H banks of the running and the waiting occasion
+  assign export_hbank_busy[0] = exp_busy && !run_hbank || occ_ready && !occ_hbank;
+  assign export_hbank_busy[1] = exp_busy && run_hbank || occ_ready && occ_hbank;
 
   esm_export_occ u_occ (
       .clk(clk),

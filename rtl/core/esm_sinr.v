@@ -26,7 +26,8 @@ module esm_sinr #(
     m_sinr_tvalid,
     m_sinr_tready,
     sinr_quiet,
-    evt_sinr_drop
+    evt_sinr_drop,
+    sinr_hbank_busy
 );
 
   // Shared include files declare more localparams than one unit uses
@@ -59,6 +60,7 @@ module esm_sinr #(
   input wire m_sinr_tready;
   output wire sinr_quiet;
   output wire evt_sinr_drop;
+  output wire [1:0] sinr_hbank_busy;
 
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_COUNT_W = 3;
@@ -376,6 +378,10 @@ module esm_sinr #(
   assign sinr_fac_rd_prb = read_prb_q;
   assign sinr_fac_rd_idx = word_q;
   assign evt_sinr_drop = drop_q;
+
+  // Report the factor banks of occasions still to be read
+  assign sinr_hbank_busy[0] = cur_valid_q && !cur_bank_q && !cur_complete || pend_valid_q && !pend_bank_q;
+  assign sinr_hbank_busy[1] = cur_valid_q && cur_bank_q && !cur_complete || pend_valid_q && pend_bank_q;
 
   // Collect the results in order
   reg [PRB_W-1:0] sel_prb;

@@ -281,6 +281,13 @@ module esm_top (
   reg [1:0] slice_dbank_busy;
   integer busy_slice;
 
+  // H and factor bank readers
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] sinr_hbank_busy;
+  wire [1:0] export_hbank_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(*) begin
     slice_dbank_busy = 2'b00;
     for (busy_slice = 0; busy_slice < NUM_SLICES; busy_slice = busy_slice + 1) begin
@@ -793,7 +800,8 @@ module esm_top (
           .m_sinr_tvalid    (m_sinr_tvalid),
           .m_sinr_tready    (m_sinr_tready),
           .sinr_quiet       (sinr_quiet),
-          .evt_sinr_drop    (evt_sinr_drop)
+          .evt_sinr_drop    (evt_sinr_drop),
+          .sinr_hbank_busy  (sinr_hbank_busy)
       );
     end else begin : g_no_sinr
       assign sinr_fac_rd_valid = 1'b0;
@@ -802,6 +810,7 @@ module esm_top (
       assign sinr_fac_rd_idx = {FAC_WORD_IDX_W{1'b0}};
       assign sinr_quiet = 1'b1;
       assign evt_sinr_drop = 1'b0;
+      assign sinr_hbank_busy = 2'b00;
       assign m_sinr_tdata = {SINR_TDATA_W{1'b0}};
       assign m_sinr_tkeep = {SINR_TKEEP_W{1'b0}};
       assign m_sinr_tuser = {SINR_TUSER_W{1'b0}};
@@ -987,6 +996,7 @@ module esm_top (
           .exp_busy        (exp_busy),
           .exp_quiet       (exp_quiet),
           .evt_export_abort(evt_export_abort),
+          .export_hbank_busy(export_hbank_busy),
           .evt_export_err  (evt_export_err)
       );
     end else begin : g_no_export
@@ -1004,6 +1014,7 @@ module esm_top (
       assign exp_busy = 1'b0;
       assign exp_quiet = 1'b1;
       assign evt_export_abort = 1'b0;
+      assign export_hbank_busy = 2'b00;
       assign evt_export_err = 1'b0;
       assign m_axi_awaddr = {AXI_ADDR_W{1'b0}};
       assign m_axi_awlen = 8'd0;
