@@ -572,12 +572,21 @@ bank 1 is writable.
    * - ``slot_strobe``
      - writable or retiring
      - nothing; the active descriptor carries into the next slot
-   * - bank release by the scheduler
+   * - bank release by the scheduler, when no unit holds the bank any more
      - retiring
      - writable; a release that names the active bank is ignored
    * - end of a datapath reset
      - retiring
      - writable
+
+A retiring bank stays retiring while any unit still reads it: the
+scheduler's readout and backlog, the ingest, demapper, calibration
+accumulator and estimator of every slice, the LDL^H engine and the
+calibration unit. Without backlog it becomes writable 27 cycles after the
+last RE of its last symbol was issued. Backlog of the bank keeps it retiring
+until the backlog is drained or discarded, so when you commit a descriptor
+for every slot, poll ``BANK_STATUS.SHADOW_STATE`` for writable before you
+write the shadow.
 
 The commit check takes a fixed time and the commit response waits for it
 (see the register file document). The check compares the shadow with the

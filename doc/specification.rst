@@ -515,18 +515,32 @@ Memories and banks
 The H RAM bank and factor bank of an occasion are chosen by the occasion's
 ``hbank`` bit, which alternates with every occasion, across slots too. A bank
 is rewritten only after its backlog, SINR and export readers are done or have
-been aborted and counted.
+been aborted and counted. The writers never wait, because the antenna path
+never stalls, so each reader aborts by its own rule:
+
+* the backlog of a bank is discarded and counted when the readout of the
+  next occasion's last pilot symbol in that bank is launched, before the
+  estimator writes H and well before the LDL^H engine writes factors, so a
+  backlog RE only reads the H and factors of its own slot's occasion;
+* the SINR unit drops and counts the rest of an occasion when the LDL^H
+  engine starts the next occasion in its bank (see the SINR unit);
+* the export unit counts every PRB that the pilot REs of the next occasion
+  in its bank have overtaken, and requests none of them (see Export).
 
 Descriptor banks
 ~~~~~~~~~~~~~~~~
 
 Software writes the shadow bank and commits it. At a slot strobe a committed
 shadow becomes active and the bank that was active becomes retiring. Without a
-committed shadow the active descriptor carries into the next slot. A retiring
-bank stays in use until the scheduler reports that its last symbol has left
-every unit that reads it (readout, estimator pipeline and backlog), or until a
-datapath reset, and is then released to software as the new shadow. Every
-symbol carries its descriptor bank bit through the pipeline.
+committed shadow the active descriptor carries into the next slot. Every
+symbol carries its descriptor bank bit through the pipeline, and every unit
+that reads descriptor fields by that bit reports per bank whether it still
+holds work that will read them. A retiring bank is released to software as
+the new shadow when the scheduler has passed its last symbol and no unit
+holds it any more (the scheduler's readout, issue, link words and backlog,
+the slices' ingest, demapper, calibration accumulator and estimator, the
+LDL^H engine and the calibration unit), or at once by a datapath reset. No
+unit reads a bank after its release until it becomes active again.
 
 The factor bank of an occasion is valid PRB by PRB once written. Valid bits
 are cleared by the hard reset and by the datapath reset, so a data symbol that

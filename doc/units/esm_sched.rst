@@ -33,7 +33,7 @@ sub-modules:
    * - ``esm_sched_link``
      - expected link words
    * - ``esm_sched_bank``
-     - retiring bank release
+     - retiring bank release from the busy bits of every reader
    * - ``esm_sched_queue``
      - small FIFO with a synchronous clear
 
@@ -75,6 +75,11 @@ Every port of ``ports.md`` is present with the widths of the include files.
      - in
      - 1
      - no new timeline starts while high
+   * - ``slice_dbank_busy``, ``ldl_dbank_busy``, ``cal_dbank_busy``
+     - in
+     - 2 each
+     - descriptor banks held by the slices (OR of all sixteen), the LDL^H
+       engine and the calibration unit, one bit per bank
    * - ``sch_bank_release``, ``sch_release_bank``
      - out
      - 1
@@ -355,17 +360,58 @@ consecutive cycles. A datapath clear drops every region without counting.
 Bank release
 ------------
 
-When ``reg_swap`` pulses, the bank that was active becomes retiring. The
-scheduler counts a bank busy while a slot timeline with that ``dbank`` runs,
-while a readout record or window of that bank is pending or running
-(including the ``PILOT_LAST`` and ``CAL`` extension and guard), while a PRB
-launch of that bank is in flight, and while a region of that bank holds
-unissued backlog. When the retiring bank has not been busy for
-``RELEASE_DRAIN`` (4,096) cycles, ``sch_bank_release`` pulses with
-``sch_release_bank`` set to it. The drain covers the LDL^H engine, which reads
-the descriptor of the occasion until its last factor is written (the
-specification's factor readiness budget is 2,500 cycles). A datapath clear
-forgets the retiring bank, because the register file releases it itself.
+When ``reg_swap`` pulses, the bank that was active becomes retiring. It is
+released when no unit holds it any more. Every unit that reads descriptor
+fields by the bank bit of a symbol, an RE or a link word reports a busy bit
+per bank, high while it holds a work item, a pipeline stage or a pending
+request that will still read that bank:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Reader
+     - Busy while
+   * - timeline
+     - a slot timeline of the bank runs
+   * - launch
+     - a readout record or window of the bank is pending or running
+       (including the ``PILOT_LAST`` and ``CAL`` extension and guard), or a
+       PRB launch of the bank is in flight
+   * - backlog
+     - a region of the bank holds unissued backlog
+   * - issue
+     - a symbol of the bank is being issued, and in the cycle of each RE
+   * - link
+     - an expected RE or Gram word of the bank is queued or being driven,
+       and for ``LAT_CMB`` (10) cycles after the last one, until the
+       combining network has passed it to the LDL^H engine
+   * - slices (``esm_slice_bank``)
+     - for ``PORT_SKEW_MAX + 4`` (68) cycles after a symbol window of the
+       bank, in which ingest takes the gains and the antenna mask, and for
+       ``LAT_DMP + LAT_CHE_H + 16`` (166) cycles after an RE of the bank, in
+       which the demapper, the calibration accumulator and the estimator
+       take their fields; also while a demapper pilot output or an estimator
+       H word of the bank is valid
+   * - LDL^H engine
+     - a Gram word of the bank arrives (the normalizer copies the fields)
+   * - calibration unit
+     - a calibration RE of the bank is issued (the run copies the fields)
+
+The detection engine, the SINR unit and the export unit read no descriptor
+field. The busy bits of the units outside the scheduler are registered once
+in ``esm_sched_bank``. Because each unit raises its bit no later than the
+cycle in which the previous unit of the chain drops its own, the one-cycle
+lag cannot miss a read. ``sch_bank_release`` pulses with ``sch_release_bank``
+set to the retiring bank two cycles after the last busy bit of a unit
+outside the scheduler drops, or one cycle after the scheduler's own last
+busy bit drops. A datapath clear forgets the retiring bank, because the
+register file releases it itself.
+
+Without backlog, the retiring bank is released 27 cycles after the last RE
+of its last symbol (``sched_release``). The last RE word reaches the link 15
+cycles after the RE, the combining network passes it on 10 cycles later, and
+the release takes two more.
 
 Numerics
 --------
@@ -425,6 +471,16 @@ in range and that no internal queue overflows. It also asserts that
 ``sch_slot_accept`` comes only with a strobe outside intake stop, and that
 every such strobe either is accepted or pulses ``evt_strobe_err``.
 
+The checker ``dv/checkers/esm_dbank_chk.sv`` asserts that only the retiring
+bank is released, never while a busy bit of it was high, and that after a
+release (or a datapath reset) no busy bit of that bank rises and no table
+read, symbol window, RE, prefetch or expected link word names it until a
+swap makes it active again. It prints the cycles from the last RE of each
+released bank to its release. ``dv/checkers/esm_slice_bank_chk.sv`` asserts
+that every demapper pilot output and every estimator H word of a bank falls
+inside the RE span of ``esm_slice_bank``, which checks the spans against the
+real pipeline.
+
 The unit test in ``dv/unit/sched/`` drives the scheduler with a behavioural
 stand-in for the register file (descriptor buses, PRB table, pilot RAM with
 the value ``{bank, page, address}`` pattern of the test script), a stand-in
@@ -438,8 +494,12 @@ formulas above, independently of the RTL, and compares them cycle by cycle.
 For the backlog it checks the content and order of every backlog RE, the
 prefetch lead and link words of each, the ready-count and credit gating, the
 window rules and the number of discards. It also checks the early strobes
-and that no released bank is used before it becomes active again, and it
-compares the cycles of ``sch_slot_accept`` with the strobes that the script
+and that no released bank is used before it becomes active again. For every
+swap it checks that the retiring bank is released exactly two cycles after
+the last busy bit that the testbench drives for it drops, or 12 cycles after
+the last link word of the bank, whichever is later, and never while the
+testbench holds it, and that a bank released by a datapath reset is not
+released again. It also compares the cycles of ``sch_slot_accept`` with the strobes that the script
 accepts.
 
 .. list-table::
@@ -462,6 +522,13 @@ accepts.
      - six 1024-point slots at cadence 1 and 2 without pre-pilot symbols,
        two of them cut by a datapath reset (intake stop, 16 cycles of
        ``reg_dp_clear``) in mid-slot, each followed by a new strobe
+   * - ``sched_release``
+     - seven 1024-point slots without pre-pilot symbols, in which the
+       testbench holds the retiring bank busy from the slices, the LDL^H
+       engine or the calibration unit for up to 7,100 cycles after the swap,
+       past the readout of the bank, holds the new active bank busy for
+       9,000 cycles, and cuts one slot by a datapath reset while the
+       retiring bank is held
 
 The test ``sched_regs_early_strobe`` connects the scheduler to the register
 file through ``sch_slot_accept`` and programs both banks from the register

@@ -67,6 +67,33 @@ module esm_dbank_chk (
     unit_busy_d2 <= unit_busy_d1;
   end
 
+  // Measure each release from the last RE of the bank
+  longint cycle_q;
+  longint last_re_q[2];
+  longint worst_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= 0;
+      last_re_q[0] <= -1;
+      last_re_q[1] <= -1;
+      worst_q <= -1;
+    end else begin
+      cycle_q <= cycle_q + 1;
+      if (sch_re_valid) last_re_q[sch_re_tag[TAG_DBANK_BIT]] <= cycle_q;
+      if (sch_bank_release && !reg_dp_clear && last_re_q[sch_release_bank] >= 0) begin
+        $display("esm_dbank_chk: bank %0d released %0d cycles after its last RE", sch_release_bank,
+                 cycle_q - last_re_q[sch_release_bank]);
+        if (cycle_q - last_re_q[sch_release_bank] > worst_q)
+          worst_q <= cycle_q - last_re_q[sch_release_bank];
+      end
+    end
+  end
+
+  final begin
+    if (worst_q >= 0)
+      $display("esm_dbank_chk: longest release %0d cycles after the last RE of the bank", worst_q);
+  end
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || reg_dp_clear);

@@ -149,7 +149,7 @@ module esm_cal (
   assign cal_dbank_busy[1] = cal_re && sch_re_tag[TAG_DBANK_BIT];
 
   // Start a finished run's solve once the previous solve has written its corrections
-  reg pending_q;
+  reg  pending_q;
   wire solve_start = pending_q && !solve_busy && !cor_busy;
 
   always @(posedge clk or negedge rst_n) begin
