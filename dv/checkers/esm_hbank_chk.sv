@@ -80,6 +80,31 @@ module esm_hbank_chk (
   end
   wire exp_new_req = exp_rb_req && !exp_waiting_q;
 
+  // Count the cases the assertions below see
+  int backlog_checked;
+  int sinr_rewrites;
+  int export_rewrites;
+  int export_requests;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backlog_checked <= 0;
+      sinr_rewrites <= 0;
+      export_rewrites <= 0;
+      export_requests <= 0;
+    end else if (!reg_dp_clear) begin
+      if (cmb_re_valid && word_kind == KIND_BACKLOG && f_known_q[cmb_re_tag[TAG_HBANK_BIT]])
+        backlog_checked <= backlog_checked + 1;
+      if (ldl_ready_start && sinr_hbank_busy[ldl_ready_bank]) sinr_rewrites <= sinr_rewrites + 1;
+      if (h_start && export_hbank_busy[re_hbank]) export_rewrites <= export_rewrites + 1;
+      if (exp_new_req && rewrite_q[exp_rb_req_bank]) export_requests <= export_requests + 1;
+    end
+  end
+
+  final begin
+    $display("esm_hbank_chk: %0d backlog words checked, %0d SINR and %0d export occasions rewritten while held, %0d export requests during a rewrite",
+             backlog_checked, sinr_rewrites, export_rewrites, export_requests);
+  end
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || reg_dp_clear);
