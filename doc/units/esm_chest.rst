@@ -15,6 +15,34 @@ the estimator of every slice produces its words in the same cycles whatever
 its data. The estimator keeps up with one PRB every 24 cycles (one RE every
 two cycles), which is the fastest pilot readout.
 
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - ``esm_chest``
+     - RE intake, occasion state and descriptor fields, PRB records and
+       start pipeline
+   * - ``esm_chest_pilot``
+     - conjugate multiply, pilot hold RAM, exponent alignment, time
+       despreading and the pilot buffers
+   * - ``esm_chest_despread``
+     - frequency despreading, pair values and raw estimates
+   * - ``esm_chest_smooth``
+     - allocation windows, layer sequencer, raw store and tap select
+   * - ``esm_chest_fir``
+     - smoothing FIR, PRB peak and exponent
+   * - ``esm_chest_noise``
+     - pair store, noise residual and noise partial
+   * - ``esm_chest_out``
+     - smoothed values buffer and output words
+   * - ``esm_chest_hram``
+     - H RAM, matched-filter read port and readback command queue
+
 Ports
 -----
 
