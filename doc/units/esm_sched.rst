@@ -357,6 +357,16 @@ pulses once for each discarded symbol:
 When several symbols are discarded in one cycle the pulses follow on
 consecutive cycles. A datapath clear drops every region without counting.
 
+The second case is what keeps backlog from reading a rewritten bank. The
+discard happens when the pilot readout is launched, before its first pilot
+RE, and the backlog launch rules keep the last backlog RE ahead of that
+readout. The estimator writes the new H at least ``LAT_DMP + LAT_CHE_H``
+cycles after the first pilot RE, and the LDL^H engine starts the new
+occasion at least ``LAT_DMP + LAT_CHE_H + LAT_MF_GRAM + LAT_CMB`` (176)
+cycles after it. A backlog RE reaches the detection engine
+``LAT_DMP + LAT_MF_RE + LAT_CMB`` (24) cycles after its issue, and its factor
+is prefetched before that.
+
 Bank release
 ------------
 
@@ -480,6 +490,18 @@ released bank to its release. ``dv/checkers/esm_slice_bank_chk.sv`` asserts
 that every demapper pilot output and every estimator H word of a bank falls
 inside the RE span of ``esm_slice_bank``, which checks the spans against the
 real pipeline.
+
+``dv/checkers/esm_hbank_chk.sv``, bound to ``esm_top``, keeps per H and
+factor bank the slot of the occasion it holds, taken from the first
+``PILOT_LAST`` RE (H bank) and the first Gram word of PRB 0 (factor bank).
+It asserts that every backlog RE, backlog prefetch and backlog RE word at
+the detection engine belongs to the slot of the occasion that its bank holds
+at that moment, that the SINR unit counts a drop in the cycle after the
+LDL^H engine starts an occasion in a bank whose earlier occasion it has not
+finished (``sinr_hbank_busy``), and that the export unit raises no request
+for a PRB of a bank whose pilot REs of the new occasion have already passed
+that PRB. At the end of a simulation it prints how many cases each of these
+saw.
 
 The unit test in ``dv/unit/sched/`` drives the scheduler with a behavioural
 stand-in for the register file (descriptor buses, PRB table, pilot RAM with
