@@ -398,11 +398,12 @@ request that will still read that bank:
        combining network has passed it to the LDL^H engine
    * - slices (``esm_slice_bank``)
      - for ``PORT_SKEW_MAX + 4`` (68) cycles after a symbol window of the
-       bank, in which ingest takes the gains and the antenna mask, and for
-       ``LAT_DMP + LAT_CHE_H + 16`` (166) cycles after an RE of the bank, in
-       which the demapper, the calibration accumulator and the estimator
-       take their fields; also while a demapper pilot output or an estimator
-       H word of the bank is valid
+       bank, in which ingest takes the gains and the antenna mask, for
+       ``LAT_DMP + 4`` (10) cycles after an RE of the bank, in which the
+       calibration accumulator takes its fields at the demapper output, and
+       for ``LAT_DMP + LAT_CHE_H + 16`` (166) cycles after a pilot RE of the
+       bank, in which the estimator takes its fields; also while a demapper
+       pilot output or an estimator H word of the bank is valid
    * - LDL^H engine
      - a Gram word of the bank arrives (the normalizer copies the fields)
    * - calibration unit
@@ -418,10 +419,11 @@ outside the scheduler drops, or one cycle after the scheduler's own last
 busy bit drops. A datapath clear forgets the retiring bank, because the
 register file releases it itself.
 
-Without backlog, the retiring bank is released 27 cycles after the last RE
-of its last symbol (``sched_release``). The last RE word reaches the link 15
-cycles after the RE, the combining network passes it on 10 cycles later, and
-the release takes two more.
+Without backlog, the scheduler alone releases the retiring bank 27 cycles
+after the last RE of its last symbol (``sched_release``). The last RE word
+reaches the link 15 cycles after the RE, the combining network passes it on
+10 cycles later, and the release takes two more. In the block the slices'
+spans add to this when the last symbol is a pilot symbol.
 
 Numerics
 --------
@@ -487,9 +489,9 @@ release (or a datapath reset) no busy bit of that bank rises and no table
 read, symbol window, RE, prefetch or expected link word names it until a
 swap makes it active again. It prints the cycles from the last RE of each
 released bank to its release. ``dv/checkers/esm_slice_bank_chk.sv`` asserts
-that every demapper pilot output and every estimator H word of a bank falls
-inside the RE span of ``esm_slice_bank``, which checks the spans against the
-real pipeline.
+that every demapper pilot output of a bank falls inside the RE span of
+``esm_slice_bank`` and every estimator H word inside its pilot span, which
+checks the spans against the real pipeline.
 
 ``dv/checkers/esm_hbank_chk.sv``, bound to ``esm_top``, keeps per H and
 factor bank the slot of the occasion it holds, taken from the first

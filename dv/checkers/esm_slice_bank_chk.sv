@@ -9,7 +9,9 @@ module esm_slice_bank_chk (
     input logic che_h_valid,
     input logic [31:0] che_h_tag,
     input logic [7:0] re_0,
-    input logic [7:0] re_1
+    input logic [7:0] re_1,
+    input logic [7:0] pilot_0,
+    input logic [7:0] pilot_1
 );
 
   `include "esm_tag.vh"
@@ -18,12 +20,13 @@ module esm_slice_bank_chk (
   endclocking
   default disable iff (!rst_n || reg_dp_clear);
 
-  // The RE span covers the demapper and the estimator, so the outputs alone never open a bank
+  // The RE span covers the demapper and the pilot span the estimator, so the outputs alone never
+  // open a bank
   a_pilot_in_span :
   assert property (dmp_pilot_valid |-> (dmp_pilot_tag[TAG_DBANK_BIT] ? re_1 : re_0) != 0);
 
   a_h_in_span :
-  assert property (che_h_valid |-> (che_h_tag[TAG_DBANK_BIT] ? re_1 : re_0) != 0);
+  assert property (che_h_valid |-> (che_h_tag[TAG_DBANK_BIT] ? pilot_1 : pilot_0) != 0);
 
 endmodule
 
@@ -36,5 +39,7 @@ bind esm_slice_bank esm_slice_bank_chk u_esm_slice_bank_chk (
     .che_h_valid(che_h_valid),
     .che_h_tag(che_h_tag),
     .re_0(re_q[0]),
-    .re_1(re_q[1])
+    .re_1(re_q[1]),
+    .pilot_0(pilot_q[0]),
+    .pilot_1(pilot_q[1])
 );

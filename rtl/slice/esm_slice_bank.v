@@ -39,16 +39,23 @@ module esm_slice_bank (
   output wire [1:0] slice_dbank_busy;
 
   // Ingest reads gain and mask when the marker arrives, at most PORT_SKEW_MAX cycles after the
-  // window opens. The estimator reads its occasion's fields until the last H word leaves, which
-  // is LAT_CHE_H cycles after the first RE of the PRB reaches it.
+  // window opens. The calibration accumulator reads its fields at the demapper output, and the
+  // estimator reads its occasion's fields until the last H word leaves, which is LAT_CHE_H
+  // cycles after the first pilot RE of the PRB reaches it.
   localparam integer WINDOW_SPAN = PORT_SKEW_MAX + 4;
-  localparam integer RE_SPAN = LAT_DMP + LAT_CHE_H + 16;
+  localparam integer RE_SPAN = LAT_DMP + 4;
+  localparam integer PILOT_SPAN = LAT_DMP + LAT_CHE_H + 16;
   localparam integer SPAN_W = 8;
   localparam [SPAN_W-1:0] WINDOW_LOAD = WINDOW_SPAN[SPAN_W-1:0];
   localparam [SPAN_W-1:0] RE_LOAD = RE_SPAN[SPAN_W-1:0];
+  localparam [SPAN_W-1:0] PILOT_LOAD = PILOT_SPAN[SPAN_W-1:0];
+
+  wire [KIND_W-1:0] re_kind = sch_re_tag[TAG_KIND_LSB+:KIND_W];
+  wire re_pilot = (re_kind == KIND_PILOT_FIRST) || (re_kind == KIND_PILOT_LAST);
 
   reg [SPAN_W-1:0] window_q[0:1];
   reg [SPAN_W-1:0] re_q[0:1];
+  reg [SPAN_W-1:0] pilot_q[0:1];
   integer b;
 
   // Follow the symbol windows and the REs of each bank through the slice
@@ -57,11 +64,13 @@ module esm_slice_bank (
       for (b = 0; b < 2; b = b + 1) begin
         window_q[b] <= {SPAN_W{1'b0}};
         re_q[b] <= {SPAN_W{1'b0}};
+        pilot_q[b] <= {SPAN_W{1'b0}};
       end
     end else if (reg_dp_clear) begin
       for (b = 0; b < 2; b = b + 1) begin
         window_q[b] <= {SPAN_W{1'b0}};
         re_q[b] <= {SPAN_W{1'b0}};
+        pilot_q[b] <= {SPAN_W{1'b0}};
       end
     end else begin
       for (b = 0; b < 2; b = b + 1) begin
@@ -75,6 +84,11 @@ module esm_slice_bank (
         end else if (re_q[b] != {SPAN_W{1'b0}}) begin
           re_q[b] <= re_q[b] - 1'b1;
         end
+        if (sch_re_valid && re_pilot && (sch_re_tag[TAG_DBANK_BIT] == b[0])) begin
+          pilot_q[b] <= PILOT_LOAD;
+        end else if (pilot_q[b] != {SPAN_W{1'b0}}) begin
+          pilot_q[b] <= pilot_q[b] - 1'b1;
+        end
       end
     end
   end
@@ -84,8 +98,8 @@ module esm_slice_bank (
   wire h_bank = che_h_tag[TAG_DBANK_BIT];
 
   assign slice_dbank_busy[0] = (window_q[0] != {SPAN_W{1'b0}}) || (re_q[0] != {SPAN_W{1'b0}}) ||
-      dmp_pilot_valid && !pilot_bank || che_h_valid && !h_bank;
+      (pilot_q[0] != {SPAN_W{1'b0}}) || dmp_pilot_valid && !pilot_bank || che_h_valid && !h_bank;
   assign slice_dbank_busy[1] = (window_q[1] != {SPAN_W{1'b0}}) || (re_q[1] != {SPAN_W{1'b0}}) ||
-      dmp_pilot_valid && pilot_bank || che_h_valid && h_bank;
+      (pilot_q[1] != {SPAN_W{1'b0}}) || dmp_pilot_valid && pilot_bank || che_h_valid && h_bank;
 
 endmodule
