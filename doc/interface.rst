@@ -583,9 +583,10 @@ A retiring bank stays retiring while any unit still reads it: the
 scheduler's readout and backlog, the ingest, demapper, calibration
 accumulator and estimator of every slice, the LDL^H engine and the
 calibration unit. Without backlog it becomes writable 27 cycles after the
-last RE of a data symbol, and about 170 cycles after the last RE of a pilot
-symbol, for which the estimator and the LDL^H engine still read the bank.
-Backlog of the bank keeps it retiring
+last RE of a data symbol (measured by ``sched_release`` and
+``top_random_s1``). After a pilot symbol it stays retiring until the LDL^H
+engine has taken the last Gram word of the occasion. Backlog of the bank
+keeps it retiring
 until the backlog is drained or discarded, so when you commit a descriptor
 for every slot, poll ``BANK_STATUS.SHADOW_STATE`` for writable before you
 write the shadow.
