@@ -273,6 +273,27 @@ module esm_top (
   wire sch_slot_accept;
   wire sch_bank_release;
   wire sch_release_bank;
+
+  // Descriptor banks in use
+  wire [2*NUM_SLICES-1:0] slice_dbank_busy_all;
+  wire [1:0] ldl_dbank_busy;
+  wire [1:0] cal_dbank_busy;
+  reg [1:0] slice_dbank_busy;
+  integer busy_slice;
+
+  // H and factor bank readers
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] sinr_hbank_busy;
+  wire [1:0] export_hbank_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    slice_dbank_busy = 2'b00;
+    for (busy_slice = 0; busy_slice < NUM_SLICES; busy_slice = busy_slice + 1) begin
+      slice_dbank_busy = slice_dbank_busy | slice_dbank_busy_all[2*busy_slice+:2];
+    end
+  end
   wire sch_prb_rd_en;
   wire sch_prb_rd_bank;
   wire [PRB_W-1:0] sch_prb_rd_addr;
@@ -562,6 +583,9 @@ module esm_top (
       .reg_desc1          (reg_desc1),
       .reg_active_bank    (reg_active_bank),
       .reg_swap           (reg_swap),
+      .slice_dbank_busy   (slice_dbank_busy),
+      .ldl_dbank_busy     (ldl_dbank_busy),
+      .cal_dbank_busy     (cal_dbank_busy),
       .sch_bank_release   (sch_bank_release),
       .sch_release_bank   (sch_release_bank),
       .sch_prb_rd_en      (sch_prb_rd_en),
@@ -643,7 +667,8 @@ module esm_top (
           .rb_data          (rb_data_all[slice*RB_DATA_W+:RB_DATA_W]),
           .rb_exp           (rb_exp_all[slice*EXP_W+:EXP_W]),
           .rb_ok            (rb_ok_all[slice]),
-          .rb_pop           (rb_pop_all[slice])
+          .rb_pop           (rb_pop_all[slice]),
+          .slice_dbank_busy (slice_dbank_busy_all[2*slice+:2])
       );
     end
   endgenerate
@@ -712,7 +737,8 @@ module esm_top (
       .ldl_sinr_valid     (ldl_sinr_valid),
       .ldl_sinr_idx       (ldl_sinr_idx),
       .ldl_sinr_word      (ldl_sinr_word),
-      .evt_floor          (evt_floor)
+      .evt_floor          (evt_floor),
+      .ldl_dbank_busy     (ldl_dbank_busy)
   );
 
   // Detection engine
@@ -774,7 +800,8 @@ module esm_top (
           .m_sinr_tvalid    (m_sinr_tvalid),
           .m_sinr_tready    (m_sinr_tready),
           .sinr_quiet       (sinr_quiet),
-          .evt_sinr_drop    (evt_sinr_drop)
+          .evt_sinr_drop    (evt_sinr_drop),
+          .sinr_hbank_busy  (sinr_hbank_busy)
       );
     end else begin : g_no_sinr
       assign sinr_fac_rd_valid = 1'b0;
@@ -783,6 +810,7 @@ module esm_top (
       assign sinr_fac_rd_idx = {FAC_WORD_IDX_W{1'b0}};
       assign sinr_quiet = 1'b1;
       assign evt_sinr_drop = 1'b0;
+      assign sinr_hbank_busy = 2'b00;
       assign m_sinr_tdata = {SINR_TDATA_W{1'b0}};
       assign m_sinr_tkeep = {SINR_TKEEP_W{1'b0}};
       assign m_sinr_tuser = {SINR_TUSER_W{1'b0}};
@@ -834,9 +862,11 @@ module esm_top (
           .reg_cal_rd_word (reg_cal_rd_word),
           .cal_rd_valid    (cal_rd_valid),
           .cal_rd_data     (cal_rd_data),
-          .evt_cal_done    (evt_cal_done)
+          .evt_cal_done    (evt_cal_done),
+          .cal_dbank_busy  (cal_dbank_busy)
       );
     end else begin : g_no_cal
+      assign cal_dbank_busy = 2'b00;
       assign cal_run_active = 1'b0;
       assign cal_run_step = {CAL_STEP_W{1'b0}};
       assign cal_run_buf = 1'b0;
@@ -911,62 +941,63 @@ module esm_top (
   generate
     if (OPT_EXPORT != 0) begin : g_export
       esm_export u_export (
-          .clk             (clk),
-          .rst_n           (rst_sync_n),
-          .reg_dp_clear    (reg_dp_clear),
-          .reg_flush_req   (reg_flush_req),
-          .reg_exp_enable  (reg_exp_enable),
-          .reg_exp_base    (reg_exp_base),
-          .reg_exp_regions (reg_exp_regions),
-          .reg_exp_size    (reg_exp_size),
-          .reg_exp_exp_base(reg_exp_exp_base),
-          .sch_re_valid    (sch_re_valid),
-          .sch_re_tag      (sch_re_tag),
-          .sch_re_ctl      (sch_re_ctl),
-          .exp_rb_req      (exp_rb_req),
-          .exp_rb_req_bank (exp_rb_req_bank),
-          .exp_rb_req_prb  (exp_rb_req_prb),
-          .exp_rb_grant    (exp_rb_grant),
-          .rb_rsp_valid    (rb_rsp_valid),
-          .rb_rsp_kind     (rb_rsp_kind),
-          .rb_rsp_slice    (rb_rsp_slice),
-          .rb_rsp_word     (rb_rsp_word),
-          .rb_rsp_data     (rb_rsp_data),
-          .rb_rsp_exp      (rb_rsp_exp),
-          .rb_rsp_ok       (rb_rsp_ok),
-          .rb_rsp_last     (rb_rsp_last),
-          .exp_cor_rd_en   (exp_cor_rd_en),
-          .exp_cor_rd_buf  (exp_cor_rd_buf),
-          .exp_cor_rd_sb   (exp_cor_rd_sb),
-          .exp_cor_rd_ant  (exp_cor_rd_ant),
-          .cal_cor_rd_data (cal_cor_rd_data),
-          .cal_cor_buf     (cal_cor_buf),
-          .cal_cor_solved  (cal_cor_solved),
-          .cal_cor_sb_prbs (cal_cor_sb_prbs),
-          .exp_cor_lock    (exp_cor_lock),
-          .exp_cor_lock_buf(exp_cor_lock_buf),
-          .m_axi_awaddr    (m_axi_awaddr),
-          .m_axi_awlen     (m_axi_awlen),
-          .m_axi_awsize    (m_axi_awsize),
-          .m_axi_awburst   (m_axi_awburst),
-          .m_axi_awcache   (m_axi_awcache),
-          .m_axi_awprot    (m_axi_awprot),
-          .m_axi_awvalid   (m_axi_awvalid),
-          .m_axi_awready   (m_axi_awready),
-          .m_axi_wdata     (m_axi_wdata),
-          .m_axi_wstrb     (m_axi_wstrb),
-          .m_axi_wlast     (m_axi_wlast),
-          .m_axi_wvalid    (m_axi_wvalid),
-          .m_axi_wready    (m_axi_wready),
-          .m_axi_bresp     (m_axi_bresp),
-          .m_axi_bvalid    (m_axi_bvalid),
-          .m_axi_bready    (m_axi_bready),
-          .exp_pos_prb     (exp_pos_prb),
-          .exp_pos_region  (exp_pos_region),
-          .exp_busy        (exp_busy),
-          .exp_quiet       (exp_quiet),
-          .evt_export_abort(evt_export_abort),
-          .evt_export_err  (evt_export_err)
+          .clk              (clk),
+          .rst_n            (rst_sync_n),
+          .reg_dp_clear     (reg_dp_clear),
+          .reg_flush_req    (reg_flush_req),
+          .reg_exp_enable   (reg_exp_enable),
+          .reg_exp_base     (reg_exp_base),
+          .reg_exp_regions  (reg_exp_regions),
+          .reg_exp_size     (reg_exp_size),
+          .reg_exp_exp_base (reg_exp_exp_base),
+          .sch_re_valid     (sch_re_valid),
+          .sch_re_tag       (sch_re_tag),
+          .sch_re_ctl       (sch_re_ctl),
+          .exp_rb_req       (exp_rb_req),
+          .exp_rb_req_bank  (exp_rb_req_bank),
+          .exp_rb_req_prb   (exp_rb_req_prb),
+          .exp_rb_grant     (exp_rb_grant),
+          .rb_rsp_valid     (rb_rsp_valid),
+          .rb_rsp_kind      (rb_rsp_kind),
+          .rb_rsp_slice     (rb_rsp_slice),
+          .rb_rsp_word      (rb_rsp_word),
+          .rb_rsp_data      (rb_rsp_data),
+          .rb_rsp_exp       (rb_rsp_exp),
+          .rb_rsp_ok        (rb_rsp_ok),
+          .rb_rsp_last      (rb_rsp_last),
+          .exp_cor_rd_en    (exp_cor_rd_en),
+          .exp_cor_rd_buf   (exp_cor_rd_buf),
+          .exp_cor_rd_sb    (exp_cor_rd_sb),
+          .exp_cor_rd_ant   (exp_cor_rd_ant),
+          .cal_cor_rd_data  (cal_cor_rd_data),
+          .cal_cor_buf      (cal_cor_buf),
+          .cal_cor_solved   (cal_cor_solved),
+          .cal_cor_sb_prbs  (cal_cor_sb_prbs),
+          .exp_cor_lock     (exp_cor_lock),
+          .exp_cor_lock_buf (exp_cor_lock_buf),
+          .m_axi_awaddr     (m_axi_awaddr),
+          .m_axi_awlen      (m_axi_awlen),
+          .m_axi_awsize     (m_axi_awsize),
+          .m_axi_awburst    (m_axi_awburst),
+          .m_axi_awcache    (m_axi_awcache),
+          .m_axi_awprot     (m_axi_awprot),
+          .m_axi_awvalid    (m_axi_awvalid),
+          .m_axi_awready    (m_axi_awready),
+          .m_axi_wdata      (m_axi_wdata),
+          .m_axi_wstrb      (m_axi_wstrb),
+          .m_axi_wlast      (m_axi_wlast),
+          .m_axi_wvalid     (m_axi_wvalid),
+          .m_axi_wready     (m_axi_wready),
+          .m_axi_bresp      (m_axi_bresp),
+          .m_axi_bvalid     (m_axi_bvalid),
+          .m_axi_bready     (m_axi_bready),
+          .exp_pos_prb      (exp_pos_prb),
+          .exp_pos_region   (exp_pos_region),
+          .exp_busy         (exp_busy),
+          .exp_quiet        (exp_quiet),
+          .evt_export_abort (evt_export_abort),
+          .export_hbank_busy(export_hbank_busy),
+          .evt_export_err   (evt_export_err)
       );
     end else begin : g_no_export
       assign exp_rb_req = 1'b0;
@@ -983,6 +1014,7 @@ module esm_top (
       assign exp_busy = 1'b0;
       assign exp_quiet = 1'b1;
       assign evt_export_abort = 1'b0;
+      assign export_hbank_busy = 2'b00;
       assign evt_export_err = 1'b0;
       assign m_axi_awaddr = {AXI_ADDR_W{1'b0}};
       assign m_axi_awlen = 8'd0;
