@@ -33,8 +33,29 @@ def read_vsim_tests():
     return tests
 
 
+def function_ranges(pattern, names, number):
+    # Line ranges of the named functions in every design file that matches
+    ranges = []
+    for path in sorted(ROOT.glob(pattern)):
+        lines = path.read_text(errors="replace").splitlines()
+        for name in names:
+            start = next((index for index, text in enumerate(lines, 1) if re.match(
+                rf"\s*function\b.*\b{re.escape(name)}\s*;", text)), None)
+            if start is None:
+                sys.exit(f"{EXCLUSIONS}:{number}: no function {name} in {path.relative_to(ROOT)}")
+            end = next((index for index, text in enumerate(lines[start:], start + 1)
+                        if re.match(r"\s*endfunction\b", text)), None)
+            if end is None:
+                sys.exit(f"{EXCLUSIONS}:{number}: function {name} of "
+                         f"{path.relative_to(ROOT)} has no end")
+            ranges.append((str(path.relative_to(ROOT)), start, end))
+    if not ranges:
+        sys.exit(f"{EXCLUSIONS}:{number}: no file matches {pattern}")
+    return ranges
+
+
 def read_exclusions():
-    # Each line: a path pattern, a line range or '*', and the reason
+    # Each line: a path pattern, a line range, '*' or function:NAME,NAME, and the reason
     rules = []
     for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         line = line.strip()
@@ -44,6 +65,12 @@ def read_exclusions():
         if len(fields) < 3:
             sys.exit(f"{EXCLUSIONS}:{number}: expected a path, a line range and a reason")
         pattern, lines, reason = fields
+        if lines.startswith("function:"):
+            names = [name for name in lines[len("function:"):].split(",") if name]
+            for path, first, last in function_ranges(pattern, names, number):
+                rules.append({"pattern": path, "first": first, "last": last,
+                              "reason": reason, "points": 0})
+            continue
         if lines == "*":
             first, last = 0, sys.maxsize
         else:
