@@ -163,6 +163,7 @@ def main():
     # Count the design's points, less the exclusions
     rules = read_exclusions()
     totals = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    missed = defaultdict(set)
     for (path, line, _, kind, _), hits in parse_points(merged).items():
         path = os.path.relpath(os.path.join(ROOT, path), ROOT)
         if not path.startswith(DESIGN_PREFIX):
@@ -175,6 +176,8 @@ def main():
         totals[path][kind][1] += 1
         if hits > 0:
             totals[path][kind][0] += 1
+        else:
+            missed[path].add(line)
 
     def percent(pair):
         return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
@@ -206,6 +209,14 @@ def main():
                 listed.add(line)
     unreached = sorted(path for path in listed if path not in totals and not any(
         fnmatch.fnmatch(path, r["pattern"]) and r["first"] == 0 for r in rules))
+    # List the lines with a missed point in every file below target
+    below_target = [path for path in sorted(totals, key=unit_name) if min(
+        percent(totals[path]["line"]), percent(totals[path]["branch"])) < arguments.target]
+    if below_target:
+        report.append("")
+        report.append("Lines with a missed point, in the files below target:")
+        for path in below_target:
+            report.append(f"  {path}: {', '.join(str(line) for line in sorted(missed[path]))}")
     report.append("")
     report.append("Exclusions:")
     for rule in rules:
