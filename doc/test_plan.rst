@@ -102,6 +102,215 @@ floored pivot, a tag error, an incomplete RE, a live drop with and without a
 null beat, a backlog discard, a datapath reset with the sink stalled, and
 every commit status code.
 
+Line and branch coverage
+------------------------
+
+``make coverage`` runs every test of ``dv/tests.list`` that uses
+``make vsim``, with Verilator's line and branch coverage, merges their
+coverage files with ``verilator_coverage`` and prints the figures of every
+design file and the total. The report is written to
+``build/coverage/report.txt`` and the annotated sources to
+``build/coverage/annotated``. The target is 90% of lines and 90% of branches,
+and the run fails below it, when a test fails or when a test leaves no
+coverage file. ``COVERAGE_JOBS`` sets how many tests run at a time (2 by
+default). To merge the files that earlier runs left, without running the
+tests again, use::
+
+   python3 dv/coverage/run_coverage.py --no-run
+
+Verilator counts one line point per block of statements and one branch point
+per arm of an ``if`` or ``case``. Continuous assignments and instances carry
+no point, so a file that holds only those (``esm_top``, ``esm_slice``,
+``esm_fft``) is listed without figures. A point is covered when any instance
+reached it.
+
+The Verilator tests are ``top_one_symbol_vl`` and the unit tests with
+``vl`` or ``vsim`` in their names. The unit tests added for coverage replay
+the stimulus generators of the unit testbenches with their own seeds. They
+pass ``-f dv/verilator/unit.f``, which compiles the model without
+optimization, because their builds take far longer than their runs (the
+LDL^H unit build took 80 s of processor time for its largest file with
+``-Os`` and 7 s without optimization).
+
+Points are excluded only in ``dv/coverage/exclusions.txt``, one rule a line,
+each with its reason. A rule names a file pattern and either every line,
+a line range or the functions ``function:NAME,NAME``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Excluded
+     - Reason
+   * - ``rtl/common/macros/*``
+     - simulation models of the SRAM macros, which the library provides
+   * - ``rtl/tables/*``
+     - constant tables, one case item per entry, read by data
+   * - constant functions of ``esm_ram_sp``, ``esm_ram_1r1w``, ``esm_mf``
+       and ``esm_det_solve``
+     - evaluated while the parameters are elaborated and never called at
+       run time
+
+Verilator build of the top testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_one_symbol_vl`` builds with ``-f dv/verilator/tb_top.f``. The
+configuration keeps the repeated units out of line, counts no coverage in
+the tables and the SRAM models, splits the generated C++ into 32 groups that
+compile in parallel, and compiles the run-time code with ``-O1`` and the
+settle and reset code without optimization.
+
+The figures below were measured with ``make vsim`` on the command of
+``top_one_symbol_vl`` with ``VSIM_JOBS=4``, both on the same RTL, while the
+machine carried a load of 35 to 50 from other jobs. Wall-clock times under
+such a load say little, so the processor time is given for each step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - Earlier configuration
+     - Current configuration
+   * - Generated C++
+     - 225 MB in 415 files
+     - 180 MB in 432 files
+   * - Verilation, processor time
+     - 164 s
+     - 155 s
+   * - C++ compile, processor time
+     - about 23 min
+     - about 16 min
+   * - Run of the test, processor time
+     - 219 s
+     - 181 s
+   * - Wall-clock time, 4 jobs, loaded machine
+     - 85 min
+     - 48 min
+
+Verilation is mostly single-threaded and the run is single-threaded, so on
+eight free cores the build and run should take about 2.6 min of
+verilation, 2 min of compile and 3 min of run, near 8 minutes in all. That
+estimate has not been measured on an idle machine. With ``VSIM_JOBS=8`` on
+the loaded machine, ``top_one_symbol_vl`` took 29 min (``run_tests``). When
+neither the sources nor the options have changed, Verilator skips the
+verilation and ``make`` the compile, so a second run takes only the run
+time.
+
+The hierarchical mode of Verilator cannot be used for the slices. Each
+hierarchical block is verilated with every file of the command line, and
+Verilator refuses a block build when any of them contains a delay
+(``--lib-create with --timing and delays``), which both ``tb_top.sv`` and the
+testbench package do. Because ``SLICE_INDEX`` selects descriptor bits in
+``esm_ingest`` and ``esm_chest``, the sixteen slices would also be sixteen
+different blocks, with no code shared between them.
+
+Results
+~~~~~~~
+
+``make coverage COVERAGE_JOBS=2`` passes with 97.4% of lines (1,558 of
+1,600 points) and 95.5% of branches (1,649 of 1,726). It took 3 min 47 s,
+because Verilator reused the builds of earlier runs. A run from a clean
+``build`` folder builds every testbench as well, which the top testbench
+dominates. The "before" figures are those of the same RTL with the earlier
+test set and exclusions (``top_one_symbol_vl``, the four common-module
+tests, ``calacc_unit_vl``, ``comb_vsim_s4``, ``export_dr15_vl``,
+``cal_basic_vl_s4``, ``sinr_vl_s5`` and ``tb_top_selftest_vl``), merged by
+``run_coverage.py --no-run``: 81.3% of lines (1,333 of 1,640) and 85.5% of
+branches (1,482 of 1,734).
+
+========================  ==========  ==========  ==========  ==========
+Unit                      Lines       Branches    Lines       Branches
+                          before %    before %    after %     after %
+========================  ==========  ==========  ==========  ==========
+``esm_cal``               92.3        100.0       100.0       100.0
+``esm_cal_cor``           84.6        96.4        92.3        100.0
+``esm_cal_pre``           87.9        100.0       97.0        100.0
+``esm_cal_qword``         80.0        86.7        93.3        86.7
+``esm_cal_run``           81.8        92.9        97.0        95.2
+``esm_cal_solve``         90.0        100.0       95.0        100.0
+``esm_cal_sweep``         85.2        82.0        96.3        82.0
+``esm_calacc``            100.0       95.5        100.0       95.5
+``esm_chest``             76.9        75.0        100.0       100.0
+``esm_chest_despread``    90.0        93.8        100.0       100.0
+``esm_chest_fir``         100.0       93.8        100.0       100.0
+``esm_chest_hram``        80.0        78.6        100.0       100.0
+``esm_chest_noise``       88.5        75.0        92.3        92.9
+``esm_chest_out``         89.5        100.0       100.0       100.0
+``esm_chest_pilot``       83.3        70.0        100.0       100.0
+``esm_chest_smooth``      87.5        100.0       100.0       100.0
+``esm_cmul2``             100.0       100.0       100.0       100.0
+``esm_cmul3``             100.0       100.0       100.0       100.0
+``esm_comb``              100.0       100.0       100.0       100.0
+``esm_comb_node``         90.9        100.0       90.9        100.0
+``esm_demap``             83.3        72.7        100.0       100.0
+``esm_det``               54.5        50.0        100.0       90.9
+``esm_det_output``        79.5        86.8        95.5        92.1
+``esm_det_queue``         83.3        100.0       100.0       100.0
+``esm_det_regfifo``       88.9        100.0       100.0       100.0
+``esm_det_solve``         81.8        92.9        95.3        100.0
+``esm_det_stage``         77.5        100.0       92.5        100.0
+``esm_export``            75.0        100.0       100.0       100.0
+``esm_export_axi``        80.0        95.8        100.0       100.0
+``esm_export_cor``        80.8        100.0       100.0       100.0
+``esm_export_occ``        81.2        93.8        100.0       93.8
+``esm_export_req``        86.4        90.6        100.0       93.8
+``esm_fft_front``         82.1        75.9        100.0       100.0
+``esm_fft_path``          66.7        100.0       100.0       100.0
+``esm_fft_rotate``        78.9        100.0       89.5        100.0
+``esm_fft_stage``         84.6        100.0       100.0       100.0
+``esm_fft_store``         80.4        75.0        95.7        100.0
+``esm_fifo``              100.0       93.8        100.0       93.8
+``esm_ingest``            73.5        77.8        100.0       100.0
+``esm_ldl``               93.3        100.0       100.0       100.0
+``esm_ldl_engine``        95.9        90.5        100.0       91.9
+``esm_ldl_floor``         100.0       75.0        100.0       75.0
+``esm_ldl_fram``          86.7        96.7        100.0       96.7
+``esm_ldl_mac``           96.3        80.0        100.0       82.5
+``esm_ldl_norm``          82.8        81.9        94.8        95.8
+``esm_ldl_recip``         90.9        100.0       100.0       100.0
+``esm_mf``                70.5        92.2        90.0        100.0
+``esm_ram_1r1w``          12.5        66.7        100.0       80.0
+``esm_ram_sp``            9.1         66.7        100.0       80.0
+``esm_rbmux``             77.8        83.3        100.0       96.7
+``esm_rbslice``           100.0       100.0       100.0       100.0
+``esm_regs``              100.0       100.0       100.0       100.0
+``esm_regs_bank``         66.7        66.7        100.0       100.0
+``esm_regs_check``        92.9        100.0       100.0       100.0
+``esm_regs_desc``         67.9        97.5        100.0       100.0
+``esm_regs_events``       90.9        95.0        100.0       100.0
+``esm_regs_opt``          33.3        30.0        100.0       70.0
+``esm_regs_read``         52.6        38.2        97.4        94.1
+``esm_regs_tables``       100.0       86.7        100.0       100.0
+``esm_regs_write``        58.6        51.9        96.6        85.2
+``esm_rst_sync``          100.0       100.0       100.0       100.0
+``esm_sched``             100.0       100.0       100.0       100.0
+``esm_sched_backlog``     79.3        45.8        100.0       87.5
+``esm_sched_bank``        81.8        100.0       100.0       100.0
+``esm_sched_issue``       85.7        100.0       100.0       100.0
+``esm_sched_launch``      81.5        93.8        100.0       100.0
+``esm_sched_link``        90.9        100.0       100.0       100.0
+``esm_sched_queue``       83.3        100.0       100.0       100.0
+``esm_sched_timeline``    79.4        83.3        91.2        100.0
+``esm_sinr``              83.3        92.6        97.6        92.6
+``esm_sinr_engine``       85.7        94.8        94.0        94.8
+``esm_sinr_log``          81.8        100.0       86.4        100.0
+``esm_sinr_out``          85.7        87.5        100.0       100.0
+``esm_skid``              100.0       100.0       100.0       100.0
+total                     81.3        85.5        97.4        95.5
+========================  ==========  ==========  ==========  ==========
+
+Every file is at 90% of lines or more except ``esm_fft_rotate`` (89.5%) and
+``esm_sinr_log`` (86.4%).
+Branches stay below 90% in ``esm_cal_qword``, ``esm_cal_sweep``,
+``esm_ldl_floor``, ``esm_ldl_mac``, ``esm_regs_opt``, ``esm_regs_write``,
+``esm_sched_backlog`` and in the out-of-range reads of the RAM wrappers. The
+report lists the lines of their missed points.
+
+The Verilator unit tests build with coverage in ``make test`` as well, so
+``make coverage`` run after ``make test`` reuses every build and adds only
+the runs.
+
 Top-level tests
 ---------------
 
