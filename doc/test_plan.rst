@@ -128,9 +128,9 @@ The Verilator tests are ``top_one_symbol_vl`` and the unit tests with
 ``vl`` or ``vsim`` in their names. The unit tests added for coverage replay
 the stimulus generators of the unit testbenches with their own seeds. They
 pass ``-f dv/verilator/unit.f``, which compiles the model without
-optimization, because their builds take far longer than their runs (the
-LDL^H unit build took 80 s of processor time for its largest file with
-``-Os`` and 7 s without optimization).
+optimization, because their builds take far longer than their runs. The
+largest file of the LDL^H unit build took 80 s of processor time to compile
+with ``-Os`` and 7 s without optimization.
 
 Points are excluded only in ``dv/coverage/exclusions.txt``, one rule a line,
 each with its reason. A rule names a file pattern and either every line,
