@@ -263,20 +263,24 @@ module esm_chest_smooth (
   // ---------------------------------------------------------------------------
   // Raw store: one RAM per PRB slot
   // ---------------------------------------------------------------------------
+  // Each slot is declared with the 32 words of a register-file macro, so that the
+  // wrapper places it in macros rather than flops. The upper half is never addressed.
+  localparam integer RAW_DEPTH = 2 * NUM_LAYERS;
+
   wire [RAW_ENTRY_W-1:0] raw_rdata[0:SLOTS-1];
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_raw
       esm_ram_1r1w #(
-          .DEPTH(NUM_LAYERS),
+          .DEPTH(RAW_DEPTH),
           .WIDTH(RAW_ENTRY_W)
       ) u_raw (
           .clk  (clk),
           .ren  (run_q),
-          .raddr(layer_q),
+          .raddr({1'b0, layer_q}),
           .rdata(raw_rdata[slot]),
           .wen  (raw_wen && raw_slot == slot),
-          .waddr(raw_layer),
+          .waddr({1'b0, raw_layer}),
           .wdata(raw_wdata)
       );
     end
