@@ -80,6 +80,8 @@ module esm_chest_out (
 
   genvar ant;
   genvar part;
+  genvar bank;
+  genvar layer;
 
   // Saturate to 16 bits
   function [IQ_W-1:0] sat16;
@@ -94,16 +96,57 @@ module esm_chest_out (
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Smoothed values buffer, one per PRB parity
+  // Smoothed values store
   // ---------------------------------------------------------------------------
+  // A word of a store bank holds one antenna of four consecutive layers, so that
+  // the two banks give the eight layers of an H word in one read. Layers 4q to
+  // 4q+3 are collected in group register q%2 and written to bank q%2, one antenna
+  // per cycle, in the four cycles after layer 4q+3.
   localparam integer LAYER_BITS = ANT_PER_SLICE * 2 * HS_W;
+  localparam integer GROUP_LAYERS = 4;
+  localparam integer ANT_BITS = 2 * HS_W;
+  localparam integer STORE_W = GROUP_LAYERS * ANT_BITS;
+  localparam integer STORE_BANKS = 2;
 
-  reg [NUM_LAYERS*LAYER_BITS-1:0] hs_buf0_q;
-  reg [NUM_LAYERS*LAYER_BITS-1:0] hs_buf1_q;
+  // Both banks are declared with the 32 words of a register-file macro, so that
+  // the wrapper places them in macros rather than flops. Words 16 to 31 are never
+  // addressed.
+  localparam integer STORE_DEPTH = 32;
 
+  reg [GROUP_LAYERS*LAYER_BITS-1:0] group_q[0:STORE_BANKS-1];
+  reg store_run_q;
+  reg [1:0] store_ant_q;
+  reg store_bank_q;
+  reg store_high_q;
+  reg store_half_q;
+  wire group_done = valid_at7 && layer_at7[1:0] == 2'd3;
+
+  // Collect the layers of a group
   always @(posedge clk) begin
-    if (valid_at7 && !half_at7) hs_buf0_q[layer_at7*LAYER_BITS+:LAYER_BITS] <= hs_s7;
-    if (valid_at7 && half_at7) hs_buf1_q[layer_at7*LAYER_BITS+:LAYER_BITS] <= hs_s7;
+    if (valid_at7) group_q[layer_at7[2]][layer_at7[1:0]*LAYER_BITS+:LAYER_BITS] <= hs_s7;
+  end
+
+  // Write a finished group to its bank, one antenna per cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_run_q  <= 1'b0;
+      store_ant_q  <= 2'd0;
+      store_bank_q <= 1'b0;
+      store_high_q <= 1'b0;
+      store_half_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      store_run_q <= 1'b0;
+      store_ant_q <= 2'd0;
+    end else if (group_done) begin
+      store_run_q  <= 1'b1;
+      store_ant_q  <= 2'd0;
+      store_bank_q <= layer_at7[2];
+      store_high_q <= layer_at7[3];
+      store_half_q <= half_at7;
+    end else if (store_run_q) begin
+      if (store_ant_q == 2'd3) store_run_q <= 1'b0;
+      store_ant_q <= store_ant_q + 1'b1;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -146,7 +189,6 @@ module esm_chest_out (
   // Pick the sixteen smoothed values of the word and their shift to the PRB exponent
   wire signed [X_W-1:0] occ_x[0:ANT_PER_SLICE-1];
   wire [1:0] word_ant = out_word_q[2:1];
-  wire [NUM_LAYERS*LAYER_BITS-1:0] out_buffer = out_buf_q ? hs_buf1_q : hs_buf0_q;
   wire signed [EXP_W-1:0] word_exp = rec_exp_q[out_buf_q*EXP_W+:EXP_W];
   wire signed [X_W-1:0] word_x = occ_x[word_ant];
   /* verilator lint_off UNUSEDSIGNAL */
@@ -154,7 +196,7 @@ module esm_chest_out (
   wire signed [EXP_W-1:0] word_shift = word_exp - {{(EXP_W - X_W) {word_x[X_W-1]}}, word_x} +
       8'sd17;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [2*LINK_LANES*HS_W-1:0] value_o1;
+  wire [2*LINK_LANES*HS_W-1:0] value_o1;
   reg [5:0] shift_o1;
   reg [2:0] out_word_o1;
   reg out_buf_o1;
@@ -169,14 +211,31 @@ module esm_chest_out (
       assign occ_x[ant] = occ_exp[ant*X_W+:X_W];
     end
 
-    for (part = 0; part < 2 * LINK_LANES; part = part + 1) begin : g_pick
-      localparam integer LAYER_INDEX = part / 2;
-      localparam [2:0] LAYER_LOW = LAYER_INDEX[2:0];
-      localparam integer COMP = part % 2;
-      wire [LAYER_W-1:0] word_layer = {out_word_q[0], LAYER_LOW};
+    // Read the eight layers of the word from both banks, layers 4 to 7 from bank 1
+    for (bank = 0; bank < STORE_BANKS; bank = bank + 1) begin : g_store
+      wire [STORE_W-1:0] bank_wdata;
 
+      for (layer = 0; layer < GROUP_LAYERS; layer = layer + 1) begin : g_layer
+        assign bank_wdata[layer*ANT_BITS+:ANT_BITS] =
+            group_q[bank][layer*LAYER_BITS+store_ant_q*ANT_BITS+:ANT_BITS];
+      end
+
+      esm_ram_1r1w #(
+          .DEPTH(STORE_DEPTH),
+          .WIDTH(STORE_W)
+      ) u_store (
+          .clk  (clk),
+          .ren  (out_run_q),
+          .raddr({1'b0, out_buf_q, word_ant, out_word_q[0]}),
+          .rdata(value_o1[bank*STORE_W+:STORE_W]),
+          .wen  (store_run_q && store_bank_q == bank),
+          .waddr({1'b0, store_half_q, store_ant_q, store_high_q}),
+          .wdata(bank_wdata)
+      );
+    end
+
+    for (part = 0; part < 2 * LINK_LANES; part = part + 1) begin : g_pick
       always @(posedge clk) begin
-        value_o1[part*HS_W+:HS_W] <= out_buffer[word_layer*LAYER_BITS+(word_ant*2+COMP)*HS_W+:HS_W];
         wide_o2[part] <= $signed({value_o1[part*HS_W+:HS_W], 16'd0}) >>> shift_o1;
       end
     end
