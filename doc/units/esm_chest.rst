@@ -39,7 +39,7 @@ Structure
    * - ``esm_chest_noise``
      - pair store, noise residual and noise partial
    * - ``esm_chest_out``
-     - smoothed values buffer and output words
+     - smoothed values store and output words
    * - ``esm_chest_hram``
      - H RAM, matched-filter read port and readback command queue
 
@@ -172,30 +172,57 @@ Memories
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 30 48
+   :widths: 20 30 14 36
 
    * - Memory
      - Size
+     - Macros
      - Use
    * - Pilot hold RAM
      - 3,276 x 144 bits, ``esm_ram_sp``
+     - 65 SRAM (256 x 32)
      - products ``z`` of the first pilot symbol, four antennas, entry ``k``
    * - Pair store
      - 128 x 504 bits, ``esm_ram_1r1w``
+     - 8 register file (128 x 64)
      - pair values of 8 PRBs x 16 layers, for the noise residual
    * - Raw store
-     - 8 x (16 x 176 bits), ``esm_ram_1r1w``
-     - raw estimates of 8 PRBs, one RAM per PRB slot
+     - 8 x (32 x 176 bits), ``esm_ram_1r1w``
+     - 32 register file (32 x 46)
+     - raw estimates of 8 PRBs, one RAM per PRB slot, words 0 to 15
+   * - Smoothed values store
+     - 2 x (32 x 224 bits), ``esm_ram_1r1w``
+     - 10 register file (32 x 46)
+     - the smoothed values of a PRB until its words are sent, words 0 to 15
    * - Pilot buffers
      - 2 x (12 x 304 bits), registers
+     - none
      - T0 and T1 of the 12 subcarriers of a PRB, by PRB parity
-   * - Smoothed values
-     - 2 x (16 x 224 bits), registers
-     - the smoothed values of a PRB until its words are sent, by PRB parity
    * - H RAM
      - 4,368 x 264 bits, ``esm_ram_sp``
+     - 144 SRAM (256 x 34)
      - entry ``2184 b + 8 P + w`` holds word ``w`` of PRB ``P`` in bank
        ``b`` (256 bits) and the PRB exponent (8 bits)
+
+The raw store and the smoothed values store use only the lower 16 words of
+each RAM. They are declared 32 words deep, the depth of the register-file
+macro, because the RAM wrapper keeps an array of 4,096 bits or less in flops
+and each of these RAMs holds 2,816 or 3,584 bits.
+
+Word ``8 p + 2 a + g`` of smoothed values bank ``k`` holds antenna ``a`` of
+layers ``8 g + 4 k`` to ``8 g + 4 k + 3`` of a PRB of parity ``p``, so the
+two banks give the eight layers of an H word in one read. The smoothed values
+of layers ``4 q`` to ``4 q + 3`` are collected in a group register (``q``
+mod 2) and written to bank ``q`` mod 2, one antenna per cycle, in the four
+cycles after layer ``4 q + 3``. The last word of a PRB is written 8 cycles
+before its word 0 is read, and a PRB of the other parity writes during the
+reads. A following PRB of the same parity must start its smoothing at least
+26 cycles after the PRB before it, which the PRB spacing of 24 cycles gives
+only when PRBs alternate in parity, as the pilot buffers also require.
+
+The pilot buffers stay in registers. The despreader reads six of the twelve
+subcarriers in every cycle, so a RAM form needs six banks of four 304-bit
+words, which would take 42 register-file macros for 7,296 bits.
 
 The H RAM has one port. The estimator writes it only in the eight output
 cycles of a PILOT_LAST PRB and the matched filter reads it only for data
@@ -212,6 +239,49 @@ path runs from the command inputs to an output within a cycle. A readback
 read changes the RAM's read data in a cycle in which ``che_hrd_valid`` is
 low, so ``che_hrd_word`` differs from earlier builds only in cycles without
 ``che_hrd_valid``.
+
+Area
+----
+
+The figures below come from ``make synth UNIT=esm_chest SYN_THREADS=2`` on
+the full build (one slice's estimator, slow corner). The slack is that of the
+synthesis estimate of the layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 12 14 12 10
+
+   * - RTL
+     - Registers
+     - Cells
+     - Area (um2)
+     - SRAM macros
+     - Slack (ps)
+   * - Raw store and smoothed values in flops
+     - 56,026
+     - 242,152
+     - 114,257
+     - 217
+     - 15
+   * - Raw store in register-file macros
+     - 32,093
+     - 161,712
+     - 104,595
+     - 249
+     - 16
+   * - Smoothed values store in register-file macros
+     - 26,499
+     - 138,748
+     - 102,284
+     - 259
+     - 74
+
+Of the registers that remain, the pilot buffers hold 7,296 and the smoothing
+FIR pipeline about 4,900. The rest are pipeline and control registers.
+The timing report under ideal clocks (``paths.txt``) gives -789 ps from the
+layer counter (``layer_q``) to the coefficient select (``coef_s1``), because
+the counter also drives the read addresses of the 32 raw store macros and the
+report does not buffer that net. The estimate of the layout buffers it.
 
 Numerics
 --------
