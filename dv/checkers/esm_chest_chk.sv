@@ -209,13 +209,26 @@ module esm_chest_out_chk (
     input logic smooth_write,
     input logic smooth_write_half,
     input logic output_read,
-    input logic output_read_half
+    input logic output_read_half,
+    input logic group_done,
+    input logic store_write,
+    input logic store_write_half,
+    input logic [1:0] store_ant
 );
 
   // The smoothed values of a PRB stay in place until its eight words are read
   a_smooth_buffer_free :
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
       !(smooth_write && output_read && smooth_write_half == output_read_half));
+
+  a_smooth_store_free :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      !(store_write && output_read && store_write_half == output_read_half));
+
+  // A group is written out before the next group is complete
+  a_smooth_store_burst :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      group_done |-> !store_write || store_ant == 2'd3);
 
 endmodule
 
@@ -226,5 +239,9 @@ bind esm_chest_out esm_chest_out_chk u_esm_chest_out_chk (
     .smooth_write(valid_at7),
     .smooth_write_half(half_at7),
     .output_read(out_run_q),
-    .output_read_half(out_buf_q)
+    .output_read_half(out_buf_q),
+    .group_done(group_done),
+    .store_write(store_run_q),
+    .store_write_half(store_half_q),
+    .store_ant(store_ant_q)
 );
