@@ -201,6 +201,32 @@ bind esm_chest_hram esm_chest_hram_chk u_esm_chest_hram_chk (
     .che_rbrd_valid(che_rbrd_valid)
 );
 
+// Estimator smoothing checker
+module esm_chest_smooth_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic run,
+    input logic [3:0] layer,
+    input logic [3:0] raw_layer
+);
+
+  // The raw store reads the layer of the sequencer
+  a_raw_read_layer :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      run |-> raw_layer == layer);
+
+endmodule
+
+bind esm_chest_smooth esm_chest_smooth_chk u_esm_chest_smooth_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .run(run_q),
+    .layer(layer_q),
+    .raw_layer(raw_layer_q)
+);
+
 // Estimator output words checker
 module esm_chest_out_chk (
     input logic clk,

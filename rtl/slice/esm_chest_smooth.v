@@ -268,6 +268,15 @@ module esm_chest_smooth (
   localparam integer RAW_DEPTH = 2 * NUM_LAYERS;
 
   wire [RAW_ENTRY_W-1:0] raw_rdata[0:SLOTS-1];
+  reg [LAYER_W-1:0] raw_layer_q;
+
+  // Keep a copy of the layer counter for the 32 macros' read addresses, so that
+  // their load stays off the coefficient select. It has no reset because it is
+  // read only while run_q is set, which follows a load of zero.
+  always @(posedge clk) begin
+    if (alloc_load_q) raw_layer_q <= {LAYER_W{1'b0}};
+    else if (run_q) raw_layer_q <= raw_layer_q + 1'b1;
+  end
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_raw
@@ -277,7 +286,7 @@ module esm_chest_smooth (
       ) u_raw (
           .clk  (clk),
           .ren  (run_q),
-          .raddr({1'b0, layer_q}),
+          .raddr({1'b0, raw_layer_q}),
           .rdata(raw_rdata[slot]),
           .wen  (raw_wen && raw_slot == slot),
           .waddr({1'b0, raw_layer}),
