@@ -275,13 +275,21 @@ synthesis estimate of the layout.
      - 102,284
      - 259
      - 74
+   * - Raw store read address from its own register
+     - 26,503
+     - 137,900
+     - 102,232
+     - 259
+     - 5
 
 Of the registers that remain, the pilot buffers hold 7,296 and the smoothing
 FIR pipeline about 4,900. The rest are pipeline and control registers.
-The timing report under ideal clocks (``paths.txt``) gives -789 ps from the
-layer counter (``layer_q``) to the coefficient select (``coef_s1``), because
-the counter also drives the read addresses of the 32 raw store macros and the
-report does not buffer that net. The estimate of the layout buffers it.
+The raw store macros take their read address from a copy of the layer
+counter (``raw_layer_q``). Driven by the counter itself, their address load
+put -789 ps on the path to the coefficient select (``coef_s1``) in the timing
+report under ideal clocks (``paths.txt``). The same RTL gives different slack
+from run to run (see the synthesis document), and the latest path of the last
+run is the FIR adder tree, as before the change.
 
 Numerics
 --------
