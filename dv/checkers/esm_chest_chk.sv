@@ -201,6 +201,32 @@ bind esm_chest_hram esm_chest_hram_chk u_esm_chest_hram_chk (
     .che_rbrd_valid(che_rbrd_valid)
 );
 
+// Estimator smoothing checker
+module esm_chest_smooth_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic run,
+    input logic [3:0] layer,
+    input logic [3:0] raw_layer
+);
+
+  // The raw store reads the layer of the sequencer
+  a_raw_read_layer :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      run |-> raw_layer == layer);
+
+endmodule
+
+bind esm_chest_smooth esm_chest_smooth_chk u_esm_chest_smooth_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .run(run_q),
+    .layer(layer_q),
+    .raw_layer(raw_layer_q)
+);
+
 // Estimator output words checker
 module esm_chest_out_chk (
     input logic clk,
@@ -209,13 +235,26 @@ module esm_chest_out_chk (
     input logic smooth_write,
     input logic smooth_write_half,
     input logic output_read,
-    input logic output_read_half
+    input logic output_read_half,
+    input logic group_done,
+    input logic store_write,
+    input logic store_write_half,
+    input logic [1:0] store_ant
 );
 
   // The smoothed values of a PRB stay in place until its eight words are read
   a_smooth_buffer_free :
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
       !(smooth_write && output_read && smooth_write_half == output_read_half));
+
+  a_smooth_store_free :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      !(store_write && output_read && store_write_half == output_read_half));
+
+  // A group is written out before the next group is complete
+  a_smooth_store_burst :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
+      group_done |-> !store_write || store_ant == 2'd3);
 
 endmodule
 
@@ -226,5 +265,9 @@ bind esm_chest_out esm_chest_out_chk u_esm_chest_out_chk (
     .smooth_write(valid_at7),
     .smooth_write_half(half_at7),
     .output_read(out_run_q),
-    .output_read_half(out_buf_q)
+    .output_read_half(out_buf_q),
+    .group_done(group_done),
+    .store_write(store_run_q),
+    .store_write_half(store_half_q),
+    .store_ant(store_ant_q)
 );

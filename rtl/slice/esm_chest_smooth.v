@@ -263,20 +263,33 @@ module esm_chest_smooth (
   // ---------------------------------------------------------------------------
   // Raw store: one RAM per PRB slot
   // ---------------------------------------------------------------------------
+  // Each slot is declared with the 32 words of a register-file macro, so that the
+  // wrapper places it in macros rather than flops. The upper half is never addressed.
+  localparam integer RAW_DEPTH = 2 * NUM_LAYERS;
+
   wire [RAW_ENTRY_W-1:0] raw_rdata[0:SLOTS-1];
+  reg [LAYER_W-1:0] raw_layer_q;
+
+  // Keep a copy of the layer counter for the 32 macros' read addresses, so that
+  // their load stays off the coefficient select. It has no reset because it is
+  // read only while run_q is set, which follows a load of zero.
+  always @(posedge clk) begin
+    if (alloc_load_q) raw_layer_q <= {LAYER_W{1'b0}};
+    else if (run_q) raw_layer_q <= raw_layer_q + 1'b1;
+  end
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_raw
       esm_ram_1r1w #(
-          .DEPTH(NUM_LAYERS),
+          .DEPTH(RAW_DEPTH),
           .WIDTH(RAW_ENTRY_W)
       ) u_raw (
           .clk  (clk),
           .ren  (run_q),
-          .raddr(layer_q),
+          .raddr({1'b0, raw_layer_q}),
           .rdata(raw_rdata[slot]),
           .wen  (raw_wen && raw_slot == slot),
-          .waddr(raw_layer),
+          .waddr({1'b0, raw_layer}),
           .wdata(raw_wdata)
       );
     end
