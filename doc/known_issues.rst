@@ -16,37 +16,62 @@ run.
      - Reason
    * - Clock margin of esm_det
      - weakness
-     - ``make synth UNIT=esm_det`` now meets 2,034 ps with 36 ps of slack,
-       after the subtract of each update was split over two cycles. Four
-       runs of nearly the same subtract gave between -155 ps and +6 ps, so
-       the margin is not firm.
+     - ``make synth UNIT=esm_det`` meets 2,034 ps with 1 ps of slack, on the
+       sum stage of a stage multiplier, after the waiting rows and the RE
+       tags moved into RAM delay lines (36 ps before that change). Runs of
+       nearly the same text differ by tens of picoseconds, so the margin is
+       not firm. Synthesis merges the write counters of the 26 delay lines
+       into one set, which then drives every delay-line macro over long
+       wires.
    * - Clock of esm_ldl
      - missed target
-     - ``make synth UNIT=esm_ldl`` misses 2,034 ps by 148 ps after the
-       multiplier operands were registered (best figure of the attempts,
-       -80 ps, before that change). One engine alone
-       (``make synth UNIT=esm_ldl_engine``) meets it with 11 ps, so the miss
-       is wire length across the 42-engine array and its 991 SRAM macros,
-       which needs a floorplan or the engines' small RAMs in registers.
-   * - Clock of the option units
+     - ``make synth UNIT=esm_ldl`` misses 2,034 ps by 65 ps, the best
+       figure of the attempts (-80 ps and -148 ps before the normalization
+       add was split and the SINR grant registered). The path report shows
+       -33 ps on the accumulator of ``esm_ldl_mac``. One engine alone
+       (``make synth UNIT=esm_ldl_engine``) meets the clock with 11 ps, so
+       the miss is wire length across the 42-engine array and its 991 SRAM
+       macros, which needs a floorplan or the engines' small RAMs in
+       registers.
+   * - Clock of esm_sinr
      - missed target
-     - Units synthesized alone: ``esm_rbmux`` misses by 26 ps on a path from
-       ``rb_valid_all`` to ``rb_pop_all`` that the half-cycle split of the
-       unit constraints cannot hold, ``esm_ldl_fram`` by 97 ps on the path
-       from the SINR request to its grant, and ``esm_sinr`` with 4 of its 34
-       engines by 72 ps in the weighted-norm multiplier. ``esm_ldl_norm``
-       shows -56 ps on one path. ``esm_cal`` (+8 ps), ``esm_calacc``
-       (+1 ps), ``esm_export`` (+4 ps) and ``esm_rbslice`` (+80 ps) meet it.
-       The 34-engine SINR unit has not been synthesized.
+     - ``make synth UNIT=esm_sinr`` (34 engines) misses 2,034 ps by 242 ps
+       on the product stage of an engine's complex multiplier, and the unit
+       with four engines (``PARAMS=ENGINES=4,ENGINE_W=2``) by 33 ps, after
+       the weighted norm was split (-72 ps before). One engine alone
+       (``make synth UNIT=esm_sinr_engine``) meets it with 15 ps, so the
+       miss is wire length across the engine array and its 408 SRAM macros,
+       as in ``esm_ldl``. The other option units meet the clock alone:
+       ``esm_rbmux`` +35 ps, ``esm_ldl_fram`` +6 ps, ``esm_ldl_norm``
+       +1 ps, ``esm_cal`` +109 ps, ``esm_export`` +4 ps, ``esm_calacc``
+       +1 ps and ``esm_rbslice`` +53 ps.
+   * - Clock of esm_slice
+     - missed target
+     - ``make synth UNIT=esm_slice`` gives -0.4 ps on the estimator's
+       smoothing FIR, from a product to its first sum (``prod_s3`` to
+       ``sum_s4``), after the FFT delay lines moved to register files
+       (+14 ps before). ``esm_chest`` alone meets it (+5 ps). The slice was
+       not synthesized again after the estimator's stores moved to register
+       files.
+   * - SINR grant of the factor RAM
+     - weakness
+     - The factor RAM sets the SINR grant a cycle ahead for the array of the
+       reader's next word, which relies on the SINR unit reading the words
+       of a PRB in order. A reader that broke the order would collide with
+       detection reads, and only the bound checker would see it. A SINR
+       read in the cycle in which an occasion starts can be granted, and
+       reads the old occasion.
    * - Whole-block synthesis, layout and hold
      - not run
      - The whole block did not synthesize on this machine:
        ``make synth UNIT=esm_top`` ran out of its 12 GB memory limit after 4
-       minutes, with ``KEEP=esm_slice`` after 13 minutes, and a run keeping
-       the six largest units was stopped unfinished after 26 minutes (see
-       the synthesis README). Only units synthesized alone have been timed.
-       No layout, hold check, equivalence check or gate-level simulation has
-       been run, and ``make pnr`` does not exist yet.
+       minutes, with ``KEEP=esm_slice`` after 13 minutes, and runs keeping
+       the six largest units, or those and the three option units, were
+       stopped unfinished after 26, 15 and 13 minutes, the last two because
+       other jobs had left the machine short of memory (see the synthesis
+       README). Only units synthesized alone have been timed. No layout,
+       hold check, equivalence check or gate-level simulation has been run,
+       and ``make pnr`` does not exist yet.
    * - Coverage
      - missed target
      - ``make coverage`` merges the Verilator unit tests and
@@ -61,11 +86,11 @@ run.
      - ``top_one_symbol_vl`` took 24 to 29 minutes in the CI runs, because
        the hierarchical mode refuses the testbench package's delays. A clean
        ``bash .ci/run`` took 55 minutes on 8 cores, against an aim of ten.
-   * - Modules past 600 lines
+   * - Size of esm_top.v
      - weakness
-     - ``esm_det_solve.v`` is still well past 600 lines of logic.
-       ``esm_ldl_engine.v``, ``esm_regs.v``, ``esm_chest.v``,
-       ``esm_chest_smooth.v`` and ``esm_cal_pre.v`` were split.
+     - ``esm_top.v`` is about 1,000 lines of instances, wires and tie-offs
+       with no logic of its own, and is not split. Every other RTL file
+       holds fewer than 600 lines of code.
    * - Calibration convergence
      - weakness
      - The sweeps start from ``b = 1`` as specified, and Gauss-Seidel moves
@@ -95,16 +120,12 @@ run.
      - A run that ends while the previous solve still sweeps waits for it,
        and no new run starts meanwhile, so short runs back to back with many
        sweeps can miss calibration symbols.
-   * - Readback FIFO area
-     - weakness
-     - Each slice keeps its 16-word readback FIFO in flops (about 4,600 per
-       slice, 73,000 in the block). A RAM wrapper would save most of them.
    * - SINR unit size
      - weakness
      - The SINR unit runs 34 single-PRB engines to reach one PRB per 24
-       cycles (22.97 cycles measured by ``sinr_rate_s4``). One engine meets
-       the clock alone, but the whole 34-engine unit has not been
-       synthesized, and its area is larger than the LDL^H datapath.
+       cycles (22.97 cycles measured by ``sinr_rate_s4``). Its 148,683
+       registers and 977,042 cells (``make synth UNIT=esm_sinr``) exceed
+       those of the LDL^H engine.
    * - Export decisions
      - weakness
      - The export document fixes what the specification leaves open: the
@@ -114,10 +135,20 @@ run.
        aborts. Bursts answered with SLVERR are not repeated.
    * - Random slots
      - weakness
-     - The random case generator makes 1024-point slots only, without
-       calibration symbols, dead ports or port gaps, and every slot has its
-       own occasion. No listed seed has a cadence-4 slot (seed 11 has one
-       and passed, but takes about 8 minutes).
+     - Version 2 of the random case generator draws the FFT size and
+       cadence per slot with legal transitions, dead ports, ports that stop
+       inside a symbol, slots without an occasion and calibration symbols,
+       but no 4096-point slot, rejected commit, port skew or early strobe.
+       A slot without an occasion keeps the previous slot's PRB table,
+       because the specification does not say whether a data RE takes its
+       layer mask from its own descriptor bank or from the bank of its
+       factor. In random calibration cases the calibration symbols that
+       arrive do not follow the run's group order, so only bit-true
+       agreement is checked, without a float reference. The model has no
+       build setting, so it would predict commit codes 14 and 17 wrongly
+       for a base-build case with a masked reference antenna or a bad
+       ``D_CAL``. No listed seed has a cadence-4 slot (seed 11 has one and
+       passed, but takes about 8 minutes).
    * - Ingest deadline
      - weakness
      - Ingest closes a symbol at ``T_s + 64``, which assumes exactly one
@@ -132,11 +163,16 @@ run.
      - A backlog read and a pre-pilot write of the same region in one cycle
        return wrong data. The scheduler never issues them together, and only
        the demapper's checker would see it.
-   * - Bank release delay
+   * - Bank release checks
      - weakness
-     - The scheduler releases a retiring descriptor bank 4,096 cycles after
-       its last use. The figure covers the LDL^H engine's descriptor reads
-       but was chosen, not measured.
+     - A retiring descriptor bank is released when every reader's busy bits
+       for it are low. The busy spans of the slices (68 cycles after a
+       symbol window, 166 after a pilot RE) are fixed pipeline latencies,
+       checked by assertions against the demapper and estimator outputs but
+       not derived from their state. The assertion that the export requests
+       no PRB that the rewrite of its H bank has passed saw no case in the
+       tests that were run, and no assertion ties the export's abort count
+       to the overtaken PRBs.
    * - Descriptor after a hard reset
      - weakness
      - After a hard reset the active bank holds zeros, and the transition
@@ -155,11 +191,19 @@ run.
        reference runs the same estimator.
    * - Area
      - weakness
-     - The FFT keeps its later delay lines and the twiddle table in logic
-       (about 25,800 registers per slice), the estimator about 55,700
-       registers per slice, the LDL^H engine about 114,000 and the
-       detection engine about 237,000. No area target is set, but a layout
-       will need these reduced.
+     - Storage moved to RAM wrappers lowered the registers per slice of the
+       FFT from 26,805 to 14,150, of the estimator from 56,026 to 26,503 and
+       of the readback FIFO from 4,589 to 622, and those of the detection
+       engine from 270,477 to 202,917 (``make synth UNIT=...`` of each
+       unit, before and after, in the unit documents). The LDL^H engine
+       (129,839), the SINR unit (148,683) and the matched filter (21,051
+       per slice) were not reduced. The matched filter's H buffers, the
+       estimator's pilot buffers and the detection engine's small
+       coefficient RAMs stay in registers, because macros of the widths
+       they need would be larger. The estimator's two register-file stores
+       are declared 32 words deep, of which 16 are used, because the RAM
+       wrapper keeps arrays of up to 4,096 bits in flops by default. No
+       area target is set.
    * - LDL^H structure
      - weakness
      - The plan called for one MAC array interleaving at least 18 PRBs. The

@@ -32,7 +32,9 @@ tests for the rules that the top-level tests reach only rarely.
    * - Scheduler
      - timeline at every size and cadence, the long CP of symbol 0, RE order,
        symbol kinds, regions, bank bits, windows, prefetch lead, expected
-       link alignment, backlog gating, early strobe
+       link alignment, backlog gating, early strobe, release of a retiring
+       bank when the readers' busy bits fall (held past 4,096 cycles by a
+       busy reader) and at a datapath reset
    * - Ingest and demapper
      - alignment window edges, wrong symbol number, cut symbol, CP removal,
        gain rounding and saturation, masked antenna, intake stop,
@@ -54,7 +56,8 @@ tests for the rules that the top-level tests reach only rarely.
    * - Detection engine
      - substitution against scipy.linalg.solve_triangular, TKEEP, TUSER and
        TLAST, live overflow with the null beat, backlog credit, arbiter
-       boundaries, flush sequence, random backpressure
+       boundaries, flush sequence, random backpressure, each RAM delay line
+       against a ring of its past inputs
    * - Calibration accumulator and slice readback
      - exact sums with exponents, all four steps, both buffers, one to eight
        subbands, ok flags, int24 normalization, FIFO pops with gaps, H reads
@@ -404,6 +407,14 @@ Plusargs
      - fail when the latency or its spread exceeds N cycles
    * - ``+allow_drops``
      - accept live drops whatever the backpressure
+   * - ``+bank_poll=N``
+     - poll ``BANK_STATUS`` every N cycles while a retiring bank waits for
+       its release (0 polls back to back), and commit the next descriptor as
+       soon as it is released
+   * - ``+bank_probe``
+     - write to the retiring bank and expect SLVERR with nothing changed,
+       and fail if the bank is already writable at the first poll after a
+       swap
 
 What is checked
 ~~~~~~~~~~~~~~~
@@ -660,6 +671,27 @@ Tests
    * - ``top_random_s1`` to ``s4``, ``s12``
      - generated
      - random slots from the seed, random sink backpressure; s12 keeps the active descriptor
+   * - ``top_random_v2_s21`` to ``s23``
+     - generated, version 2
+     - random sizes and cadences with legal transitions, dead ports, ports
+       that stop inside a symbol, slots without an occasion, random sink
+       backpressure
+   * - ``top_random_v2_2048_s40``
+     - generated, version 2
+     - as above with a 2048-point slot after a 1024-point slot and a dead port
+   * - ``top_random_v2_cal_s51``
+     - generated, version 2
+     - random slots with calibration symbols and runs, calibration reads
+       compared with the model
+   * - ``top_bank_backlog_drain``
+     - ``bank_backlog_drain``
+     - five slots whose backlog drains into the next slot, a descriptor
+       committed on every slot as soon as the retiring bank is released,
+       with ``+bank_probe``
+   * - ``top_gap_size_change``
+     - ``gap_size_change``
+     - a port silent for a whole 2048-point slot after a 1024-point slot,
+       one MISALIGN count
    * - ``top_gap_body_stop``
      - ``gap_body_stop``
      - a port stops inside a data symbol body and resumes later

@@ -58,6 +58,11 @@ Ports
      - in
      - 1, ``TAG_W``, ``RECTL_W``
      - RE broadcast of the scheduler
+   * - ``cal_dbank_busy``
+     - out
+     - 2
+     - descriptor bank of a calibration RE in this cycle, whose calibration
+       fields are read (one bit per bank)
    * - ``cal_run_active``, ``cal_run_step``, ``cal_run_buf``
      - out
      - 1, ``CAL_STEP_W``, 1

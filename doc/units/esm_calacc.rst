@@ -62,7 +62,8 @@ Slice ports
    * - ``rb_pop``
      - in
      - 1
-     - remove the head; only with ``rb_valid``
+     - remove the head; taken only in a cycle with ``rb_valid``, and held
+       by the multiplexer until then
 
 The three run inputs must be constant from the first RE of a calibration
 symbol on ``dmp_pilot_*`` until its last RE has passed, which the calibration

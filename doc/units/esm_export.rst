@@ -182,6 +182,11 @@ Export ports
      - 1
      - the export holds this buffer, from the cycle after the start until
        the last correction read of the export has returned
+   * - ``export_hbank_busy``
+     - out
+     - 2
+     - H banks with an occasion being exported or waiting, one bit per bank
+       (to the bank checker only)
    * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
      - 
      - 32 address, 256 data
@@ -537,18 +542,15 @@ constraints of ``syn/esm.sdc``.
      - correction register to product register
    * - esm_rbmux
      - ``make synth UNIT=esm_rbmux``
-     - -26
-     - 3,007
-     - 437
-     - ``rb_valid_all`` to ``rb_pop_all``
+     - 35
+     - 2,980
+     - 434
+     - ``rb_valid_all`` to the response registers (``rsp_exp_q``)
 
 The export's area includes the eight 128 x 64 register-file macros of the W
-data buffer. The multiplexer misses the clock only on the path from a slice's
-valid to its pop, one AND gate between two ports, which the half-cycle budget
-of each port cannot hold. In ``esm_top`` this path runs from the slice's FIFO
-register through the gate back to the slice's FIFO pointers within one
-cycle. The unit constraints need a path exception for these two ports, or
-the multiplexer must be timed inside ``esm_top``. Under ideal clocks the
+data buffer. The multiplexer drives ``rb_pop_all`` from its registered pop
+select, held until the selected slice's valid comes, so no path runs from an
+input port to an output port. Under ideal clocks the
 export reports -129 ps on the first multiplier stage (operand registers to
 product registers), where the correction register drives all sixteen
 multipliers without a buffer. The layout is to confirm this path.

@@ -143,6 +143,11 @@ Ports
      - out
      - 1
      - pulse once per PRB with at least one floored pivot
+   * - ``ldl_dbank_busy``
+     - out
+     - 2
+     - descriptor bank of the Gram word in this cycle, whose noise override
+       and pivot floor are read (one bit per bank)
 
 Input and timing
 ----------------

@@ -120,6 +120,11 @@ Ports
      - 1
      - pulse once per occasion whose reading was cut by the rewrite of its
        bank
+   * - ``sinr_hbank_busy``
+     - out
+     - 2
+     - factor banks whose occasion is still to be read, one bit per bank
+       (to the bank checker only)
 
 Numerics
 --------
