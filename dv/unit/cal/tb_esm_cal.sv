@@ -60,6 +60,8 @@ module tb_esm_cal;
   wire [31:0] cal_rd_data;
   wire evt_cal_done;
 
+  wire [1:0] cal_dbank_busy;
+
   esm_cal dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -100,7 +102,8 @@ module tb_esm_cal;
       .reg_cal_rd_word(reg_cal_rd_word),
       .cal_rd_valid(cal_rd_valid),
       .cal_rd_data(cal_rd_data),
-      .evt_cal_done(evt_cal_done)
+      .evt_cal_done(evt_cal_done),
+      .cal_dbank_busy(cal_dbank_busy)
   );
 
   always #1 clk = ~clk;

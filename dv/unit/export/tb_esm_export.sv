@@ -135,6 +135,9 @@ module tb_esm_export;
       .rb_rsp_last(rb_rsp_last)
   );
 
+  // H banks held by the export, seen only by the bank checker at the top level
+  wire [1:0] export_hbank_busy;
+
   esm_export u_export (
       .clk(clk),
       .rst_n(rst_n),
@@ -170,6 +173,7 @@ module tb_esm_export;
       .cal_cor_sb_prbs(cal_cor_sb_prbs),
       .exp_cor_lock(exp_cor_lock),
       .exp_cor_lock_buf(exp_cor_lock_buf),
+      .export_hbank_busy(export_hbank_busy),
       .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awlen(m_axi_awlen),
       .m_axi_awsize(m_axi_awsize),

@@ -52,6 +52,7 @@ module tb_esm_ldl;
   wire [FAC_WORD_W-1:0] ldl_sinr_word;
   wire [PRB_W:0] ldl_ready_count;
   wire evt_floor;
+  wire [1:0] ldl_dbank_busy;
 
   esm_ldl dut (
       .clk(clk),
@@ -86,7 +87,8 @@ module tb_esm_ldl;
       .ldl_ready_start(ldl_ready_start),
       .ldl_ready_bank(ldl_ready_bank),
       .ldl_ready_count(ldl_ready_count),
-      .evt_floor(evt_floor)
+      .evt_floor(evt_floor),
+      .ldl_dbank_busy(ldl_dbank_busy)
   );
 
   always #1 clk = ~clk;

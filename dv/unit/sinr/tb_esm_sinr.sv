@@ -59,6 +59,7 @@ module tb_esm_sinr;
   logic m_sinr_tready = 1'b0;
   wire sinr_quiet;
   wire evt_sinr_drop;
+  wire [1:0] sinr_hbank_busy;
 
   esm_ldl_fram u_fram (
       .clk(clk),
@@ -115,7 +116,8 @@ module tb_esm_sinr;
       .m_sinr_tvalid(m_sinr_tvalid),
       .m_sinr_tready(m_sinr_tready),
       .sinr_quiet(sinr_quiet),
-      .evt_sinr_drop(evt_sinr_drop)
+      .evt_sinr_drop(evt_sinr_drop),
+      .sinr_hbank_busy(sinr_hbank_busy)
   );
 
   always #1 clk = ~clk;
