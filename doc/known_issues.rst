@@ -72,20 +72,21 @@ run.
        README). Only units synthesized alone have been timed. No layout,
        hold check, equivalence check or gate-level simulation has been run,
        and ``make pnr`` does not exist yet.
-   * - Coverage
+   * - Cover points
      - missed target
-     - ``make coverage`` merges the Verilator unit tests and
-       ``top_one_symbol_vl`` and measures 80.4% of lines (901 of 1,120
-       coverage points) and 82.7% of branches (978 of 1,182) against 90%,
-       so it fails. It is not run in CI, because it takes about 30 minutes
-       and fails its target. Verilator counts blocks of statements rather
-       than lines, and ``esm_top``, ``esm_slice`` and ``esm_fft`` have no
-       coverage points. The test plan's cover points are not yet counted.
+     - ``make coverage`` (run in CI after ``make test``) merges the line and
+       branch coverage of the 28 tests that run under Verilator, 27 unit
+       tests and ``top_one_symbol_vl``, and measured 97.2% of lines and
+       95.0% of branches against 90%, in a run in which 9 of the 28 tests
+       wrote no coverage file. The test plan's cover points are not counted
+       yet, and no second top-level test runs under Verilator.
    * - Verilator top-level build time
      - weakness
-     - ``top_one_symbol_vl`` took 24 to 29 minutes in the CI runs, because
-       the hierarchical mode refuses the testbench package's delays. A clean
-       ``bash .ci/run`` took 55 minutes on 8 cores, against an aim of ten.
+     - Verilator refuses to build ``esm_slice`` as a hierarchical block,
+       because every block is verilated with the testbench files, which
+       contain delays, and the sixteen slices differ in ``SLICE_INDEX``.
+       ``top_one_symbol_vl`` took 12 minutes beside six other tests in
+       ``make coverage``, against 24 to 29 minutes in earlier CI runs.
    * - Size of esm_top.v
      - weakness
      - ``esm_top.v`` is about 1,000 lines of instances, wires and tie-offs

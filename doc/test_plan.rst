@@ -97,8 +97,8 @@ review document. The cases of the second review map to these tests:
 Cover points
 ------------
 
-The coverage run (when it is added) counts these points from the top-level
-tests: every FFT size, cadence 1, 2 and 4, every symbol kind, one- and
+These points are to be counted from the top-level tests, which ``make
+coverage`` does not do yet (see the known-issues list): every FFT size, cadence 1, 2 and 4, every symbol kind, one- and
 two-symbol occasions, comb 2 and 4, every coefficient set of the smoothing
 FIR, masks of 1 and 16 layers and an empty mask, an allocation boundary, a
 floored pivot, a tag error, an incomplete RE, a live drop with and without a
@@ -332,8 +332,8 @@ one by hand, for example::
 Replace ``sim`` with ``vsim`` to run the same test in Verilator.
 ``top_one_symbol_vl`` does so with the build settings of ``dv/verilator``,
 and ``make coverage`` merges its line and branch coverage with that of the
-unit tests that run under Verilator. The build takes 10 to 30 minutes,
-depending on the load of the machine.
+unit tests that run under Verilator. The build and run took 12 minutes
+beside six other tests (``make coverage``).
 
 Testbench
 ~~~~~~~~~
