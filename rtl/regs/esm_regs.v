@@ -82,10 +82,8 @@ module esm_regs (
   `include "esm_desc.vh"
   `include "esm_build.vh"
   `include "esm_regmap.vh"
+  `include "esm_regs_words.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  localparam integer WORD_W = 10;
-  localparam integer INDEX_W = 12;
 
   // Write kinds
   localparam [2:0] WK_CTRL = 3'd3;
@@ -110,13 +108,6 @@ module esm_regs (
   // Datapath reset states
   localparam [1:0] DP_IDLE = 2'd0;
   localparam [1:0] DP_CLEAR = 2'd2;
-
-  // Word indices of the control block
-  localparam [WORD_W-1:0] W_BANK_CMD = REG_BANK_CMD[11:2];
-  localparam [WORD_W-1:0] W_STATUS = REG_STATUS[11:2];
-  localparam [WORD_W-1:0] W_IRQ_MASK = REG_IRQ_MASK[11:2];
-  localparam [WORD_W-1:0] W_DP_CTRL = REG_DP_CTRL[11:2];
-  localparam [WORD_W-1:0] W_CNT_CLEAR = REG_CNT_CLEAR[11:2];
 
   input clk;
   input rst_n;

@@ -37,6 +37,7 @@ memory_map
 ../../../rtl/include/esm_desc.vh
 ../../../rtl/include/esm_timing.vh
 ../../../rtl/include/esm_regmap.vh
+../../../rtl/include/esm_regs_words.vh
 ../../../rtl/build/full/esm_build.vh
 ../../../rtl/regs/esm_regs_desc.v
 ../../../rtl/regs/esm_regs_opt.v
