@@ -76,17 +76,19 @@ run.
      - missed target
      - ``make coverage`` (run in CI after ``make test``) merges the line and
        branch coverage of the 28 tests that run under Verilator, 27 unit
-       tests and ``top_one_symbol_vl``, and measured 97.2% of lines and
-       95.0% of branches against 90%, in a run in which 9 of the 28 tests
-       wrote no coverage file. The test plan's cover points are not counted
-       yet, and no second top-level test runs under Verilator.
+       tests and ``top_one_symbol_vl``, and measured 97.3% of lines and
+       95.6% of branches against 90%. The test plan's cover points are not
+       counted yet, and no second top-level test runs under Verilator.
    * - Verilator top-level build time
      - weakness
      - Verilator refuses to build ``esm_slice`` as a hierarchical block,
        because every block is verilated with the testbench files, which
        contain delays, and the sixteen slices differ in ``SLICE_INDEX``.
        ``top_one_symbol_vl`` took 12 minutes beside six other tests in
-       ``make coverage``, against 24 to 29 minutes in earlier CI runs.
+       ``make coverage``, but 25 minutes in a clean CI run beside seven
+       simulations, against 24 to 29 minutes before, because the
+       verilation step runs on one core. The clean ``bash .ci/run`` took 62
+       minutes on 8 cores, against the aim of half an hour.
    * - Size of esm_top.v
      - weakness
      - ``esm_top.v`` is about 1,000 lines of instances, wires and tie-offs

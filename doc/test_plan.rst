@@ -333,7 +333,8 @@ Replace ``sim`` with ``vsim`` to run the same test in Verilator.
 ``top_one_symbol_vl`` does so with the build settings of ``dv/verilator``,
 and ``make coverage`` merges its line and branch coverage with that of the
 unit tests that run under Verilator. The build and run took 12 minutes
-beside six other tests (``make coverage``).
+beside six other tests (``make coverage``) and 25 minutes beside seven
+simulations in a clean CI run (``make test``).
 
 Testbench
 ~~~~~~~~~

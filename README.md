@@ -96,9 +96,11 @@ You need Verilator 5, slang, SymbiYosys with Yices, Python 3 with NumPy and
 SciPy, and the team's synthesis and simulation tools, which are named in
 `tools/README.rst`. The test command is `make test`. CI runs `bash .ci/run`,
 which installs the Python packages and runs `make lint elab formal mutants test
-coverage`, ending with the closing line of the tests. The previous clean run
-took 55 minutes on 8 cores (161 tests at the time), with the Verilator build of the top testbench the
-longest test. `make coverage` reuses the Verilator builds of `make test`.
+coverage`, ending with the closing line of the tests. A clean run took 62
+minutes on 8 cores (188 tests, 11 proofs, 38 planted faults killed or proved
+equivalent, coverage passed), with the Verilator build of the top testbench
+the longest test (25 minutes). `make coverage` reuses the Verilator builds of
+`make test`.
 
 | Target | What it does |
 | --- | --- |
@@ -128,7 +130,7 @@ compares every output beat and counter with the model.
 | Calibration corrections against float64 after the same sweeps, 10 to 35 dB | within 0.5 degrees and 0.05 dB | 0.068 degrees, 0.012 dB | `make test TESTS=model_cal_accuracy` |
 | SINR unit rate, 16 layers | one PRB per 24 cycles | 22.97 cycles per PRB | `make test TESTS=sinr_rate_s4` |
 | Clock, 491.52 MHz, slow corner, units synthesized alone | no negative slack | met except esm_ldl (-65 ps), esm_sinr (-242 ps with 34 engines) and esm_slice (-0.4 ps) (see `syn/README.rst`) | `make synth UNIT=...` |
-| Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl` | at least 90% | 97.2% of lines, 95.0% of branches (9 of 28 tests missing in that run) | `make coverage` |
+| Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl` | at least 90% | 97.3% of lines, 95.6% of branches | `make coverage` |
 
 The accuracy figures compare the bit-true model with the float64 reference,
 and every top-level test checks that the RTL matches the bit-true model beat
