@@ -103,6 +103,7 @@ localparam [7:0] REG_COMMIT_TRANS_DRAIN = 8'd15;
 localparam [7:0] REG_COMMIT_TRANS_READOUT = 8'd16;
 localparam [7:0] REG_COMMIT_CAL_SUBBAND = 8'd17;
 localparam [7:0] REG_COMMIT_CP_LEAD = 8'd18;
+localparam [7:0] REG_COMMIT_PRB_TABLE = 8'd19;
 
 // STATUS and IRQ_MASK bits, one per event class
 localparam integer REG_STATUS_W = 16;
@@ -148,6 +149,7 @@ localparam integer REG_CAL_RUN_SYMBOL_W = 7;
 localparam integer REG_CAL_BUSY_BIT = 24;
 localparam integer REG_CAL_BUFFER_BIT = 25;
 localparam integer REG_CAL_SOLVED_ANY_BIT = 26;
+localparam integer REG_CAL_SKIPPED_BIT = 27;
 
 // Event counters
 localparam [19:0] REG_CNT_STROBE_ERR = 20'h00100;
@@ -162,6 +164,8 @@ localparam [19:0] REG_CNT_SINR_DROP = 20'h00120;
 localparam [19:0] REG_CNT_EXPORT_ABORT = 20'h00124;
 localparam [19:0] REG_CNT_EXPORT_ERR = 20'h00128;
 localparam [19:0] REG_CNT_CAL_DONE = 20'h0012C;
+localparam [19:0] REG_CNT_CAL_SKIP = 20'h00130;
+localparam [19:0] REG_CNT_CAL_SAT = 20'h00134;
 localparam [19:0] REG_CNT_MISALIGN_BASE = 20'h00200;
 localparam [19:0] REG_CNT_RESET_DISCARD_BASE = 20'h00240;
 localparam [19:0] REG_CNT_SAT_BASE = 20'h00300;
