@@ -3,7 +3,8 @@
 module esm_det_delay #(
     parameter integer DELAY = 32,
     parameter integer WIDTH = 64,
-    parameter integer DEPTH = 128
+    parameter integer DEPTH = 128,
+    parameter integer START = 0
 ) (
     clk,
     rst_n,
@@ -15,6 +16,7 @@ module esm_det_delay #(
   localparam integer ADDR_W = $clog2(DEPTH);
   localparam integer LAG = DELAY - 1;
   localparam [ADDR_W-1:0] READ_LAG = LAG[ADDR_W-1:0];
+  localparam [ADDR_W-1:0] FIRST_ADDR = START[ADDR_W-1:0];
 
   input clk;
   input rst_n;
@@ -22,12 +24,13 @@ module esm_det_delay #(
   input [WIDTH-1:0] in_data;
   output [WIDTH-1:0] out_data;
 
-  // Advance the write address every cycle
+  // Advance the write address every cycle. Each line of a unit starts at its own address, so
+  // that no two counters are equal and synthesis keeps one beside the macros of each line.
   reg [ADDR_W-1:0] write_addr_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) write_addr_q <= {ADDR_W{1'b0}};
-    else if (clear) write_addr_q <= {ADDR_W{1'b0}};
+    if (!rst_n) write_addr_q <= FIRST_ADDR;
+    else if (clear) write_addr_q <= FIRST_ADDR;
     else write_addr_q <= write_addr_q + 1'b1;
   end
 

@@ -305,7 +305,8 @@ module esm_det_solve (
         esm_det_delay #(
             .DELAY(STAGE_CYCLES * (COLUMNS - row)),
             .WIDTH(ELEM_W),
-            .DEPTH(ROW_DELAY_DEPTH)
+            .DEPTH(ROW_DELAY_DEPTH),
+            .START(row)
         ) u_delay (
             .clk(clk),
             .rst_n(rst_n),
@@ -321,7 +322,8 @@ module esm_det_solve (
         esm_det_delay #(
             .DELAY(STAGE_CYCLES * row),
             .WIDTH(ELEM_W),
-            .DEPTH(ROW_DELAY_DEPTH)
+            .DEPTH(ROW_DELAY_DEPTH),
+            .START(ELEMENTS + row)
         ) u_delay (
             .clk(clk),
             .rst_n(rst_n),
@@ -343,7 +345,8 @@ module esm_det_solve (
   esm_det_delay #(
       .DELAY(STAGE_CYCLES * STAGES),
       .WIDTH(TAG_DELAY_W),
-      .DEPTH(TAG_DELAY_DEPTH)
+      .DEPTH(TAG_DELAY_DEPTH),
+      .START(2 * ELEMENTS)
   ) u_tag_delay (
       .clk(clk),
       .rst_n(rst_n),
