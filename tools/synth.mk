@@ -28,3 +28,7 @@ SYN_RUN = gatesyn --run-record $(SYN_OUT)/run.json tools/synth.tcl \
 	"dont_use=$(SYN_DONT_USE)" "keep=$(KEEP)" threads=$(SYN_THREADS) \
 	effort=$(SYN_EFFORT) paths=$(SYN_PATHS)
 SYN_SUMMARY = python3 tools/synth_summary.py $(SYN_OUT) $(UNIT) --macros "$(MACRO_NAMES)"
+
+# Synthesize esm_top of BUILD bottom-up, each unit once, with the options of tools/synth_block.mk
+SYN_BLOCK = $(MAKE) --no-print-directory -f tools/synth_block.mk BUILD=$(BUILD) \
+	"MACRO_NAMES=$(MACRO_NAMES)" MACRO_STUBS=$(MACRO_STUBS) SYN_SDC=$(SYN_SDC)

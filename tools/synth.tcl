@@ -95,3 +95,20 @@ report_estimate -path_count 4 > $opt(out)/estimate.txt
 report_cell_usage > $opt(out)/cells.txt
 report_memories > $opt(out)/memories.txt
 write_netlist $opt(out)/netlist.v
+
+# List the slack of each port and the load of each input, for a timing model
+report_checks -from [all_inputs -no_clocks] -to [all_outputs] -format end -path_count 100000 > $opt(out)/through.txt
+set channel [open $opt(out)/ports.txt w]
+foreach clock [all_clocks] {
+  puts $channel "# clock [get_full_name $clock] period [get_property $clock period]"
+}
+puts $channel "# port direction slack_ps load_ff"
+foreach port [all_inputs] {
+  set net [get_nets -quiet -of_objects $port]
+  set load [expr {$net eq "" ? 0.0 : [get_property $net capacitance]}]
+  puts $channel "[get_full_name $port] input [get_property $port slack_max] $load"
+}
+foreach port [all_outputs] {
+  puts $channel "[get_full_name $port] output [get_property $port slack_max] 0.0"
+}
+close $channel

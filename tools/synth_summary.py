@@ -23,12 +23,81 @@ def fail(message):
     sys.exit(2)
 
 
+def read_summary(path):
+    if not path.is_file():
+        fail(f"{path} is missing")
+    fields = {}
+    for line in path.read_text().splitlines():
+        key, _, value = line.partition(" ")
+        fields.setdefault(key, value)
+    return fields
+
+
+def block(args):
+    """Add up the units and esm_top of a bottom-up run."""
+    top = read_summary(args.out / "esm_top" / "summary.txt")
+    units = {}
+    for pair in args.block.split():
+        name, _, folder = pair.partition("=")
+        units[name] = (Path(folder), read_summary(Path(folder) / "summary.txt"))
+
+    # Count the places of each unit in the top
+    cells_path = args.out / "esm_top" / "cells.txt"
+    if not cells_path.is_file():
+        fail(f"{cells_path} is missing")
+    places = {}
+    for line in cells_path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) == 3 and fields[2] in units and fields[0].isdigit():
+            places[fields[2]] = int(fields[0])
+    for name in units:
+        if name not in places:
+            fail(f"esm_top places no {name}")
+
+    # Take the unit cells out of the top's own figures
+    own_cells = int(top["cells"]) - sum(places.values())
+    own_area = float(top["area_um2"]) - sum(places[n] * float(u["area_um2"]) for n, (_, u) in units.items())
+    totals = {
+        "cells": own_cells + sum(places[n] * int(u["cells"]) for n, (_, u) in units.items()),
+        "registers": int(top["registers"]) + sum(places[n] * int(u["registers"]) for n, (_, u) in units.items()),
+        "sram_macros": int(top["sram_macros"]) + sum(places[n] * int(u["sram_macros"]) for n, (_, u) in units.items()),
+        "area_um2": own_area + sum(places[n] * float(u["area_um2"]) for n, (_, u) in units.items()),
+    }
+
+    rows = [("unit", "places", "slack_ps", "cells", "registers", "macros", "area_um2", "wall_s", "peak_mb")]
+    for name, (_, unit) in units.items():
+        rows.append((name, str(places[name]), unit["estimate_slack_ps"], unit["cells"], unit["registers"],
+                     unit["sram_macros"], unit["area_um2"], unit["wall_s"], unit["peak_memory_mb"]))
+    rows.append(("esm_top (own logic and paths between units)", "1", top["estimate_slack_ps"], str(own_cells),
+                 top["registers"], top["sram_macros"], f"{own_area:.1f}", top["wall_s"], top["peak_memory_mb"]))
+    missed = [row[0] for row in rows[1:] if float(row[2]) < 0]
+
+    summary = [f"build {args.build}"]
+    summary += ["table " + " | ".join(row) for row in rows]
+    summary += [
+        f"total_cells {totals['cells']}",
+        f"total_registers {totals['registers']}",
+        f"total_sram_macros {totals['sram_macros']}",
+        f"total_area_um2 {totals['area_um2']:.1f}",
+        f"top_critical_path {top['critical_path']}",
+        f"clock {'missed by ' + ', '.join(missed) if missed else 'met'}",
+    ]
+    (args.out / "summary.txt").write_text("\n".join(summary) + "\n")
+    for line in summary:
+        print(f"synth: {line}")
+    sys.exit(1 if missed else 0)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out", type=Path)
     parser.add_argument("unit")
     parser.add_argument("--macros", default="", help="names of the SRAM macro cells")
+    parser.add_argument("--block", default="", help="unit=folder pairs of a bottom-up run")
+    parser.add_argument("--build", default="", help="name of the build, for --block")
     args = parser.parse_args()
+    if args.block:
+        block(args)
 
     # Check that the run came to its end
     record_path = args.out / "run.json"
@@ -101,6 +170,11 @@ def main():
         if len(fields) == 3 and fields[2] in macro_names and fields[0].isdigit():
             macros += int(fields[0])
 
+    # Run time and peak memory of the run
+    volatile = record.get("volatile", {})
+    wall = volatile.get("wall_s")
+    peak = volatile.get("peak_rss_mb")
+
     met = estimate_slack >= 0
     summary = [
         f"unit {args.unit}",
@@ -114,6 +188,8 @@ def main():
         f"speed_build_spare_ps {headroom['headroom'] if headroom else 'not_given'}",
         f"clock {'met' if met else 'missed'}",
         f"critical_path {critical['start']} -> {critical['end']}",
+        f"wall_s {wall if wall is not None else 'not_given'}",
+        f"peak_memory_mb {peak if peak is not None else 'not_given'}",
     ]
     summary += [f"latest_path {line}" for line in latest]
     summary += [f"ideal_clock_worst {line}" for line in worst[:3]]
