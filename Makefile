@@ -28,9 +28,9 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 list_modules = $(basename $(notdir $(filter %.v,$(shell cat $(1) 2>/dev/null))))
 has_top = $(filter esm_top,$(call list_modules,$(1)))
 
-# Synthesis of UNIT (esm_top by default) with top parameters PARAMS=name=value,..
+# Synthesis of UNIT with top parameters PARAMS=name=value,.., or without UNIT of esm_top bottom-up
 comma := ,
-UNIT ?= $(call has_top,$(BUILD_LIST))
+UNIT ?=
 PARAMS ?=
 SYN_SDC ?= syn/esm.sdc
 SYN_TAG = $(UNIT)$(if $(PARAMS),_$(subst =,,$(subst $(comma),_,$(PARAMS))))
@@ -96,14 +96,19 @@ test:
 coverage:
 	@python3 dv/coverage/run_coverage.py -j $(COVERAGE_JOBS)
 
-# Synthesize one unit, or esm_top, at the slow corner against the clock of syn/esm.sdc
+# Synthesize one unit at the slow corner against the clock of syn/esm.sdc, or without UNIT
+# each unit of esm_top once and then esm_top with the units as timing models
 synth:
-	@test -n "$(UNIT)" || { echo "synth: no esm_top in $(BUILD_LIST), set UNIT"; exit 1; }
+ifeq ($(UNIT),)
+	@test -n "$(call has_top,$(BUILD_LIST))" || { echo "synth: no esm_top in $(BUILD_LIST), set UNIT"; exit 1; }
+	@$(SYN_BLOCK)
+else
 	@mkdir -p $(SYN_OUT)
 	@echo "synth: $(UNIT)$(if $(PARAMS), $(PARAMS)), $(BUILD) build, into $(SYN_OUT)"
 	@set -o pipefail; $(SYN_RUN) 2>&1 | tee $(SYN_OUT)/synth.log >/dev/null || \
 	  { tail -n 20 $(SYN_OUT)/synth.log; echo "synth: $(UNIT) did not complete"; exit 1; }
 	@$(SYN_SUMMARY)
+endif
 
 # Run the planted faults of dv/mutants/mutants.tsv for the units listed in dv/mutants/enabled_units
 mutants:
