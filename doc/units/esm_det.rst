@@ -432,20 +432,22 @@ Modules
 Timing
 ------
 
-``make synth UNIT=esm_det`` meets the clock with 1 ps to spare in the
-estimate of the layout. The latest path is the sum stage of a complex
-multiplier in forward stage 9 (``re_re_low_s2`` to ``re_s3``), a ripple
-chain of full adders inside ``esm_cmul3``, which the delay lines did not
-change. The same make target gave 22 ps on the stage registers before the
-delay lines, on a product stage of back stage 12 (``a_re_s1`` to
-``re_im_low_s2``), so the margin moves by tens of picoseconds between
-netlists and is not firm. Every stream output starts at a register, and the
-latest output path has 96 ps to spare.
+``make synth UNIT=esm_det`` meets the clock with 22 ps to spare in the
+estimate of the layout (1,379,580 cells, 202,994 registers, 244 SRAM
+macros, 238,985 um2). The latest path is a product stage of a complex
+multiplier in back stage 15 (``a_re_s1`` to ``re_re_high_s2``). Every
+stream output starts at a register, and the latest output path has 101 ps
+to spare.
 
-Synthesis merges the equal write counters of the 26 delay lines into one
-register set, which then drives the address pins of every delay line macro.
-The estimate meets the clock on these nets, and the layout's repair step
-buffers them.
+Each delay line starts its write counter at its own address after reset and
+clear (``START``: the row for a forward line, 16 plus the row for a back
+line, 32 for the tag line). The read address keeps its distance from the
+write address, so the delay is unchanged. With one start value for all,
+synthesis merged the equal counters of the 26 delay lines into one register
+set that drove the address pins of every delay line macro across the unit,
+and the margin was 1 ps, on the sum stage of a multiplier in forward stage
+9. Each line now has a counter beside its own macros, which adds 77
+registers.
 
 The rounded update ``base - half - dropped bit`` is computed over the last
 two cycles of a stage: the lower 18 bits and their borrow before a register,

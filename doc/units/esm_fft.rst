@@ -324,9 +324,11 @@ macros):
 The whole slice (``make synth UNIT=esm_slice``), with this change and the
 readback FIFO in a register file, went from 528,794 cells, 113,430 registers,
 563 SRAM macros and 290,911 um2 (slack 24 ps) to 468,727 cells,
-96,801 registers, 573 SRAM macros and 282,220 um2. Its slack is then -0.4 ps
-on a smoothing sum of the estimator, which the synthesis counts as met, and
-1 ps on the product stage of the stage 3 rotation of the FFT.
+96,801 registers, 573 SRAM macros and 282,220 um2. Its slack was then
+-0.4 ps on a smoothing sum of the estimator. After the estimator's stores
+moved to register files as well, the same target gives 364,443 cells,
+67,319 registers, 615 SRAM macros and 270,220 um2, with 11 ps to spare on a
+pilot product of the estimator.
 
 Numerics
 --------
