@@ -23,6 +23,9 @@ SYN_BLOCK_MEMORY ?= 16000000
 SYN_BLOCK_THREADS ?= 4
 SYN_BLOCK_INLINE ?= esm_rst_sync
 
+# Endpoints that the top reports, enough for every pin of every unit
+SYN_BLOCK_TOP_PATHS ?= 200000
+
 # Port budgets of the constraints, which the unit models take over
 SYN_BLOCK_PERIOD ?= 2034
 SYN_BLOCK_PORT_DELAY ?= 1017
@@ -83,7 +86,8 @@ $(SYN_BLOCK_TOP)/esm_top/summary.txt: $(SYN_BLOCK_MODELS) $(SYN_BLOCK_TOP_SOURCE
 	@mkdir -p $(@D); rm -f $@
 	@( ulimit -v $(SYN_BLOCK_MEMORY); \
 	  gatesyn --run-record $(@D)/run.json tools/synth.tcl top=esm_top out=$(@D) \
-	  "macros=$(SYN_MACRO_LIBS) $(SYN_BLOCK_MODELS)" $(SYN_BLOCK_LIBS) ) > $(@D)/synth.log 2>&1 || \
+	  "macros=$(SYN_MACRO_LIBS) $(SYN_BLOCK_MODELS)" $(SYN_BLOCK_LIBS) paths=$(SYN_BLOCK_TOP_PATHS) ) \
+	  > $(@D)/synth.log 2>&1 || \
 	  { tail -n 20 $(@D)/synth.log; echo "synth: esm_top did not complete"; exit 1; }
 	@python3 tools/synth_summary.py $(@D) esm_top --macros "$(MACRO_NAMES)" > $(@D)/summary.log; \
 	  test $$? -le 1 || { cat $(@D)/summary.log; exit 1; }

@@ -16,6 +16,7 @@ HEADROOM = re.compile(r"a build for speed would have some (?P<headroom>\d+) ps t
 CRITICAL = re.compile(r"the latest path runs from (?P<start>\S+) to (?P<end>\S+?)[;,]")
 LATEST = re.compile(r"^Path from (?P<start>\S+) to (?P<end>\S+): .*slack (?P<slack>-?[\d.]+)$")
 MISS = re.compile(r"missed by (?P<miss>[\d.]+) ps")
+ENDPOINT = re.compile(r"^Endpoint (?P<end>\S+), slack (?P<slack>-?[\d.]+), from (?P<start>\S+)$")
 
 
 def fail(message):
@@ -72,6 +73,31 @@ def block(args):
                  top["registers"], top["sram_macros"], f"{own_area:.1f}", top["wall_s"], top["peak_memory_mb"]))
     missed = [row[0] for row in rows[1:] if float(row[2]) < 0]
 
+    # Sort the endpoints of the top under ideal clocks by where they start and end
+    instances = set()
+    for line in (args.out / "esm_top" / "netlist.v").read_text().splitlines():
+        fields = line.split()
+        if len(fields) >= 2 and fields[0] in units:
+            instances.add(fields[1].lstrip("\\"))
+    classes = {}
+    endpoints = (args.out / "esm_top" / "endpoints.txt").read_text().splitlines()
+    for line in endpoints:
+        match = ENDPOINT.match(line)
+        if not match:
+            continue
+        start_unit = match["start"].rpartition("/")[0] in instances
+        end_unit = match["end"].rpartition("/")[0] in instances
+        start_port = "/" not in match["start"]
+        end_port = "/" not in match["end"]
+        kind = ("unit_to_unit" if start_unit and end_unit else
+                "port_to_unit" if start_port and end_unit else
+                "unit_to_port" if start_unit and end_port else "top_logic")
+        slack = float(match["slack"])
+        if kind not in classes or slack < classes[kind][0]:
+            classes[kind] = (slack, f"{match['start']} -> {match['end']}")
+    if "unit_to_unit" not in classes:
+        fail(f"{args.out}/esm_top/endpoints.txt names no path between units")
+
     summary = [f"build {args.build}"]
     summary += ["table " + " | ".join(row) for row in rows]
     summary += [
@@ -80,6 +106,9 @@ def block(args):
         f"total_sram_macros {totals['sram_macros']}",
         f"total_area_um2 {totals['area_um2']:.1f}",
         f"top_critical_path {top['critical_path']}",
+    ]
+    summary += [f"top_ideal_worst_{kind} {slack:.1f} {path}" for kind, (slack, path) in sorted(classes.items())]
+    summary += [
         f"clock {'missed by ' + ', '.join(missed) if missed else 'met'}",
     ]
     (args.out / "summary.txt").write_text("\n".join(summary) + "\n")
