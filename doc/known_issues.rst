@@ -14,15 +14,6 @@ run.
    * - Item
      - Kind
      - Reason
-   * - Clock margin of esm_det
-     - weakness
-     - ``make synth UNIT=esm_det`` meets 2,034 ps with 1 ps of slack, on the
-       sum stage of a stage multiplier, after the waiting rows and the RE
-       tags moved into RAM delay lines (36 ps before that change). Runs of
-       nearly the same text differ by tens of picoseconds, so the margin is
-       not firm. Synthesis merges the write counters of the 26 delay lines
-       into one set, which then drives every delay-line macro over long
-       wires.
    * - Clock of esm_ldl
      - missed target
      - ``make synth UNIT=esm_ldl`` misses 2,034 ps by 65 ps, the best
@@ -45,14 +36,15 @@ run.
        ``esm_rbmux`` +35 ps, ``esm_ldl_fram`` +6 ps, ``esm_ldl_norm``
        +1 ps, ``esm_cal`` +109 ps, ``esm_export`` +4 ps, ``esm_calacc``
        +1 ps and ``esm_rbslice`` +53 ps.
-   * - Clock of esm_slice
+   * - Clock of esm_sched
      - missed target
-     - ``make synth UNIT=esm_slice`` gives -0.4 ps on the estimator's
-       smoothing FIR, from a product to its first sum (``prod_s3`` to
-       ``sum_s4``), after the FFT delay lines moved to register files
-       (+14 ps before). ``esm_chest`` alone meets it (+5 ps). The slice was
-       not synthesized again after the estimator's stores moved to register
-       files.
+     - ``make synth UNIT=esm_sched`` misses 2,034 ps by 53 ps on a path
+       between two ports, from ``reg_intake_stop`` through logic to
+       ``sch_slot_accept``, which the half-cycle split of the unit
+       constraints leaves no time for. Inside ``esm_top`` the path runs from
+       a register of ``esm_regs`` through the scheduler back into
+       ``esm_regs``, and the bottom-up synthesis of the block times it
+       there.
    * - SINR grant of the factor RAM
      - weakness
      - The factor RAM sets the SINR grant a cycle ahead for the array of the
@@ -61,17 +53,28 @@ run.
        detection reads, and only the bound checker would see it. A SINR
        read in the cycle in which an occasion starts can be granted, and
        reads the old occasion.
-   * - Whole-block synthesis, layout and hold
-     - not run
-     - The whole block did not synthesize on this machine:
-       ``make synth UNIT=esm_top`` ran out of its 12 GB memory limit after 4
-       minutes, with ``KEEP=esm_slice`` after 13 minutes, and runs keeping
-       the six largest units, or those and the three option units, were
-       stopped unfinished after 26, 15 and 13 minutes, the last two because
-       other jobs had left the machine short of memory (see the synthesis
-       README). Only units synthesized alone have been timed. No layout,
-       hold check, equivalence check or gate-level simulation has been run,
-       and ``make pnr`` does not exist yet.
+   * - Clock of esm_top
+     - missed target
+     - ``make synth`` and ``make synth BUILD=base`` synthesize ``esm_top``
+       bottom-up, each unit alone and then the top with timing models of
+       the units. The top misses 2,034 ps by 1 ps in both builds, from its
+       input ``slot_strobe`` into ``esm_sched``, whose own logic behind that
+       port takes the whole half-cycle budget. Paths between units meet the
+       clock (211 ps to spare in the full build). The block still misses
+       where its units do (``esm_ldl``, ``esm_sinr``, ``esm_sched`` and
+       ``esm_cal``).
+   * - Timing of the whole block
+     - weakness
+     - The bottom-up synthesis times each unit alone and the paths between
+       units through Liberty models made from each unit's netlist under
+       ideal clocks. Slices 1 to 15 take the model of slice 0, a path
+       through a unit is modeled from the latest input of each output only,
+       and a port whose netlist timing misses its budget is taken at the
+       budget. No flat timing of the whole netlist, layout, clock tree,
+       hold check, reset recovery check, equivalence check or gate-level
+       simulation has been run, and ``make pnr`` does not exist yet. A flat
+       synthesis (``make synth UNIT=esm_top``) runs out of memory on this
+       machine (see the synthesis README).
    * - Cover points
      - missed target
      - ``make coverage`` (run in CI after ``make test``) merges the line and
