@@ -2,6 +2,7 @@
 """Units of a top module and the source files of each, as a make include."""
 
 import argparse
+import ast
 import re
 import sys
 from pathlib import Path
@@ -57,14 +58,33 @@ def build_values(include_dirs):
 
 def evaluate(condition, values):
     """Value of a generate condition, or None where it names anything but known constants."""
-    words = set(re.findall(r"[A-Za-z_]\w*", condition))
-    if not words or not words <= set(values):
-        return None
-    expression = condition.replace("||", " or ").replace("&&", " and ").replace("!=", " != ")
+    expression = condition.replace("||", " or ").replace("&&", " and ")
     expression = re.sub(r"!(?!=)", " not ", expression)
     try:
-        return bool(eval(expression, {"__builtins__": {}}, dict(values)))  # noqa: S307
-    except (SyntaxError, NameError, TypeError):
+        tree = ast.parse(expression, mode="eval")
+    except SyntaxError:
+        return None
+
+    def value(node):
+        if isinstance(node, ast.BoolOp):
+            results = [value(item) for item in node.values]
+            return all(results) if isinstance(node.op, ast.And) else any(results)
+        if isinstance(node, ast.UnaryOp) and isinstance(node.op, ast.Not):
+            return not value(node.operand)
+        if isinstance(node, ast.Compare) and len(node.ops) == 1:
+            left, right = value(node.left), value(node.comparators[0])
+            compare = {ast.Eq: left == right, ast.NotEq: left != right, ast.Lt: left < right,
+                       ast.LtE: left <= right, ast.Gt: left > right, ast.GtE: left >= right}
+            return compare[type(node.ops[0])]
+        if isinstance(node, ast.Name) and node.id in values:
+            return values[node.id]
+        if isinstance(node, ast.Constant) and isinstance(node.value, int):
+            return node.value
+        raise ValueError(ast.dump(node))
+
+    try:
+        return bool(value(tree.body))
+    except (ValueError, KeyError):
         return None
 
 
