@@ -1,13 +1,7 @@
-# Bottom-up synthesis of esm_top, run by make synth without UNIT
-#
-# Each unit that esm_top places is synthesized once against the port budgets of the constraints,
-# and its netlist's port timing becomes a Liberty model. esm_top is then synthesized with every
-# unit as a cell of that model, so that the paths between units are timed. A unit whose model is
-# newer than its sources is not built again.
+# Bottom-up synthesis of esm_top
 
 SHELL := /bin/bash
 BUILD ?= full
-JOBS ?= $(shell nproc)
 SYN_SDC ?= syn/esm.sdc
 MACRO_STUBS ?= rtl/macros_bb.f
 MACRO_NAMES ?= $(basename $(notdir $(shell cat $(MACRO_STUBS) 2>/dev/null)))
@@ -57,7 +51,7 @@ all: $(SYN_BLOCK_TOP)/esm_top/summary.txt
 	@python3 tools/synth_summary.py $(SYN_BLOCK_TOP) esm_top --macros "$(MACRO_NAMES)" --build $(BUILD) \
 	  --block "$(foreach unit,$(SYN_BLOCKS),$(unit)=$(SYN_BLOCK_DIR_$(unit)))"
 
-# Synthesize one unit under the memory ceiling
+# Synthesize one unit under the memory ceiling, unless its netlist is newer than its sources
 SYN_BLOCK_NETLISTS = $(addsuffix /netlist.v,$(SYN_BLOCK_DIRS))
 
 $(SYN_BLOCK_NETLISTS): %/netlist.v: $(SYN_SDC) tools/synth.tcl
