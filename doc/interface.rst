@@ -274,7 +274,7 @@ Control registers
      - read-only
    * - ``0x010``
      - ``COMMIT_FAILS``
-     - 16:0, bit ``i`` set when check ``i`` failed in the last commit command
+     - 19:0, bit ``i`` set when check ``i`` failed in the last commit command
      - 0
      - read-only
    * - ``0x014``
@@ -593,7 +593,11 @@ write the shadow.
 
 The commit check takes a fixed time and the commit response waits for it
 (see the register file document). The check compares the shadow with the
-active bank, which is the descriptor it will follow.
+active bank, which is the descriptor it will follow. No check is left pending
+after the response: the PRB table comparison of code 19 is kept up to date by
+every PRB table write, which reads the same entry of the active bank before it
+writes, so a write to the PRB table takes a few cycles longer than a write to
+the pilot RAM.
 
 Commit status codes
 ~~~~~~~~~~~~~~~~~~~
@@ -671,6 +675,12 @@ of ``D_LAYERS_USED``.
      - CP_LEAD
      - ``c CP_min < 64 + c``, so a port leading by 64 cycles would start its
        body inside the previous symbol's CP window
+   * - 19
+     - PRB_TABLE
+     - the symbol type table has no pilot symbol, and ``NPRB`` or
+       ``FIRST_BIN`` differs from the active bank's, or the layer mask (bits
+       15:0) of a PRB table entry below ``NPRB`` differs from the same entry
+       of the active bank
 
 An occasion is a run of adjacent pilot symbols, so two adjacent pilot symbols
 form one two-symbol occasion and a data symbol can never sit inside an
@@ -678,6 +688,12 @@ occasion. The transition conditions are those of the specification's
 "Transition check", with the old FFT size, cadence and NPRB taken from the
 active bank. They pass while the active bank still holds the reset values
 (before the first swap).
+
+Code 19 is the specification's "PRB table check". A PRB table entry that was
+never written since the hard reset counts as zero in both banks, and the
+reset values of the active bank count as they are, so before the first swap a
+descriptor without a pilot symbol passes only with ``NPRB``, ``FIRST_BIN`` and
+its layer masks below ``NPRB`` all zero, and then fails code 4 (NPRB_ZERO).
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -708,6 +724,10 @@ Requests that meet
      - the scheduler reads, and the host read waits for a cycle without a
        scheduler read of that bank (at most one cycle at the scheduler's
        rate)
+   * - a host read of the active bank's PRB table and the read of the same
+       table by a PRB table write to the shadow bank
+     - the write's read goes first, and the host read waits for a free cycle
+       (the write reads the active bank once)
    * - a host write and a scheduler read of a table RAM
      - host writes reach only a writable shadow, which the scheduler does not
        read; if it does, the scheduler still goes first

@@ -142,10 +142,10 @@ run.
        cadence per slot with legal transitions, dead ports, ports that stop
        inside a symbol, slots without an occasion and calibration symbols,
        but no 4096-point slot, rejected commit, port skew or early strobe.
-       A slot without an occasion keeps the previous slot's PRB table,
-       because the specification does not say whether a data RE takes its
-       layer mask from its own descriptor bank or from the bank of its
-       factor. In random calibration cases the calibration symbols that
+       A slot without an occasion keeps the previous slot's carrier and
+       PRB table, as the specification's layer-mask rule requires (a data
+       RE takes the mask of its factor's occasion, and commit code 19
+       refuses a slot without an occasion whose table differs). In random calibration cases the calibration symbols that
        arrive do not follow the run's group order, so only bit-true
        agreement is checked, without a float reference. The model has no
        build setting, so it would predict commit codes 14 and 17 wrongly

@@ -393,6 +393,25 @@ allocation multiply zero. Set 15 is the interior set. The band edges are
 allocation edges like any other. The noise residual of a PRB uses only the
 PRB's own pilots.
 
+Layer mask of a data RE
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A data RE is detected with the layer mask of the occasion whose factor it
+uses, because that is the mask the factor was built for. This is the layer
+mask (bits 15:0) of the PRB table entry in the descriptor bank that was active
+during the last pilot symbol of that occasion. TKEEP and the output follow the
+same mask. A slot without an occasion uses the factor of an earlier slot, so
+its commit must keep the carrier and the layer masks of the descriptor it
+follows (see "PRB table check" below). In every sequence of accepted commits
+the factor's mask therefore equals the mask of the data symbol's own
+descriptor bank.
+
+The hardware uses the factor's mask. The detection engine takes it from the
+meta word of the factor record and uses it for the solution, for TKEEP and
+to decide whether a PRB produces a packet. The scheduler still reads the data
+symbol's own PRB table entry, but only to count the credits of a backlog PRB,
+which relies on the two masks being equal.
+
 Matched filter and links
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -562,7 +581,9 @@ leaves a status code (the interface document lists the codes). The checks are:
   triples, offsets below the comb, time codes only in two-symbol occasions
   with ``tcode_en``;
 * the calibration reference antenna is unmasked;
-* the transition from the descriptor it will follow (below).
+* the transition from the descriptor it will follow (below);
+* for a slot without an occasion, the same carrier and layer masks as the
+  descriptor it will follow (below).
 
 Transition check
 ~~~~~~~~~~~~~~~~
@@ -584,6 +605,33 @@ skew:
 Every transition between nominal cadences passes. A faster cadence after a
 larger size can fail (4096 points followed by 1024 points at cadence 1) and is
 rejected.
+
+PRB table check
+~~~~~~~~~~~~~~~
+
+A descriptor without a pilot symbol in its symbol type table has no
+occasion, so its data symbols use the factor of the last occasion before it.
+Its commit is refused (code 19, PRB_TABLE) when its carrier (``n_PRB`` and
+``first_bin``) differs from that of the descriptor it will follow, or when the
+layer mask (bits 15:0) of any PRB table entry from 0 to ``n_PRB - 1`` differs
+from the same entry of that descriptor. The descriptor it will follow is the
+one that the transition check uses. A descriptor with an occasion may change
+its carrier and its table freely.
+
+A PRB table entry that was never written since the hard reset counts as zero
+here, in both banks. After the hard reset the descriptor that the first
+commit follows therefore has a zero carrier and a zero table, and a first slot
+without an occasion is refused unless its carrier and its table are zero too.
+Such a slot has no factor to use.
+
+The check takes the same fixed time as the other commit checks and has no
+pending state. The register file keeps one flag per PRB entry, set while the
+layer masks of that entry differ between the two banks. Every PRB table write
+reads the old entry of its own bank and the entry of the other bank before it
+writes, and updates the flag of its entry. Only the shadow bank is written,
+and a write completes before the next write or command starts, so the flags
+are current whenever a commit is checked. The check then reads the flags of
+entries 0 to ``n_PRB - 1`` and compares the carrier fields.
 
 Options
 -------

@@ -86,7 +86,7 @@
 /* COMMIT_STATUS field and codes, COMMIT_FAILS bit i for code i */
 #define ESM_REG_COMMIT_CODE_LSB 0
 #define ESM_REG_COMMIT_CODE_W 8
-#define ESM_REG_COMMIT_FAILS_W 19
+#define ESM_REG_COMMIT_FAILS_W 20
 #define ESM_REG_COMMIT_OK 0u
 #define ESM_REG_COMMIT_BANK_BUSY 1u
 #define ESM_REG_COMMIT_FFT_SIZE 2u

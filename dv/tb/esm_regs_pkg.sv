@@ -85,7 +85,7 @@ package esm_regs_pkg;
   // COMMIT_STATUS field and codes, COMMIT_FAILS bit i for code i
   localparam integer REG_COMMIT_CODE_LSB = 0;
   localparam integer REG_COMMIT_CODE_W = 8;
-  localparam integer REG_COMMIT_FAILS_W = 19;
+  localparam integer REG_COMMIT_FAILS_W = 20;
   localparam [7:0] REG_COMMIT_OK = 8'd0;
   localparam [7:0] REG_COMMIT_BANK_BUSY = 8'd1;
   localparam [7:0] REG_COMMIT_FFT_SIZE = 8'd2;
