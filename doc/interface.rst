@@ -236,7 +236,10 @@ entries from 3,276. The shadow windows always address the bank that is not
 active, whatever its state, so you can read a committed or retiring bank
 through them. A PRB table entry holds the layer mask in bits 15:0 and the
 allocation boundary bits in bits 31:16. A pilot entry holds I in bits 15:0
-and Q in bits 31:16. The table RAMs are not cleared by any reset.
+and Q in bits 31:16. The table RAMs are not cleared by any reset, but a PRB
+table entry that was never written since the hard reset reads as zero, both
+through the windows and in the datapath. A pilot entry that was never written
+holds an undefined value.
 
 Control registers
 ~~~~~~~~~~~~~~~~~
@@ -690,8 +693,8 @@ active bank. They pass while the active bank still holds the reset values
 (before the first swap).
 
 Code 19 is the specification's "PRB table check". A PRB table entry that was
-never written since the hard reset counts as zero in both banks, and the
-reset values of the active bank count as they are, so before the first swap a
+never written since the hard reset reads and compares as zero, and the reset
+values of the active bank count as they are, so before the first swap a
 descriptor without a pilot symbol passes only with ``NPRB``, ``FIRST_BIN`` and
 its layer masks below ``NPRB`` all zero, and then fails code 4 (NPRB_ZERO).
 

@@ -179,8 +179,11 @@ run.
    * - Descriptor after a hard reset
      - weakness
      - After a hard reset the active bank holds zeros, and the transition
-       check of the first commit compares against that. Entries of the PRB
-       table below ``n_PRB`` that were never written are not checked.
+       check of the first commit compares against that. A PRB table entry
+       never written since the hard reset reads as zero in the datapath and
+       in the PRB table check, so it is checked like a written zero. Pilot
+       entries that were never written still hold whatever the RAM held, and
+       no commit check looks at them.
    * - Estimator input rate
      - weakness
      - Smoothing reads the raw estimates of PRB P+3 one cycle after they are

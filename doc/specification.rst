@@ -618,8 +618,8 @@ from the same entry of that descriptor. The descriptor it will follow is the
 one that the transition check uses. A descriptor with an occasion may change
 its carrier and its table freely.
 
-A PRB table entry that was never written since the hard reset counts as zero
-here, in both banks. After the hard reset the descriptor that the first
+A PRB table entry that was never written since the hard reset reads as zero,
+in the datapath as in this check. After the hard reset the descriptor that the first
 commit follows therefore has a zero carrier and a zero table, and a first slot
 without an occasion is refused unless its carrier and its table are zero too.
 Such a slot has no factor to use.

@@ -25,10 +25,14 @@ tests for the rules that the top-level tests reach only rarely.
        multipliers against wide-integer products
    * - Register file
      - reset value and access of every register, bank states, commit checks
-       including the transition check, same-cycle strobe, commit and write,
-       counters, interrupt masking, datapath reset sequence, access in the
-       first cycle after reset, agreement of the C header, the register
-       package and the include file
+       including the transition check and the PRB table check (slots without
+       an occasion with equal and differing tables and carriers, right after
+       the hard reset and at and beyond ``n_PRB``), same-cycle strobe,
+       commit and write, a host read of the active PRB table beside a shadow
+       PRB write, PRB entries reading zero after the hard reset, counters,
+       interrupt masking, datapath reset sequence, access in the first cycle
+       after reset, agreement of the C header, the register package and the
+       include file
    * - Scheduler
      - timeline at every size and cadence, the long CP of symbol 0, RE order,
        symbol kinds, regions, bank bits, windows, prefetch lead, expected
@@ -731,7 +735,11 @@ unit, so every simulation that contains the unit checks it. The checker
 of the three RE buffer regions on ``sch_re_*`` and ``evt_backlog_discard``,
 and ``esm_regs_bank_chk`` in ``dv/checkers/esm_regs_chk.sv`` follows the bank
 states from the AXI4-Lite write responses, ``slot_strobe`` and the release
-inputs.
+inputs. The PRB table comparison of code 19 has no proof, because the proof
+treats the table RAM data as free. ``esm_regs_compare_chk`` in the same file
+keeps the layer masks of both banks as written and asserts that the flag of
+every written entry, and every flag at every commit point, equals the
+inequality of the two masks.
 
 .. list-table::
    :header-rows: 1
@@ -779,8 +787,9 @@ inputs.
        cycle. A descriptor bank and its table RAMs are written only while
        the bank is the writable shadow, never while it is committed, active
        or retiring.
-     - The whole register file with any AXI4-Lite traffic. The table RAMs
-       and the commit checks are replaced by free values.
+     - The whole register file with any AXI4-Lite traffic. The table RAMs,
+       the commit checks and the PRB table comparison are replaced by free
+       values.
      - Unbounded (abc pdr), pass
    * - ``regs_desc``
      - In ``esm_regs_desc``, a descriptor bit changes only in the cycle after

@@ -29,6 +29,7 @@ rtl/regs/esm_regs_read.v
 rtl/regs/esm_regs_bank.v
 rtl/regs/esm_regs.v
 rtl/regs/esm_regs_check.v
+rtl/regs/esm_regs_compare.v
 rtl/regs/esm_regs_desc.v
 rtl/regs/esm_regs_events.v
 rtl/regs/esm_regs_opt.v

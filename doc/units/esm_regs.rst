@@ -37,6 +37,9 @@ Structure
        the per-layer use counters (two instances)
    * - ``esm_regs_check``
      - the commit check pipeline
+   * - ``esm_regs_compare``
+     - one flag per PRB entry, set while the layer masks of the two banks
+       differ there, and their reduction below ``n_PRB``
    * - ``esm_regs_events``
      - event input registers, counters, sticky status, mask and ``irq``
 
@@ -179,9 +182,10 @@ A commit spends ``CHECK_LAT`` (8) cycles in the check after its apply cycle.
 The bank becomes committed at the end of cycle ``h + 2 + CHECK_LAT`` (the
 commit point) and ``bvalid`` rises one cycle later. A table RAM write that
 its apply cycle accepts then waits for free RAM cycles. A PRB table write
-needs two (a read of the old entry, then the write), and a pilot write needs
-one. ``bvalid`` rises two cycles after the cycle of the RAM write. Every
-effect of a write is complete when ``bvalid`` rises.
+needs three, in order: a read of the old entry in its own bank, a read of the
+same entry in the other bank, and the write. A pilot write needs one.
+``bvalid`` rises two cycles after the cycle of the RAM write. Every effect of
+a write is complete when ``bvalid`` rises.
 
 The register written by ``wdata`` takes the bytes whose ``wstrb`` bit is set
 and keeps the others. For a command or write-one-to-clear register the
@@ -195,8 +199,9 @@ With the AR handshake in cycle ``a``, the address is decoded and the window
 resolved to a bank in ``a + 1``, the register value is sampled at the end of
 ``a + 2``, and ``rvalid`` rises in ``a + 4``. A read of a table RAM asks for
 its RAM from cycle ``a + 3`` and gets it in the first cycle ``g`` in which the
-scheduler does not read that bank's table and no host write uses it, and
-``rvalid`` rises in ``g + 2``. A read that samples a register in the apply
+scheduler does not read that bank's table and no host write uses it (a PRB
+table write reads the PRB table of the active bank once), and ``rvalid``
+rises in ``g + 2``. A read that samples a register in the apply
 cycle of a write to it returns the old value.
 
 Descriptor banks
@@ -237,18 +242,46 @@ Each bank has a PRB table (``esm_ram_sp``, 273 x 32) and four pilot pages
 index is the RAM address without an adder. The scheduler owns the PRB table
 or the pilot RAMs of a bank in every cycle in which it reads them
 (``sch_*_rd_en`` with ``sch_*_rd_bank`` naming the bank). In any other cycle
-they serve a pending host write, else a pending host read. The read data bus
+the PRB table serves a pending read by the other bank's PRB table write, else
+a pending host write, else a pending host read, and the pilot RAMs serve a
+pending host write, else a pending host read. The read data bus
 of the scheduler is the RAM output of the bank (and page) that it named one
 cycle earlier. A scheduler read of pilot entry 3,276 or above returns an
 undefined value.
 
 Each bank keeps a 273-bit written flag per PRB entry (cleared by the hard
-reset only) and sixteen 9-bit use counters, one per layer. A PRB table write
-reads the old entry first and updates every counter by its new mask bit minus
-its old mask bit, the old entry counting as zero when its flag is clear. The
-used layers of a bank are the layers whose counter is not zero. They include
+reset only). Every read of the PRB table, by the scheduler, the host or the
+other bank's write, registers the flag of the entry with the RAM read and
+returns zero for an entry whose flag is clear, so no reader sees what the RAM
+held before the hard reset. Each bank also keeps sixteen 9-bit use counters,
+one per layer. A PRB table write reads the old entry first and updates every
+counter by its new mask bit minus its old mask bit. The used layers of a bank are the layers whose counter is not zero. They include
 every written entry, at or beyond ``n_PRB`` too, so you should write zero
 masks to entries that you stop using.
+
+PRB table comparison
+~~~~~~~~~~~~~~~~~~~~
+
+The PRB table check (code 19) compares up to 273 entries of the two banks,
+which would take a pass through both RAMs at commit time. Instead
+``esm_regs_compare`` keeps one flag per entry, set while the layer masks of
+the two banks differ there. An entry never written since the hard reset
+counts as zero, and the hard reset clears every flag. A PRB table write,
+after reading its own old entry, reads the same entry of the other bank. The
+other bank gives its mask, or zero when its written flag is clear, in the
+cycle after the read, and the write sets or clears the entry's flag in the
+cycle in which it writes the RAM. The comparison is symmetric, so a swap
+changes no flag.
+
+Only the shadow bank is written, and a commit cannot start before the last
+write has completed, so the flags are current for the whole check. The
+reduction takes ``n_PRB`` of the shadow bank, keeps the flags of entries
+below it in groups of 16 (one register stage) and ORs the groups (a second
+stage). The check registers the result with the symbol types and the
+carrier comparison in its first stage, well inside ``CHECK_LAT``, so the
+commit timing is unchanged and no check is left pending. A checker bound to
+the register file keeps the masks of both banks as written and compares
+every flag with them at every commit point.
 
 Commit check
 ------------
@@ -324,6 +357,15 @@ and 1024 points) and an old slot of 273, 170 or 85 PRBs.
 The first row is rejected with both codes 15 and 16 and every other row
 passes.
 
+PRB table check
+~~~~~~~~~~~~~~~
+
+Code 19 fails when the symbol type table of the shadow bank has no pilot
+symbol and ``n_PRB`` or ``first_bin`` differs from the active bank's, or the
+comparison above reports an entry below ``n_PRB``. The active bank's reset
+values count as they are, so unlike the transition check this check runs
+before the first swap too.
+
 Result
 ~~~~~~
 
@@ -371,9 +413,16 @@ document. It checks the reset value and access of every register, the bank
 rules, every commit check with a failing case, the legal and the illegal
 transitions, the counters, the status and ``irq``, the datapath reset with
 ``det_quiet`` held low, table RAM access against scheduler reads, and an
-access in the first cycle after the hard reset ends. The expected commit
+access in the first cycle after the hard reset ends. For code 19 it commits
+slots without an occasion right after the hard reset, with an equal table
+(accepted and made active, twice in a row), with a differing mask at entry 0
+and at entry 272, with a differing ``n_PRB`` and ``first_bin``, at and
+beyond ``n_PRB`` of an 85-PRB carrier, with an entry written back to zero
+against one never written, and a slot with an occasion whose table differs
+(accepted). It also reads the active PRB table while a shadow PRB write
+reads the same RAM. The expected commit
 results come from a Python implementation of the check formulas
-(``gen_commit_cases.py``), which tracks the active descriptor across its
-cases. Every value in this unit is an exact integer, so every comparison is
+(``gen_commit_cases.py``), which tracks the active descriptor and the PRB
+tables of both banks across its cases. Every value in this unit is an exact integer, so every comparison is
 exact. A Python script checks that ``esm_regmap.vh``, ``sw/esm_regs.h`` and
 ``esm_regs_pkg.sv`` agree.

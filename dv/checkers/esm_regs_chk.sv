@@ -383,3 +383,81 @@ bind esm_regs esm_regs_bank_chk #(
     .table_write0(u_tables0.prb_we || u_tables0.pilot_we),
     .table_write1(u_tables1.prb_we || u_tables1.pilot_we)
 );
+
+// PRB table comparison checker
+
+module esm_regs_compare_chk #(
+    parameter int ENTRIES = 273,
+    parameter int INDEX_W = 9
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic write0,
+    input logic write1,
+    input logic [INDEX_W-1:0] write_index0,
+    input logic [INDEX_W-1:0] write_index1,
+    input logic [15:0] write_mask0,
+    input logic [15:0] write_mask1,
+    input logic commit_point,
+    input logic [ENTRIES-1:0] differ
+);
+
+  // Layer masks of both banks as written, zero until written
+  logic [15:0] mask0[ENTRIES];
+  logic [15:0] mask1[ENTRIES];
+  logic check_entry;
+  logic [INDEX_W-1:0] check_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        mask0[entry] <= '0;
+        mask1[entry] <= '0;
+      end
+      check_entry <= 1'b0;
+      check_index <= '0;
+    end else begin
+      if (write0) mask0[write_index0] <= write_mask0;
+      if (write1) mask1[write_index1] <= write_mask1;
+      check_entry <= write0 || write1;
+      if (write0 || write1) check_index <= write0 ? write_index0 : write_index1;
+    end
+  end
+
+  // The flag of a written entry follows the two masks in the next cycle
+  a_compare_written_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_entry |-> differ[check_index] == (mask0[check_index] != mask1[check_index]))
+  else $error("PRB table comparison flag %0d disagrees with the written masks", check_index);
+
+  // Every flag agrees with the masks when a commit is decided
+  always @(posedge clk) begin
+    if (rst_n && commit_point) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        assert (differ[entry] == (mask0[entry] != mask1[entry]))
+        else $error("PRB table comparison flag %0d disagrees at a commit", entry);
+      end
+    end
+  end
+
+  // Only the shadow bank is written, so the banks never write in one cycle
+  a_compare_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write0 && write1));
+
+endmodule
+
+bind esm_regs esm_regs_compare_chk #(
+    .ENTRIES(MAX_PRB),
+    .INDEX_W(PRB_W)
+) u_esm_regs_compare_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .write0(u_tables0.prb_we),
+    .write1(u_tables1.prb_we),
+    .write_index0(u_tables0.prb_addr),
+    .write_index1(u_tables1.prb_addr),
+    .write_mask0(u_tables0.wr_data[15:0]),
+    .write_mask1(u_tables1.wr_data[15:0]),
+    .commit_point(commit_point),
+    .differ(u_compare.differ_q)
+);

@@ -246,6 +246,17 @@ module esm_regs (
   wire table_wr_done1;
   wire table_rd_grant0;
   wire table_rd_grant1;
+  wire cross_req0;
+  wire cross_req1;
+  wire cross_grant0;
+  wire cross_grant1;
+  wire [NUM_LAYERS-1:0] cross_mask0;
+  wire [NUM_LAYERS-1:0] cross_mask1;
+  wire compare_update0;
+  wire compare_update1;
+  wire compare_differs0;
+  wire compare_differs1;
+  wire table_differs;
 
   // Expand the byte strobes to a bit mask
   wire [31:0] strb_mask = {{8{w_strb_q[3]}}, {8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}};
@@ -491,6 +502,14 @@ module esm_regs (
       .rd_page(rd_page_q),
       .rd_index(rd_index_q),
       .rd_grant(table_rd_grant0),
+      .cross_req(cross_req0),
+      .cross_grant(cross_grant1),
+      .cross_mask(cross_mask1),
+      .serve_req(cross_req1),
+      .serve_grant(cross_grant0),
+      .serve_mask(cross_mask0),
+      .compare_update(compare_update0),
+      .compare_differs(compare_differs0),
       .layers_used(layers_used0)
   );
 
@@ -515,6 +534,14 @@ module esm_regs (
       .rd_page(rd_page_q),
       .rd_index(rd_index_q),
       .rd_grant(table_rd_grant1),
+      .cross_req(cross_req1),
+      .cross_grant(cross_grant0),
+      .cross_mask(cross_mask0),
+      .serve_req(cross_req0),
+      .serve_grant(cross_grant1),
+      .serve_mask(cross_mask1),
+      .compare_update(compare_update1),
+      .compare_differs(compare_differs1),
       .layers_used(layers_used1)
   );
 
@@ -532,14 +559,28 @@ module esm_regs (
   assign reg_prb_rd_data   = sch_prb_bank_s1 ? prb_rd_data1 : prb_rd_data0;
   assign reg_pilot_rd_data = sch_pilot_bank_s1 ? pilot_rd_data1 : pilot_rd_data0;
 
+  // Track the entries whose layer masks differ between the banks
+  wire [DESC_W-1:0] shadow_desc = active_q ? reg_desc0 : reg_desc1;
+
+  esm_regs_compare u_compare (
+      .clk(clk),
+      .rst_n(rst_n),
+      .update(compare_update0 || compare_update1),
+      .update_index(wr_index_q[PRB_W-1:0]),
+      .update_differs(compare_update1 ? compare_differs1 : compare_differs0),
+      .nprb(shadow_desc[DESC_NPRB_LSB+:PRB_W]),
+      .table_differs(table_differs)
+  );
+
   // Commit check against the active bank
   esm_regs_check u_check (
       .clk(clk),
       .rst_n(rst_n),
-      .new_desc(active_q ? reg_desc0 : reg_desc1),
+      .new_desc(shadow_desc),
       .new_layers_used(active_q ? layers_used0 : layers_used1),
       .old_desc(active_q ? reg_desc1 : reg_desc0),
       .old_valid(active_valid_q),
+      .table_differs(table_differs),
       .fails(check_fails)
   );
 

@@ -7,6 +7,7 @@ module esm_regs_check (
     new_layers_used,
     old_desc,
     old_valid,
+    table_differs,
     fails
 );
 
@@ -38,6 +39,7 @@ module esm_regs_check (
   /* verilator lint_on UNUSEDSIGNAL */
   input [NUM_LAYERS-1:0] new_layers_used;
   input old_valid;
+  input table_differs;
   output reg [REG_COMMIT_FAILS_W-1:0] fails;
 
   // FFT size in points and readout offset
@@ -105,6 +107,7 @@ module esm_regs_check (
   wire [FFT_SIZE_W-1:0] old_size = old_desc[DESC_FFT_SIZE_LSB+:FFT_SIZE_W];
   wire [CADENCE_W-1:0] old_cadence = old_desc[DESC_CADENCE_LSB+:CADENCE_W];
   wire [PRB_W-1:0] old_nprb = old_desc[DESC_NPRB_LSB+:PRB_W];
+  wire [BIN_W-1:0] old_first_bin = old_desc[DESC_FIRST_BIN_LSB+:BIN_W];
 
   reg [SYM_PER_SLOT-1:0] pilot;
   reg [SYM_PER_SLOT-1:0] data;
@@ -207,6 +210,7 @@ module esm_regs_check (
   reg [CALC_W-1:0] old_nprb24_s1;
   reg [CADENCE_W-1:0] old_cadence_s1;
   reg old_valid_s1;
+  reg prb_table_bad_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,6 +244,7 @@ module esm_regs_check (
       old_nprb24_s1 <= {CALC_W{1'b0}};
       old_cadence_s1 <= {CADENCE_W{1'b0}};
       old_valid_s1 <= 1'b0;
+      prb_table_bad_s1 <= 1'b0;
     end else begin
       fft_bad_s1 <= (size == 2'd3);
       cadence_bad_s1 <= !((cadence == 3'd1) || (cadence == 3'd2) || (cadence == 3'd4));
@@ -276,6 +281,8 @@ module esm_regs_check (
           ({{(CALC_W - PRB_W) {1'b0}}, old_nprb} << 3);
       old_cadence_s1 <= old_cadence;
       old_valid_s1 <= old_valid;
+      prb_table_bad_s1 <= !(|pilot) &&
+          ((nprb != old_nprb) || (first_bin != old_first_bin) || table_differs);
     end
   end
 
@@ -419,6 +426,7 @@ module esm_regs_check (
     end else begin
       // Bit i holds code i, and codes 0 and 1 are not checks of this pipeline
       fails <= {
+        prb_table_bad_s1,
         cp_lead_bad_s3,
         cal_subband_bad_s2,
         start_bad_s5,

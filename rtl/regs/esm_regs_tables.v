@@ -21,6 +21,14 @@ module esm_regs_tables (
     rd_page,
     rd_index,
     rd_grant,
+    cross_req,
+    cross_grant,
+    cross_mask,
+    serve_req,
+    serve_grant,
+    serve_mask,
+    compare_update,
+    compare_differs,
     layers_used
 );
 
@@ -34,10 +42,12 @@ module esm_regs_tables (
   localparam integer USE_W = PRB_W;
 
   // States of a PRB table write
-  localparam [1:0] RMW_IDLE = 2'd0;
-  localparam [1:0] RMW_READ = 2'd1;
-  localparam [1:0] RMW_CAPTURE = 2'd2;
-  localparam [1:0] RMW_WRITE = 2'd3;
+  localparam [2:0] RMW_IDLE = 3'd0;
+  localparam [2:0] RMW_READ = 3'd1;
+  localparam [2:0] RMW_CAPTURE = 3'd2;
+  localparam [2:0] RMW_CROSS = 3'd3;
+  localparam [2:0] RMW_CROSS_CAPTURE = 3'd4;
+  localparam [2:0] RMW_WRITE = 3'd5;
 
   input clk;
   input rst_n;
@@ -59,22 +69,36 @@ module esm_regs_tables (
   input [DESC_PAGE_W-1:0] rd_page;
   input [RE_W-1:0] rd_index;
   output rd_grant;
+  output cross_req;
+  input cross_grant;
+  input [NUM_LAYERS-1:0] cross_mask;
+  input serve_req;
+  output serve_grant;
+  output [NUM_LAYERS-1:0] serve_mask;
+  output compare_update;
+  output compare_differs;
   output [NUM_LAYERS-1:0] layers_used;
 
-  reg [1:0] rmw_state_q;
+  reg [2:0] rmw_state_q;
   reg [NUM_LAYERS-1:0] old_mask_q;
+  reg [NUM_LAYERS-1:0] other_mask_q;
+  reg entry_written_s1;
+  wire [31:0] prb_ram_data;
   reg [MAX_PRB-1:0] written_q;
   reg [USE_W-1:0] use_count_q[0:NUM_LAYERS-1];
   integer layer;
 
-  // Arbitrate the PRB table: scheduler, then host write, then host read
-  wire prb_wr_read = (rmw_state_q == RMW_READ) && !sch_prb_rd;
-  wire prb_wr_write = (rmw_state_q == RMW_WRITE) && !sch_prb_rd;
-  wire prb_rd_take = rd_req && !rd_pilot && !sch_prb_rd && !prb_wr_read && !prb_wr_write;
-  wire prb_ce = sch_prb_rd || prb_wr_read || prb_wr_write || prb_rd_take;
+  // Arbitrate the PRB table: scheduler, then the other bank's write, then host write, then host
+  // read
+  wire serve_take = serve_req && !sch_prb_rd;
+  wire prb_wr_read = (rmw_state_q == RMW_READ) && !sch_prb_rd && !serve_take;
+  wire prb_wr_write = (rmw_state_q == RMW_WRITE) && !sch_prb_rd && !serve_take;
+  wire prb_rd_take = rd_req && !rd_pilot && !sch_prb_rd && !serve_take && !prb_wr_read &&
+      !prb_wr_write;
+  wire prb_ce = sch_prb_rd || serve_take || prb_wr_read || prb_wr_write || prb_rd_take;
   wire prb_we = !sch_prb_rd && prb_wr_write;
   wire [PRB_W-1:0] prb_addr = sch_prb_rd ? sch_prb_addr :
-      (prb_wr_read || prb_wr_write) ? wr_index[PRB_W-1:0] : rd_index[PRB_W-1:0];
+      (serve_take || prb_wr_read || prb_wr_write) ? wr_index[PRB_W-1:0] : rd_index[PRB_W-1:0];
 
   // Arbitrate the pilot RAM the same way
   wire pilot_wr_take = wr_req && wr_pilot && !wr_done && !sch_pilot_rd;
@@ -86,15 +110,30 @@ module esm_regs_tables (
   wire [RE_W-1:0] pilot_addr = sch_pilot_rd ? sch_pilot_addr : pilot_wr_take ? wr_index : rd_index;
 
   assign rd_grant = prb_rd_take || pilot_rd_take;
+  assign serve_grant = serve_take;
+  assign cross_req = (rmw_state_q == RMW_CROSS);
 
   // Pad the written flags to the index range so that no read passes their end
   wire [(1<<PRB_W)-1:0] written_padded = {{((1 << PRB_W) - MAX_PRB) {1'b0}}, written_q};
 
-  // Sequence a PRB table write: read the old entry, then write
+  // Read an entry never written since the hard reset as zero, whoever reads it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_written_s1 <= 1'b0;
+    end else if (prb_ce) begin
+      entry_written_s1 <= written_padded[prb_addr];
+    end
+  end
+
+  assign prb_rd_data = entry_written_s1 ? prb_ram_data : 32'd0;
+  assign serve_mask  = prb_rd_data[NUM_LAYERS-1:0];
+
+  // Sequence a PRB table write: read the old entry, read the other bank's entry, then write
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rmw_state_q <= RMW_IDLE;
       old_mask_q <= {NUM_LAYERS{1'b0}};
+      other_mask_q <= {NUM_LAYERS{1'b0}};
       wr_done <= 1'b0;
     end else begin
       wr_done <= 1'b0;
@@ -106,20 +145,33 @@ module esm_regs_tables (
           if (prb_wr_read) rmw_state_q <= RMW_CAPTURE;
         end
         RMW_CAPTURE: begin
-          old_mask_q  <= written_padded[wr_index[PRB_W-1:0]] ? prb_rd_data[NUM_LAYERS-1:0] :
-              {NUM_LAYERS{1'b0}};
-          rmw_state_q <= RMW_WRITE;
+          old_mask_q  <= prb_rd_data[NUM_LAYERS-1:0];
+          rmw_state_q <= RMW_CROSS;
         end
-        default: begin
+        RMW_CROSS: begin
+          if (cross_grant) rmw_state_q <= RMW_CROSS_CAPTURE;
+        end
+        RMW_CROSS_CAPTURE: begin
+          other_mask_q <= cross_mask;
+          rmw_state_q  <= RMW_WRITE;
+        end
+        RMW_WRITE: begin
           if (prb_wr_write) begin
             rmw_state_q <= RMW_IDLE;
             wr_done <= 1'b1;
           end
         end
+        default: begin
+          rmw_state_q <= RMW_IDLE;
+        end
       endcase
       if (pilot_wr_take) wr_done <= 1'b1;
     end
   end
+
+  // Report whether the two banks differ at the written entry
+  assign compare_update  = prb_wr_write;
+  assign compare_differs = (wr_data[NUM_LAYERS-1:0] != other_mask_q);
 
   // Track written entries and the number of entries using each layer
   always @(posedge clk or negedge rst_n) begin
@@ -156,7 +208,7 @@ module esm_regs_tables (
       .we   (prb_we),
       .addr (prb_addr),
       .wdata(wr_data),
-      .rdata(prb_rd_data)
+      .rdata(prb_ram_data)
   );
 
   // One RAM per pilot page, so that the page selects a RAM instead of adding an offset

@@ -1,7 +1,8 @@
 # Descriptor banks: the active bank moves only at a slot strobe that the scheduler accepts, only to a
 # committed shadow and at every accepted strobe that finds one,
 # a committed, active or retiring bank is never written, and a bank holds its contents between writes
-# Full register file with the table RAMs and the commit checks replaced by free values
+# Full register file with the table RAMs and the commit checks replaced by free values (the table
+# comparison feeds only the commit checks and is stubbed with them)
 # prove: unbounded, abc pdr; desc: unbounded, k-induction of depth 2; covers: bounded, depths 60 and 10
 [tasks]
 prove

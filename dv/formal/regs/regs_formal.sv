@@ -26,7 +26,7 @@ module regs_formal (
     input logic sinr_quiet,
     input logic exp_quiet,
     input logic [31:0] ram_rdata,
-    input logic [18:0] check_fails
+    input logic [19:0] check_fails
 );
 
   `include "esm_params.vh"

@@ -1,4 +1,4 @@
-// Free-running stand-ins for the table RAMs and the commit checks
+// Free-running stand-ins for the table RAMs, the commit checks and the table comparison
 
 module esm_ram_sp #(
     parameter DEPTH = 256,
@@ -25,6 +25,7 @@ module esm_regs_check (
     old_desc,
     new_layers_used,
     old_valid,
+    table_differs,
     fails
 );
 
@@ -38,9 +39,35 @@ module esm_regs_check (
   input [DESC_W-1:0] old_desc;
   input [NUM_LAYERS-1:0] new_layers_used;
   input old_valid;
+  input table_differs;
   output [REG_COMMIT_FAILS_W-1:0] fails;
 
   // Any check outcome, every cycle
   assign fails = regs_formal.check_fails;
+
+endmodule
+
+module esm_regs_compare (
+    clk,
+    rst_n,
+    update,
+    update_index,
+    update_differs,
+    nprb,
+    table_differs
+);
+
+  `include "esm_params.vh"
+
+  input clk;
+  input rst_n;
+  input update;
+  input [PRB_W-1:0] update_index;
+  input update_differs;
+  input [PRB_W-1:0] nprb;
+  output table_differs;
+
+  // Only the check stand-in reads the result, and it ignores it
+  assign table_differs = 1'b0;
 
 endmodule

@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Write commit check cases with their expected codes for the register file testbench.
 
-Each line holds a descriptor, whether it is made active after a passing commit, and the
-expected lowest code and fail bitmap, computed here from the commit rules of the register
-file document. The active descriptor is tracked across lines, so transition cases follow
-the descriptor of an earlier line.
+Each line holds a descriptor, whether it is made active after a passing commit, one more PRB
+table entry to write (index 0 for none), and the expected lowest code and fail bitmap, computed
+here from the commit rules of the register file document. The active descriptor and the PRB
+tables of both banks are tracked across lines, so transition and PRB table cases follow the
+descriptor of an earlier line.
 """
 
 import argparse
@@ -19,7 +20,9 @@ NORMAL_CP = {0: 72, 1: 144, 2: 288}
 
 CODES = ["OK", "BANK_BUSY", "FFT_SIZE", "CADENCE", "NPRB_ZERO", "NPRB_SIZE", "FIRST_BIN",
          "READOUT", "PRE_PILOT", "OCC_COUNT", "OCC_LENGTH", "LAYER_OFFSET", "LAYER_DUP",
-         "TCODE", "CAL_REF", "TRANS_DRAIN", "TRANS_READOUT", "CAL_SUBBAND", "CP_LEAD"]
+         "TCODE", "CAL_REF", "TRANS_DRAIN", "TRANS_READOUT", "CAL_SUBBAND", "CP_LEAD",
+         "PRB_TABLE"]
+MAX_PRB = 273
 
 
 def code(name):
@@ -66,8 +69,11 @@ def occasions(types):
     return runs
 
 
-def check(desc, old, full_build):
-    """Failing codes of a commit of desc after old (None: the reset descriptor)."""
+def check(desc, old, full_build, shadow_table, active_table):
+    """Failing codes of a commit of desc after old (None: the reset descriptor).
+
+    The tables map a PRB entry to its layer mask; an entry never written counts as zero.
+    """
     fails = set()
     size, cadence, nprb = desc["size"], desc["cadence"], desc["nprb"]
     points = POINTS[size]
@@ -92,7 +98,10 @@ def check(desc, old, full_build):
         fails.add("OCC_COUNT")
     if any(length >= 3 for _, length in runs):
         fails.add("OCC_LENGTH")
-    used = [layer for layer in range(16) if desc["used"] >> layer & 1]
+    used_bits = 0
+    for mask in shadow_table.values():
+        used_bits |= mask
+    used = [layer for layer in range(16) if used_bits >> layer & 1]
     if not desc["comb4"] and any(desc["offsets"][layer] >= 2 for layer in used):
         fails.add("LAYER_OFFSET")
     keys = [(desc["offsets"][layer], desc["fcodes"][layer],
@@ -124,6 +133,14 @@ def check(desc, old, full_build):
         start_right = -old["cadence"] + READOUT[old["size"]] + 24 * old["nprb"] + 128
         if not start_left > start_right:
             fails.add("TRANS_READOUT")
+    # A slot without an occasion keeps the carrier and the masks of the one it follows
+    if PILOT not in types:
+        old_nprb = old["nprb"] if old is not None else 0
+        old_first_bin = old["first_bin"] if old is not None else 0
+        if nprb != old_nprb or desc["first_bin"] != old_first_bin or \
+                any(shadow_table.get(entry, 0) != active_table.get(entry, 0)
+                    for entry in range(min(nprb, MAX_PRB))):
+            fails.add("PRB_TABLE")
     bitmap = sum(1 << code(name) for name in fails)
     lowest = min((code(name) for name in fails), default=0)
     return lowest, bitmap
@@ -138,8 +155,9 @@ def words(desc):
     codes = sum(value << index for index, value in enumerate(desc["fcodes"]))
     codes |= sum(value << (16 + index) for index, value in enumerate(desc["tcodes"]))
     cal = desc["cal_ref"] | desc["subbands"] << 16 | desc["sb_prbs"] << 20
+    extra_index, extra_word = desc.get("extra", (0, 0))
     return [fmt, carrier, cal, symt, comb, codes, desc["ant_mask"] & 0xFFFFFFFF,
-            desc["ant_mask"] >> 32, desc["used"]] + desc["cp"]
+            desc["ant_mask"] >> 32, desc["used"]] + desc["cp"] + [extra_index, extra_word]
 
 
 def random_desc(rng):
@@ -185,6 +203,12 @@ def main():
 
     def add(name, desc, activate=False):
         cases.append((name, desc, activate))
+
+    # A slot without an occasion right after the hard reset follows a zero carrier and table
+    no_occasion = [DATA] * 3 + [EMPTY] * 11
+    desc = baseline(); desc["types"] = list(no_occasion); add("prb_table_after_reset", desc)
+    desc = baseline(); desc["types"] = list(no_occasion); desc["nprb"] = 0; desc["first_bin"] = 0
+    desc["used"] = 0; add("prb_table_after_reset_zero", desc)
 
     # One failing case per check, on top of a legal descriptor
     add("legal_4096", baseline())
@@ -245,6 +269,31 @@ def main():
     add("trans_2048c2_to_1024c1", fast)
     add("trans_2048c2_to_4096c1", nominal["A"], True)
 
+    # Slots without an occasion after nominal_A: equal tables pass and reuse its factor
+    def without_occasion(base, used=0xFFFF, extra=(0, 0)):
+        desc = dict(base); desc["types"] = list(no_occasion); desc["used"] = used
+        desc["extra"] = extra
+        return desc
+    add("prb_table_equal", without_occasion(nominal["A"]), True)
+    add("prb_table_equal_again", without_occasion(nominal["A"]), True)
+    add("prb_table_mask_differs", without_occasion(nominal["A"], 0x00FF))
+    add("prb_table_last_entry_differs", without_occasion(nominal["A"], extra=(272, 0x80000001)))
+    add("prb_table_last_entry_zero", without_occasion(nominal["A"], extra=(272, 0xFFFF0000)))
+    desc = without_occasion(nominal["A"]); desc["nprb"] = 272; add("prb_table_nprb_differs", desc)
+    desc = without_occasion(nominal["A"]); desc["first_bin"] += 1
+    add("prb_table_first_bin_differs", desc)
+    desc = dict(nominal["A"]); desc["used"] = 0x00FF; add("prb_table_occasion_differs", desc, True)
+    add("prb_table_old_mask", without_occasion(nominal["A"]))
+    add("prb_table_new_mask", without_occasion(nominal["A"], 0x00FF), True)
+
+    # Entries at and beyond n_PRB of a small carrier
+    add("prb_table_small", nominal["C"], True)
+    add("prb_table_beyond_nprb", without_occasion(nominal["C"], extra=(85, 0x0003)), True)
+    add("prb_table_below_nprb", without_occasion(nominal["C"], extra=(84, 0x0003)))
+    add("prb_table_below_restored", without_occasion(nominal["C"], extra=(84, 0x0000)))
+    add("prb_table_beyond_cleared", without_occasion(nominal["C"], extra=(85, 0x0000)), True)
+    add("prb_table_back_to_A", nominal["A"], True)
+
     # Transitions inside the 128-cycle margins of each condition
     wide = baseline(2, 1, 341)
     add("wide_4096", wide, True)
@@ -268,16 +317,30 @@ def main():
     # End on the nominal 4096-point descriptor, which may follow any legal one and itself
     add("final_A", nominal["A"], True)
 
+    # The testbench writes entry 0 and the extra entry of the shadow bank for every case
     active = None
+    tables = [{}, {}]
+    active_bank = 0
+    code19 = {"pass": 0, "fail": 0}
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
     with open(args.out, "w") as handle:
         for name, desc, activate in cases:
-            lowest, bitmap = check(desc, active, full_build)
+            shadow = tables[1 - active_bank]
+            shadow[0] = desc["used"] & 0xFFFF
+            extra_index, extra_word = desc.get("extra", (0, 0))
+            if extra_index:
+                shadow[extra_index] = extra_word & 0xFFFF
+            lowest, bitmap = check(desc, active, full_build, shadow, tables[active_bank])
+            if PILOT not in desc["types"]:
+                code19["fail" if bitmap >> code("PRB_TABLE") & 1 else "pass"] += 1
             fields = words(desc)
             handle.write(f"{name} {int(activate)} " + " ".join(f"{value:x}" for value in fields) +
                          f" {lowest:x} {bitmap:x}\n")
             if activate and bitmap == 0:
                 active = desc
+                active_bank = 1 - active_bank
+    print(f"gen_commit_cases: slots without an occasion: {code19['fail']} refused with "
+          f"PRB_TABLE, {code19['pass']} without it")
     print(f"gen_commit_cases: {len(cases)} cases written to {args.out}")
 
 

@@ -435,7 +435,7 @@ module tb_esm_regs;
   typedef struct {
     string name;
     bit activate;
-    logic [31:0] words[23];
+    logic [31:0] words[25];
     logic [7:0] code;
     logic [31:0] fails;
   } commit_case_t;
@@ -456,7 +456,7 @@ module tb_esm_regs;
       int activate;
       count = $fscanf(
           file,
-          "%s %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%s %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           item.name,
           activate,
           item.words[0],
@@ -482,10 +482,12 @@ module tb_esm_regs;
           item.words[20],
           item.words[21],
           item.words[22],
+          item.words[23],
+          item.words[24],
           item.code,
           item.fails
       );
-      if (count == 27) begin
+      if (count == 29) begin
         item.activate = (activate != 0);
         cases.push_back(item);
       end else if (count > 0) begin
@@ -497,7 +499,7 @@ module tb_esm_regs;
     $display("tb_esm_regs: loaded %0d commit cases", cases.size());
   endtask
 
-  // Write a case into the shadow bank
+  // Write a case into the shadow bank, with PRB entry 0 and the case's extra entry
   task automatic write_case(commit_case_t item);
     for (int index = 0; index < 23; index++) begin
       if (index == 8) begin
@@ -507,6 +509,7 @@ module tb_esm_regs;
                      REG_RESP_OKAY);
       end
     end
+    if (item.words[23] != 0) table_write(0, 0, int'(item.words[23]), item.words[24]);
   endtask
 
   // Commit and check response, timing and status
@@ -794,7 +797,7 @@ module tb_esm_regs;
     foreach (cases[index]) begin
       write_case(cases[index]);
       read_expect({cases[index].name, " LAYERS_USED"}, REG_DESC_SHADOW_BASE + REG_D_LAYERS_USED,
-                  32'(cases[index].words[8][15:0]));
+                  32'(model_layers(!model_active)));
       commit_expect(cases[index].name, cases[index].code, cases[index].fails);
       check_bank(cases[index].name);
       if (model_shadow == REG_BANK_COMMITTED) begin
@@ -919,6 +922,26 @@ module tb_esm_regs;
       page  = $urandom_range(3);
       index = $urandom_range(REG_PILOT_ENTRIES - 1);
       table_write(1, page, index, $urandom());
+    end
+
+    // Read the active PRB table while a shadow PRB write reads the same RAM
+    for (int step = 0; step < 40; step++) begin
+      int keys[$];
+      int key;
+      logic [1:0] read_resp;
+      foreach (prb_model[entry]) if (1'(entry >> 20) == model_active) keys.push_back(entry);
+      key = keys[$urandom_range(keys.size() - 1)];
+      index = $urandom_range(REG_PRB_ENTRIES - 1);
+      fork
+        table_write(0, 0, index, $urandom());
+        begin
+          repeat ($urandom_range(8)) @(posedge clk);
+          axi_read(REG_PRB_ACTIVE_BASE + 20'(4 * (key & 32'hFFFFF)), data, read_resp);
+        end
+      join
+      check("active PRB read beside a shadow write", data, prb_model[key]);
+      check("active PRB read beside a shadow write, response", 32'(read_resp), REG_RESP_OKAY);
+      check("active PRB read beside a shadow write, latency", 32'(r_cycle <= ar_cycle + 8), 1);
     end
     table_write(0, 0, 3, 32'h1, REG_RESP_SLVERR, 4'b0111);
     table_write(1, 0, 3, 32'h1, REG_RESP_SLVERR, 4'b1110);
@@ -1249,6 +1272,23 @@ module tb_esm_regs;
     check_bank("after hard reset");
     read_expect("counter after hard reset", REG_CNT_TAG_ERR, 0);
     read_expect("gain after hard reset", REG_DESC_SHADOW_BASE + REG_D_GAIN_BASE, REG_D_GAIN_RESET);
+
+    // PRB entries written before the reset read as zero in both windows and at the scheduler port
+    foreach (prb_model[key]) begin
+      read_expect("PRB entry after hard reset",
+                  (1'(key >> 20) == model_active ? REG_PRB_ACTIVE_BASE : REG_PRB_SHADOW_BASE) +
+                      20'(4 * (key & 32'hFFFFF)), 32'd0);
+      @(negedge clk);
+      #0.1;
+      sch_prb_rd_en   = 1'b1;
+      sch_prb_rd_bank = 1'(key >> 20);
+      sch_prb_rd_addr = PRB_W'(key & 32'hFFFFF);
+      @(negedge clk);
+      #0.1;
+      sch_prb_rd_en = 1'b0;
+      check("scheduler PRB read after hard reset", reg_prb_rd_data, 32'd0);
+    end
+    prb_model.delete();
   endtask
 
   // Answer calibration window reads after a random delay, with data made from the word
