@@ -716,6 +716,11 @@ Requests that meet
    * - a commit and a write
      - cannot meet, because the write channel takes one write at a time and
        the commit response waits for its check
+   * - a strobe, a write or an uncommit while a commit is checked
+     - a strobe before the commit point swaps nothing and the check goes on
+       (the shadow is not committed yet); a write or an uncommit waits for
+       the commit response. No part of a check, the PRB table check
+       included, is left pending after the response
    * - a strobe during a datapath reset (``reg_intake_stop`` high)
      - no swap; a committed shadow stays committed and swaps at the first
        strobe after the reset
