@@ -1,4 +1,4 @@
-// Register word indices and word classes
+// Register word indices, word classes and channel states
 
 localparam integer WORD_W = 10;
 localparam integer INDEX_W = 12;
@@ -47,6 +47,45 @@ localparam [7:0] RG_PRB_SHADOW = REG_PRB_SHADOW_BASE[19:12];
 localparam [7:0] RG_PRB_ACTIVE = REG_PRB_ACTIVE_BASE[19:12];
 localparam [3:0] RG_PILOT_SHADOW = REG_PILOT_SHADOW_BASE[19:16];
 localparam [3:0] RG_PILOT_ACTIVE = REG_PILOT_ACTIVE_BASE[19:16];
+
+// Write kinds, decided at decode
+localparam [2:0] WK_DECERR = 3'd0;
+localparam [2:0] WK_SLVERR = 3'd1;
+localparam [2:0] WK_IGNORE = 3'd2;
+localparam [2:0] WK_CTRL = 3'd3;
+localparam [2:0] WK_DESC = 3'd4;
+localparam [2:0] WK_PRB = 3'd5;
+localparam [2:0] WK_PILOT = 3'd6;
+
+// Write states
+localparam [2:0] WR_IDLE = 3'd0;
+localparam [2:0] WR_APPLY = 3'd1;
+localparam [2:0] WR_CHECK = 3'd2;
+localparam [2:0] WR_TABLE = 3'd3;
+localparam [2:0] WR_RESP = 3'd4;
+
+// Read kinds, decided at decode
+localparam [2:0] RK_DECERR = 3'd0;
+localparam [2:0] RK_CTRL = 3'd1;
+localparam [2:0] RK_COUNTER = 3'd2;
+localparam [2:0] RK_DESC = 3'd3;
+localparam [2:0] RK_PRB = 3'd4;
+localparam [2:0] RK_PILOT = 3'd5;
+localparam [2:0] RK_CAL = 3'd6;
+
+// Read states
+localparam [2:0] RD_IDLE = 3'd0;
+localparam [2:0] RD_SAMPLE = 3'd1;
+localparam [2:0] RD_SELECT = 3'd2;
+localparam [2:0] RD_TABLE = 3'd3;
+localparam [2:0] RD_TABLE_DATA = 3'd4;
+localparam [2:0] RD_RESP = 3'd5;
+localparam [2:0] RD_CAL = 3'd6;
+
+// Datapath reset states
+localparam [1:0] DP_IDLE = 2'd0;
+localparam [1:0] DP_STOP = 2'd1;
+localparam [1:0] DP_CLEAR = 2'd2;
 
 // Words of the descriptor window that software writes
 function desc_word_writable;

@@ -85,30 +85,6 @@ module esm_regs (
   `include "esm_regs_words.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Write kinds
-  localparam [2:0] WK_CTRL = 3'd3;
-  localparam [2:0] WK_DESC = 3'd4;
-  localparam [2:0] WK_PILOT = 3'd6;
-
-  // Read kinds
-  localparam [2:0] RK_PILOT = 3'd5;
-  localparam [2:0] RK_CAL = 3'd6;
-
-  // Write states
-  localparam [2:0] WR_APPLY = 3'd1;
-  localparam [2:0] WR_CHECK = 3'd2;
-  localparam [2:0] WR_TABLE = 3'd3;
-  localparam [2:0] WR_RESP = 3'd4;
-
-  // Read states
-  localparam [2:0] RD_SAMPLE = 3'd1;
-  localparam [2:0] RD_TABLE = 3'd3;
-  localparam [2:0] RD_RESP = 3'd5;
-
-  // Datapath reset states
-  localparam [1:0] DP_IDLE = 2'd0;
-  localparam [1:0] DP_CLEAR = 2'd2;
-
   input clk;
   input rst_n;
   input [REG_ADDR_W-1:0] s_axil_awaddr;

@@ -35,14 +35,10 @@ module esm_regs_bank (
   `include "esm_desc.vh"
   `include "esm_build.vh"
   `include "esm_regmap.vh"
+  `include "esm_regs_words.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer DP_CLEAR_CYCLES = 16;
-
-  // Datapath reset states
-  localparam [1:0] DP_IDLE = 2'd0;
-  localparam [1:0] DP_STOP = 2'd1;
-  localparam [1:0] DP_CLEAR = 2'd2;
 
   input clk;
   input rst_n;

@@ -49,24 +49,6 @@ module esm_regs_read (
   `include "esm_regs_words.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Read kinds
-  localparam [2:0] RK_DECERR = 3'd0;
-  localparam [2:0] RK_CTRL = 3'd1;
-  localparam [2:0] RK_COUNTER = 3'd2;
-  localparam [2:0] RK_DESC = 3'd3;
-  localparam [2:0] RK_PRB = 3'd4;
-  localparam [2:0] RK_PILOT = 3'd5;
-  localparam [2:0] RK_CAL = 3'd6;
-
-  // Read states
-  localparam [2:0] RD_IDLE = 3'd0;
-  localparam [2:0] RD_SAMPLE = 3'd1;
-  localparam [2:0] RD_SELECT = 3'd2;
-  localparam [2:0] RD_TABLE = 3'd3;
-  localparam [2:0] RD_TABLE_DATA = 3'd4;
-  localparam [2:0] RD_RESP = 3'd5;
-  localparam [2:0] RD_CAL = 3'd6;
-
   input clk;
   input rst_n;
 

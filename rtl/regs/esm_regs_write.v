@@ -46,22 +46,6 @@ module esm_regs_write (
 
   localparam integer CHECK_LAT = 8;
 
-  // Write kinds
-  localparam [2:0] WK_DECERR = 3'd0;
-  localparam [2:0] WK_SLVERR = 3'd1;
-  localparam [2:0] WK_IGNORE = 3'd2;
-  localparam [2:0] WK_CTRL = 3'd3;
-  localparam [2:0] WK_DESC = 3'd4;
-  localparam [2:0] WK_PRB = 3'd5;
-  localparam [2:0] WK_PILOT = 3'd6;
-
-  // Write states
-  localparam [2:0] WR_IDLE = 3'd0;
-  localparam [2:0] WR_APPLY = 3'd1;
-  localparam [2:0] WR_CHECK = 3'd2;
-  localparam [2:0] WR_TABLE = 3'd3;
-  localparam [2:0] WR_RESP = 3'd4;
-
   input clk;
   input rst_n;
 
