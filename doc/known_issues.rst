@@ -152,6 +152,16 @@ run.
        for a base-build case with a masked reference antenna or a bad
        ``D_CAL``. No listed seed has a cadence-4 slot (seed 11 has one and
        passed, but takes about 8 minutes).
+   * - Backlog credits and the layer mask
+     - weakness
+     - The detection engine takes the layer mask of a data RE from its
+       factor, but the scheduler counts the credits of a backlog PRB from
+       the PRB table entry of the data symbol's own descriptor bank. Commit
+       code 19 makes the two equal in every accepted sequence, and the
+       checker ``esm_mask_chk`` asserts it for every data RE that has a
+       factor. If they differed, a PRB whose factor mask is empty would hold
+       its 12 credits for good, and a PRB whose own entry is empty would
+       return credits that it never took.
    * - Ingest deadline
      - weakness
      - Ingest closes a symbol at ``T_s + 64``, which assumes exactly one

@@ -735,7 +735,10 @@ unit, so every simulation that contains the unit checks it. The checker
 of the three RE buffer regions on ``sch_re_*`` and ``evt_backlog_discard``,
 and ``esm_regs_bank_chk`` in ``dv/checkers/esm_regs_chk.sv`` follows the bank
 states from the AXI4-Lite write responses, ``slot_strobe`` and the release
-inputs. The PRB table comparison of code 19 has no proof, because the proof
+inputs. ``esm_mask_chk``, bound to ``esm_top``, asserts that every data RE
+that reaches the detection engine with a factor carries the factor's layer
+mask in the PRB table entry of its own descriptor bank, and reports how many
+REs it compared. The PRB table comparison of code 19 has no proof, because the proof
 treats the table RAM data as free. ``esm_regs_compare_chk`` in the same file
 keeps the layer masks of both banks as written and asserts that the flag of
 every written entry, and every flag at every commit point, equals the
