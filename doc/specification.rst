@@ -619,10 +619,10 @@ one that the transition check uses. A descriptor with an occasion may change
 its carrier and its table freely.
 
 A PRB table entry that was never written since the hard reset reads as zero,
-in the datapath as in this check. After the hard reset the descriptor that the first
-commit follows therefore has a zero carrier and a zero table, and a first slot
-without an occasion is refused unless its carrier and its table are zero too.
-Such a slot has no factor to use.
+in the datapath as in this check. After the hard reset the descriptor that
+the first commit follows therefore has a zero carrier and a zero table, and a
+first slot without an occasion is refused unless its carrier and its table
+are zero too. Such a slot has no factor to use.
 
 The check takes the same fixed time as the other commit checks and has no
 pending state. The register file keeps one flag per PRB entry, set while the
