@@ -23,6 +23,14 @@ run.
        not firm. Synthesis merges the write counters of the 26 delay lines
        into one set, which then drives every delay-line macro over long
        wires.
+   * - Clock margin of esm_regs
+     - weakness
+     - ``make synth UNIT=esm_regs`` meets 2,034 ps with 3 ps of slack (15 ps
+       before the PRB table comparison was added). The worst path runs from
+       the page register of the pilot RAMs through the page and bank
+       multiplexers to ``reg_pilot_rd_data`` and does not pass through the
+       logic that the comparison added. Why the figure dropped was not
+       investigated.
    * - Clock of esm_ldl
      - missed target
      - ``make synth UNIT=esm_ldl`` misses 2,034 ps by 65 ps, the best
