@@ -14,6 +14,14 @@ run.
    * - Item
      - Kind
      - Reason
+   * - Clock margin of esm_regs
+     - weakness
+     - ``make synth UNIT=esm_regs`` meets 2,034 ps with 3 ps of slack (15 ps
+       before the PRB table comparison was added). The worst path runs from
+       the page register of the pilot RAMs through the page and bank
+       multiplexers to ``reg_pilot_rd_data`` and does not pass through the
+       logic that the comparison added. Why the figure dropped was not
+       investigated.
    * - Clock of esm_ldl
      - missed target
      - ``make synth UNIT=esm_ldl`` misses 2,034 ps by 65 ps, the best
@@ -145,16 +153,26 @@ run.
        cadence per slot with legal transitions, dead ports, ports that stop
        inside a symbol, slots without an occasion and calibration symbols,
        but no 4096-point slot, rejected commit, port skew or early strobe.
-       A slot without an occasion keeps the previous slot's PRB table,
-       because the specification does not say whether a data RE takes its
-       layer mask from its own descriptor bank or from the bank of its
-       factor. In random calibration cases the calibration symbols that
+       A slot without an occasion keeps the previous slot's carrier and
+       PRB table, as the specification's layer-mask rule requires (a data
+       RE takes the mask of its factor's occasion, and commit code 19
+       refuses a slot without an occasion whose table differs). In random calibration cases the calibration symbols that
        arrive do not follow the run's group order, so only bit-true
        agreement is checked, without a float reference. The model has no
        build setting, so it would predict commit codes 14 and 17 wrongly
        for a base-build case with a masked reference antenna or a bad
        ``D_CAL``. No listed seed has a cadence-4 slot (seed 11 has one and
        passed, but takes about 8 minutes).
+   * - Backlog credits and the layer mask
+     - weakness
+     - The detection engine takes the layer mask of a data RE from its
+       factor, but the scheduler counts the credits of a backlog PRB from
+       the PRB table entry of the data symbol's own descriptor bank. Commit
+       code 19 makes the two equal in every accepted sequence, and the
+       checker ``esm_mask_chk`` asserts it for every data RE that has a
+       factor. If they differed, a PRB whose factor mask is empty would hold
+       its 12 credits for good, and a PRB whose own entry is empty would
+       return credits that it never took.
    * - Ingest deadline
      - weakness
      - Ingest closes a symbol at ``T_s + 64``, which assumes exactly one
@@ -182,8 +200,11 @@ run.
    * - Descriptor after a hard reset
      - weakness
      - After a hard reset the active bank holds zeros, and the transition
-       check of the first commit compares against that. Entries of the PRB
-       table below ``n_PRB`` that were never written are not checked.
+       check of the first commit compares against that. A PRB table entry
+       never written since the hard reset reads as zero in the datapath and
+       in the PRB table check, so it is checked like a written zero. Pilot
+       entries that were never written still hold whatever the RAM held, and
+       no commit check looks at them.
    * - Estimator input rate
      - weakness
      - Smoothing reads the raw estimates of PRB P+3 one cycle after they are

@@ -85,30 +85,6 @@ module esm_regs (
   `include "esm_regs_words.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Write kinds
-  localparam [2:0] WK_CTRL = 3'd3;
-  localparam [2:0] WK_DESC = 3'd4;
-  localparam [2:0] WK_PILOT = 3'd6;
-
-  // Read kinds
-  localparam [2:0] RK_PILOT = 3'd5;
-  localparam [2:0] RK_CAL = 3'd6;
-
-  // Write states
-  localparam [2:0] WR_APPLY = 3'd1;
-  localparam [2:0] WR_CHECK = 3'd2;
-  localparam [2:0] WR_TABLE = 3'd3;
-  localparam [2:0] WR_RESP = 3'd4;
-
-  // Read states
-  localparam [2:0] RD_SAMPLE = 3'd1;
-  localparam [2:0] RD_TABLE = 3'd3;
-  localparam [2:0] RD_RESP = 3'd5;
-
-  // Datapath reset states
-  localparam [1:0] DP_IDLE = 2'd0;
-  localparam [1:0] DP_CLEAR = 2'd2;
-
   input clk;
   input rst_n;
   input [REG_ADDR_W-1:0] s_axil_awaddr;
@@ -246,6 +222,17 @@ module esm_regs (
   wire table_wr_done1;
   wire table_rd_grant0;
   wire table_rd_grant1;
+  wire cross_req0;
+  wire cross_req1;
+  wire cross_grant0;
+  wire cross_grant1;
+  wire [NUM_LAYERS-1:0] cross_mask0;
+  wire [NUM_LAYERS-1:0] cross_mask1;
+  wire compare_update0;
+  wire compare_update1;
+  wire compare_differs0;
+  wire compare_differs1;
+  wire table_differs;
 
   // Expand the byte strobes to a bit mask
   wire [31:0] strb_mask = {{8{w_strb_q[3]}}, {8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}};
@@ -491,6 +478,14 @@ module esm_regs (
       .rd_page(rd_page_q),
       .rd_index(rd_index_q),
       .rd_grant(table_rd_grant0),
+      .cross_req(cross_req0),
+      .cross_grant(cross_grant1),
+      .cross_mask(cross_mask1),
+      .serve_req(cross_req1),
+      .serve_grant(cross_grant0),
+      .serve_mask(cross_mask0),
+      .compare_update(compare_update0),
+      .compare_differs(compare_differs0),
       .layers_used(layers_used0)
   );
 
@@ -515,6 +510,14 @@ module esm_regs (
       .rd_page(rd_page_q),
       .rd_index(rd_index_q),
       .rd_grant(table_rd_grant1),
+      .cross_req(cross_req1),
+      .cross_grant(cross_grant0),
+      .cross_mask(cross_mask0),
+      .serve_req(cross_req0),
+      .serve_grant(cross_grant1),
+      .serve_mask(cross_mask1),
+      .compare_update(compare_update1),
+      .compare_differs(compare_differs1),
       .layers_used(layers_used1)
   );
 
@@ -532,14 +535,28 @@ module esm_regs (
   assign reg_prb_rd_data   = sch_prb_bank_s1 ? prb_rd_data1 : prb_rd_data0;
   assign reg_pilot_rd_data = sch_pilot_bank_s1 ? pilot_rd_data1 : pilot_rd_data0;
 
+  // Track the entries whose layer masks differ between the banks
+  wire [DESC_W-1:0] shadow_desc = active_q ? reg_desc0 : reg_desc1;
+
+  esm_regs_compare u_compare (
+      .clk(clk),
+      .rst_n(rst_n),
+      .update(compare_update0 || compare_update1),
+      .update_index(wr_index_q[PRB_W-1:0]),
+      .update_differs(compare_update1 ? compare_differs1 : compare_differs0),
+      .nprb(shadow_desc[DESC_NPRB_LSB+:PRB_W]),
+      .table_differs(table_differs)
+  );
+
   // Commit check against the active bank
   esm_regs_check u_check (
       .clk(clk),
       .rst_n(rst_n),
-      .new_desc(active_q ? reg_desc0 : reg_desc1),
+      .new_desc(shadow_desc),
       .new_layers_used(active_q ? layers_used0 : layers_used1),
       .old_desc(active_q ? reg_desc1 : reg_desc0),
       .old_valid(active_valid_q),
+      .table_differs(table_differs),
       .fails(check_fails)
   );
 
