@@ -651,14 +651,21 @@ def counter_addresses(header):
 
 
 # Commit check
-def commit_codes(case, used_layers, active=None):
+BUILDS = ("full", "base")
+
+
+def commit_codes(case, used_layers, active=None, build="full"):
     """Failing commit codes of the interface document for a descriptor written as case.
 
-    The codes are those of the full build, which also checks CAL_REF and CAL_SUBBAND.
+    The full build also checks CAL_REF and CAL_SUBBAND, which the base build leaves out.
 
     used_layers is D_LAYERS_USED of the shadow bank, active the case of the active descriptor
-    (None while the active bank holds the reset values, which every transition passes).
+    (None while the active bank holds the reset values, which every transition passes and
+    whose carrier and PRB table are zero).
     """
+    if build not in BUILDS:
+        raise ValueError(f"unknown build {build}")
+    full = build == "full"
     n, c = case.fft_size, case.cadence
     readout = {1024: P.READOUT_OFFSET_1024, 2048: P.READOUT_OFFSET_2048,
                4096: P.READOUT_OFFSET_4096}
@@ -690,9 +697,9 @@ def commit_codes(case, used_layers, active=None):
         codes.append(12)
     if case.tcode_en and any(len(run) == 1 for run in runs):
         codes.append(13)
-    if case.ant_mask[case.cal_ref]:
+    if full and case.ant_mask[case.cal_ref]:
         codes.append(14)
-    if "C" in types:
+    if full and "C" in types:
         subbands, width = case.cal_subband, case.cal_sb_prbs
         if not (1 <= subbands <= 8 and width > 0 and (subbands - 1) * width < case.n_prb
                 <= subbands * width):
@@ -709,7 +716,22 @@ def commit_codes(case, used_layers, active=None):
         first_new = c * 4 * (case.cp[0] + n) - c
         if not first_new > last_old + readout[n_old] + 24 * active.n_prb + 128:
             codes.append(16)
-    return codes
+
+    # A slot without an occasion must keep the carrier and masks its factor was built for
+    if "P" not in types and prb_table_changes(case, active):
+        codes.append(19)
+    return sorted(codes)
+
+
+def prb_table_changes(case, active):
+    """True when the carrier or a layer mask of PRBs 0 to n_PRB - 1 differs from active's."""
+    if active is None:
+        carrier, table = (0, 0), [0] * P.MAX_PRB
+    else:
+        carrier, table = (active.n_prb, active.first_bin), active.prb_table
+    if (case.n_prb, case.first_bin) != carrier:
+        return True
+    return any((case.prb_table[prb] ^ table[prb]) & 0xFFFF for prb in range(case.n_prb))
 
 
 def transition_margins(case, active):

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Properties of the random case generator's version 2 over a range of seeds."""
+"""Properties of the random case generator's versions 2 and 3 over a range of seeds."""
 
 import argparse
 import sys
@@ -14,16 +14,19 @@ import slot_plan  # noqa: E402
 from hdl import P  # noqa: E402
 
 
-def problems_of(config, sizes, budget, calibration):
+def problems_of(config, sizes, budget, calibration, slow=False):
     """Rules that a generated case must keep, as a list of broken ones."""
     problems = []
     case = channel.Case(config)
     plan = slot_plan.SlotPlan(case, run_case.HEADER)
+    kinds = config["slot_kinds"]
 
-    # Every descriptor passes its commit check, transition included
-    for slot in plan.slots:
-        if slot["codes"]:
-            problems.append(f"slot {slot['number']} commit codes {slot['codes']}")
+    # Every descriptor passes its commit check, transition included, unless drawn to fail
+    for slot, kind in zip(plan.slots, kinds):
+        if bool(slot["codes"]) != (kind == "reject"):
+            problems.append(f"slot {slot['number']} ({kind}) commit codes {slot['codes']}")
+    if slow and not any(slot["case"].cadence == 4 for slot in plan.slots):
+        problems.append("no slot at cadence 4")
 
     # Slot lengths within the budget, one slot of the largest size
     played = [slot["case"] for slot in plan.slots]
@@ -69,6 +72,37 @@ def problems_of(config, sizes, budget, calibration):
             problems.append("D_CAL or the antenna mask changes between slots")
         if not any("C" in c.symbol_letters for c in played):
             problems.append("no calibration symbol")
+    if "testbench" in config:
+        problems += version3_problems(config, plan)
+    return problems
+
+
+def version3_problems(config, plan):
+    """Skew, early strobes, the datapath reset and the testbench settings of version 3."""
+    problems = []
+    lengths = [random_case.slot_cycles({"cadence": slot["case"].cadence,
+                                        "fft_size": slot["case"].fft_size,
+                                        "cp": slot["case"].cp}) for slot in plan.slots]
+    for port, cycles in config["port_skew"].items():
+        if not 0 <= int(port) < P.NUM_SLICES or abs(cycles) > P.PORT_SKEW_MAX + 8:
+            problems.append(f"port {port} skew {cycles} out of range")
+    reset = config.get("dp_reset")
+    if reset is not None:
+        index, offset = reset
+        if index >= len(lengths) - 1:
+            problems.append("datapath reset in the last slot")
+        elif not random_case.RESET_LEAD <= offset <= lengths[index] - random_case.RESET_MARGIN:
+            problems.append(f"datapath reset at {offset} leaves no margin")
+        bench = config["testbench"]
+        if bench.get("test") != "soft_reset" or bench.get("reset_slot") != index:
+            problems.append("datapath reset missing from the testbench settings")
+    for index, offset in config["early_strobes"]:
+        if not 0 < offset < lengths[index]:
+            problems.append(f"early strobe {offset} outside slot index {index}")
+        if reset is not None and index == reset[0]:
+            problems.append("early strobe in the slot of the datapath reset")
+    if not config.get("sinr") or not config.get("export"):
+        problems.append("SINR or export not enabled")
     return problems
 
 
@@ -77,25 +111,42 @@ def main():
     parser.add_argument("--seeds", default="1:41", help="first:last seed, last excluded")
     arguments = parser.parse_args()
     first, last = (int(v) for v in arguments.seeds.split(":"))
-    settings = [([1024], 5, False), ([1024, 2048], 7, False), ([1024], 5, True)]
+    # Version, sizes, budget, calibration, one slot at cadence 4
+    settings = [(2, [1024], 5, False, False), (2, [1024, 2048], 7, False, False),
+                (2, [1024], 5, True, False), (3, [1024], 5, False, False),
+                (3, [1024], 6, False, True), (3, [1024, 4096], 6, False, False)]
     failures = 0
-    counts = {"keep": 0, "reuse": 0, "new": 0, "gaps": 0}
-    for sizes, budget, calibration in settings:
+    counts = {"keep": 0, "reuse": 0, "new": 0, "reject": 0, "gaps": 0, "resets": 0, "early": 0,
+              "past": 0}
+    for version, sizes, budget, calibration, slow in settings:
+        label = (f"version {version}, sizes {sizes}, budget {budget}"
+                 f"{', calibration' if calibration else ''}{', cadence 4' if slow else ''}")
         for seed in range(first, last):
-            config = random_case.generate_v2(seed, sizes, budget, calibration)
+            try:
+                if version == 2:
+                    config = random_case.generate_v2(seed, sizes, budget, calibration)
+                else:
+                    config = random_case.generate_v3(seed, sizes, budget, slow)
+            except RuntimeError as error:
+                print(f"check_random: seed {seed} {label}: {error}  FAILED", flush=True)
+                failures += 1
+                continue
             for kind in config["slot_kinds"]:
                 counts[kind] += 1
             counts["gaps"] += len(config["port_gaps"])
-            problems = problems_of(config, sizes, budget, calibration)
+            counts["resets"] += "dp_reset" in config
+            counts["early"] += len(config.get("early_strobes", []))
+            counts["past"] += sum(abs(v) > P.PORT_SKEW_MAX
+                                  for v in config.get("port_skew", {}).values())
+            problems = problems_of(config, sizes, budget, calibration, slow)
             for problem in problems:
-                label = f"sizes {sizes}{' calibration' if calibration else ''}"
                 print(f"check_random: seed {seed} {label}: {problem}  FAILED", flush=True)
             failures += bool(problems)
-        print(f"check_random: sizes {sizes}, budget {budget}"
-              f"{', calibration' if calibration else ''}: seeds {first} to {last - 1} checked",
-              flush=True)
+        print(f"check_random: {label}: seeds {first} to {last - 1} checked", flush=True)
     print(f"check_random: slots new {counts['new']}, kept {counts['keep']}, without an occasion "
-          f"{counts['reuse']}; {counts['gaps']} port gaps", flush=True)
+          f"{counts['reuse']}, refused {counts['reject']}; {counts['gaps']} port gaps, "
+          f"{counts['resets']} datapath resets, {counts['early']} early strobes, "
+          f"{counts['past']} ports skewed past the window", flush=True)
     print("check_random: PASS" if failures == 0 else f"check_random: FAIL ({failures} cases)")
     return 1 if failures else 0
 

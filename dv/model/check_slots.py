@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Model checks of cases with a descriptor per slot: commit codes, beats per slot, accuracy."""
 
+import argparse
 import sys
 from pathlib import Path
 
@@ -17,8 +18,12 @@ from hdl import P  # noqa: E402
 
 
 def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", choices=channel.BUILDS, default="full")
+    parser.add_argument("cases", nargs="+")
+    arguments = parser.parse_args()
     failures = 0
-    for path in sys.argv[1:]:
+    for path in arguments.cases:
         case = channel.load_case(path)
         problems = []
         print(f"check_slots: {case.name}, {len(case.slot_numbers)} slots", flush=True)
@@ -26,11 +31,13 @@ def main():
             print(f"check_slots: {case.name} has no slot_descriptors  FAILED")
             failures += 1
             continue
-        plan = slot_plan.SlotPlan(case, run_case.HEADER)
+        plan = slot_plan.SlotPlan(case, run_case.HEADER, arguments.build)
 
         # Commit codes worked out by hand from the specification
         seen = [min(slot["codes"]) if slot["codes"] else 0 for slot in plan.slots]
         wanted = case.expect.get("commit_codes")
+        if arguments.build == "base":
+            wanted = case.expect.get("commit_codes_base", wanted)
         if wanted is None:
             problems.append("expect has no commit_codes")
         elif seen != wanted:

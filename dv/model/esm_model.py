@@ -649,7 +649,7 @@ class Inputs:
     """What the testbench plays: descriptor, tables, port samples and slot layout."""
 
     def __init__(self, desc, prb_table, pilot_re, pilot_im, ports, slots, port_skew=None,
-                 slot_descs=None):
+                 slot_descs=None, first_after_reset=None):
         self.desc = desc
         self.prb_table = list(prb_table)
         self.pilot_re = pilot_re
@@ -659,6 +659,8 @@ class Inputs:
         self.port_skew = port_skew or {}
         # Per slot: {"desc", "prb_table", "pilot_re", "pilot_im"}, or None for one descriptor
         self.slot_descs = slot_descs
+        # First slot after a datapath reset, which clears every factor written before it
+        self.first_after_reset = first_after_reset
 
 
 def classify(desc, n_slots):
@@ -903,12 +905,13 @@ class Model:
         info = self.slot_info[slot_index]
         source = self.slot_info[occasion["slot"]]
         n_prb, n_sc = info["n_prb"], info["n_sc"]
-        # The RE control of a data symbol carries its own bank's layer masks, the factor those of
-        # the occasion's bank, so only a carrier with the same PRB table is modelled
+        # Detect with the occasion's layer masks, which the factor records carry. A slot without
+        # an occasion must keep the occasion's carrier, or its commit is refused.
         if source is not info and (source["n_prb"] != n_prb
-                                   or list(source["prb_table"][:n_prb]) != list(info["prb_table"][:n_prb])):
+                                   or source["desc"]["first_bin"] != info["desc"]["first_bin"]):
             raise ValueError(f"slot {slot_index} symbol {s} is detected against an occasion of slot "
-                             f"{occasion['slot']}, whose PRB table differs; not modelled")
+                             f"{occasion['slot']} on another carrier, which the commit check "
+                             f"refuses")
         lanes_re, lanes_im, exps, oks = [], [], [], []
         for port in range(P.NUM_SLICES):
             symbol = self.demapped(port, slot_index, s)
@@ -1056,7 +1059,9 @@ class Model:
             if kind not in (P.KIND_LIVE, P.KIND_PRE_PILOT):
                 continue
             key = readout.get("occasion")
-            if key is None or key not in occasions:
+            cleared = (self.inputs.first_after_reset is not None and key is not None
+                       and key[0] < self.inputs.first_after_reset <= readout["slot"])
+            if key is None or key not in occasions or cleared:
                 # No factor of this bank was written by the case
                 self.counters["NO_FACTOR"] += 1
                 readout["packets"] = []

@@ -352,23 +352,85 @@ def calibration_run(rng, case_seed):
     return fields, settings, (max(2, (subbands - 1) * width + 1), subbands * width)
 
 
-def generate_v2(seed, sizes, budget, calibration=False):
+REJECT_CHANCE = 0.3
+FAULTS = ("mask", "carrier", "pre_pilot", "long_occasion", "cp", "layer_dup", "time_code")
+
+
+def failing_descriptor(rng, name, case_seed, numbers, index, played, active):
+    """A descriptor for slot index that fails its commit against the active one."""
+    for _ in range(MAX_TRIES):
+        fault = str(rng.choice(FAULTS))
+        if fault in ("mask", "carrier"):
+            # No occasion, and a layer mask or the first bin differs from the active slot
+            entry = dict(played)
+            entry["symbols"] = reuse_pattern(rng)
+            if fault == "mask":
+                masks = list(entry["prb_masks"])
+                prb = int(rng.integers(0, entry["n_prb"]))
+                masks[prb] = f"{int(masks[prb], 0) ^ (1 << int(rng.integers(0, 16))):#06x}"
+                entry["prb_masks"] = masks
+            else:
+                room = entry["fft_size"] - 12 * entry["n_prb"]
+                entry["first_bin"] = (entry["first_bin"] + 1) % (room + 1)
+            if "C" in entry["symbols"] and "cal_subband" not in entry:
+                entry.update(calibration_fields(rng, entry["n_prb"], entry["masked_antennas"]))
+        else:
+            entry = random_descriptor(rng, played["cadence"], played["fft_size"],
+                                      MAX_PRB[played["fft_size"]])
+            if fault == "pre_pilot":
+                entry["symbols"] = "DDDDP" + entry["symbols"][5:].replace("P", "D")
+            elif fault == "long_occasion":
+                entry["symbols"] = "DPPP" + entry["symbols"][4:].replace("P", "D")
+                entry["tcode_en"] = False
+            elif fault == "cp":
+                entry["cp"] = [8] * P.SYM_PER_SLOT
+            elif fault == "layer_dup":
+                masks = [int(m, 0) for m in entry["prb_masks"]]
+                layers = [l for l in range(16) if any((m >> l) & 1 for m in masks)]
+                if len(layers) < 2:
+                    continue
+                first, second = (int(l) for l in rng.choice(layers, size=2, replace=False))
+                for table in ("comb_off", "fcode", "tcode"):
+                    entry[table] = list(entry[table])
+                    entry[table][second] = entry[table][first]
+            else:
+                entry["symbols"] = "DP" + entry["symbols"][2:].replace("P", "D")
+                entry["tcode_en"] = True
+        _, codes = slot_case(name, case_seed, numbers, [None] * index + [entry], index, active)
+        if codes:
+            return entry, codes
+    raise RuntimeError(f"{name}: no failing descriptor for slot {index}")
+
+
+def generate_v2(seed, sizes, budget, calibration=False, rejects=False, slow=False,
+                large_last=False, rng=None, name=None):
     """Slots of the given FFT sizes (one of the largest at least) within a budget of slot cost.
 
     With calibration, every slot with an occasion gets calibration symbols and the case enables
-    calibration runs, with one D_CAL, antenna mask and n_PRB range for every slot.
+    calibration runs, with one D_CAL, antenna mask and n_PRB range for every slot. With rejects,
+    some later slots bring a descriptor that fails its commit, and with slow one slot of the
+    smallest size runs at cadence 4.
     """
-    rng = np.random.default_rng(seed)
-    name = f"random_v2{'_cal' if calibration else ''}_s{seed}"
+    rng = np.random.default_rng(seed) if rng is None else rng
+    name = name or f"random_v2{'_cal' if calibration else ''}_s{seed}"
     case_seed = int(rng.integers(1, 1 << 20))
     if calibration:
         cal_fields, cal_settings, prb_range = calibration_run(rng, case_seed)
     slot_count = int(rng.integers(2, 5))
-    while slot_count > 1 and slot_count - 1 + slot_cost(max(sizes), 1) > budget:
+    extra = slot_cost(min(sizes), 4) - 1 if slow else 0
+    while slot_count > 1 and slot_count - 1 + slot_cost(max(sizes), 1) + extra > budget:
         slot_count -= 1
+    if slow and slot_count < 2:
+        raise RuntimeError(f"seed {seed}: a budget of {budget} leaves no room for cadence 4")
     first_number = int(rng.integers(0, 16))
     numbers = [first_number + i for i in range(slot_count)]
     large = int(rng.integers(0, slot_count)) if len(sizes) > 1 else -1
+    if large >= 0 and large_last:
+        # No slot after the largest, which would need a slower cadence
+        large = slot_count - 1
+    slow_index = -1
+    if slow:
+        slow_index = int(rng.choice([i for i in range(slot_count) if i != large]))
 
     descriptors, gaps, kinds = [], [], []
     active = None
@@ -377,7 +439,8 @@ def generate_v2(seed, sizes, budget, calibration=False):
     spent = 0
     for index in range(slot_count):
         # A smaller size after the largest needs a slower cadence to pass the transition check
-        reserve = sum(slot_cost(max(sizes), 1) if i in (large, large + 1) else 1
+        reserve = sum(slot_cost(max(sizes), 1) if i in (large, large + 1) else
+                      slot_cost(min(sizes), 4) if i == slow_index else 1
                       for i in range(index + 1, slot_count))
         room = budget - spent - reserve
         kind = "new"
@@ -385,8 +448,10 @@ def generate_v2(seed, sizes, budget, calibration=False):
         if repeatable and kinds[-1] != "reuse":
             # The slot of the largest size brings its own descriptor
             draw = rng.random()
-            if index == large:
+            if index in (large, slow_index):
                 pass
+            elif rejects and draw > 1 - REJECT_CHANCE and kinds[-1] != "reject":
+                kind = "reject"
             elif draw < KEEP_CHANCE:
                 kind = "keep"
             elif draw < KEEP_CHANCE + REUSE_CHANCE:
@@ -395,6 +460,11 @@ def generate_v2(seed, sizes, budget, calibration=False):
         if kind == "keep":
             entry = played
             occasion_seed = case_seed + 7919 * index
+        elif kind == "reject":
+            # A failing descriptor: the slot plays the active one with fresh samples
+            entry, codes = failing_descriptor(rng, name, case_seed, numbers, index, played, active)
+            if "P" in played["symbols"]:
+                occasion_seed = case_seed + 7919 * index
         elif kind == "reuse":
             # The previous slot's carrier and channel, data detected against its occasion
             entry = dict(played)
@@ -414,6 +484,8 @@ def generate_v2(seed, sizes, budget, calibration=False):
                 else:
                     size = int(rng.choice(sizes[:1] if large >= 0 else sizes))
                 choices = [c for c in (1, 1, 2, 4) if slot_cost(size, c) <= room]
+                if index == slow_index:
+                    choices = [4] if slot_cost(size, 4) <= room else []
                 if not choices:
                     raise RuntimeError(f"seed {seed}: slot {index} does not fit the budget")
                 cadence = int(rng.choice(choices))
@@ -438,7 +510,7 @@ def generate_v2(seed, sizes, budget, calibration=False):
                 raise RuntimeError(f"seed {seed}: no legal descriptor for slot {index}")
             occasion_seed = case_seed + 7919 * index
 
-        if kind != "keep":
+        if kind not in ("keep", "reject"):
             active = case
             played = entry
         kinds.append(kind)
@@ -465,6 +537,88 @@ def generate_v2(seed, sizes, budget, calibration=False):
     return config
 
 
+# Version 3: rejected commits, cadence 4, port skew, early strobes, options and backpressure
+SKEW_PAST_CHANCE = 0.5
+EARLY_STROBE_CHANCE = 0.6
+RESET_CHANCE = 0.5
+# Room for the reset's own sequence before the next strobe, and for the first register writes
+RESET_LEAD = 3000
+RESET_MARGIN = 6000
+EXPORT = {"regions": 3, "base": "0x10000000", "size": 4, "exp_base": "0x20000000"}
+
+
+def slot_cycles(entry):
+    return entry["cadence"] * 4 * sum(cp + entry["fft_size"] for cp in entry["cp"])
+
+
+def generate_v3(seed, sizes, budget, slow=False):
+    """Version 2 with rejected commits, plus port skew, early strobes, the SINR stream and the
+    export, and the testbench's backpressure settings."""
+    rng = np.random.default_rng(seed)
+    name = f"random_v3_s{seed}"
+    config = generate_v2(seed, sizes, budget, rejects=True, slow=slow, large_last=True, rng=rng,
+                         name=name)
+    options = f" --sizes {','.join(str(s) for s in sizes)} --budget {budget}"
+    config["generated_by"] = (f"dv/model/random_case.py gen --version 3 --seed {seed}{options}"
+                              f"{' --cadence4' if slow else ''}")
+
+    # Skew of a few ports within the window, and one just past it now and then
+    skew = {}
+    for port in rng.permutation(P.NUM_SLICES)[:int(rng.integers(1, 4))]:
+        skew[str(int(port))] = int(rng.integers(-P.PORT_SKEW_MAX, P.PORT_SKEW_MAX + 1))
+    if rng.random() < SKEW_PAST_CHANCE:
+        port = int(rng.integers(0, P.NUM_SLICES))
+        past = int(rng.integers(P.PORT_SKEW_MAX + 1, P.PORT_SKEW_MAX + 9))
+        skew[str(port)] = past if rng.random() < 0.5 else -past
+    config["port_skew"] = skew
+
+    # Early strobes inside a slot, in cycles after the slot's strobe
+    entries = []
+    for index, entry in enumerate(config["slot_descriptors"]):
+        if index == 0:
+            entries.append({k: config[k] for k in ("fft_size", "cadence", "cp")})
+        elif entry is None or config["slot_kinds"][index] == "reject":
+            entries.append(entries[-1])
+        else:
+            entries.append(entry)
+    early = []
+    if rng.random() < EARLY_STROBE_CHANCE:
+        for index in rng.choice(len(entries), size=int(rng.integers(1, 3)), replace=False):
+            length = slot_cycles(entries[int(index)])
+            early.append([int(index), int(rng.integers(100, length - 100))])
+    # A datapath reset inside a slot other than the last, which then ends at the reset
+    if len(entries) > 1 and rng.random() < RESET_CHANCE:
+        index = int(rng.integers(0, len(entries) - 1))
+        length = slot_cycles(entries[index])
+        config["dp_reset"] = [index, int(rng.integers(RESET_LEAD, length - RESET_MARGIN))]
+        # A strobe after the reset would start a timeline, so the slot keeps none
+        early = [e for e in early if e[0] != index]
+    config["early_strobes"] = sorted(early)
+
+    # Options and the testbench's backpressure
+    config["sinr"] = True
+    config["export"] = dict(EXPORT)
+    bench = {}
+    if "dp_reset" in config:
+        bench = {"test": "soft_reset", "reset_slot": config["dp_reset"][0],
+                 "reset_offset": config["dp_reset"][1]}
+    config["testbench"] = bench
+    bench.update({
+        "backpressure": f"random:{int(rng.integers(70, 96))}",
+        "sinr_backpressure": f"random:{int(rng.integers(30, 91))}",
+        "mem_aw_ready": int(rng.integers(20, 101)),
+        "mem_w_ready": int(rng.integers(20, 101)),
+        "mem_b_delay": int(rng.integers(0, 31)),
+    })
+    return config
+
+
+def plusargs(config):
+    """Testbench plusargs of a version 3 case."""
+    bench = config.get("testbench", {})
+    return " ".join(f"+{key}={value}" for key, value in bench.items())
+
+
 def describe(config):
     lines = []
     entries = config["slot_descriptors"]
@@ -472,6 +626,8 @@ def describe(config):
         entry = entries[index]
         if entry is None:
             lines.append(f"slot {number}: keeps the active descriptor")
+            continue
+        if config.get("slot_kinds", [None] * (index + 1))[index] == "reject":
             continue
         merged = dict(config)
         merged.update(entry)
@@ -486,6 +642,22 @@ def describe(config):
             f"{merged['masked_antennas']}, noise override "
             f"{merged['noise_override'] or 'off'}"
             f"{', data against the previous occasion' if 'P' not in merged['symbols'] else ''}")
+    for index, kind in enumerate(config.get("slot_kinds", [])):
+        if kind == "reject":
+            lines.append(f"slot {config['slots'][index]}: descriptor refused at its commit, "
+                         f"the active one carries on")
+    for port, cycles in sorted(config.get("port_skew", {}).items(), key=lambda i: int(i[0])):
+        inside = "inside" if abs(cycles) <= P.PORT_SKEW_MAX else "past"
+        lines.append(f"port {port}: skew {cycles} cycles, {inside} the window")
+    for index, offset in config.get("early_strobes", []):
+        lines.append(f"slot {config['slots'][index]}: early strobe {offset} cycles after its "
+                     f"strobe")
+    if "dp_reset" in config:
+        index, offset = config["dp_reset"]
+        lines.append(f"slot {config['slots'][index]}: datapath reset {offset} cycles after its "
+                     f"strobe")
+    if config.get("testbench"):
+        lines.append(f"testbench: {plusargs(config)}")
     for gap in config.get("port_gaps", []):
         stop = "whole slot" if gap["offset"] == 0 and gap["symbol"] == 0 else \
             f"symbol {gap['symbol']} from sample {gap['offset']}"
@@ -500,35 +672,46 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     gen = commands.add_parser("gen", help="write a random case of several 1024-point slots")
     gen.add_argument("--seed", type=int, required=True)
-    gen.add_argument("--version", type=int, choices=(1, 2), default=1,
+    gen.add_argument("--version", type=int, choices=(1, 2, 3), default=1,
                      help="1: 1024-point slots only (the listed seeds of version 1 keep their "
                      "cases); 2: slot sizes, port gaps, slots without an occasion, calibration "
-                     "symbols")
+                     "symbols; 3: version 2 with rejected commits, port skew, early strobes, "
+                     "SINR, export and backpressure")
     gen.add_argument("--sizes", default="1024",
                      help="version 2: FFT sizes, with at least one slot of the largest")
     gen.add_argument("--budget", type=int, default=MAX_CADENCE_SUM,
                      help="version 2: sum of slot lengths in 1024-point slots at cadence 1")
     gen.add_argument("--calibration", action="store_true",
                      help="version 2: calibration runs over the slots' calibration symbols")
+    gen.add_argument("--cadence4", action="store_true",
+                     help="version 3: one slot of the smallest size at cadence 4")
     gen.add_argument("out", help="case file to write (JSON)")
     runner = commands.add_parser("run", help="run_case.py with the case's port_gaps, then check "
                                  "its expected counters and accuracy")
     runner.add_argument("case")
     runner.add_argument("outdir")
     runner.add_argument("--no-float", action="store_true")
+    runner.add_argument("--build", choices=channel.BUILDS, default="full")
     arguments = parser.parse_args()
 
     if arguments.command == "run":
-        return run(arguments.case, arguments.outdir, ["--no-float"] if arguments.no_float else [])
+        extra = ["--build", arguments.build] + (["--no-float"] if arguments.no_float else [])
+        return run(arguments.case, arguments.outdir, extra)
 
     if arguments.version == 1:
         config = generate(arguments.seed)
+    elif arguments.version == 3:
+        sizes = sorted(int(size) for size in arguments.sizes.split(","))
+        config = generate_v3(arguments.seed, sizes, arguments.budget, arguments.cadence4)
     else:
         sizes = sorted(int(size) for size in arguments.sizes.split(","))
         config = generate_v2(arguments.seed, sizes, arguments.budget, arguments.calibration)
     out = Path(arguments.out)
     out.parent.mkdir(parents=True, exist_ok=True)
     out.write_text(json.dumps(config, indent=1) + "\n")
+    # Write the testbench's plusargs beside the case
+    if config.get("testbench"):
+        (out.parent / "plusargs.txt").write_text(plusargs(config) + "\n")
     print(f"random_case: seed {arguments.seed}, {len(config['slots'])} slots, wrote {out}", flush=True)
     for line in describe(config):
         print("random_case: " + line, flush=True)

@@ -131,6 +131,31 @@ def slot_layout(case, stimulus):
     }
 
 
+def slot_cover_points(case):
+    """Cover points of the test plan that the descriptor of a played slot reaches."""
+    points = {f"size_{case.fft_size}", f"cadence_{case.cadence}"}
+    kinds = {"E": "symbol_empty", "D": "symbol_data", "P": "symbol_pilot", "C": "symbol_cal"}
+    points |= {kinds[letter] for letter in case.symbol_letters}
+    runs = case.symbol_letters.replace("D", " ").replace("E", " ").replace("C", " ").split()
+    points |= {f"occasion_{len(run)}" for run in runs if len(run) <= 2}
+    if runs:
+        points.add(f"comb_{4 if case.comb4 else 2}")
+        sets, _ = esm_model.allocation(case.prb_table, case.n_prb)
+        for prb in range(case.n_prb):
+            for layer in range(16):
+                if (case.prb_table[prb] >> layer) & 1:
+                    points.add(f"smooth_l{sets[layer, prb] // 4}_r{sets[layer, prb] % 4}")
+    for prb in range(case.n_prb):
+        mask = case.prb_table[prb] & 0xFFFF
+        count = bin(mask).count("1")
+        if count in (0, 1, 16):
+            points.add({0: "mask_empty", 1: "mask_1_layer", 16: "mask_16_layers"}[count])
+        inside = mask & (case.prb_table[prb - 1] if prb > 0 else 0) & (case.prb_table[prb] >> 16)
+        if inside & 0xFFFF:
+            points.add("alloc_boundary")
+    return sorted(points)
+
+
 def model_inputs(case, stimulus, layout, ports=None):
     """Model inputs from the port files (or the same samples in memory)."""
     if ports is None:
@@ -144,6 +169,8 @@ def main():
     parser.add_argument("case", help="case configuration (JSON)")
     parser.add_argument("outdir", help="output folder")
     parser.add_argument("--no-float", action="store_true", help="skip the float reference")
+    parser.add_argument("--build", choices=channel.BUILDS, default="full",
+                        help="build whose commit checks and options are predicted")
     arguments = parser.parse_args()
 
     started = time.monotonic()
@@ -151,7 +178,7 @@ def main():
     outdir = Path(arguments.outdir)
     outdir.mkdir(parents=True, exist_ok=True)
     print(f"run_case: {case.name}, {case.fft_size} points, {case.n_prb} PRBs, "
-          f"{len(case.slot_numbers)} slot(s), seed {case.seed}", flush=True)
+          f"{len(case.slot_numbers)} slot(s), seed {case.seed}, {arguments.build} build", flush=True)
 
     if not HEADER.exists():
         sys.exit(f"run_case: {HEADER} is missing")
@@ -164,14 +191,22 @@ def main():
         print(f"run_case: wrote 16 port files of {layout['lines_per_port']} lines, "
               f"{stimulus.clipped} clipped samples", flush=True)
 
-        # Register programming list
+        # Register programming list, whose commit must pass after reset
+        used = 0
+        for prb in range(case.n_prb):
+            used |= case.layer_mask(prb)
+        codes = channel.commit_codes(case, used, None, arguments.build)
+        if codes:
+            print(f"run_case: ERROR the descriptor fails its commit after reset with codes {codes} "
+                  f"in the {arguments.build} build", flush=True)
+            return 1
         writes = channel.register_writes(case, stimulus.pilots, HEADER)
         writes[-1:-1] = esm_options.option_writes(case)
         write_lines(outdir / "regs.txt", [f"{address:05x} {data:08x}" for address, data in writes])
         print(f"run_case: wrote {len(writes)} register writes", flush=True)
     else:
         # Stimulus and register list of every slot, each with its own descriptor
-        plan = slot_plan.SlotPlan(case, HEADER)
+        plan = slot_plan.SlotPlan(case, HEADER, arguments.build)
         plan.write_ports(outdir)
         layout = plan.layout()
         print(f"run_case: wrote 16 port files of {layout['lines_per_port']} lines, "
@@ -197,14 +232,20 @@ def main():
         inputs = model_inputs(case, stimulus, layout, ports)
     else:
         inputs = plan.model_inputs(layout, ports)
+    if case.config.get("dp_reset"):
+        inputs.first_after_reset = int(case.config["dp_reset"][0]) + 1
+        print(f"run_case: factors cleared by a datapath reset before slot index "
+              f"{inputs.first_after_reset}", flush=True)
     model_started = time.monotonic()
     model = esm_model.Model(inputs)
     beats = model.run()
+    # Every early strobe is ignored and counted
+    model.counters["STROBE_ERR"] += len(layout.get("early_strobes", []))
     model_seconds = time.monotonic() - model_started
     write_lines(outdir / "expected_beats.txt",
                 [f"{b['tuser']:010x} {b['tkeep']:016x} {b['tlast']:x} {b['tdata']:0128x}" for b in beats])
     options = None
-    if esm_options.case_options(case):
+    if arguments.build == "full" and esm_options.case_options(case):
         options = esm_options.OptionModel(case, model, log=lambda text: print("run_case: " + text,
                                                                               flush=True)).run()
         model.counters.update(options.counters)
@@ -262,6 +303,12 @@ def main():
         if options is not None:
             option_accuracy(outdir, case, stimulus if plan is None else None, options, summary)
     (outdir / "stimulus.json").write_text(json.dumps(layout, indent=1) + "\n")
+
+    # Cover points of every played slot, counted by the testbench when the slot is played
+    played = [slot["case"] for slot in plan.slots] if plan else [case] * len(case.slot_numbers)
+    write_lines(outdir / "cover_slots.txt",
+                [f"{index} {point}" for index, slot_case in enumerate(played)
+                 for point in slot_cover_points(slot_case)])
     summary["seconds"] = round(time.monotonic() - started, 2)
     (outdir / "summary.json").write_text(json.dumps(summary, indent=1, default=float) + "\n")
     print(f"run_case: done in {summary['seconds']:.1f} s, outputs in {outdir}", flush=True)

@@ -10,9 +10,10 @@ from hdl import P
 class SlotPlan:
     """Descriptor, stimulus, register list and commit outcome of every slot of a case."""
 
-    def __init__(self, case, header):
+    def __init__(self, case, header, build="full"):
         self.case = case
         self.header = header
+        self.build = build
         regs = channel.RegisterMap(header)
         prb_base = regs["PRB_SHADOW_BASE"]
         self.slots = []
@@ -45,7 +46,7 @@ class SlotPlan:
                 for mask in written[shadow].values():
                     used |= mask
                 slot["writes"] = writes
-                slot["codes"] = channel.commit_codes(requested, used, active_case)
+                slot["codes"] = channel.commit_codes(requested, used, active_case, build)
                 if active_case is not None:
                     slot["margins"] = channel.transition_margins(requested, active_case)
                 if index == 0 and slot["codes"]:
@@ -98,7 +99,11 @@ class SlotPlan:
                                 for s in range(P.SYM_PER_SLOT)])
             line += lines
             cycle += c * lines
+        # Early strobes as cycles after the first strobe
+        early = sorted(entries[int(index)]["strobe_cycle"] + int(offset)
+                       for index, offset in self.case.config.get("early_strobes", []))
         return {
+            "early_strobes": early,
             "case": self.case.name, "fft_size": first.fft_size, "cadence": first.cadence,
             "slot_start_delay": P.SLOT_START_DELAY, "lines_per_port": line, "slots": entries,
             "port_skew": {str(k): v for k, v in self.case.port_skew.items()},
