@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL over the tests that run under Verilator."""
+"""Line and branch coverage of the RTL over the tests that run under Verilator, and the test
+plan's cover points over the top-level tests that ran."""
 
 import argparse
 import fnmatch
@@ -15,6 +16,7 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 TEST_LIST = ROOT / "dv" / "tests.list"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 OUT_DIR = ROOT / "build" / "coverage"
+COVER_POINTS = ROOT / "dv" / "coverage" / "cover_points.txt"
 DESIGN_PREFIX = "rtl/"
 
 
@@ -31,6 +33,78 @@ def read_vsim_tests():
                 sys.exit(f"coverage: test {name} gives no OUT folder")
             tests.append((name, ROOT / match.group(1)))
     return tests
+
+
+def read_top_tests():
+    # Tests of the top testbench and their output folders
+    tests = []
+    for line in TEST_LIST.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, command = line.split(None, 1)
+        match = re.search(r"\bOUT=(\S+)", command)
+        if re.search(r"\bTB=tb_top\b", command) and match:
+            tests.append((name, ROOT / match.group(1)))
+    return tests
+
+
+def cover_points():
+    """Merge the cover point counts of the top-level tests that passed; a list of failures."""
+    points = {}
+    for number, line in enumerate(COVER_POINTS.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(None, 1)
+        if len(fields) != 2:
+            sys.exit(f"{COVER_POINTS}:{number}: expected a name and a description")
+        points[fields[0]] = {"hits": 0, "tests": []}
+    counted, skipped = [], []
+    problems = []
+    for name, out in read_top_tests():
+        path = out / "cover.txt"
+        if not path.exists():
+            skipped.append(f"{name} (no cover file, not run)")
+            continue
+        lines = path.read_text().splitlines()
+        if not lines or lines[0].strip() != "result pass":
+            skipped.append(f"{name} (did not pass)")
+            continue
+        counted.append(name)
+        for line in lines[1:]:
+            fields = line.split()
+            if len(fields) != 2 or not fields[1].isdigit():
+                problems.append(f"{path.relative_to(ROOT)}: cannot read the line {line!r}")
+                continue
+            if fields[0] not in points:
+                problems.append(f"{path.relative_to(ROOT)}: point {fields[0]} is not in "
+                                f"{COVER_POINTS.relative_to(ROOT)}")
+                continue
+            points[fields[0]]["hits"] += int(fields[1])
+            if int(fields[1]):
+                points[fields[0]]["tests"].append(name)
+
+    # Report every point with the tests that hit it
+    report = [f"Cover points over {len(counted)} passing top-level tests", ""]
+    report.append(f"{'point':<26} {'hits':>8}  tests")
+    for point, entry in points.items():
+        tests = ", ".join(entry["tests"][:4]) + (" ..." if len(entry["tests"]) > 4 else "")
+        report.append(f"{point:<26} {entry['hits']:>8}  {tests or 'NOT HIT'}")
+    if skipped:
+        report.append("")
+        report.append("Top-level tests not counted:")
+        report.extend(f"  {item}" for item in skipped)
+    text = "\n".join(report)
+    print(text)
+    OUT_DIR.mkdir(parents=True, exist_ok=True)
+    (OUT_DIR / "cover_points.txt").write_text(text + "\n")
+    if not counted:
+        problems.append("no passing top-level test left a cover file")
+    missed = [point for point, entry in points.items() if entry["hits"] == 0]
+    if missed:
+        problems.append(f"{len(missed)} cover points not hit: {', '.join(missed)}")
+    return problems
 
 
 def function_ranges(pattern, names, number):
@@ -119,7 +193,16 @@ def main():
     parser.add_argument("--target", type=float, default=90.0, help="percent")
     parser.add_argument("--no-run", action="store_true",
                         help="merge the coverage files of an earlier run")
+    parser.add_argument("--points-only", action="store_true",
+                        help="merge only the cover points of the top-level tests that ran")
     arguments = parser.parse_args()
+
+    if arguments.points_only:
+        problems = cover_points()
+        for problem in problems:
+            print(f"coverage: {problem}")
+        print("coverage: FAIL" if problems else "coverage: PASS, every cover point hit")
+        return 1 if problems else 0
 
     tests = read_vsim_tests()
     if not tests:
@@ -234,10 +317,14 @@ def main():
 
     line_total = percent(total["line"])
     branch_total = percent(total["branch"])
+
+    # Cover points of the top-level tests
+    print("")
+    failed += cover_points()
     for reason in failed:
         print(f"coverage: {reason}")
     if failed:
-        print("coverage: FAIL, the coverage run is incomplete")
+        print("coverage: FAIL, the coverage run is incomplete or a cover point is not hit")
         return 1
     if min(line_total, branch_total) < arguments.target:
         print(f"coverage: FAIL, line {line_total:.1f}% and branch {branch_total:.1f}% "

@@ -17,6 +17,8 @@ class esm_case;
   longint commit_code[$];
   longint commit_fails[$];
   longint port_skew[NUM_SLICES];
+  // Strobes that the design must ignore, in cycles after the first strobe
+  longint early_strobe[$];
   // Indexed by slot * SYM_PER_SLOT + symbol, from the nominal first sample of slot 0
   longint last_sample[$];
   bit order_exact;
@@ -89,6 +91,9 @@ class esm_case;
       port_skew[int'(values[i])] = values[i+1];
     end
 
+    // Early strobes are optional
+    void'(json_ints(text, "early_strobes", early_strobe));
+
     if (!json_ints(text, "symbol_last_sample_cycle", last_sample)) begin
       return bad_field("symbol_last_sample_cycle");
     end
@@ -120,6 +125,9 @@ class esm_case;
              cadence, slot_number.size(), lines_per_port);
     foreach (port_skew[p]) begin
       if (port_skew[p] != 0) $display("case: port %0d skew %0d cycles", p, port_skew[p]);
+    end
+    foreach (early_strobe[i]) begin
+      $display("case: early strobe %0d cycles after the first strobe", early_strobe[i]);
     end
     foreach (slot_number[i]) begin
       if (slot_fft_size[i] != fft_size || slot_cadence[i] != cadence || slot_regs[i]) begin

@@ -134,6 +134,7 @@ package esm_tb_pkg;
   endfunction
 
   `include "esm_tb_case.sv"
+  `include "esm_tb_cover.sv"
   `include "esm_tb_radio.sv"
   `include "esm_tb_sink.sv"
   `include "esm_tb_axil.sv"

@@ -127,6 +127,18 @@ class esm_radio;
         end
       end
 
+      // Early strobes carry the number of the slot after the running one
+      foreach (cfg.early_strobe[i]) begin
+        if (now == strobe0 + cfg.early_strobe[i]) begin
+          int running = 0;
+          while (running + 1 < strobe_at.size() && strobe_at[running+1] <= now) running++;
+          vif.slot_strobe = 1'b1;
+          vif.slot_number = 10'(cfg.slot_number[running] + 1);
+          $display("radio: early slot_strobe in cycle %0d, inside slot %0d", now,
+                   cfg.slot_number[running]);
+        end
+      end
+
       // One line per port every c cycles of its slot, shifted by the port skew
       for (int p = 0; p < NUM_SLICES; p++) begin
         longint index = next_line[p];

@@ -134,12 +134,16 @@ module tb_top;
   longint watchdog_limit;
   longint reset_beat = -1;
   longint reset_hold = 300;
+  longint reset_slot = -1;
+  longint reset_offset;
   longint latency_limit;
   longint spread_limit;
   longint bank_poll = 64;
   bit bank_probe;
 
   esm_case cfg;
+  esm_cover cover_hits;
+  longint dropped_nulls;
   esm_rng rng;
   esm_radio radio_model;
   esm_layer_sink sink;
@@ -211,6 +215,7 @@ module tb_top;
     host.play({case_dir, "/regs.txt"}, count);
     $display("tb_top: %0d register writes played by cycle %0d", count, sys.cycle);
     host.read_ok(REG_COMMIT_STATUS, status);
+    cover_hits.hit($sformatf("commit_code_%0d", status[REG_COMMIT_CODE_LSB+:REG_COMMIT_CODE_W]));
     if (status[REG_COMMIT_CODE_LSB+:REG_COMMIT_CODE_W] != REG_COMMIT_OK) begin
       fail($sformatf("commit status code %0d", status[REG_COMMIT_CODE_LSB+:REG_COMMIT_CODE_W]));
     end
@@ -303,6 +308,7 @@ module tb_top;
 
       // Commit outcome and bank state
       host.read_ok(REG_COMMIT_STATUS, status);
+      cover_hits.hit($sformatf("commit_code_%0d", status[REG_COMMIT_CODE_LSB+:REG_COMMIT_CODE_W]));
       host.read_ok(REG_COMMIT_FAILS, fails);
       host.read_ok(REG_BANK_STATUS, bank);
       if (longint'(status[REG_COMMIT_CODE_LSB+:REG_COMMIT_CODE_W]) != cfg.commit_code[i] ||
@@ -409,7 +415,15 @@ module tb_top;
     longint waited = 0;
     bit released = 0;
 
-    stall_sink();
+    // Request at a given point of a slot, or with the sink stalled
+    if (reset_slot >= 0) begin
+      while (longint'(sys.cycle) < radio_model.strobe_at[reset_slot] + reset_offset) @(negedge clk);
+      $display("tb_top: datapath reset %0d cycles after the strobe of slot %0d", reset_offset,
+               cfg.slot_number[reset_slot]);
+    end else begin
+      stall_sink();
+    end
+    if (sink.force_stall && layer.tvalid === 1'b1) cover_hits.hit("dp_reset_sink_stalled");
     played_start = radio_model.played;
     host.write_ok(REG_DP_CTRL, 32'(1) << REG_DP_REQUEST_BIT);
     after_write = radio_model.played;
@@ -487,6 +501,11 @@ module tb_top;
       keep_slot = cfg.slot_number.size();
     end else begin
       watch_from = radio_model.strobe_at[keep_slot];
+    end
+    // The model clears the factors for the slot after the reset's own
+    if (reset_slot >= 0 && keep_slot != reset_slot + 1) begin
+      fail($sformatf("the datapath reset ended in slot index %0d, after the model's slot %0d",
+                     keep_slot - 1, reset_slot));
     end
     reset_marker(keep_slot);
   endtask
@@ -608,6 +627,35 @@ module tb_top;
     $display("tb_top: STATUS %04h, BANK_STATUS %08h", status[15:0], bank);
   endtask
 
+  // Flags of the accepted layer beats
+  always @(posedge clk) begin
+    if (cover_hits != null && sys.rst_n === 1'b1 && layer.tvalid === 1'b1 && layer.tready === 1'b1) begin
+      if (layer.tkeep !== '0) begin
+        if (layer.tuser[LTU_FLOORED_BIT] === 1'b1) cover_hits.hit("floored_pivot");
+        if (layer.tuser[LTU_INCOMPLETE_BIT] === 1'b1) cover_hits.hit("incomplete_re");
+      end else if (layer.tlast === 1'b1 && layer.tuser[LTU_DROPPED_BIT] === 1'b1) begin
+        cover_hits.hit("live_drop_null_beat");
+        dropped_nulls++;
+      end
+    end
+  end
+
+  // Points of the played slots and of the drop and error counters
+  task automatic count_cover();
+    logic [31:0] live_drop;
+    logic [31:0] discard;
+    logic [31:0] tag_errors;
+    foreach (radio_model.strobe_at[i]) begin
+      if (radio_model.strobe_at[i] <= longint'(sys.cycle)) cover_hits.slot_played(i);
+    end
+    host.read_ok(REG_CNT_LIVE_DROP, live_drop);
+    host.read_ok(REG_CNT_BACKLOG_DISCARD, discard);
+    host.read_ok(REG_CNT_TAG_ERR, tag_errors);
+    if (longint'(live_drop) > dropped_nulls) cover_hits.hit("live_drop_no_null_beat");
+    if (discard != 0) cover_hits.hit("backlog_discard");
+    if (tag_errors != 0) cover_hits.hit("tag_error");
+  endtask
+
   initial begin
     logic [31:0] data;
     longint value;
@@ -646,6 +694,8 @@ module tb_top;
     if ($value$plusargs("latency_limit=%d", value)) latency_limit = value;
     if ($value$plusargs("spread_limit=%d", value)) spread_limit = value;
     if ($value$plusargs("bank_poll=%d", value)) bank_poll = value;
+    if ($value$plusargs("reset_slot=%d", value)) reset_slot = value;
+    if ($value$plusargs("reset_offset=%d", value)) reset_offset = value;
     bank_probe = $test$plusargs("bank_probe");
     if (!(test inside {"normal", "soft_reset", "hard_reset"}))
       $fatal(1, "tb_top: unknown +test=%s", test);
@@ -657,7 +707,10 @@ module tb_top;
     rng = new(seed);
     cfg = new();
     if (!cfg.load(case_dir)) $fatal(1, "tb_top: FAIL, the case layout cannot be read");
-    if (cfg.later_descriptors() && test != "normal") begin
+    cover_hits = new();
+    if (!cover_hits.load(case_dir)) $fatal(1, "tb_top: FAIL, the cover point files cannot be opened");
+    if (cfg.later_descriptors() && test != "normal" && !(test == "soft_reset" && reset_slot >= 0))
+    begin
       $fatal(1, "tb_top: FAIL, +test=%s does not take a case with descriptors per slot", test);
     end
     if (cfg.slot_start_delay != longint'(SLOT_START_DELAY)) begin
@@ -736,10 +789,12 @@ module tb_top;
     option_env.finish(keep_slot);
     check_status();
     option_env.base_checks();
+    count_cover();
     errors += board.errors + host.errors + option_env.error_count();
     $display("tb_top: %0d beats, %0d errors, sink held %0d cycles, ended in cycle %0d",
              board.beats_seen, errors, sink.held_cycles, sys.cycle);
     if (errors != 0) $fatal(1, "tb_top: FAIL with %0d errors", errors);
+    cover_hits.write();
     $display("tb_top: PASS");
     $finish;
   end
