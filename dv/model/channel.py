@@ -16,6 +16,8 @@ PER_CASE_KEYS = {"slots", "port_skew", "slot_descriptors", "expect", "name"}
 
 SYMBOL_CODES = {"E": P.SYMT_EMPTY, "D": P.SYMT_DATA, "P": P.SYMT_PILOT, "C": P.SYMT_CAL}
 SIZE_CODES = {1024: P.FFT_SIZE_1024, 2048: P.FFT_SIZE_2048, 4096: P.FFT_SIZE_4096}
+# FFT_SIZE 3 can be written and is refused at the commit, so no slot plays it
+REFUSED_SIZE = 8192
 PILOT_AMPLITUDE = 23170
 FULL_SCALE = 32768.0
 
@@ -48,8 +50,8 @@ class Case:
         self.name = config.get("name", "case")
         self.seed = int(config.get("seed", 1))
         self.fft_size = int(config.get("fft_size", 1024))
-        if self.fft_size not in SIZE_CODES:
-            raise ValueError(f"fft_size {self.fft_size} is not 1024, 2048 or 4096")
+        if self.fft_size not in SIZE_CODES and self.fft_size != REFUSED_SIZE:
+            raise ValueError(f"fft_size {self.fft_size} is not 1024, 2048, 4096 or {REFUSED_SIZE}")
         self.log2n = int(np.log2(self.fft_size))
         self.cadence = int(config.get("cadence", 1))
         self.n_prb = int(config.get("n_prb", 4))
@@ -189,7 +191,7 @@ class Case:
     def descriptor(self):
         """Descriptor fields by name."""
         return {
-            "fft_size": SIZE_CODES[self.fft_size], "cadence": self.cadence,
+            "fft_size": SIZE_CODES.get(self.fft_size, 3), "cadence": self.cadence,
             "n_prb": self.n_prb, "first_bin": self.first_bin, "comb4": int(self.comb4),
             "tcode_en": int(self.tcode_en), "noise_ovr_en": int(self.noise_ovr_en),
             "noise_scale": self.noise_scale, "noise_ovr_mant": self.noise_ovr_mant,
@@ -668,9 +670,11 @@ def commit_codes(case, used_layers, active=None, build="full"):
     full = build == "full"
     n, c = case.fft_size, case.cadence
     readout = {1024: P.READOUT_OFFSET_1024, 2048: P.READOUT_OFFSET_2048,
-               4096: P.READOUT_OFFSET_4096}
+               4096: P.READOUT_OFFSET_4096, REFUSED_SIZE: P.READOUT_OFFSET_4096}
     types = case.symbol_letters
     codes = []
+    if n == REFUSED_SIZE:
+        codes.append(2)
     if c not in (1, 2, 4):
         codes.append(3)
     if case.n_prb == 0:

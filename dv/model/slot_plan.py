@@ -29,9 +29,10 @@ class SlotPlan:
             if entry is not None:
                 requested = channel.Case(case.slot_config(index, entry))
                 slot["requested"] = requested
-                stimulus = channel.Stimulus(requested)
+                # Samples are made only for an accepted descriptor, which may be illegal
+                pilots = channel.pilot_pages(np.random.default_rng(requested.seed))
                 shadow = 1 - active_bank
-                writes = channel.register_writes(requested, stimulus.pilots, header)
+                writes = channel.register_writes(requested, pilots, header)
                 commit = writes.pop()
 
                 # Zero the entries that the shadow bank used beyond the new carrier
@@ -53,6 +54,7 @@ class SlotPlan:
                     raise ValueError(f"the first slot's descriptor fails the commit with codes "
                                      f"{slot['codes']}")
                 if not slot["codes"]:
+                    stimulus = channel.Stimulus(requested)
                     active_bank = shadow
                     active_case = requested
                     active_pilots = stimulus.pilots

@@ -23,7 +23,10 @@ class esm_cover;
       int index;
       string name;
       if ($sscanf(line, "%d %s", index, name) != 2) continue;
-      while (slot_points.size() <= index) slot_points.push_back({});
+      while (slot_points.size() <= index) begin
+        string none[$];
+        slot_points.push_back(none);
+      end
       slot_points[index].push_back(name);
     end
     $fclose(fd);

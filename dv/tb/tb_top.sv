@@ -436,7 +436,7 @@ module tb_top;
         if (high == 0) begin
           rise = longint'(sys.cycle);
           $display("tb_top: datapath clear from cycle %0d, sink %s", rise,
-                   released ? "released" : "still stalled");
+                   sink.force_stall ? "still stalled" : "not stalled");
           option_env.clear_started();
         end
         high++;
