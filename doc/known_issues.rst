@@ -138,20 +138,46 @@ run.
        aborts. Bursts answered with SLVERR are not repeated.
    * - Random slots
      - weakness
-     - Version 2 of the random case generator draws the FFT size and
-       cadence per slot with legal transitions, dead ports, ports that stop
-       inside a symbol, slots without an occasion and calibration symbols,
-       but no 4096-point slot, rejected commit, port skew or early strobe.
-       A slot without an occasion keeps the previous slot's PRB table,
-       because the specification does not say whether a data RE takes its
-       layer mask from its own descriptor bank or from the bank of its
-       factor. In random calibration cases the calibration symbols that
-       arrive do not follow the run's group order, so only bit-true
-       agreement is checked, without a float reference. The model has no
-       build setting, so it would predict commit codes 14 and 17 wrongly
-       for a base-build case with a masked reference antenna or a bad
-       ``D_CAL``. No listed seed has a cadence-4 slot (seed 11 has one and
-       passed, but takes about 8 minutes).
+     - Version 3 of the random case generator adds refused commits in
+       mid-sequence, cadence-4 and 4096-point slots, port skew inside and
+       just past the window, early strobes, datapath resets, the SINR stream
+       and the export, and random backpressure on the layer, SINR and memory
+       ports. Its 4096-point slots carry at most 36 PRBs and come last in
+       their case, because the full band takes too long in the simulator.
+       Under the random backpressure SINR drops and export aborts are
+       checked by rule, not bit for bit, and after a datapath reset the
+       counters are upper bounds. The random cases run without the float
+       reference. In random calibration cases the calibration symbols that
+       arrive do not follow the run's group order, so only bit-true agreement
+       is checked. Version 3 draws no calibration runs.
+   * - ``top_mask_rule``
+     - failing test
+     - The RTL of this branch has no PRB table check yet. The commit of slot
+       21, a slot without an occasion whose layer mask of PRB 2 differs, is
+       accepted with code 0 where the specification requires code 19, and the
+       slot then plays the refused descriptor.
+   * - ``top_random_v3_c4_s1``
+     - failing test
+     - The same missing PRB table check: slot 13 without an occasion
+       changes a layer mask, and its commit is accepted instead of refused
+       with code 19.
+   * - ``top_cal_run``
+     - failing test
+     - The case has one descriptor, without a pilot symbol. After a hard
+       reset the descriptor it follows has a zero carrier and table, so the
+       PRB table check refuses its commit with code 19, and ``run_case.py``
+       stops with that code. The case needs an occasion slot before its
+       calibration slots.
+   * - ``top_cal_dead_antenna``
+     - failing test
+     - The same as ``top_cal_run``: a first descriptor without a pilot
+       symbol, refused with code 19.
+   * - ``top_cal_missed_symbol``
+     - failing test
+     - The same as ``top_cal_run``.
+   * - ``top_cal_eight_subbands``
+     - failing test
+     - The same as ``top_cal_run``.
    * - Ingest deadline
      - weakness
      - Ingest closes a symbol at ``T_s + 64``, which assumes exactly one

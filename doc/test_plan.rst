@@ -97,13 +97,109 @@ review document. The cases of the second review map to these tests:
 Cover points
 ------------
 
-These points are to be counted from the top-level tests, which ``make
-coverage`` does not do yet (see the known-issues list): every FFT size, cadence 1, 2 and 4, every symbol kind, one- and
-two-symbol occasions, comb 2 and 4, every coefficient set of the smoothing
-FIR, masks of 1 and 16 layers and an empty mask, an allocation boundary, a
-floored pivot, a tag error, an incomplete RE, a live drop with and without a
-null beat, a backlog discard, a datapath reset with the sink stalled, and
-every commit status code.
+The top testbench counts the test plan's cover points itself, because the
+simulator counts no coverage and Verilator's covergroups report nothing
+usable. The points are listed in ``dv/coverage/cover_points.txt``. A passing
+top-level test writes its counts to ``cover.txt`` in its output folder, and
+``make coverage`` merges the files of the top-level tests that passed in the
+last ``make test``, writes the table of points and hitting tests to
+``build/coverage/cover_points.txt`` and fails, naming every point that no
+test hit. To merge them alone, use::
+
+   python3 dv/coverage/run_coverage.py --points-only
+
+The testbench counts three kinds of point:
+
+* the descriptor of every slot it plays, from the list that the model writes
+  for each slot (``cover_slots.txt``): FFT size, cadence, symbol kinds,
+  occasion lengths, comb, the smoothing coefficient set of every layer and
+  PRB of an occasion, masks and allocation boundaries;
+* the flags of the layer beats that the sink accepts, the counters it reads
+  at the end and the state of the sink when it requests a datapath reset;
+* the code of every ``COMMIT_STATUS`` it reads after a commit.
+
+The table names for each point the test designed to hit it. A slot point is
+hit by every test that plays such a slot, and the table gives one of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Point
+     - Hit when
+     - Test
+   * - ``size_1024``, ``size_2048``, ``size_4096``
+     - a slot is played at that FFT size
+     - ``top_one_symbol``, ``top_cadence2``, ``top_full_4096``
+   * - ``cadence_1``, ``cadence_2``, ``cadence_4``
+     - a slot is played at that cadence
+     - ``top_one_symbol``, ``top_cadence2``, ``top_cadence4``
+   * - ``symbol_empty``, ``symbol_data``, ``symbol_pilot``, ``symbol_cal``
+     - a played slot has a symbol of that kind
+     - ``top_port_skew``, ``top_one_symbol``, ``top_one_symbol``,
+       ``top_cal_export``
+   * - ``occasion_1``, ``occasion_2``
+     - an occasion of one or two pilot symbols
+     - ``top_one_symbol``, ``top_two_symbol``
+   * - ``comb_2``, ``comb_4``
+     - an occasion on comb 2 or comb 4
+     - ``top_comb2_override``, ``top_one_symbol``
+   * - ``smooth_lL_rR`` (16 points)
+     - a layer of an occasion's PRB takes the smoothing coefficient set with
+       ``L`` PRBs of its allocation below and ``R`` above (3 for three or
+       more)
+     - ``top_mask_changes``, ``top_alloc_edge`` and ``top_comb2_override``
+       together
+   * - ``mask_1_layer``, ``mask_16_layers``, ``mask_empty``
+     - a PRB below ``NPRB`` with one layer, 16 layers or none
+     - ``top_mask_changes``, ``top_two_symbol``, ``top_mask_changes``
+   * - ``alloc_boundary``
+     - a boundary bit set where the layer is in the masks of the PRB and the
+       one below
+     - ``top_alloc_edge``
+   * - ``floored_pivot``
+     - a layer beat with the floored flag
+     - ``top_identical_users``
+   * - ``tag_error``
+     - ``TAG_ERR`` is not zero at the end
+     - none (see the known-issues list)
+   * - ``incomplete_re``
+     - a layer beat with the incomplete flag
+     - ``top_dead_port``
+   * - ``live_drop_null_beat``
+     - a null beat with the dropped flag
+     - ``top_holdoff_drop``
+   * - ``live_drop_no_null_beat``
+     - ``LIVE_DROP`` above the count of dropped null beats
+     - ``top_holdoff_drop``
+   * - ``backlog_discard``
+     - ``BACKLOG_DISCARD`` is not zero at the end
+     - ``top_holdoff_backlog``
+   * - ``dp_reset_sink_stalled``
+     - a datapath reset is requested while the sink holds a valid beat
+     - ``top_soft_reset``
+   * - ``commit_code_0``
+     - a commit passes
+     - every top-level test
+   * - ``commit_code_1``
+     - a commit while the shadow is committed or retiring
+     - none (see the known-issues list)
+   * - ``commit_code_2`` to ``commit_code_7``, ``commit_code_9`` to
+       ``commit_code_12``, ``commit_code_16`` to ``commit_code_18``
+     - ``COMMIT_STATUS`` reads the code after a refused commit
+     - ``top_commit_codes``
+   * - ``commit_code_8``, ``commit_code_13``
+     - the same
+     - ``top_random_v3_s16``, ``top_random_v3_s10``
+   * - ``commit_code_14``
+     - the same
+     - ``top_full_cal_fields``
+   * - ``commit_code_15``
+     - the same
+     - ``top_slot_1024c1_rejected``
+   * - ``commit_code_19``
+     - the same
+     - ``top_mask_rule``
 
 Line and branch coverage
 ------------------------
@@ -412,6 +508,10 @@ Plusargs
      - poll ``BANK_STATUS`` every N cycles while a retiring bank waits for
        its release (0 polls back to back), and commit the next descriptor as
        soon as it is released
+   * - ``+reset_slot=I``, ``+reset_offset=N``
+     - with ``+test=soft_reset``, request the datapath reset N cycles after
+       the strobe of slot index I instead of stalling the sink, which also
+       takes a case with a descriptor per slot
    * - ``+bank_probe``
      - write to the retiring bank and expect SLVERR with nothing changed,
        and fail if the bank is already writable at the first poll after a
@@ -473,7 +573,14 @@ the first slot, five beats into a packet.
   the register list again before the next slot strobe.
 
 In both tests the beats of the first slot up to the reset must match the
-model, and the second slot must match the model in full. Counters are bounded
+model, and the second slot must match the model in full.
+
+A version 3 random case may carry a datapath reset at a random point of a
+slot, given to the testbench as ``+reset_slot`` and ``+reset_offset``. The
+sink is not stalled, and the reset must end before the next strobe. The model
+clears every factor for the slots after the reset, so a slot without an
+occasion there counts its data symbols on ``NO_FACTOR``, and the output of
+the later slots must match the model in full. Counters are bounded
 by the model's values, except ``MISALIGN`` and ``RESET_DISCARD``, which the
 reset changes.
 
@@ -684,6 +791,38 @@ Tests
      - generated, version 2
      - random slots with calibration symbols and runs, calibration reads
        compared with the model
+   * - ``top_random_v3_s10``, ``s16``
+     - generated, version 3
+     - a refused commit (code 13 in s10, code 8 in s16), early strobes,
+       port skew, port gaps, SINR and export under random backpressure on all
+       three ports; s10 also has a port skewed past the window and a slot
+       without an occasion, s16 a datapath reset in its second slot
+   * - ``top_random_v3_c4_s1``
+     - generated, version 3
+     - as above with a cadence-4 slot, a refused commit of a slot without an
+       occasion whose mask differs (code 19) and a datapath reset
+   * - ``top_random_v3_4096_s7``
+     - generated, version 3
+     - as above ending with a 4096-point slot of 20 PRBs, a port skewed 72
+       cycles early and a datapath reset
+   * - ``top_mask_rule``
+     - ``mask_rule``
+     - a slot without an occasion whose PRB 2 mask differs is refused with
+       code 19 and the active descriptor carries on, then a slot without an
+       occasion with the same masks but other boundaries, gains and antenna
+       mask is accepted and detected against the factor of the slot before
+   * - ``top_base_cal_fields``
+     - ``cal_fields_base``
+     - base build: a descriptor with a masked reference antenna and zero
+       calibration subbands is accepted
+   * - ``top_full_cal_fields``
+     - ``cal_fields_base``
+     - full build: the same descriptor is refused with code 14 and
+       ``COMMIT_FAILS`` bits 14 and 17
+   * - ``top_commit_codes``
+     - ``commit_codes``
+     - a sequence of refused commits with codes 2 to 7, 9 to 12 and 16 to
+       18, each slot playing the active descriptor
    * - ``top_bank_backlog_drain``
      - ``bank_backlog_drain``
      - five slots whose backlog drains into the next slot, a descriptor
