@@ -425,6 +425,24 @@ one by hand, for example::
    make -s sim TB=tb_top F=dv/tb/top.f SEED=1 \
        SIMARGS="+case=build/test/top_one_symbol +seed=1" OUT=build/test/top_one_symbol
 
+Random cases come from ``dv/model/random_case.py``. Version 3 draws slots of
+1024 and 4096 points at cadences 1, 2 and 4, refused commits in mid-sequence,
+slots without an occasion, port gaps, port skew inside and just past the
+64-cycle window, early strobes, a datapath reset at a random point, the SINR
+stream and the export, and random backpressure on the layer stream, the SINR
+stream and the AXI4 memory. The generator writes the testbench's plusargs
+beside the case, and the test line reads them::
+
+   python3 dv/model/random_case.py gen --version 3 --seed 10 build/test/v3/case.json
+   python3 dv/model/random_case.py run --no-float build/test/v3/case.json build/test/v3
+   make -s sim TB=tb_top F=dv/tb/top.f SEED=310 OUT=build/test/v3 \
+       SIMARGS="+case=build/test/v3 +seed=310 +expect=sinr,export,reads $(cat build/test/v3/plusargs.txt)"
+
+SINR beats, the export image and the register reads are compared bit for bit,
+except that under the random backpressure SINR drops and export aborts are
+checked by rule, and after a datapath reset the counters are upper bounds.
+The model's document describes the generator.
+
 Replace ``sim`` with ``vsim`` to run the same test in Verilator.
 ``top_one_symbol_vl`` does so with the build settings of ``dv/verilator``,
 and ``make coverage`` merges its line and branch coverage with that of the
@@ -801,6 +819,10 @@ Tests
      - generated, version 3
      - as above with a cadence-4 slot, a refused commit of a slot without an
        occasion whose mask differs (code 19) and a datapath reset
+   * - ``top_random_v3_c4_s5``
+     - generated, version 3
+     - a cadence-4 slot after two slots at cadence 1, a port skewed 70
+       cycles late and an early strobe in the cadence-4 slot
    * - ``top_random_v3_4096_s7``
      - generated, version 3
      - as above ending with a 4096-point slot of 20 PRBs, a port skewed 72
@@ -850,6 +872,10 @@ Tests
    * - ``tb_expect_missing``
      - ``top_one_symbol``
      - a test whose expected file is missing must fail
+
+The version 3 seeds are the longest random tests. On the shared machine, at a
+load average near 40 on 8 cores, ``make test TESTS=top_random_v3 JOBS=2``
+took 404 s for s16, 456 s for s10, 694 s for c4_s1 and 779 s for 4096_s7.
 
 Formal proofs
 -------------
