@@ -168,13 +168,13 @@ hit by every test that plays such a slot, and the table gives one of them.
      - ``top_dead_port``
    * - ``live_drop_null_beat``
      - a null beat with the dropped flag
-     - ``top_holdoff_drop``
+     - ``top_holdoff_backlog``
    * - ``live_drop_no_null_beat``
      - ``LIVE_DROP`` above the count of dropped null beats
      - ``top_holdoff_drop``
    * - ``backlog_discard``
      - ``BACKLOG_DISCARD`` is not zero at the end
-     - ``top_holdoff_backlog``
+     - ``top_backlog_discard``
    * - ``dp_reset_sink_stalled``
      - a datapath reset is requested while the sink holds a valid beat
      - ``top_soft_reset``
@@ -841,6 +841,12 @@ Tests
      - ``cal_fields_base``
      - full build: the same descriptor is refused with code 14 and
        ``COMMIT_FAILS`` bits 14 and 17
+   * - ``top_backlog_discard``
+     - ``backlog_discard``
+     - two slots of three pre-pilot data symbols under a sink hold-off of
+       70,000 cycles from the first beat: the second slot's pre-pilot
+       symbols take the regions of the first slot's undrained backlog, which
+       is discarded and counted
    * - ``top_commit_codes``
      - ``commit_codes``
      - a sequence of refused commits with codes 2 to 7, 9 to 12 and 16 to

@@ -41,7 +41,7 @@ class esm_cover;
   // Count the descriptor points of a slot that was played
   function void slot_played(int index);
     if (index >= slot_points.size()) return;
-    foreach (slot_points[index][i]) hit(slot_points[index][i]);
+    for (int i = 0; i < slot_points[index].size(); i++) hit(slot_points[index][i]);
   endfunction
 
   // Write the hit counts of a passing test
