@@ -77,8 +77,17 @@ run.
      - ``make coverage`` (run in CI after ``make test``) merges the line and
        branch coverage of the 28 tests that run under Verilator, 27 unit
        tests and ``top_one_symbol_vl``, and measured 97.3% of lines and
-       95.6% of branches against 90%. The test plan's cover points are not
-       counted yet, and no second top-level test runs under Verilator.
+       95.6% of branches against 90%. No second top-level test runs under
+       Verilator. The test plan's 61 cover points are counted by the top
+       testbench, and ``make coverage`` fails while any is not hit. No
+       top-level test hits ``tag_error``, because a tag error needs a fault
+       inside the design, or ``commit_code_1``, because the testbench commits
+       once per slot and never while the shadow is committed.
+       ``commit_code_19`` is hit only by ``top_mask_rule`` and
+       ``top_random_v3_c4_s1``, which fail on this branch's RTL. Over the 16
+       passing top-level tests that were run on this branch, not the whole
+       list, ``python3 dv/coverage/run_coverage.py --points-only`` counted 58
+       of the 61 points, all but those three.
    * - Verilator top-level build time
      - weakness
      - Verilator refuses to build ``esm_slice`` as a hierarchical block,

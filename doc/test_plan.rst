@@ -882,6 +882,7 @@ Tests
 The version 3 seeds are the longest random tests. On the shared machine, at a
 load average near 40 on 8 cores, ``make test TESTS=top_random_v3 JOBS=2``
 took 404 s for s16, 456 s for s10, 694 s for c4_s1 and 779 s for 4096_s7.
+At a load average near 25, c4_s5 took 168 s and ``top_commit_codes`` 257 s.
 
 Formal proofs
 -------------
