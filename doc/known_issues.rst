@@ -81,13 +81,12 @@ run.
        Verilator. The test plan's 61 cover points are counted by the top
        testbench, and ``make coverage`` fails while any is not hit. No
        top-level test hits ``tag_error``, because a tag error needs a fault
-       inside the design, or ``commit_code_1``, because the testbench commits
-       once per slot and never while the shadow is committed.
-       ``commit_code_19`` is hit only by ``top_mask_rule`` and
-       ``top_random_v3_c4_s1``, which fail on this branch's RTL. Over the 16
-       passing top-level tests that were run on this branch, not the whole
-       list, ``python3 dv/coverage/run_coverage.py --points-only`` counted 58
-       of the 61 points, all but those three.
+       inside the design. ``commit_code_19`` is hit only by
+       ``top_mask_rule`` and ``top_random_v3_c4_s1``, which fail on this
+       branch's RTL. Over the 16 passing top-level tests that were run on
+       this branch, not the whole list,
+       ``python3 dv/coverage/run_coverage.py --points-only`` counted 59 of
+       the 61 points, all but those two.
    * - Verilator top-level build time
      - weakness
      - Verilator refuses to build ``esm_slice`` as a hierarchical block,

@@ -183,7 +183,7 @@ hit by every test that plays such a slot, and the table gives one of them.
      - every top-level test
    * - ``commit_code_1``
      - a commit while the shadow is committed or retiring
-     - none (see the known-issues list)
+     - ``top_commit_codes``
    * - ``commit_code_2`` to ``commit_code_7``, ``commit_code_9`` to
        ``commit_code_12``, ``commit_code_16`` to ``commit_code_18``
      - ``COMMIT_STATUS`` reads the code after a refused commit
@@ -530,6 +530,10 @@ Plusargs
      - with ``+test=soft_reset``, request the datapath reset N cycles after
        the strobe of slot index I instead of stalling the sink, which also
        takes a case with a descriptor per slot
+   * - ``+recommit``
+     - after every later commit that passes, commit again and expect
+       SLVERR, code 1 (BANK_BUSY) with ``COMMIT_FAILS`` bit 1 alone, and the
+       shadow still committed
    * - ``+bank_probe``
      - write to the retiring bank and expect SLVERR with nothing changed,
        and fail if the bank is already writable at the first poll after a
@@ -850,7 +854,8 @@ Tests
    * - ``top_commit_codes``
      - ``commit_codes``
      - a sequence of refused commits with codes 2 to 7, 9 to 12 and 16 to
-       18, each slot playing the active descriptor
+       18, each slot playing the active descriptor, and with ``+recommit`` a
+       second commit of the accepted descriptor refused with code 1
    * - ``top_bank_backlog_drain``
      - ``bank_backlog_drain``
      - five slots whose backlog drains into the next slot, a descriptor

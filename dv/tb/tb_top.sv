@@ -140,6 +140,7 @@ module tb_top;
   longint spread_limit;
   longint bank_poll = 64;
   bit bank_probe;
+  bit recommit;
 
   esm_case cfg;
   esm_cover cover_hits;
@@ -253,6 +254,34 @@ module tb_top;
     end
   endtask
 
+  // Commit a committed shadow again: SLVERR, BANK_BUSY with its fail bit alone, nothing changes
+  task automatic commit_again(int number);
+    logic [ 1:0] resp;
+    logic [31:0] status;
+    logic [31:0] fails;
+    logic [31:0] bank;
+    host.write(REG_BANK_CMD, 32'(1) << REG_BANK_CMD_COMMIT_BIT, resp);
+    host.read_ok(REG_COMMIT_STATUS, status);
+    cover_hits.hit($sformatf("commit_code_%0d", status[REG_COMMIT_CODE_LSB+:REG_COMMIT_CODE_W]));
+    host.read_ok(REG_COMMIT_FAILS, fails);
+    host.read_ok(REG_BANK_STATUS, bank);
+    if (resp !== 2'b10 || status[REG_COMMIT_CODE_LSB+:REG_COMMIT_CODE_W] != REG_COMMIT_BANK_BUSY ||
+        fails !== 32'(1) << REG_COMMIT_BANK_BUSY ||
+        bank[REG_BANK_SHADOW_STATE_LSB+:REG_BANK_SHADOW_STATE_W] != REG_BANK_COMMITTED) begin
+      fail($sformatf(
+           "second commit before slot %0d: response %b, COMMIT_STATUS %0d, COMMIT_FAILS %05h, BANK_STATUS %08h",
+           number,
+           resp,
+           status[REG_COMMIT_CODE_LSB+:REG_COMMIT_CODE_W],
+           fails,
+           bank
+           ));
+    end else begin
+      $display("tb_top: second commit before slot %0d refused with BANK_BUSY, shadow still committed",
+               number);
+    end
+  endtask
+
   // Program the descriptor of each later slot while the slot before it runs: wait for the
   // shadow to be writable after the strobe, play the list, check the commit outcome
   task automatic program_slots();
@@ -329,6 +358,7 @@ module tb_top;
           (cfg.commit_code[i] == 0 ? REG_BANK_COMMITTED : REG_BANK_WRITABLE)) begin
         fail($sformatf("slot %0d commit: BANK_STATUS %08h", cfg.slot_number[i], bank));
       end
+      if (recommit && cfg.commit_code[i] == 0) commit_again(cfg.slot_number[i]);
 
       // Swap or carry on at the strobe
       while (longint'(sys.cycle) <= radio_model.strobe_at[i] + 4) @(negedge clk);
@@ -697,6 +727,7 @@ module tb_top;
     if ($value$plusargs("reset_slot=%d", value)) reset_slot = value;
     if ($value$plusargs("reset_offset=%d", value)) reset_offset = value;
     bank_probe = $test$plusargs("bank_probe");
+    recommit = $test$plusargs("recommit");
     if (!(test inside {"normal", "soft_reset", "hard_reset"}))
       $fatal(1, "tb_top: unknown +test=%s", test);
     $display(
