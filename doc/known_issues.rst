@@ -83,7 +83,7 @@ run.
        top-level test hits ``tag_error``, because a tag error needs a fault
        inside the design. ``commit_code_19`` is hit only by
        ``top_mask_rule`` and ``top_random_v3_c4_s1``, which fail on this
-       branch's RTL. Over the 16 passing top-level tests that were run on
+       branch's RTL. Over the 20 passing top-level tests that were run on
        this branch, not the whole list,
        ``python3 dv/coverage/run_coverage.py --points-only`` counted 59 of
        the 61 points, all but those two.
