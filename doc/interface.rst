@@ -680,7 +680,7 @@ of ``D_LAYERS_USED``.
        body inside the previous symbol's CP window
    * - 19
      - PRB_TABLE
-     - the symbol type table has no pilot symbol, and ``NPRB`` or
+     - the symbol type table has data symbols but no pilot symbol, and ``NPRB`` or
        ``FIRST_BIN`` differs from the active bank's, or the layer mask (bits
        15:0) of a PRB table entry below ``NPRB`` differs from the same entry
        of the active bank
@@ -695,7 +695,7 @@ active bank. They pass while the active bank still holds the reset values
 Code 19 is the specification's "PRB table check". A PRB table entry that was
 never written since the hard reset reads and compares as zero, and the reset
 values of the active bank count as they are, so before the first swap a
-descriptor without a pilot symbol passes only with ``NPRB``, ``FIRST_BIN`` and
+descriptor with data symbols but without a pilot symbol passes only with ``NPRB``, ``FIRST_BIN`` and
 its layer masks below ``NPRB`` all zero, and then fails code 4 (NPRB_ZERO).
 
 Requests that meet

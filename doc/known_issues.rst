@@ -88,8 +88,16 @@ run.
      - ``make coverage`` (run in CI after ``make test``) merges the line and
        branch coverage of the 28 tests that run under Verilator, 27 unit
        tests and ``top_one_symbol_vl``, and measured 97.3% of lines and
-       95.6% of branches against 90%. The test plan's cover points are not
-       counted yet, and no second top-level test runs under Verilator.
+       95.6% of branches against 90%. No second top-level test runs under
+       Verilator. The test plan's 61 cover points are counted by the top
+       testbench, and ``make coverage`` fails while any is not hit. No
+       top-level test hits ``tag_error``, because a tag error needs a fault
+       inside the design. ``commit_code_19`` is hit only by
+       ``top_mask_rule`` and ``top_random_v3_c4_s1``, which fail on this
+       branch's RTL. Over the 20 passing top-level tests that were run on
+       this branch, not the whole list,
+       ``python3 dv/coverage/run_coverage.py --points-only`` counted 59 of
+       the 61 points, all but those two.
    * - Verilator top-level build time
      - weakness
      - Verilator refuses to build ``esm_slice`` as a hierarchical block,
@@ -149,20 +157,18 @@ run.
        aborts. Bursts answered with SLVERR are not repeated.
    * - Random slots
      - weakness
-     - Version 2 of the random case generator draws the FFT size and
-       cadence per slot with legal transitions, dead ports, ports that stop
-       inside a symbol, slots without an occasion and calibration symbols,
-       but no 4096-point slot, rejected commit, port skew or early strobe.
-       A slot without an occasion keeps the previous slot's carrier and
-       PRB table, as the specification's layer-mask rule requires (a data
-       RE takes the mask of its factor's occasion, and commit code 19
-       refuses a slot without an occasion whose table differs). In random calibration cases the calibration symbols that
-       arrive do not follow the run's group order, so only bit-true
-       agreement is checked, without a float reference. The model has no
-       build setting, so it would predict commit codes 14 and 17 wrongly
-       for a base-build case with a masked reference antenna or a bad
-       ``D_CAL``. No listed seed has a cadence-4 slot (seed 11 has one and
-       passed, but takes about 8 minutes).
+     - Version 3 of the random case generator adds refused commits in
+       mid-sequence, cadence-4 and 4096-point slots, port skew inside and
+       just past the window, early strobes, datapath resets, the SINR stream
+       and the export, and random backpressure on the layer, SINR and memory
+       ports. Its 4096-point slots carry at most 36 PRBs and come last in
+       their case, because the full band takes too long in the simulator.
+       Under the random backpressure SINR drops and export aborts are
+       checked by rule, not bit for bit, and after a datapath reset the
+       counters are upper bounds. The random cases run without the float
+       reference. In random calibration cases the calibration symbols that
+       arrive do not follow the run's group order, so only bit-true agreement
+       is checked. Version 3 draws no calibration runs.
    * - Backlog credits and the layer mask
      - weakness
      - The detection engine takes the layer mask of a data RE from its

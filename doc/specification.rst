@@ -609,19 +609,20 @@ rejected.
 PRB table check
 ~~~~~~~~~~~~~~~
 
-A descriptor without a pilot symbol in its symbol type table has no
-occasion, so its data symbols use the factor of the last occasion before it.
-Its commit is refused (code 19, PRB_TABLE) when its carrier (``n_PRB`` and
+A descriptor with data symbols but no pilot symbol in its symbol type table
+has no occasion, so its data symbols use the factor of the last occasion
+before it. Its commit is refused (code 19, PRB_TABLE) when its carrier (``n_PRB`` and
 ``first_bin``) differs from that of the descriptor it will follow, or when the
 layer mask (bits 15:0) of any PRB table entry from 0 to ``n_PRB - 1`` differs
 from the same entry of that descriptor. The descriptor it will follow is the
 one that the transition check uses. A descriptor with an occasion may change
-its carrier and its table freely.
+its carrier and its table freely, and so may a descriptor without data
+symbols (a calibration slot, for example).
 
 A PRB table entry that was never written since the hard reset reads as zero,
 in the datapath as in this check. After the hard reset the descriptor that
 the first commit follows therefore has a zero carrier and a zero table, and a
-first slot without an occasion is refused unless its carrier and its table
+first slot with data but without an occasion is refused unless its carrier and its table
 are zero too. Such a slot has no factor to use.
 
 The check takes the same fixed time as the other commit checks and has no

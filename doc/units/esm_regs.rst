@@ -360,8 +360,8 @@ passes.
 PRB table check
 ~~~~~~~~~~~~~~~
 
-Code 19 fails when the symbol type table of the shadow bank has no pilot
-symbol and ``n_PRB`` or ``first_bin`` differs from the active bank's, or the
+Code 19 fails when the symbol type table of the shadow bank has data
+symbols but no pilot symbol and ``n_PRB`` or ``first_bin`` differs from the active bank's, or the
 comparison above reports an entry below ``n_PRB``. The active bank's reset
 values count as they are, so unlike the transition check this check runs
 before the first swap too.

@@ -16,6 +16,8 @@ PER_CASE_KEYS = {"slots", "port_skew", "slot_descriptors", "expect", "name"}
 
 SYMBOL_CODES = {"E": P.SYMT_EMPTY, "D": P.SYMT_DATA, "P": P.SYMT_PILOT, "C": P.SYMT_CAL}
 SIZE_CODES = {1024: P.FFT_SIZE_1024, 2048: P.FFT_SIZE_2048, 4096: P.FFT_SIZE_4096}
+# FFT_SIZE 3 can be written and is refused at the commit, so no slot plays it
+REFUSED_SIZE = 8192
 PILOT_AMPLITUDE = 23170
 FULL_SCALE = 32768.0
 
@@ -48,8 +50,8 @@ class Case:
         self.name = config.get("name", "case")
         self.seed = int(config.get("seed", 1))
         self.fft_size = int(config.get("fft_size", 1024))
-        if self.fft_size not in SIZE_CODES:
-            raise ValueError(f"fft_size {self.fft_size} is not 1024, 2048 or 4096")
+        if self.fft_size not in SIZE_CODES and self.fft_size != REFUSED_SIZE:
+            raise ValueError(f"fft_size {self.fft_size} is not 1024, 2048, 4096 or {REFUSED_SIZE}")
         self.log2n = int(np.log2(self.fft_size))
         self.cadence = int(config.get("cadence", 1))
         self.n_prb = int(config.get("n_prb", 4))
@@ -189,7 +191,7 @@ class Case:
     def descriptor(self):
         """Descriptor fields by name."""
         return {
-            "fft_size": SIZE_CODES[self.fft_size], "cadence": self.cadence,
+            "fft_size": SIZE_CODES.get(self.fft_size, 3), "cadence": self.cadence,
             "n_prb": self.n_prb, "first_bin": self.first_bin, "comb4": int(self.comb4),
             "tcode_en": int(self.tcode_en), "noise_ovr_en": int(self.noise_ovr_en),
             "noise_scale": self.noise_scale, "noise_ovr_mant": self.noise_ovr_mant,
@@ -651,19 +653,28 @@ def counter_addresses(header):
 
 
 # Commit check
-def commit_codes(case, used_layers, active=None):
+BUILDS = ("full", "base")
+
+
+def commit_codes(case, used_layers, active=None, build="full"):
     """Failing commit codes of the interface document for a descriptor written as case.
 
-    The codes are those of the full build, which also checks CAL_REF and CAL_SUBBAND.
+    The full build also checks CAL_REF and CAL_SUBBAND, which the base build leaves out.
 
     used_layers is D_LAYERS_USED of the shadow bank, active the case of the active descriptor
-    (None while the active bank holds the reset values, which every transition passes).
+    (None while the active bank holds the reset values, which every transition passes and
+    whose carrier and PRB table are zero).
     """
+    if build not in BUILDS:
+        raise ValueError(f"unknown build {build}")
+    full = build == "full"
     n, c = case.fft_size, case.cadence
     readout = {1024: P.READOUT_OFFSET_1024, 2048: P.READOUT_OFFSET_2048,
-               4096: P.READOUT_OFFSET_4096}
+               4096: P.READOUT_OFFSET_4096, REFUSED_SIZE: P.READOUT_OFFSET_4096}
     types = case.symbol_letters
     codes = []
+    if n == REFUSED_SIZE:
+        codes.append(2)
     if c not in (1, 2, 4):
         codes.append(3)
     if case.n_prb == 0:
@@ -690,9 +701,9 @@ def commit_codes(case, used_layers, active=None):
         codes.append(12)
     if case.tcode_en and any(len(run) == 1 for run in runs):
         codes.append(13)
-    if case.ant_mask[case.cal_ref]:
+    if full and case.ant_mask[case.cal_ref]:
         codes.append(14)
-    if "C" in types:
+    if full and "C" in types:
         subbands, width = case.cal_subband, case.cal_sb_prbs
         if not (1 <= subbands <= 8 and width > 0 and (subbands - 1) * width < case.n_prb
                 <= subbands * width):
@@ -709,7 +720,22 @@ def commit_codes(case, used_layers, active=None):
         first_new = c * 4 * (case.cp[0] + n) - c
         if not first_new > last_old + readout[n_old] + 24 * active.n_prb + 128:
             codes.append(16)
-    return codes
+
+    # A slot with data but no occasion must keep the carrier and masks its factor was built for
+    if "P" not in types and "D" in types and prb_table_changes(case, active):
+        codes.append(19)
+    return sorted(codes)
+
+
+def prb_table_changes(case, active):
+    """True when the carrier or a layer mask of PRBs 0 to n_PRB - 1 differs from active's."""
+    if active is None:
+        carrier, table = (0, 0), [0] * P.MAX_PRB
+    else:
+        carrier, table = (active.n_prb, active.first_bin), active.prb_table
+    if (case.n_prb, case.first_bin) != carrier:
+        return True
+    return any((case.prb_table[prb] ^ table[prb]) & 0xFFFF for prb in range(case.n_prb))
 
 
 def transition_margins(case, active):

@@ -10,9 +10,10 @@ from hdl import P
 class SlotPlan:
     """Descriptor, stimulus, register list and commit outcome of every slot of a case."""
 
-    def __init__(self, case, header):
+    def __init__(self, case, header, build="full"):
         self.case = case
         self.header = header
+        self.build = build
         regs = channel.RegisterMap(header)
         prb_base = regs["PRB_SHADOW_BASE"]
         self.slots = []
@@ -28,9 +29,10 @@ class SlotPlan:
             if entry is not None:
                 requested = channel.Case(case.slot_config(index, entry))
                 slot["requested"] = requested
-                stimulus = channel.Stimulus(requested)
+                # Samples are made only for an accepted descriptor, which may be illegal
+                pilots = channel.pilot_pages(np.random.default_rng(requested.seed))
                 shadow = 1 - active_bank
-                writes = channel.register_writes(requested, stimulus.pilots, header)
+                writes = channel.register_writes(requested, pilots, header)
                 commit = writes.pop()
 
                 # Zero the entries that the shadow bank used beyond the new carrier
@@ -45,13 +47,14 @@ class SlotPlan:
                 for mask in written[shadow].values():
                     used |= mask
                 slot["writes"] = writes
-                slot["codes"] = channel.commit_codes(requested, used, active_case)
+                slot["codes"] = channel.commit_codes(requested, used, active_case, build)
                 if active_case is not None:
                     slot["margins"] = channel.transition_margins(requested, active_case)
                 if index == 0 and slot["codes"]:
                     raise ValueError(f"the first slot's descriptor fails the commit with codes "
                                      f"{slot['codes']}")
                 if not slot["codes"]:
+                    stimulus = channel.Stimulus(requested)
                     active_bank = shadow
                     active_case = requested
                     active_pilots = stimulus.pilots
@@ -98,7 +101,11 @@ class SlotPlan:
                                 for s in range(P.SYM_PER_SLOT)])
             line += lines
             cycle += c * lines
+        # Early strobes as cycles after the first strobe
+        early = sorted(entries[int(index)]["strobe_cycle"] + int(offset)
+                       for index, offset in self.case.config.get("early_strobes", []))
         return {
+            "early_strobes": early,
             "case": self.case.name, "fft_size": first.fft_size, "cadence": first.cadence,
             "slot_start_delay": P.SLOT_START_DELAY, "lines_per_port": line, "slots": entries,
             "port_skew": {str(k): v for k, v in self.case.port_skew.items()},

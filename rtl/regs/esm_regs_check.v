@@ -281,7 +281,7 @@ module esm_regs_check (
           ({{(CALC_W - PRB_W) {1'b0}}, old_nprb} << 3);
       old_cadence_s1 <= old_cadence;
       old_valid_s1 <= old_valid;
-      prb_table_bad_s1 <= !(|pilot) &&
+      prb_table_bad_s1 <= !(|pilot) && (|data) &&
           ((nprb != old_nprb) || (first_bin != old_first_bin) || table_differs);
     end
   end

@@ -134,7 +134,7 @@ def check(desc, old, full_build, shadow_table, active_table):
         if not start_left > start_right:
             fails.add("TRANS_READOUT")
     # A slot without an occasion keeps the carrier and the masks of the one it follows
-    if PILOT not in types:
+    if PILOT not in types and DATA in types:
         old_nprb = old["nprb"] if old is not None else 0
         old_first_bin = old["first_bin"] if old is not None else 0
         if nprb != old_nprb or desc["first_bin"] != old_first_bin or \
@@ -209,6 +209,7 @@ def main():
     desc = baseline(); desc["types"] = list(no_occasion); add("prb_table_after_reset", desc)
     desc = baseline(); desc["types"] = list(no_occasion); desc["nprb"] = 0; desc["first_bin"] = 0
     desc["used"] = 0; add("prb_table_after_reset_zero", desc)
+    desc = baseline(); desc["types"] = [CAL] * 4 + [EMPTY] * 10; add("prb_table_no_data_after_reset", desc)
 
     # One failing case per check, on top of a legal descriptor
     add("legal_4096", baseline())
