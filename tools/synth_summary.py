@@ -13,7 +13,8 @@ ESTIMATE = re.compile(
 )
 SPARE = re.compile(r"met with (?P<spare>-?[\d.]+) ps to spare")
 HEADROOM = re.compile(r"a build for speed would have some (?P<headroom>\d+) ps to spare")
-CRITICAL = re.compile(r"the latest path runs from (?P<start>\S+) to (?P<end>\S+?)[;,]")
+# A path inside a module that is built apart is named with its module
+CRITICAL = re.compile(r"the latest path runs from (?P<start>\S+) to (?P<end>\S+?)(?: in module (?P<module>\S+))?[;,]")
 LATEST = re.compile(r"^Path from (?P<start>\S+) to (?P<end>\S+): .*slack (?P<slack>-?[\d.]+)$")
 MISS = re.compile(r"missed by (?P<miss>[\d.]+) ps")
 
@@ -95,11 +96,22 @@ def main():
     if not cells_path.is_file():
         fail(f"{cells_path} is missing")
     macro_names = set(args.macros.split())
+    # Modules that are built apart have sections of their own; the section
+    # of the top module, where there is one, counts the whole design
     macros = 0
+    section = 0
     for line in cells_path.read_text().splitlines():
         fields = line.split()
         if len(fields) == 3 and fields[2] in macro_names and fields[0].isdigit():
-            macros += int(fields[0])
+            section += int(fields[0])
+        elif "Chip area for top module" in line:
+            macros = section
+            break
+        elif "Chip area for module" in line:
+            macros += section
+            section = 0
+    else:
+        macros += section
 
     met = estimate_slack >= 0
     summary = [
@@ -113,7 +125,8 @@ def main():
         f"sram_macros {macros}",
         f"speed_build_spare_ps {headroom['headroom'] if headroom else 'not_given'}",
         f"clock {'met' if met else 'missed'}",
-        f"critical_path {critical['start']} -> {critical['end']}",
+        f"critical_path {critical['start']} -> {critical['end']}"
+        + (f" in {critical['module']}" if critical["module"] else ""),
     ]
     summary += [f"latest_path {line}" for line in latest]
     summary += [f"ideal_clock_worst {line}" for line in worst[:3]]
