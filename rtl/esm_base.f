@@ -61,7 +61,9 @@ rtl/core/esm_cal_cor.v
 rtl/core/esm_cal.v
 rtl/tables/esm_sinr_log_rom.v
 rtl/core/esm_sinr_log.v
+rtl/core/esm_sinr_cmul.v
 rtl/core/esm_sinr_engine.v
+rtl/core/esm_sinr_group.v
 rtl/core/esm_sinr_out.v
 rtl/core/esm_sinr.v
 rtl/tables/esm_chest_noise_k.v

@@ -29,6 +29,8 @@ Structure
      - occasion tracking, factor reader, engine array, collector, drop event
    * - ``esm_sinr_engine``
      - one PRB at a time: L and X RAMs, one complex MAC, weighted norms
+   * - ``esm_sinr_cmul``
+     - four-stage complex multiplier of the engine (int24 by int32)
    * - ``esm_sinr_log``
      - pipelined conversion of ``q_k`` to the dB code
    * - ``esm_sinr_out``
@@ -37,11 +39,29 @@ Structure
      - generated table ``LT`` (``rtl/tables/gen/gen_sinr_log.py``)
 
 ``ENGINES`` (34) engines work in parallel, each on its own PRB with one
-three-stage complex multiplier (int24 by int32), so one PRB per 24 cycles is
+four-stage complex multiplier (int24 by int32), so one PRB per 24 cycles is
 sustained while an engine is busy for about 750 cycles with a PRB. The reader
 hands the PRBs of an occasion to the engines in round-robin order, and the
 collector takes the results back in the same order, so beats leave in PRB
 order. The collector converts one layer per cycle, 16 cycles per PRB.
+
+The engines are placed in groups of eight, and every signal between the
+reader or collector and an engine passes one register on the way:
+
+* job, cancel, load and take strobes leave the reader and the collector as
+  one register per engine;
+* the job fields, the factor word and its index, and the selected layer are
+  held in one register set per group, which loads only for an engine of its
+  own group, so that no two groups share a register;
+* results come back through one register per group, which selects the
+  group's engine, and a second register, which selects the group.
+
+The reader keeps its own record of busy engines (set when it hands out a job,
+cleared when the collector takes the result), so that it does not read the
+engines' state. The collector waits three cycles after it moves to the next
+engine, until that engine's result has passed both result registers, and
+``q`` of a selected layer reaches the code conversion four cycles after the
+selection.
 
 Ports
 -----
@@ -257,10 +277,13 @@ with the others, ``evt_sinr_drop`` pulses once, an open packet is closed by
 a null beat after the beats of the PRBs already read, and the next occasion
 starts normally. The factor RAM refuses every SINR read in the cycle in
 which the reader sees ``ldl_ready_start`` and stops, so the bank is never
-read after the reader has seen its rewrite start. A read in the cycle before,
-in which the factor RAM sees the start, still returns the records of the
-occasion before. An occasion whose last word was granted but whose
-count of PRBs is not yet back is not dropped.
+read after the reader has seen its rewrite start. A read that was granted in
+the cycle before, in which the factor RAM sees the start, is not performed
+and returns no word (see the LDL^H unit document). If that read was the last
+word of a PRB, the reader cancels the engine that waits for it, so that PRB
+is dropped with the rest and the drop is reported even when it was the last
+PRB of the occasion. Otherwise an occasion whose last word was granted but
+whose count of PRBs is not yet back is not dropped.
 
 Factor reads
 ------------
@@ -269,10 +292,14 @@ The reader reads the 14 words of a PRB one at a time in word order
 (``sinr_fac_rd_idx`` 0 to 13, array ``idx mod 2``). A request is granted in a
 cycle with ``ldl_sinr_rd_ready`` high. The factor RAM sets it a cycle ahead
 for the array of the reader's next word, which is the other array after a
-grant and the same one otherwise, so the reader must keep this order. It is
-high only in a cycle in which the detection engine does not read that array
-and that array's write queue is empty, so detection loads never wait and
-record writes are never delayed. During a detection burst the reader falls
+grant and the same one otherwise, so the reader must keep this order. The
+proof ``sinr_order`` (``make formal PROOFS=sinr_order``) shows that it does
+for every input sequence, with the engines, the code conversion and the beat
+queue replaced by free values, and the bound checker asserts the same
+property in every simulation. ``ldl_sinr_rd_ready`` is high only in a
+cycle in which the detection engine does not read that array and that
+array's write queue is empty, so detection loads never wait and record
+writes are never delayed. During a detection burst the reader falls
 into step with the alternating arrays and loses at most one cycle.
 
 The reader starts a PRB only when its next engine is idle and the collector
@@ -290,27 +317,30 @@ It then runs a fixed schedule:
 #. the rows ``j`` = 1 to 15 of ``X`` in order, and within a row the columns
    ``k`` = 0 to ``j-1``, each an accumulation of the products ``m = k`` to
    ``j-1`` issued one per cycle (680 products in all);
-#. ``max(0, 8 - j(j-1)/2 - 1)`` idle cycles before row ``j >= 2`` (6, 4 and
-   1 for rows 2, 3 and 4), because a finished ``x_jk`` is written into the X
-   RAM 8 cycles after its last product was issued, the product that needs it
+#. ``max(0, 9 - j(j-1)/2 - 1)`` idle cycles before row ``j >= 2`` (7, 5 and
+   2 for rows 2, 3 and 4), because a finished ``x_jk`` is written into the X
+   RAM 9 cycles after its last product was issued, the product that needs it
    reads the RAM 1 cycle after its own issue, and only the short rows follow
    each other that closely.
 
-The schedule is 691 cycles long whatever the data. Every finished ``x_jk`` is
+The schedule is 694 cycles long whatever the data. Every finished ``x_jk`` is
 written into the X RAM (120 x 64 bits) and passes through the ten-stage
 weighted norm pipeline into ``q_k``. The 16 diagonal terms ``T_kk`` enter
 the same pipeline in cycles without a finished ``x``. After all 136 terms
 the engine reports done and holds ``q`` until the collector takes it.
 
 A product is issued, its RAM addresses are registered, the L and X RAMs are
-read, the product is formed in ``esm_cmul3``, rounded in two stages (add
+read, the product is formed in ``esm_sinr_cmul``, rounded in two stages (add
 half an LSB, then shift) and subtracted from the accumulator, which is 64
-bits wide and cannot overflow. In the weighted norm every multiply is split
-into parts: the squares of the magnitudes by 8-bit slices of one factor
-(four parts of 32 x 8 bits, added in pairs in a stage of their own), the
-weight ``sm * r_j`` in two halves of 24 x 12 bits and ``wm_j * n_jk`` by
-8-bit slices (eight parts of 25 x 8 bits, added in fours). The engine registers ``q`` of the layer the collector selects, so the
-collector sees it one cycle later.
+bits wide and cannot overflow. ``esm_sinr_cmul`` registers its operands,
+forms each of the four real products as four parts of 24 x 8 bits (by 8-bit
+slices of the int32 operand), adds the parts of each product, and adds the
+cross terms, one stage each. In the weighted norm every multiply is split
+into parts as well: the squares of the magnitudes by 8-bit slices of one
+factor (four parts of 32 x 8 bits, added in pairs in a stage of their own),
+the weight ``sm * r_j`` in three parts of 24 x 8 bits, and ``wm_j * n_jk`` by
+8-bit slices (eight parts of 25 x 8 bits, added in fours). The engine
+registers ``q`` of the layer the collector selects.
 
 Datapath reset
 --------------
@@ -346,8 +376,8 @@ Codes whose float64 value is beyond the int16 range are counted and not
 compared. The checker ``esm_sinr_chk`` watches the stream (stable beat while
 held, no TVALID in reset or clear, TKEEP pairs, null beats, flush flag,
 floored flags only on kept layers, quiet) and the factor port (request held
-until granted, no read of a bank from the start of its rewrite until the new
-occasion's first record is counted).
+until granted, words requested in the order above, no read of a bank from
+the start of its rewrite until the new occasion's first record is counted).
 
 .. list-table::
    :header-rows: 1
@@ -371,6 +401,14 @@ occasion's first record is counted).
    * - ``sinr_cut_s8``
      - 270, 30 and 20 PRBs, TREADY 2%, so that the rewrite cuts a PRB while
        its words are read; the testbench must see at least one such cut
+   * - ``sinr_start_read_s9``
+     - 270, 10 and 20 PRBs, TREADY 2%; the third occasion starts in the
+       cycle in which a read of its bank is granted, and the testbench fails
+       if the factor RAM returns a word for that read
+   * - ``sinr_start_last_s10``
+     - the same, with the start in the cycle in which word 13 of a PRB of
+       its bank is granted, so the reader must cancel the engine that waits
+       for that word
    * - ``sinr_vl_s5``
      - 60, 30 and 20 PRBs with a drop, TREADY 60%, in Verilator
 

@@ -96,6 +96,17 @@ module esm_sinr_chk (
   assert property (sinr_fac_rd_valid |-> sinr_fac_rd_idx <= LAST_WORD)
   else $error("esm_sinr_chk: factor request for a word beyond the record");
 
+  // The factor RAM sets its grant a cycle ahead for the array of the next
+  // word, so a request asks for the word after a granted one (word 0 after
+  // word 13), holds an ungranted one, or restarts at word 0 after a start.
+  // The proof sinr_order shows the same property for every input.
+  assert_request_order :
+  assert property (sinr_fac_rd_valid && !$past(reg_dp_clear) |->
+                   sinr_fac_rd_idx == (!$past(sinr_fac_rd_valid && ldl_sinr_rd_ready) ? $past(sinr_fac_rd_idx) :
+                                       $past(sinr_fac_rd_idx) == LAST_WORD ? 4'd0 : $past(sinr_fac_rd_idx) + 4'd1) ||
+                   ($past(ldl_ready_start) && sinr_fac_rd_idx == 4'd0))
+  else $error("esm_sinr_chk: factor request out of word order");
+
   // After a bank's occasion starts, nothing is read from it before the new
   // occasion's first record is counted
   logic [1:0] fresh_q;

@@ -64,6 +64,20 @@ module esm_sinr #(
 
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_COUNT_W = 3;
+  localparam integer GROUP_SHIFT = 3;
+  localparam integer GROUP_SIZE = 1 << GROUP_SHIFT;
+  localparam integer GROUPS = (ENGINES + GROUP_SIZE - 1) / GROUP_SIZE;
+  localparam integer RES_NPRB_LSB = 0;
+  localparam integer RES_OCCASION_BIT = RES_NPRB_LSB + PRB_W;
+  localparam integer RES_SLOT_LSB = RES_OCCASION_BIT + 1;
+  localparam integer RES_FLOORED_LSB = RES_SLOT_LSB + SLOT_W;
+  localparam integer RES_MASK_LSB = RES_FLOORED_LSB + NUM_LAYERS;
+  localparam integer RES_PRB_LSB = RES_MASK_LSB + NUM_LAYERS;
+  localparam integer RES_CLOSE_BIT = RES_PRB_LSB + PRB_W;
+  localparam integer RES_W = RES_CLOSE_BIT + 1;
+  localparam integer Q_W = 44;
+  // Cycles from a new collector pointer to its engine's result in sel_res_q
+  localparam [1:0] VIEW_CYCLES = 2'd3;
   localparam [ENGINE_W-1:0] LAST_ENGINE = ENGINES[ENGINE_W-1:0] - 1'b1;
   localparam [FAC_WORD_IDX_W-1:0] LAST_WORD = FAC_META_WORD[FAC_WORD_IDX_W-1:0];
   localparam integer SIDE_W = 1 + LAYER_W + 1 + NUM_LAYERS + SINR_TUSER_W;
@@ -89,59 +103,123 @@ module esm_sinr #(
     end
   end
 
-  // Engine array
-  wire [ENGINES-1:0] engine_idle;
-  reg in_idle;
-  wire [ENGINES-1:0] engine_done;
-  wire [ENGINES-1:0] engine_close;
-  wire [ENGINES*PRB_W-1:0] engine_prb;
-  wire [ENGINES*NUM_LAYERS-1:0] engine_mask;
-  wire [ENGINES*NUM_LAYERS-1:0] engine_floored;
-  wire [ENGINES*SLOT_W-1:0] engine_slot;
-  wire [ENGINES-1:0] engine_occasion;
-  wire [ENGINES*PRB_W-1:0] engine_nprb;
-  wire [ENGINES*44-1:0] engine_q;
+  // Engine groups and the registers to and from them
+  wire [GROUPS-1:0] group_done;
+  wire [GROUPS*RES_W-1:0] group_res;
+  wire [GROUPS*Q_W-1:0] group_q;
   reg dispatch;
   reg dispatch_close;
   reg cancel;
   reg take;
+  reg feeding_q;
   reg [LAYER_W-1:0] feed_layer_q;
   reg [PRB_W:0] cur_next_q;
   reg [ENGINE_W-1:0] in_ptr_q;
   reg [ENGINE_W-1:0] out_ptr_q;
+  reg [ENGINE_W-1:0] view_ptr_q[1:2];
+  reg [ENGINE_W-1:0] q_ptr_q[1:3];
   reg [PRB_W-1:0] read_prb_q;
   reg [ENGINE_W-1:0] return_engine_q[1:2];
   reg [1:0] return_epoch_q;
+  reg [ENGINES-1:0] job_hit_q;
+  reg [ENGINES-1:0] cancel_hit_q;
+  reg [ENGINES-1:0] load_hit_q;
+  reg [ENGINES-1:0] take_hit_q;
+  wire lost_last;
+  integer hit;
 
-  genvar engine;
+  // Decode the engine of each event into one register per engine
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_hit_q <= {ENGINES{1'b0}};
+      cancel_hit_q <= {ENGINES{1'b0}};
+      load_hit_q <= {ENGINES{1'b0}};
+      take_hit_q <= {ENGINES{1'b0}};
+    end else if (reg_dp_clear) begin
+      job_hit_q <= {ENGINES{1'b0}};
+      cancel_hit_q <= {ENGINES{1'b0}};
+      load_hit_q <= {ENGINES{1'b0}};
+      take_hit_q <= {ENGINES{1'b0}};
+    end else begin
+      for (hit = 0; hit < ENGINES; hit = hit + 1) begin
+        job_hit_q[hit] <= dispatch && (in_ptr_q == hit[ENGINE_W-1:0]);
+        cancel_hit_q[hit] <= (cancel && (in_ptr_q == hit[ENGINE_W-1:0])) ||
+            (lost_last && (return_engine_q[1] == hit[ENGINE_W-1:0]));
+        load_hit_q[hit] <= ldl_sinr_valid && (return_engine_q[2] == hit[ENGINE_W-1:0]);
+        take_hit_q[hit] <= take && (out_ptr_q == hit[ENGINE_W-1:0]);
+      end
+    end
+  end
+
+  genvar group;
   generate
-    for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine
-      esm_sinr_engine u_engine (
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      localparam integer FIRST = group * GROUP_SIZE;
+      localparam integer COUNT = (ENGINES - FIRST < GROUP_SIZE) ? ENGINES - FIRST : GROUP_SIZE;
+
+      esm_sinr_group #(
+          .ENGINE_W(ENGINE_W),
+          .GROUP_SHIFT(GROUP_SHIFT),
+          .FIRST(FIRST),
+          .COUNT(COUNT)
+      ) u_group (
           .clk(clk),
           .rst_n(rst_n),
           .reg_dp_clear(reg_dp_clear),
-          .job_valid(dispatch && (in_ptr_q == engine)),
-          .job_close(dispatch_close),
-          .job_prb(cur_next_q[PRB_W-1:0]),
-          .job_cancel(cancel && (in_ptr_q == engine)),
-          .load_valid(ldl_sinr_valid && (return_engine_q[2] == engine)),
+          .dispatch(dispatch),
+          .dispatch_close(dispatch_close),
+          .dispatch_prb(cur_next_q[PRB_W-1:0]),
+          .in_ptr(in_ptr_q),
+          .load_valid(ldl_sinr_valid),
+          .load_engine(return_engine_q[2]),
           .load_idx(ldl_sinr_idx),
           .load_word(ldl_sinr_word),
-          .take(take && (out_ptr_q == engine)),
-          .sel_layer(feed_layer_q),
-          .idle(engine_idle[engine]),
-          .done(engine_done[engine]),
-          .res_close(engine_close[engine]),
-          .res_prb(engine_prb[engine*PRB_W+:PRB_W]),
-          .res_mask(engine_mask[engine*NUM_LAYERS+:NUM_LAYERS]),
-          .res_floored(engine_floored[engine*NUM_LAYERS+:NUM_LAYERS]),
-          .res_slot(engine_slot[engine*SLOT_W+:SLOT_W]),
-          .res_occasion(engine_occasion[engine]),
-          .res_nprb(engine_nprb[engine*PRB_W+:PRB_W]),
-          .res_q(engine_q[engine*44+:44])
+          .feeding(feeding_q),
+          .out_ptr(out_ptr_q),
+          .feed_layer(feed_layer_q),
+          .view_ptr(view_ptr_q[1]),
+          .q_ptr(q_ptr_q[2]),
+          .job_hit(job_hit_q[FIRST+:COUNT]),
+          .cancel_hit(cancel_hit_q[FIRST+:COUNT]),
+          .load_hit(load_hit_q[FIRST+:COUNT]),
+          .take_hit(take_hit_q[FIRST+:COUNT]),
+          .done(group_done[group]),
+          .res_close(group_res[group*RES_W+RES_CLOSE_BIT]),
+          .res_prb(group_res[group*RES_W+RES_PRB_LSB+:PRB_W]),
+          .res_mask(group_res[group*RES_W+RES_MASK_LSB+:NUM_LAYERS]),
+          .res_floored(group_res[group*RES_W+RES_FLOORED_LSB+:NUM_LAYERS]),
+          .res_slot(group_res[group*RES_W+RES_SLOT_LSB+:SLOT_W]),
+          .res_occasion(group_res[group*RES_W+RES_OCCASION_BIT]),
+          .res_nprb(group_res[group*RES_W+RES_NPRB_LSB+:PRB_W]),
+          .res_q(group_q[group*Q_W+:Q_W])
       );
     end
   endgenerate
+
+  // Engines handed a job and not yet taken back by the collector
+  reg [ENGINES-1:0] busy_q;
+  reg in_idle;
+  integer busy;
+
+  always @(*) begin
+    in_idle = 1'b0;
+    for (busy = 0; busy < ENGINES; busy = busy + 1) begin
+      if (in_ptr_q == busy[ENGINE_W-1:0]) in_idle = !busy_q[busy];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= {ENGINES{1'b0}};
+    end else if (reg_dp_clear) begin
+      busy_q <= {ENGINES{1'b0}};
+    end else begin
+      for (busy = 0; busy < ENGINES; busy = busy + 1) begin
+        if (dispatch && in_ptr_q == busy[ENGINE_W-1:0]) busy_q[busy] <= 1'b1;
+        else if (take && out_ptr_q == busy[ENGINE_W-1:0]) busy_q[busy] <= 1'b0;
+      end
+    end
+  end
 
   // Occasions: the one being read and the latest one
   reg cur_valid_q;
@@ -163,6 +241,12 @@ module esm_sinr #(
   wire cur_complete = cur_known_q && (cur_next_q >= {1'b0, cur_nprb_q});
   wire cur_stuck = cur_frozen_q && (cur_next_q >= cur_count_q);
   reg [1:0] grant_d_q;
+  reg last_grant_q;
+
+  // The factor RAM returns no word for a read granted in the cycle in which
+  // it saw an occasion start in the read's bank. If that was the last word of
+  // a PRB, the engine that waits for it is cancelled as well.
+  assign lost_last = last_grant_q && ldl_ready_start && (ldl_ready_bank == cur_bank_q);
   wire retire = cur_valid_q && !reading_q && (grant_d_q == 2'b00) && (cur_complete || cur_stuck);
   wire request = reading_q && !flush_q;
   wire grant = ldl_sinr_rd_ready && request;
@@ -274,7 +358,7 @@ module esm_sinr #(
         n_cur_count  = last_count_q;
       end else begin
         // An occasion read to its end but not yet retired loses nothing
-        n_drop = !cur_complete;
+        n_drop = !cur_complete || lost_last;
         if (cancel) begin
           n_reading = 1'b0;
           n_word = {FAC_WORD_IDX_W{1'b0}};
@@ -360,10 +444,13 @@ module esm_sinr #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_d_q <= 2'b00;
+      last_grant_q <= 1'b0;
     end else if (reg_dp_clear) begin
       grant_d_q <= 2'b00;
+      last_grant_q <= 1'b0;
     end else begin
       grant_d_q <= {grant_d_q[0], grant};
+      last_grant_q <= grant && (word_q == LAST_WORD);
     end
   end
 
@@ -379,54 +466,88 @@ module esm_sinr #(
   assign sinr_fac_rd_idx = word_q;
   assign evt_sinr_drop = drop_q;
 
-  // Report the factor banks of occasions still to be read
-  assign sinr_hbank_busy[0] = cur_valid_q && !cur_bank_q && !cur_complete || pend_valid_q && !pend_bank_q;
-  assign sinr_hbank_busy[1] = cur_valid_q && cur_bank_q && !cur_complete || pend_valid_q && pend_bank_q;
+  // Report the factor banks of occasions still to be read, from the next state
+  wire n_cur_complete = n_cur_known && (n_cur_next >= {1'b0, n_cur_nprb});
+  reg [1:0] hbank_busy_q;
 
-  // Collect the results in order
-  reg [PRB_W-1:0] sel_prb;
-  reg [NUM_LAYERS-1:0] sel_mask;
-  reg [NUM_LAYERS-1:0] sel_floored;
-  reg [SLOT_W-1:0] sel_slot;
-  reg sel_occasion;
-  reg [PRB_W-1:0] sel_nprb;
-  reg [43:0] sel_q;
-  reg [ENGINE_W-1:0] q_ptr_q;
-  reg sel_done;
-  reg sel_close;
-  integer source;
-
-  always @(*) begin
-    sel_prb = {PRB_W{1'b0}};
-    sel_mask = {NUM_LAYERS{1'b0}};
-    sel_floored = {NUM_LAYERS{1'b0}};
-    sel_slot = {SLOT_W{1'b0}};
-    sel_occasion = 1'b0;
-    sel_nprb = {PRB_W{1'b0}};
-    sel_q = 44'd0;
-    sel_done = 1'b0;
-    sel_close = 1'b0;
-    in_idle = 1'b0;
-    for (source = 0; source < ENGINES; source = source + 1) begin
-      if (out_ptr_q == source[ENGINE_W-1:0]) begin
-        sel_prb = engine_prb[source*PRB_W+:PRB_W];
-        sel_mask = engine_mask[source*NUM_LAYERS+:NUM_LAYERS];
-        sel_floored = engine_floored[source*NUM_LAYERS+:NUM_LAYERS];
-        sel_slot = engine_slot[source*SLOT_W+:SLOT_W];
-        sel_occasion = engine_occasion[source];
-        sel_nprb = engine_nprb[source*PRB_W+:PRB_W];
-        sel_done = engine_done[source];
-        sel_close = engine_close[source];
-      end
-      if (q_ptr_q == source[ENGINE_W-1:0]) sel_q = engine_q[source*44+:44];
-      if (in_ptr_q == source[ENGINE_W-1:0]) in_idle = engine_idle[source];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hbank_busy_q <= 2'b00;
+    end else if (reg_dp_clear) begin
+      hbank_busy_q <= 2'b00;
+    end else begin
+      hbank_busy_q[0] <= n_cur_valid && !n_cur_bank && !n_cur_complete || n_pend_valid && !n_pend_bank;
+      hbank_busy_q[1] <= n_cur_valid && n_cur_bank && !n_cur_complete || n_pend_valid && n_pend_bank;
     end
   end
+
+  assign sinr_hbank_busy = hbank_busy_q;
+
+  // Collect the results in order, from the group registers
+  reg sel_done_q;
+  reg [RES_W-1:0] sel_res_q;
+  reg [Q_W-1:0] sel_q_q;
+  reg [1:0] view_wait_q;
+  integer source_group;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_done_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      sel_done_q <= 1'b0;
+    end else begin
+      sel_done_q <= 1'b0;
+      for (source_group = 0; source_group < GROUPS; source_group = source_group + 1) begin
+        if ((view_ptr_q[2] >> GROUP_SHIFT) == source_group[ENGINE_W-1:0])
+          sel_done_q <= group_done[source_group];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (source_group = 0; source_group < GROUPS; source_group = source_group + 1) begin
+      if ((view_ptr_q[2] >> GROUP_SHIFT) == source_group[ENGINE_W-1:0])
+        sel_res_q <= group_res[source_group*RES_W+:RES_W];
+      if ((q_ptr_q[3] >> GROUP_SHIFT) == source_group[ENGINE_W-1:0])
+        sel_q_q <= group_q[source_group*Q_W+:Q_W];
+    end
+  end
+
+  // Follow the collector's engine to the result selects
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view_ptr_q[1] <= {ENGINE_W{1'b0}};
+      view_ptr_q[2] <= {ENGINE_W{1'b0}};
+      q_ptr_q[1] <= {ENGINE_W{1'b0}};
+      q_ptr_q[2] <= {ENGINE_W{1'b0}};
+      q_ptr_q[3] <= {ENGINE_W{1'b0}};
+    end else if (reg_dp_clear) begin
+      view_ptr_q[1] <= {ENGINE_W{1'b0}};
+      view_ptr_q[2] <= {ENGINE_W{1'b0}};
+      q_ptr_q[1] <= {ENGINE_W{1'b0}};
+      q_ptr_q[2] <= {ENGINE_W{1'b0}};
+      q_ptr_q[3] <= {ENGINE_W{1'b0}};
+    end else begin
+      view_ptr_q[1] <= out_ptr_q;
+      view_ptr_q[2] <= view_ptr_q[1];
+      q_ptr_q[1] <= out_ptr_q;
+      q_ptr_q[2] <= q_ptr_q[1];
+      q_ptr_q[3] <= q_ptr_q[2];
+    end
+  end
+
+  wire sel_close = sel_res_q[RES_CLOSE_BIT];
+  wire [PRB_W-1:0] sel_prb = sel_res_q[RES_PRB_LSB+:PRB_W];
+  wire [NUM_LAYERS-1:0] sel_mask = sel_res_q[RES_MASK_LSB+:NUM_LAYERS];
+  wire [NUM_LAYERS-1:0] sel_floored = sel_res_q[RES_FLOORED_LSB+:NUM_LAYERS];
+  wire [SLOT_W-1:0] sel_slot = sel_res_q[RES_SLOT_LSB+:SLOT_W];
+  wire sel_occasion = sel_res_q[RES_OCCASION_BIT];
+  wire [PRB_W-1:0] sel_nprb = sel_res_q[RES_NPRB_LSB+:PRB_W];
+  wire sel_done = sel_done_q && (view_wait_q == 2'd0);
 
   wire sel_last = (sel_prb == sel_nprb - 1'b1);
   wire [OUT_COUNT_W-1:0] out_level;
   reg [OUT_COUNT_W-1:0] inflight_q;
-  reg feeding_q;
   reg packet_open_q;
   reg [SINR_TUSER_W-1:0] last_user_q;
   reg [SINR_TUSER_W-1:0] item_user_q;
@@ -451,18 +572,25 @@ module esm_sinr #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_ptr_q <= {ENGINE_W{1'b0}};
+      view_wait_q <= VIEW_CYCLES;
       feeding_q <= 1'b0;
       feed_layer_q <= {LAYER_W{1'b0}};
       inflight_q <= {OUT_COUNT_W{1'b0}};
       packet_open_q <= 1'b0;
     end else if (reg_dp_clear) begin
       out_ptr_q <= {ENGINE_W{1'b0}};
+      view_wait_q <= VIEW_CYCLES;
       feeding_q <= 1'b0;
       feed_layer_q <= {LAYER_W{1'b0}};
       inflight_q <= {OUT_COUNT_W{1'b0}};
       packet_open_q <= 1'b0;
     end else begin
-      if (take) out_ptr_q <= next_engine(out_ptr_q);
+      if (take) begin
+        out_ptr_q   <= next_engine(out_ptr_q);
+        view_wait_q <= VIEW_CYCLES;
+      end else if (view_wait_q != 2'd0) begin
+        view_wait_q <= view_wait_q - 2'd1;
+      end
       if (start_feed) begin
         feeding_q <= 1'b1;
         feed_layer_q <= {LAYER_W{1'b0}};
@@ -486,27 +614,32 @@ module esm_sinr #(
     end
   end
 
-  // Convert q to codes, with the beat context alongside, one cycle after
-  // the layer is selected because the engines register q
+  // Convert q to codes, with the beat context alongside. q of a layer
+  // reaches sel_q_q four cycles after the layer is selected: through the
+  // group register, the engine's q register and the two result selects.
+  localparam integer Q_DELAY = 4;
   wire null_in = send_null;
-  reg log_in_valid_q;
-  reg [SIDE_W-1:0] log_side_in_q;
+  reg [Q_DELAY:1] side_valid_q;
+  reg [SIDE_W-1:0] side_q[1:Q_DELAY];
+  integer side_stage;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      log_in_valid_q <= 1'b0;
+      side_valid_q <= {Q_DELAY{1'b0}};
     end else if (reg_dp_clear) begin
-      log_in_valid_q <= 1'b0;
+      side_valid_q <= {Q_DELAY{1'b0}};
     end else begin
-      log_in_valid_q <= feeding_q || null_in;
+      side_valid_q <= {side_valid_q[Q_DELAY-1:1], feeding_q || null_in};
     end
   end
 
   always @(posedge clk) begin
-    q_ptr_q <= out_ptr_q;
-    log_side_in_q <= null_in ?
+    side_q[1] <= null_in ?
         {1'b1, {LAYER_W{1'b0}}, 1'b1, {NUM_LAYERS{1'b0}}, last_user_q & PACKET_FIELDS} :
         {1'b0, feed_layer_q, item_last_q, item_mask_q, item_user_q};
+    for (side_stage = 2; side_stage <= Q_DELAY; side_stage = side_stage + 1) begin
+      side_q[side_stage] <= side_q[side_stage-1];
+    end
   end
 
   wire log_valid;
@@ -519,9 +652,9 @@ module esm_sinr #(
       .clk(clk),
       .rst_n(rst_n),
       .reg_dp_clear(reg_dp_clear),
-      .in_valid(log_in_valid_q),
-      .in_q(sel_q),
-      .in_side(log_side_in_q),
+      .in_valid(side_valid_q[Q_DELAY]),
+      .in_q(sel_q_q),
+      .in_side(side_q[Q_DELAY]),
       .out_valid(log_valid),
       .out_code(log_code),
       .out_side(log_side)

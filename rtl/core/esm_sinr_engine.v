@@ -1,5 +1,9 @@
 // SINR engine, one PRB at a time
 
+// Keep the engine a module of its own in synthesis, so that it is built for
+// the longest wires of its places in the array and nothing merges across
+// engines
+(* keep_hierarchy *)
 module esm_sinr_engine (
     clk,
     rst_n,
@@ -69,10 +73,10 @@ module esm_sinr_engine (
   localparam [7:0] LAST_TERM = TERMS[7:0] - 8'd1;
   localparam [43:0] QMAX = 44'hfff_ffff_ffff;
   localparam signed [X_W-1:0] X_ONE = 32'sd65536;
-  // A finished x is written 8 cycles after its last product was issued and
+  // A finished x is written 9 cycles after its last product was issued and
   // read 1 cycle after issue, so a product that reads it must be issued at
-  // least 8 cycles later
-  localparam integer HAZARD = 8;
+  // least 9 cycles later
+  localparam integer HAZARD = 9;
 
   // Strictly lower entry index, column-major
   function [6:0] lower_index;
@@ -322,7 +326,7 @@ module esm_sinr_engine (
 
   // Carry the product's context down the pipeline
   localparam integer CTX_W = 4 + 5 + 1 + 1 + 1 + 4 + 4;
-  localparam integer CTX_STAGES = 6;
+  localparam integer CTX_STAGES = 7;
   reg ctx_valid_q[1:CTX_STAGES];
   reg [CTX_W-1:0] ctx_q[1:CTX_STAGES];
   integer ctx_stage;
@@ -354,12 +358,12 @@ module esm_sinr_engine (
   // Context fields by stage
   wire [3:0] slot_s1 = ctx_q[1][CTX_W-1-:4];
   wire const_s1 = ctx_q[1][CTX_W-10];
-  wire [4:0] shift_s4 = ctx_q[4][CTX_W-5-:5];
   wire [4:0] shift_s5 = ctx_q[5][CTX_W-5-:5];
-  wire first_s6 = ctx_q[6][CTX_W-11];
-  wire last_s6 = ctx_q[6][CTX_W-12];
-  wire [3:0] row_s6 = ctx_q[6][7:4];
-  wire [3:0] col_s6 = ctx_q[6][3:0];
+  wire [4:0] shift_s6 = ctx_q[6][CTX_W-5-:5];
+  wire first_s7 = ctx_q[7][CTX_W-11];
+  wire last_s7 = ctx_q[7][CTX_W-12];
+  wire [3:0] row_s7 = ctx_q[7][7:4];
+  wire [3:0] col_s7 = ctx_q[7][3:0];
 
   // Multiply L by x
   wire [16*L_ENTRY_W-1:0] l_padded = {{((16 - FAC_L_PER_WORD) * L_ENTRY_W) {1'b0}}, l_rdata};
@@ -369,29 +373,22 @@ module esm_sinr_engine (
   wire signed [PRODUCT_W-1:0] product_re;
   wire signed [PRODUCT_W-1:0] product_im;
 
-  esm_cmul3 #(
+  esm_sinr_cmul #(
       .A_WIDTH(MANT_W),
       .B_WIDTH(X_W)
   ) u_cmul (
       .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(ctx_valid_q[1]),
-      .in_conj(1'b0),
       .in_a_re(l_entry[MANT_W-1:0]),
       .in_a_im(l_entry[L_ENTRY_W-1:MANT_W]),
       .in_b_re(x_re),
       .in_b_im(x_im),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The context pipeline carries valid
-      .out_valid(),
-      /* verilator lint_on PINCONNECTEMPTY */
       .out_re(product_re),
       .out_im(product_im)
   );
 
   // Round the product in two steps: add half an LSB, then shift
-  wire [PRODUCT_W-1:0] half = (shift_s4 == 5'd0) ? {PRODUCT_W{1'b0}} :
-      ({{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (shift_s4 - 5'd1));
+  wire [PRODUCT_W-1:0] half = (shift_s5 == 5'd0) ? {PRODUCT_W{1'b0}} :
+      ({{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (shift_s5 - 5'd1));
   reg signed [PRODUCT_W:0] biased_re_q;
   reg signed [PRODUCT_W:0] biased_im_q;
   reg signed [PRODUCT_W:0] rounded_re_q;
@@ -400,8 +397,8 @@ module esm_sinr_engine (
   always @(posedge clk) begin
     biased_re_q  <= {product_re[PRODUCT_W-1], product_re} + {1'b0, half};
     biased_im_q  <= {product_im[PRODUCT_W-1], product_im} + {1'b0, half};
-    rounded_re_q <= biased_re_q >>> shift_s5;
-    rounded_im_q <= biased_im_q >>> shift_s5;
+    rounded_re_q <= biased_re_q >>> shift_s6;
+    rounded_im_q <= biased_im_q >>> shift_s6;
   end
 
   // Accumulate the negated sum and write the finished x
@@ -413,8 +410,8 @@ module esm_sinr_engine (
   wire signed [ACC_W-1:0] term_im = {
     {(ACC_W - PRODUCT_W - 1) {rounded_im_q[PRODUCT_W]}}, rounded_im_q
   };
-  wire signed [ACC_W-1:0] acc_re_next = (first_s6 ? {ACC_W{1'b0}} : acc_re_q) - term_re;
-  wire signed [ACC_W-1:0] acc_im_next = (first_s6 ? {ACC_W{1'b0}} : acc_im_q) - term_im;
+  wire signed [ACC_W-1:0] acc_re_next = (first_s7 ? {ACC_W{1'b0}} : acc_re_q) - term_re;
+  wire signed [ACC_W-1:0] acc_im_next = (first_s7 ? {ACC_W{1'b0}} : acc_im_q) - term_im;
 
   function [X_W-1:0] sat_x;
     input signed [ACC_W-1:0] value;
@@ -434,19 +431,19 @@ module esm_sinr_engine (
     end else if (reg_dp_clear) begin
       x_wen_q <= 1'b0;
     end else begin
-      x_wen_q <= ctx_valid_q[6] && last_s6;
+      x_wen_q <= ctx_valid_q[7] && last_s7;
     end
   end
 
   always @(posedge clk) begin
-    if (ctx_valid_q[6]) begin
+    if (ctx_valid_q[7]) begin
       acc_re_q <= acc_re_next;
       acc_im_q <= acc_im_next;
     end
-    x_waddr_q <= lower_index(row_s6, col_s6);
+    x_waddr_q <= lower_index(row_s7, col_s7);
     x_wdata_q <= {sat_x(acc_im_next), sat_x(acc_re_next)};
-    x_row_q   <= row_s6;
-    x_col_q   <= col_s6;
+    x_row_q   <= row_s7;
+    x_col_q   <= col_s7;
   end
 
   // Feed the norm pipeline with every finished x, and the diagonal terms in
@@ -483,8 +480,7 @@ module esm_sinr_engine (
   reg signed [7:0] n1_exp_q;
   reg [X_W-1:0] n2_re_q;
   reg [X_W-1:0] n2_im_q;
-  reg [35:0] n2_weight_low_q;
-  reg [35:0] n2_weight_high_q;
+  reg [31:0] n2_weight_part_q[0:2];
   reg signed [9:0] n2_wexp_q;
   reg [39:0] n3_re_part_q[0:3];
   reg [39:0] n3_im_part_q[0:3];
@@ -529,7 +525,8 @@ module esm_sinr_engine (
   wire [6:0] shift_clamped = (shift_full < 11'sd0) ? 7'd0 : (shift_full > 11'sd95) ? 7'd95 : shift_full[6:0];
   // The rounded-away bits of the weight are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [48:0] weight_rounded = {13'd0, n2_weight_low_q} + {1'b0, n2_weight_high_q, 12'd0} + 49'h80_0000;
+  wire [48:0] weight_rounded = {17'd0, n2_weight_part_q[0]} + {9'd0, n2_weight_part_q[1], 8'd0} +
+      {1'b0, n2_weight_part_q[2], 16'd0} + 49'h80_0000;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [88:0] norm_product = {32'd0, n8_low_q} + {n8_high_q, 32'd0};
   wire [89:0] half_norm = (n8_shift_q == 7'd0) ? 90'd0 : (90'd1 << (n8_shift_q - 7'd1));
@@ -545,17 +542,18 @@ module esm_sinr_engine (
     end
 
     // Operands
-    n1_re_q          <= norm_x_re;
-    n1_im_q          <= norm_x_im;
-    n1_recip_q       <= dinv_q[norm_row*FAC_DINV_ENTRY_W+:FAC_DINV_MANT_W];
-    n1_exp_q         <= dinv_q[norm_row*FAC_DINV_ENTRY_W+FAC_DINV_MANT_W+:EXP_W];
+    n1_re_q    <= norm_x_re;
+    n1_im_q    <= norm_x_im;
+    n1_recip_q <= dinv_q[norm_row*FAC_DINV_ENTRY_W+:FAC_DINV_MANT_W];
+    n1_exp_q   <= dinv_q[norm_row*FAC_DINV_ENTRY_W+FAC_DINV_MANT_W+:EXP_W];
 
-    // Magnitudes and the weight in two halves
-    n2_re_q          <= n1_re_q[X_W-1] ? 32'd0 - n1_re_q : n1_re_q;
-    n2_im_q          <= n1_im_q[X_W-1] ? 32'd0 - n1_im_q : n1_im_q;
-    n2_weight_low_q  <= sigma_mant_q * n1_recip_q[11:0];
-    n2_weight_high_q <= sigma_mant_q * n1_recip_q[23:12];
-    n2_wexp_q        <= weight_exp;
+    // Magnitudes and the weight by 8-bit slices
+    n2_re_q    <= n1_re_q[X_W-1] ? 32'd0 - n1_re_q : n1_re_q;
+    n2_im_q    <= n1_im_q[X_W-1] ? 32'd0 - n1_im_q : n1_im_q;
+    for (part = 0; part < 3; part = part + 1) begin
+      n2_weight_part_q[part] <= sigma_mant_q * n1_recip_q[8*part+:8];
+    end
+    n2_wexp_q <= weight_exp;
 
     // Square parts by byte, rounded weight and its shift
     for (part = 0; part < 4; part = part + 1) begin
