@@ -422,15 +422,23 @@ the words of a PRB in order: after a grant of word ``w`` it asks for word
 ``w + 1`` (word 0 after word 13), and otherwise it holds its word, except that
 in the cycle of ``ldl_ready_start`` it may go back to word 0. The next word is
 then known to read array ``w + 1 mod 2`` after a grant and array ``w mod 2``
-otherwise. ``ldl_sinr_rd_ready`` is high in a cycle in which the detection
-read port does not read that array, that array's write queue is empty,
-``reg_dp_clear`` was low in the cycle before, and no occasion started in the
-cycle before (the cycle of ``ldl_ready_start``). In the cycle after
-``ldl_ready_start`` the even array must be free as well. A SINR read in the
-cycle in which an occasion starts is granted, because that cycle is not
-known in advance, and reads the records of the occasion before, which stay
-in the arrays until the new occasion's first record is written about 1,000
-cycles later. The word leaves two cycles after the grant on
+otherwise. The SINR unit keeps this order for every input sequence, which the
+proof ``sinr_order`` shows (``make formal PROOFS=sinr_order``) and the bound
+checker of the SINR unit asserts in simulation. ``ldl_sinr_rd_ready`` is high
+in a cycle in which the detection read port does not read that array, that
+array's write queue is empty, ``reg_dp_clear`` was low in the cycle before,
+and no occasion started in the cycle before (the cycle of
+``ldl_ready_start``). In the cycle after ``ldl_ready_start`` the even array
+must be free as well.
+
+The grant of a cycle in which an occasion starts cannot take the start into
+account, because that cycle is not known in advance. A read granted in that
+cycle whose bank is the bank of the new occasion is therefore not performed:
+it reads no array and returns no word, because the rewrite of its bank has
+begun. Its grant still counts for the word order. The SINR unit drops the PRB
+that this read belongs to, together with the rest of the occasion (see the
+SINR unit document). A read of the other bank in that cycle is performed as
+usual. The word of a performed read leaves two cycles after the grant on
 ``ldl_sinr_word``, with ``FAC_VALID_BIT`` as stored. A detection request is
 never refused or delayed by a SINR read, because it reads the arrays only
 from the next cycle on, and a queued record word is never delayed, because a

@@ -137,8 +137,14 @@ module esm_ldl_fram (
   reg sinr_ready_q;
   wire sinr_odd = sinr_fac_rd_idx[0];
   wire sinr_grant = sinr_fac_rd_valid && sinr_ready_q && !reg_dp_clear;
-  wire sinr_read_even = sinr_grant && !sinr_odd;
-  wire sinr_read_odd = sinr_grant && sinr_odd;
+
+  // Skip a read granted in the cycle in which an occasion starts in its bank,
+  // and return no word for it, because the rewrite of that bank has begun and
+  // the grant was set before the start could be seen
+  wire sinr_stale = occasion_start && (sinr_fac_rd_bank == occasion_bank);
+  wire sinr_take = sinr_grant && !sinr_stale;
+  wire sinr_read_even = sinr_take && !sinr_odd;
+  wire sinr_read_odd = sinr_take && sinr_odd;
   wire [ADDR_W-1:0] sinr_addr = record_base(
       sinr_fac_rd_bank, sinr_fac_rd_prb
   ) + {{(ADDR_W - 3) {1'b0}}, sinr_fac_rd_idx[3:1]};
@@ -309,13 +315,13 @@ module esm_ldl_fram (
       sinr_read_q      <= 1'b0;
       sinr_out_valid_q <= 1'b0;
     end else begin
-      sinr_read_q      <= sinr_grant;
+      sinr_read_q      <= sinr_take;
       sinr_out_valid_q <= sinr_read_q;
     end
   end
 
   always @(posedge clk) begin
-    if (sinr_grant) sinr_read_idx_q <= sinr_fac_rd_idx;
+    if (sinr_take) sinr_read_idx_q <= sinr_fac_rd_idx;
     if (sinr_read_q) begin
       sinr_out_idx_q  <= sinr_read_idx_q;
       sinr_out_word_q <= sinr_read_idx_q[0] ? odd_rdata : even_rdata;

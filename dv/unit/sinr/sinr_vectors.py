@@ -80,9 +80,12 @@ def generate(args):
     occasions = []
     cycle = 100
     bank = 0
+    align_number, align_mode = (int(v) for v in (args.align_start or "-1,0").split(","))
     for number, size in enumerate(sizes):
         start = cycle
-        plan.append(f"occ {start} {bank}")
+        # Mode 1 starts the occasion in the cycle of a granted read of its bank, mode 2 in that of a last word
+        align = align_mode if number == align_number else 0
+        plan.append(f"occ {start} {bank} {align}")
         slot = int(rng.integers(0, 1024))
         occasion = number % 2
         first_record = len(records)
@@ -252,6 +255,11 @@ def check(args):
     cancels = sum(int(e[1]) for e in events if e[0] == "cancels")
     if args.expect_cancel and cancels == 0:
         failures.append("no PRB read was cut by a rewrite")
+    start_reads = [e for e in events if e[0] == "start_read"]
+    if args.align_start and not start_reads:
+        failures.append("no occasion started in the cycle of a granted read of its bank")
+    for event in start_reads:
+        print(f"sinr_vectors: occasion started at cycle {event[1]} with word {event[2]} of its bank granted")
     if drops != expected_drops:
         failures.append(f"{drops} drop events, {expected_drops} expected")
     if args.rate:
@@ -296,6 +304,8 @@ def main():
     parser.add_argument("--last-empty", action="store_true", help="the first occasion's last PRB has no layer")
     parser.add_argument("--rate", action="store_true", help="check the PRB rate of the stream")
     parser.add_argument("--expect-cancel", action="store_true", help="a rewrite must cut a PRB being read")
+    parser.add_argument("--align-start", help="N,MODE: start occasion N with a granted read of its bank, "
+                        "of any word (MODE 1) or of word 13 (MODE 2)")
     args = parser.parse_args()
     return generate(args) if args.mode == "gen" else check(args)
 

@@ -12,6 +12,7 @@ module tb_esm_sinr;
   localparam integer WATCHDOG_CYCLES = 200000;
   localparam integer QUIET_LIMIT = 2000;
   localparam integer DET_GUARD = 40;
+  localparam integer ALIGN_LIMIT = 5000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -129,6 +130,7 @@ module tb_esm_sinr;
     int bank;
     int prb;
     int record;
+    int align;
   } plan_line;
 
   plan_line plan[$];
@@ -159,13 +161,13 @@ module tb_esm_sinr;
     handle = $fopen({dir, "/plan.txt"}, "r");
     if (handle == 0) $fatal(1, "tb_esm_sinr: cannot open %s/plan.txt", dir);
     while ($fscanf(handle, "%s", op) == 1) begin
-      line = '{op: op, cycle: 0, bank: 0, prb: 0, record: 0};
+      line = '{op: op, cycle: 0, bank: 0, prb: 0, record: 0, align: 0};
       case (op)
         "ready": void'($fscanf(handle, "%d", ready_percent));
         "det": void'($fscanf(handle, "%d", det_percent));
         "end": void'($fscanf(handle, "%d", end_cycle));
         "occ": begin
-          void'($fscanf(handle, "%d %d", line.cycle, line.bank));
+          void'($fscanf(handle, "%d %d %d", line.cycle, line.bank, line.align));
           plan.push_back(line);
         end
         "rec": begin
@@ -252,6 +254,39 @@ module tb_esm_sinr;
     end
   endtask
 
+  // Start an occasion in the cycle in which a read of its bank is granted,
+  // of any word (align 1) or of word 13 (align 2), and check that the factor
+  // RAM returns no word for that read
+  task automatic start_on_read(input plan_line line);
+    int waited = 0;
+    int word;
+    forever begin
+      @(negedge clk);
+      if (sinr_fac_rd_valid && ldl_sinr_rd_ready && sinr_fac_rd_bank == line.bank[0] &&
+          (line.align == 1 || sinr_fac_rd_idx == FAC_META_WORD[FAC_WORD_IDX_W-1:0]))
+        break;
+      waited++;
+      if (waited > ALIGN_LIMIT) begin
+        fail("no granted read of the bank to start the occasion with");
+        @(posedge clk);
+        return;
+      end
+    end
+    word = int'(sinr_fac_rd_idx);
+    $display("tb_esm_sinr: cycle %0d, occasion starts in bank %0d with word %0d of the bank granted", cycle,
+             line.bank, word);
+    $fdisplay(event_file, "start_read %0d %0d", cycle, word);
+    occasion_start <= 1'b1;
+    occasion_bank <= line.bank[0];
+    for (int p = 0; p < MAX_PRB; p++) shadow_valid[line.bank][p] = 1'b0;
+    @(posedge clk);
+    occasion_start <= 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    if (ldl_sinr_valid) fail("the factor RAM returned a word for a read granted as its bank's occasion started");
+    @(posedge clk);
+  endtask
+
   // Run the plan in cycle order
   task automatic drive();
     bit flushed = 1'b0;
@@ -264,12 +299,15 @@ module tb_esm_sinr;
       if (line.op == "rec" && flushed) continue;
       case (line.op)
         "occ": begin
-          $display("tb_esm_sinr: cycle %0d, occasion starts in bank %0d", cycle, line.bank);
-          occasion_start <= 1'b1;
-          occasion_bank <= line.bank[0];
-          for (int p = 0; p < MAX_PRB; p++) shadow_valid[line.bank][p] = 1'b0;
-          @(posedge clk);
-          occasion_start <= 1'b0;
+          if (line.align != 0) start_on_read(line);
+          else begin
+            $display("tb_esm_sinr: cycle %0d, occasion starts in bank %0d", cycle, line.bank);
+            occasion_start <= 1'b1;
+            occasion_bank <= line.bank[0];
+            for (int p = 0; p < MAX_PRB; p++) shadow_valid[line.bank][p] = 1'b0;
+            @(posedge clk);
+            occasion_start <= 1'b0;
+          end
         end
         "rec": write_record(line);
         "flush": datapath_reset();
