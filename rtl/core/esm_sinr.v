@@ -121,10 +121,35 @@ module esm_sinr #(
   reg [PRB_W-1:0] read_prb_q;
   reg [ENGINE_W-1:0] return_engine_q[1:2];
   reg [1:0] return_epoch_q;
+  reg [ENGINES-1:0] job_hit_q;
+  reg [ENGINES-1:0] cancel_hit_q;
+  reg [ENGINES-1:0] load_hit_q;
+  reg [ENGINES-1:0] take_hit_q;
   wire lost_last;
-  // A rewrite cancels the engine being loaded, or the engine of a lost last word
-  wire cancel_any = cancel || lost_last;
-  wire [ENGINE_W-1:0] cancel_engine = lost_last ? return_engine_q[1] : in_ptr_q;
+  integer hit;
+
+  // Decode the engine of each event into one register per engine
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_hit_q <= {ENGINES{1'b0}};
+      cancel_hit_q <= {ENGINES{1'b0}};
+      load_hit_q <= {ENGINES{1'b0}};
+      take_hit_q <= {ENGINES{1'b0}};
+    end else if (reg_dp_clear) begin
+      job_hit_q <= {ENGINES{1'b0}};
+      cancel_hit_q <= {ENGINES{1'b0}};
+      load_hit_q <= {ENGINES{1'b0}};
+      take_hit_q <= {ENGINES{1'b0}};
+    end else begin
+      for (hit = 0; hit < ENGINES; hit = hit + 1) begin
+        job_hit_q[hit] <= dispatch && (in_ptr_q == hit[ENGINE_W-1:0]);
+        cancel_hit_q[hit] <= (cancel && (in_ptr_q == hit[ENGINE_W-1:0])) ||
+            (lost_last && (return_engine_q[1] == hit[ENGINE_W-1:0]));
+        load_hit_q[hit] <= ldl_sinr_valid && (return_engine_q[2] == hit[ENGINE_W-1:0]);
+        take_hit_q[hit] <= take && (out_ptr_q == hit[ENGINE_W-1:0]);
+      end
+    end
+  end
 
   genvar group;
   generate
@@ -145,18 +170,19 @@ module esm_sinr #(
           .dispatch_close(dispatch_close),
           .dispatch_prb(cur_next_q[PRB_W-1:0]),
           .in_ptr(in_ptr_q),
-          .cancel(cancel_any),
-          .cancel_engine(cancel_engine),
           .load_valid(ldl_sinr_valid),
           .load_engine(return_engine_q[2]),
           .load_idx(ldl_sinr_idx),
           .load_word(ldl_sinr_word),
           .feeding(feeding_q),
-          .take(take),
           .out_ptr(out_ptr_q),
           .feed_layer(feed_layer_q),
           .view_ptr(view_ptr_q[1]),
           .q_ptr(q_ptr_q[2]),
+          .job_hit(job_hit_q[FIRST+:COUNT]),
+          .cancel_hit(cancel_hit_q[FIRST+:COUNT]),
+          .load_hit(load_hit_q[FIRST+:COUNT]),
+          .take_hit(take_hit_q[FIRST+:COUNT]),
           .done(group_done[group]),
           .res_close(group_res[group*RES_W+RES_CLOSE_BIT]),
           .res_prb(group_res[group*RES_W+RES_PRB_LSB+:PRB_W]),

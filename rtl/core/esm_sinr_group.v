@@ -13,18 +13,19 @@ module esm_sinr_group #(
     dispatch_close,
     dispatch_prb,
     in_ptr,
-    cancel,
-    cancel_engine,
     load_valid,
     load_engine,
     load_idx,
     load_word,
     feeding,
-    take,
     out_ptr,
     feed_layer,
     view_ptr,
     q_ptr,
+    job_hit,
+    cancel_hit,
+    load_hit,
+    take_hit,
     done,
     res_close,
     res_prb,
@@ -49,18 +50,19 @@ module esm_sinr_group #(
   input wire dispatch_close;
   input wire [PRB_W-1:0] dispatch_prb;
   input wire [ENGINE_W-1:0] in_ptr;
-  input wire cancel;
-  input wire [ENGINE_W-1:0] cancel_engine;
   input wire load_valid;
   input wire [ENGINE_W-1:0] load_engine;
   input wire [FAC_WORD_IDX_W-1:0] load_idx;
   input wire [FAC_WORD_W-1:0] load_word;
   input wire feeding;
-  input wire take;
   input wire [ENGINE_W-1:0] out_ptr;
   input wire [LAYER_W-1:0] feed_layer;
   input wire [ENGINE_W-1:0] view_ptr;
   input wire [ENGINE_W-1:0] q_ptr;
+  input wire [COUNT-1:0] job_hit;
+  input wire [COUNT-1:0] cancel_hit;
+  input wire [COUNT-1:0] load_hit;
+  input wire [COUNT-1:0] take_hit;
   output reg done;
   output reg res_close;
   output reg [PRB_W-1:0] res_prb;
@@ -75,48 +77,11 @@ module esm_sinr_group #(
   localparam [ENGINE_W-1:0] GROUP_INDEX = GROUP_NUMBER[ENGINE_W-1:0];
   localparam integer Q_W = 44;
 
-  // Hold the strobes, engines, job, word and layer fields of the group's own
-  // engines, so that no two groups share a register
+  // Hold the job, word and layer fields of the group's own engines, so that
+  // no two groups share a register
   wire job_here = dispatch && ((in_ptr >> GROUP_SHIFT) == GROUP_INDEX);
-  wire cancel_here = cancel && ((cancel_engine >> GROUP_SHIFT) == GROUP_INDEX);
   wire load_here = load_valid && ((load_engine >> GROUP_SHIFT) == GROUP_INDEX);
-  wire take_here = take && ((out_ptr >> GROUP_SHIFT) == GROUP_INDEX);
   wire feed_here = feeding && ((out_ptr >> GROUP_SHIFT) == GROUP_INDEX);
-  reg job_q;
-  reg cancel_q;
-  reg load_q;
-  reg take_q;
-  reg [ENGINE_W-1:0] job_engine_q;
-  reg [ENGINE_W-1:0] cancel_engine_q;
-  reg [ENGINE_W-1:0] load_engine_q;
-  reg [ENGINE_W-1:0] take_engine_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_q <= 1'b0;
-      cancel_q <= 1'b0;
-      load_q <= 1'b0;
-      take_q <= 1'b0;
-    end else if (reg_dp_clear) begin
-      job_q <= 1'b0;
-      cancel_q <= 1'b0;
-      load_q <= 1'b0;
-      take_q <= 1'b0;
-    end else begin
-      job_q <= job_here;
-      cancel_q <= cancel_here;
-      load_q <= load_here;
-      take_q <= take_here;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (job_here) job_engine_q <= in_ptr;
-    if (cancel_here) cancel_engine_q <= cancel_engine;
-    if (load_here) load_engine_q <= load_engine;
-    if (take_here) take_engine_q <= out_ptr;
-  end
-
   reg close_q;
   reg [PRB_W-1:0] prb_q;
   reg [FAC_WORD_IDX_W-1:0] idx_q;
@@ -149,21 +114,18 @@ module esm_sinr_group #(
 
   generate
     for (member = 0; member < COUNT; member = member + 1) begin : g_member
-      localparam integer ENGINE_NUMBER = FIRST + member;
-      localparam [ENGINE_W-1:0] ENGINE = ENGINE_NUMBER[ENGINE_W-1:0];
-
       esm_sinr_engine u_engine (
           .clk(clk),
           .rst_n(rst_n),
           .reg_dp_clear(reg_dp_clear),
-          .job_valid(job_q && (job_engine_q == ENGINE)),
+          .job_valid(job_hit[member]),
           .job_close(close_q),
           .job_prb(prb_q),
-          .job_cancel(cancel_q && (cancel_engine_q == ENGINE)),
-          .load_valid(load_q && (load_engine_q == ENGINE)),
+          .job_cancel(cancel_hit[member]),
+          .load_valid(load_hit[member]),
           .load_idx(idx_q),
           .load_word(word_q),
-          .take(take_q && (take_engine_q == ENGINE)),
+          .take(take_hit[member]),
           .sel_layer(layer_q),
           /* verilator lint_off PINCONNECTEMPTY */
           // The reader keeps its own record of busy engines
