@@ -35,14 +35,17 @@ run.
        registers.
    * - Clock of esm_sinr
      - missed target
-     - ``make synth UNIT=esm_sinr`` (34 engines) misses 2,034 ps by 242 ps
-       on the product stage of an engine's complex multiplier, and the unit
-       with four engines (``PARAMS=ENGINES=4,ENGINE_W=2``) by 33 ps, after
-       the weighted norm was split (-72 ps before). One engine alone
-       (``make synth UNIT=esm_sinr_engine``) meets it with 15 ps, so the
-       miss is wire length across the engine array and its 408 SRAM macros,
-       as in ``esm_ldl``. The other option units meet the clock alone:
-       ``esm_rbmux`` +35 ps, ``esm_ldl_fram`` +6 ps, ``esm_ldl_norm``
+     - ``make synth UNIT=esm_sinr`` (34 engines) misses 2,034 ps by 10 ps,
+       the best figure of the attempts, on a weight-norm product part of an
+       engine (``n6_norm_q`` to ``n7_part_q``), after the engine array was
+       registered in groups and the engine's complex multiplier was split
+       into 24 x 8 parts (-242 ps before). A second attempt with the engine
+       strobes decoded in each group missed by 41 ps and was not kept. The
+       unit with four engines (``PARAMS=ENGINES=4,ENGINE_W=2``) meets it with
+       1 ps and one engine alone (``make synth UNIT=esm_sinr_engine``) with
+       20 ps, so the rest is the wire length that the estimate counts inside
+       the engines of the whole array. The other option units meet the clock
+       alone: ``esm_rbmux`` +35 ps, ``esm_ldl_fram`` +4 ps, ``esm_ldl_norm``
        +1 ps, ``esm_cal`` +109 ps, ``esm_export`` +4 ps, ``esm_calacc``
        +1 ps and ``esm_rbslice`` +53 ps.
    * - Clock of esm_slice
@@ -53,14 +56,16 @@ run.
        (+14 ps before). ``esm_chest`` alone meets it (+5 ps). The slice was
        not synthesized again after the estimator's stores moved to register
        files.
-   * - SINR grant of the factor RAM
+   * - Word order of the SINR reader
      - weakness
-     - The factor RAM sets the SINR grant a cycle ahead for the array of the
-       reader's next word, which relies on the SINR unit reading the words
-       of a PRB in order. A reader that broke the order would collide with
-       detection reads, and only the bound checker would see it. A SINR
-       read in the cycle in which an occasion starts can be granted, and
-       reads the old occasion.
+     - The factor RAM sets ``ldl_sinr_rd_ready`` a cycle ahead for the array
+       of the reader's next word. The proof ``sinr_order`` (``make formal
+       PROOFS=sinr_order``) shows that the SINR unit keeps that order for
+       every input sequence, and its bound checker asserts it in every
+       simulation, but the factor RAM does not check a request against the
+       array it expected. A read granted in the cycle in which an occasion
+       starts in its bank is not performed and returns no word, so a reader
+       must count such a grant without a word, as the SINR unit does.
    * - Whole-block synthesis, layout and hold
      - not run
      - The whole block did not synthesize on this machine:
@@ -126,9 +131,13 @@ run.
    * - SINR unit size
      - weakness
      - The SINR unit runs 34 single-PRB engines to reach one PRB per 24
-       cycles (22.97 cycles measured by ``sinr_rate_s4``). Its 148,683
-       registers and 977,042 cells (``make synth UNIT=esm_sinr``) exceed
-       those of the LDL^H engine.
+       cycles (23.13 cycles measured by ``sinr_rate_s4``). Its 167,976
+       registers and 1,036,499 cells (``make synth UNIT=esm_sinr``) exceed
+       those of the LDL^H engine. The group registers of the engine array
+       and the four-stage multipliers added 19,293 registers to the 148,683
+       before. The L RAM of each engine stays in eleven register-file macros
+       of 32 x 46 bits, of which 12 rows are used, because each factor word
+       writes ten entries at once.
    * - Export decisions
      - weakness
      - The export document fixes what the specification leaves open: the

@@ -715,8 +715,8 @@ Tests
 Formal proofs
 -------------
 
-The formal proofs run in SymbiYosys on the unmodified RTL of the scheduler
-and the register file, at small sizes. Each proof has its own folder in
+The formal proofs run in SymbiYosys on the unmodified RTL of the scheduler,
+the register file and the SINR unit's reader, at small sizes. Each proof has its own folder in
 ``dv/formal`` with an ``.sby`` file and a harness that drives the unit, states
 its environment as assumptions and checks the property with immediate
 assertions. Run them all with ``make formal``, or a subset with a regular
@@ -791,17 +791,30 @@ inputs.
      - Combining network tag order (see its ``.sby`` file).
      - Four slices.
      - Unbounded (k-induction, depth 24), pass
+   * - ``sinr_order_prove``
+     - In ``esm_sinr``, a factor read request asks for the word after the
+       request of the cycle before if that was granted (word 0 after word
+       13), for the same word if it was not, or for word 0 in the cycle after
+       ``ldl_ready_start``. This is the order for which the factor RAM sets
+       its grant a cycle ahead.
+     - Three engines. The engines, the code conversion and the beat queue
+       are replaced by free values, and every input is free.
+     - Unbounded (abc pdr), pass
    * - ``*_cover``
      - A full release of a 16-PRB region, both kinds of discard and a
        datapath clear with work pending; back-to-back issue and a pilot read
        of RE 3,275; a full three-PRB window and a backlog launch with a
        record queued; both releases of a retiring bank, swaps from a
-       committed shadow and during a commit, descriptor and table writes.
+       committed shadow and during a commit, descriptor and table writes;
+       a checked SINR request after a grant and after a held request, and
+       the grant of a PRB's last word.
      - As the proofs.
-     - Bounded covers of depth 100, 80, 130, 60 and 10, all reached
+     - Bounded covers of depth 100, 80, 130, 60, 10 and 40, all reached
 
 The results are those of ``make formal``, which ran the eleven proofs in
-5 minutes 44 seconds on eight cores.
+5 minutes 44 seconds on eight cores. The SINR word order proof and its cover
+were added later and ran alone (``make formal PROOFS=sinr_order``) in under
+10 seconds each.
 
 The RE buffer property is proved in three parts that meet at the
 interfaces of the sub-modules. The launch proof gives the assumptions of the

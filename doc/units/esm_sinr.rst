@@ -423,27 +423,31 @@ Results
      - Measured
      - Make target
    * - PRB rate, 16 of every 96 PRBs empty, detection loads every 24 cycles
-     - 22.97 cycles per PRB
+     - 23.13 cycles per PRB
      - ``make test TESTS=sinr_rate_s4``
    * - Worst difference from float64 over all compared codes
      - 0.0058 dB
      - ``make test TESTS='^sinr_(basic|drop|flush|rate|cut)'``
+   * - Word order of the factor reads, every input sequence
+     - proved
+     - ``make formal PROOFS=sinr_order``
    * - Clock, one engine alone, slow corner
-     - met, estimate +15 ps, 5,267 um2
+     - met, estimate +20 ps, 5,519 um2
      - ``make synth UNIT=esm_sinr_engine``
    * - Clock, code conversion alone
      - met, estimate +48 ps
      - ``make synth UNIT=esm_sinr_log``
    * - Clock, the unit with 4 engines instead of 34
-     - missed, estimate -33 ps (weight-norm product parts), 22,814 um2
+     - met, estimate +1 ps, 24,143 um2
      - ``make synth UNIT=esm_sinr PARAMS=ENGINES=4,ENGINE_W=2``
    * - Clock, the unit with 34 engines
-     - missed, estimate -242 ps (product stage of an engine's
-       ``esm_cmul3``), 182,510 um2
+     - missed, estimate -10 ps (weight-norm product part of an engine),
+       191,328 um2
      - ``make synth UNIT=esm_sinr``
 
-With 34 engines the estimate counts the wires of the engine array and its
-408 SRAM macros, and the latest paths move from the weighted norm to the
-engines' complex multipliers, which meet the clock in one engine alone. The
-factor RAM alone (``make synth UNIT=esm_ldl_fram``) meets the clock, because
-its grant is a register.
+With 34 engines the estimate times the logic inside each engine with the
+longer wires of the whole array, so the latest paths are inside the engines,
+which meet the clock alone. The paths between the reader, the collector and
+the engines pass the group registers and are not among the latest ones. The
+factor RAM alone (``make synth UNIT=esm_ldl_fram``) meets the clock with
+4 ps, because its grant is a register.
