@@ -27,6 +27,9 @@ Structure
      - Job
    * - ``esm_sinr``
      - occasion tracking, factor reader, engine array, collector, drop event
+   * - ``esm_sinr_group``
+     - eight engines with the field registers and result selects of their
+       group
    * - ``esm_sinr_engine``
      - one PRB at a time: L and X RAMs, one complex MAC, weighted norms
    * - ``esm_sinr_cmul``
