@@ -195,3 +195,65 @@ settles it.
        the sums only when both directions are valid, and exclusions are
        reported in status.
      - ``top_cal_missed_symbol``, ``cal_half_groups_s3``
+
+Calibration start and correction range
+--------------------------------------
+
+The change to the start of the sweeps and to the correction format was
+worked through against the specification before the RTL was changed. The
+cases below are the ones that the previous design failed or that the new
+start has to route around. The figures of the first row come from the open
+task's float64 study, not from a run in this repository. An independent
+review of the change is still open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - CR-1
+     - The sweeps start from ``b = 1``. After 8 sweeps at 35 dB with 16
+       groups the corrections are 6.6 degrees and 13.5 dB from the true
+       chain ratios, and about 200 sweeps are needed to come within 0.2
+       degrees of the least-squares solution. The old target was read
+       against float64 running the same few sweeps, which hid this.
+     - serious
+     - Each antenna starts from its own pair with the reference (phase 1),
+       the reference group and antennas without a valid pair with the
+       reference start through the phase-1 antennas (phase 2), and the
+       target is read against the converged float64 solution.
+     - ``cal_model_scan``, ``cal_basic_s1``, ``top_cal_run``
+   * - CR-2
+     - Transmit and receive chains spread over +-6 dB each, the reference's
+       included, give ratios up to about +-24 dB against the reference. The
+       int16 correction with 13 fraction bits saturates at 4 (12 dB) with no
+       flag, and a ratio 24 dB below the reference loses the 0.05 dB target
+       on its rounding.
+     - serious
+     - Corrections become int20 with 14 fraction bits (range +-32), a
+       saturated correction sets its antenna's bit in ``CAL_SATURATED0`` or
+       ``CAL_SATURATED1`` and counts in ``CNT_CAL_SAT``, and the export
+       headroom rises from 2 to 5.
+     - ``cal_half_groups_s3`` (large ratios), ``export_unit``,
+       ``top_cal_run``
+   * - CR-3
+     - A run is requested while the previous solve still sweeps. Its
+       calibration symbols were not accumulated and left no trace.
+     - moderate
+     - Such a symbol is skipped and counted in ``CNT_CAL_SKIP``, and
+       ``CAL_STATUS.SKIPPED`` is set. The first calibration symbol after the
+       waiting solve starts arms the next run.
+     - ``cal_back_to_back_s5`` (both orders)
+   * - CR-4
+     - The reference group's own antennas have no pair with the reference,
+       and a masked antenna or a failed group pair can cut an antenna off
+       from it. Starting them from the reference would divide by zero.
+     - moderate
+     - They start through the phase-1 antennas only, over their valid pairs,
+       and start at 1 when they have none. Masked and flagged antennas never
+       enter a start.
+     - ``cal_basic_s1`` (a group pair read back failed), ``cal_ref0_clear_s2``

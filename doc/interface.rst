@@ -347,26 +347,38 @@ The calibration unit answers reads of the window at ``REG_CAL_BASE`` within
    * - Address
      - Name
      - Fields
-   * - ``0x08000 + 4 (64 b + a)``
+   * - ``0x08000 + 8 (64 b + a)``
      - ``CAL_COR_BASE``
-     - correction of antenna ``a`` in subband ``b`` of the current solution,
-       15:0 I and 31:16 Q, int16 with 13 fraction bits (1.0 before the first
-       solve)
-   * - ``0x08800 + 4g``
+     - I of the correction of antenna ``a`` in subband ``b`` of the current
+       solution, int20 with 14 fraction bits, sign-extended to 32 bits
+       (``0x4000`` before the first solve)
+   * - ``0x08004 + 8 (64 b + a)``
+     - ``CAL_COR_BASE + 4``
+     - Q of the same correction, sign-extended (0 before the first solve)
+   * - ``0x09000 + 4g``
      - ``CAL_VALID_BASE``
      - bit ``k``: the pair of transmitting group ``g`` and receiving slice
        ``k`` was valid in the last solve
-   * - ``0x08840``, ``0x08844``
+   * - ``0x09040``, ``0x09044``
      - ``CAL_FLAGGED0``, ``CAL_FLAGGED1``
      - antennas 0 to 31 and 32 to 63, bit set: the antenna was masked or had
        no valid pair in the last solve and kept its previous correction
-   * - ``0x08848``
+   * - ``0x09048``
      - ``CAL_STATUS``
      - 15:0 EXCLUDED (antenna pairs left out of the last solve for an
        invalid direction), 22:16 RUN_SYMBOL (calibration symbols of the run
        in progress), 24 BUSY (a solve is running), 25 BUFFER (current
        correction buffer), 26 SOLVED_ANY (a solve has finished since the hard
-       reset)
+       reset), 27 SKIPPED (a calibration symbol was skipped because a
+       completed run's solve was waiting, cleared by the next write of
+       ``CAL_CTRL``)
+   * - ``0x0904C``, ``0x09050``
+     - ``CAL_SATURATED0``, ``CAL_SATURATED1``
+     - antennas 0 to 31 and 32 to 63, bit set: a correction of the antenna
+       saturated in some subband of the last solve
+
+The window has ``REG_CAL_WINDOW_WORDS`` (2,048) words, from ``0x08000`` to
+``0x09FFC``.
 
 Event counters and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -432,6 +444,16 @@ units that the build leaves out read as zero.
      - ``CNT_CAL_DONE``
      - 14
      - calibration solution written (full build)
+   * - ``0x130``
+     - ``CNT_CAL_SKIP``
+     - none
+     - calibration symbol skipped because a completed run's solve was
+       waiting (full build)
+   * - ``0x134``
+     - ``CNT_CAL_SAT``
+     - none
+     - saturated correction written, once per antenna and subband (full
+       build)
    * - ``0x200 + 4s``
      - ``CNT_MISALIGN_BASE``, slice ``s``
      - 0
@@ -489,8 +511,9 @@ shadow bank only, and only while it is writable.
      - 0
    * - ``0x014``
      - ``D_CAL``
-     - 5:0 reference antenna, 11:8 sweeps, 19:16 subbands ``S``, 28:20
-       PRBs per subband ``SB_PRBS``
+     - 5:0 reference antenna, 11:8 sweeps (0 selects the default of 8,
+       1 to 15 give that number), 19:16 subbands ``S``, 28:20 PRBs per
+       subband ``SB_PRBS``
      - 0
    * - ``0x018``
      - ``D_SYMT``

@@ -667,7 +667,15 @@ A calibration run starts at the first calibration symbol after
 ``4 G`` calibration symbols, where ``G`` is ``CAL_CTRL.GROUPS`` (1 to 16, 0
 counts as 16). Run symbol ``n`` is transmitted by group ``n / 4`` in its step
 ``u = n % 4``. Calibration symbols while ``ENABLE`` is clear are ignored, and
-clearing ``ENABLE`` abandons a run. The calibration unit keeps the run
+clearing ``ENABLE`` abandons a run.
+
+A run is armed only when no completed run's solve is waiting for the previous
+solve. A calibration symbol that arrives while ``ENABLE`` is set and no run can
+be armed for that reason is skipped: it is not accumulated, it counts once in
+``CNT_CAL_SKIP``, and ``CAL_STATUS.SKIPPED`` is set until the next write of
+``CAL_CTRL``. The first calibration symbol after the waiting solve has started
+arms a new run as its run symbol 0. A run is never accumulated while an
+older solve waits. The calibration unit keeps the run
 position and broadcasts the step, the accumulation buffer (the group's
 parity) and an active flag to the slices. It advances them
 ``CAL_ADVANCE_DELAY`` (64) cycles after the last calibration RE of a symbol
@@ -708,18 +716,62 @@ The unit keeps a valid bit for every pair of transmitting group and receiving
 slice, the ok flag read back for it. A group whose four symbols were not all
 received in the run (a run abandoned part-way) leaves its pairs invalid. A
 pair of antennas enters the least-squares sums only when both directions are
-valid, the two antennas are in different groups, and neither is masked. At
-the end of a run the unit runs, for each subband, the configured number of
-sweeps in ascending antenna order with the reference antenna held at 1::
+valid, the two antennas are in different groups, and neither is masked. An
+antenna is eligible when it is not masked, not flagged (see below) and not the
+reference ``R``. At the end of a run the unit solves each subband in three
+steps, with ``b_R = 1`` held throughout.
 
-   b_i = sum_j b_j h(i->j) conj(h(j->i)) / sum_j |h(j->i)|^2
+#. Phase 1. Every eligible antenna ``i`` outside ``R``'s group whose pair with
+   ``R`` is valid starts from its own pair with the reference, the sweep
+   formula with the reference term alone::
 
-starting from ``b_i = 1``. The numerics are those of the calibration unit's
-document. An excluded pair is reported in ``CAL_STATUS``, and an antenna left
-with no valid pair keeps its previous correction and is flagged in
-``CAL_FLAGGED0`` and ``CAL_FLAGGED1``, as is a masked antenna. Corrections
-are int16 I and Q with 13 fraction bits (``COR_UNITY`` is 1.0), saturated.
-They are double-buffered: a solve writes the buffer that is not current and
+      b_i = h(i->R) conj(h(R->i)) / |h(R->i)|^2
+
+   These antennas form the set ``P``, which is known from the valid bits and
+   the mask before the solve.
+#. Phase 2. Every other eligible antenna (the other antennas of ``R``'s
+   group, and antennas outside it whose pair with ``R`` is invalid) starts
+   through the phase-1 antennas, in ascending order::
+
+      b_i = sum_{j in P} b_j h(i->j) conj(h(j->i)) / sum_{j in P} |h(j->i)|^2
+
+   where both sums run over the ``j`` in ``P`` that form a valid pair with
+   ``i``. When there is no such ``j``, ``b_i`` starts at 1.
+#. Sweeps. The unit runs the configured number of Gauss-Seidel sweeps in
+   ascending antenna order over all valid pairs::
+
+      b_i = sum_j b_j h(i->j) conj(h(j->i)) / sum_j |h(j->i)|^2
+
+   ``D_CAL.SWEEPS`` of 0 selects the default of 8 sweeps, and 1 to 15 give
+   that number.
+
+The numerics are those of the calibration unit's document. After the default
+sweeps, every correction must be within 0.5 degrees and 0.05 dB of the
+float64 least-squares solution of the same responses, that is, the fixed point
+of the sweep formula, reached by running the sweeps in float64 until they
+converge. This holds from 10 to 35 dB SNR with 16 groups, per-chain transmit
+and receive gains spread over +-6 dB each (the reference antenna's chains
+included) with chain delays, one masked antenna, and the reference in group 0
+or in another group. The error against the true chain ratios is reported as
+well, and it keeps the residual of the subband averaging.
+
+An excluded pair is reported in ``CAL_STATUS``, and an antenna left with no
+valid pair keeps its previous correction and is flagged in ``CAL_FLAGGED0``
+and ``CAL_FLAGGED1``, as is a masked antenna. A masked or flagged antenna
+never enters a start, so a start path through it is routed around it.
+
+Corrections are int20 I and Q with 14 fraction bits (1.0 is ``2^14``, the
+range is -32 to ``32 - 2^-14``), taken from the int24 ``b`` with 18 fraction
+bits as ``c = sat20(round_shift(b, 4))`` per component. The format holds chain
+ratios of up to about +-24 dB against the reference. A correction whose I or
+Q saturates in that conversion, or whose ``b`` saturated during the start or
+the sweeps, is saturated: its antenna's bit is set in ``CAL_SATURATED0`` or
+``CAL_SATURATED1`` for the last solve (OR over the subbands), and each
+saturated correction (antenna and subband) counts once in ``CNT_CAL_SAT``
+when it is written. A flagged antenna keeps its previous correction and is
+never counted as saturated.
+
+The corrections are double-buffered: a solve writes the buffer that is not current and
 then makes it current, so an export never mixes two solutions. While an
 export holds the other buffer, the write waits. A finished solve pulses
 ``CAL_DONE``, which counts, sets the sticky status bit and ``CAL_CTRL.SOLVED``.
@@ -741,10 +793,12 @@ layers at offset ``64 m``, each coefficient a 32-bit word with I in the low
 half. Every coefficient ``h`` of antenna ``m`` is multiplied by the current
 correction ``c`` of antenna ``m`` in the PRB's subband of the solution::
 
-   out = sat16((h * c + 2^14) >> 15), exponent = e_k + EXP_HEADROOM (2)
+   out = sat16((h * c + 2^18) >> 19), exponent = e_k + EXP_HEADROOM (5)
 
 for I and Q separately, ``e_k`` being the slice's PRB exponent. Without a
-calibration unit, or before the first solve, ``c`` is 1.0. The PRBs are
+calibration unit, or before the first solve, ``c`` is 1.0. The headroom
+keeps corrections of up to 32 in magnitude from saturating the record. The
+PRBs are
 written in ascending order in bursts of ``EXP_BURST_BEATS`` (16) beats of
 ``awsize`` 5, INCR, so no burst crosses a 4 KB boundary, and records beyond
 ``EXPORT_SIZE`` are not written. After each record the unit writes the PRB's

@@ -51,11 +51,13 @@
 /* Calibration window, answered by the calibration unit */
 #define ESM_REG_CAL_BASE 0x08000u
 #define ESM_REG_CAL_COR_BASE 0x08000u
-#define ESM_REG_CAL_VALID_BASE 0x08800u
-#define ESM_REG_CAL_FLAGGED0 0x08840u
-#define ESM_REG_CAL_FLAGGED1 0x08844u
-#define ESM_REG_CAL_STATUS 0x08848u
-#define ESM_REG_CAL_WINDOW_WORDS 1024
+#define ESM_REG_CAL_VALID_BASE 0x09000u
+#define ESM_REG_CAL_FLAGGED0 0x09040u
+#define ESM_REG_CAL_FLAGGED1 0x09044u
+#define ESM_REG_CAL_STATUS 0x09048u
+#define ESM_REG_CAL_SATURATED0 0x0904Cu
+#define ESM_REG_CAL_SATURATED1 0x09050u
+#define ESM_REG_CAL_WINDOW_WORDS 2048
 #define ESM_REG_CAL_COR_ENTRIES 512
 
 /* ID fields */
@@ -172,7 +174,7 @@
 #define ESM_REG_CNT_MISALIGN_BASE 0x00200u
 #define ESM_REG_CNT_RESET_DISCARD_BASE 0x00240u
 #define ESM_REG_CNT_SAT_BASE 0x00300u
-#define ESM_REG_CNT_SINGLES 12
+#define ESM_REG_CNT_SINGLES 14
 
 /* Descriptor window offsets, added to either window base */
 #define ESM_REG_D_FORMAT 0x000u

@@ -6,8 +6,9 @@ keeps the position of the calibration run and tells the slices which step and
 accumulation buffer the current calibration symbol uses. After each group's
 last symbol it reads the sixteen slices' responses over the readback bus into
 its response RAM. At the end of the run it solves, per subband, for one
-complex correction per antenna with the configured number of Gauss-Seidel
-sweeps and writes the corrections into the buffer of the correction RAM that
+complex correction per antenna: it starts every antenna from its pair with
+the reference antenna (or through those antennas), runs the configured number
+of Gauss-Seidel sweeps and writes the corrections into the buffer of the correction RAM that
 is not current. The export reads the current corrections, and the host reads
 them, the valid bits and the status through the calibration window.
 
@@ -15,7 +16,9 @@ The solve is split into a precompute and the sweeps. The precompute reads the
 response RAM twice per subband and leaves a normalized matrix ``Q`` per
 subband in the Q RAM. The sweeps then need no division and no exponent
 handling: each row is one complex dot product of 64 terms, eight terms per
-cycle. The response RAM is free again once the precompute ends, long before
+cycle. The precompute also leaves each row's start value and start scale in
+the row's own-group word of the Q RAM, which the sweeps never use, so the two
+start passes run on the sweep datapath. The response RAM is free again once the precompute ends, long before
 the next run can overwrite it.
 
 The precompute is ``esm_cal_pre``: it sequences the two passes, sums the
@@ -91,8 +94,9 @@ Ports
      - correction read of the export
    * - ``cal_cor_rd_data``
      - out
-     - ``COR_W``
-     - correction, ``COR_RD_LAT`` (2) cycles after the read
+     - ``COR_W`` (40)
+     - correction (I in 19:0, Q in 39:20), ``COR_RD_LAT`` (2) cycles after
+       the read
    * - ``cal_cor_buf``, ``cal_cor_solved``, ``cal_cor_sb_prbs``
      - out
      - 1, 1, ``DESC_SB_PRBS_W``
@@ -101,9 +105,13 @@ Ports
      - in
      - 1, 1
      - the export holds a buffer
+   * - ``reg_cal_ctrl_write``
+     - in
+     - 1
+     - a write of ``CAL_CTRL``, which clears ``CAL_STATUS.SKIPPED``
    * - ``reg_cal_rd_en``, ``reg_cal_rd_word``
      - in
-     - 1, 10
+     - 1, 11
      - host read of word ``(address - REG_CAL_BASE) / 4``
    * - ``cal_rd_valid``, ``cal_rd_data``
      - out
@@ -113,6 +121,14 @@ Ports
      - out
      - 1
      - one pulse per finished solve
+   * - ``evt_cal_skip``
+     - out
+     - 1
+     - one pulse per skipped calibration symbol
+   * - ``evt_cal_sat``
+     - out
+     - 1
+     - one pulse per saturated correction written
 
 Run control
 -----------
@@ -152,9 +168,15 @@ Once a run is complete, clearing ``reg_cal_enable`` no longer affects it: its
 solve runs or waits as usual.
 
 A run that completes while the previous solve is still sweeping leaves its
-solve waiting, and while a solve waits no new run is armed. This only happens
-with short runs back to back and many sweeps (see the schedule below), and it
-keeps the waiting solve's responses from being overwritten.
+solve waiting, and while a solve waits no new run is armed, which keeps the
+waiting solve's responses from being overwritten. This only happens with
+short runs back to back and many sweeps (see the schedule below). A
+calibration symbol whose first RE arrives while ``reg_cal_enable`` is set, no
+run is armed and a completed run's solve has not yet started is skipped: the
+slices do not accumulate it, ``evt_cal_skip`` pulses once and
+``CAL_STATUS.SKIPPED`` is set until ``reg_cal_ctrl_write``. The first
+calibration symbol that begins after the waiting solve has started is run
+symbol 0 of a new run.
 
 Solve schedule
 --------------
@@ -257,12 +279,14 @@ Memories
      - two banks of 4,096 x 192 (``esm_ram_sp``)
      - entries ``Q[b][i][j]`` for the four columns ``j`` of group ``K``
        in bank ``K % 2`` at address ``512 b + 8 i + K / 2``, entry ``j % 4``
-       at ``[48 (j % 4) +: 48]``, I low
+       at ``[48 (j % 4) +: 48]``, I low. The row's own group ``K = g_i``
+       holds ``T_i`` in entry 0 and ``rm_i`` (23:0) and ``t_i`` (28:24) in
+       entry 1
    * - Correction RAM, export copy
-     - two RAMs of 512 x 32 (``esm_ram_sp``), one per buffer
+     - two RAMs of 512 x 40 (``esm_ram_sp``), one per buffer
      - correction of antenna ``ant`` in subband ``sb`` at ``64 sb + ant``
    * - Correction RAM, host copy
-     - 1,024 x 32 (``esm_ram_sp``)
+     - 1,024 x 40 (``esm_ram_sp``)
      - both buffers, buffer ``c`` at ``512 c + 64 sb + ant``
    * - Registers
      - flops
@@ -347,12 +371,56 @@ not change the result: a right shift of 51 or more gives 0 and a left shift of
 25 or more saturates every nonzero ``w``. ``Q_ij`` is 0 when ``j`` is not in
 ``V_i`` or the row is empty.
 
+Start
+~~~~~
+
+``P`` is the set of antennas ``i`` with ``g_i != g_ref`` that form a valid
+pair with ``ref``. For every other antenna ``i`` that is not ``ref`` and not
+flagged (phase 2), the start runs through ``P``. Each row has a start set
+``S_i``: ``{ref}`` for ``i`` in ``P`` and ``P`` for the phase-2 rows. The
+start denominator is the denominator restricted to the start set::
+
+   DS_i = sum over j in V_i and S_i of floor_shift(mI^2 + mQ^2, 2 (X_i - x(j -> i)))
+
+with the same exact sum as ``D_i``. ``pS_i = bitlen(DS_i)`` and ``rS_i`` is
+the reciprocal of ``floor_shift(DS_i, max(pS_i - 25, 0))``, as for ``D_i``.
+
+Each row gets a start value ``T_i`` (int24 I and Q, 18 fraction bits) and a
+start scale ``(rm_i, t_i)``:
+
+* For ``i`` in ``P`` with ``DS_i > 0``, ``T_i`` is the ``Q`` formula of the
+  normalized matrix for the pair ``(i, ref)``, with ``rS_i`` and ``pS_i`` in
+  place of ``r_i`` and ``p_i``, so ``T_i`` approximates
+  ``h(i -> ref) / h(ref -> i)``. The scale is the identity,
+  ``rm_i = 2^23`` and ``t_i = 23``.
+* For a phase-2 row with ``DS_i > 0``, ``T_i = 0``. With
+  ``d_i = floor_shift(D_i, max(p_i - 25, 0))``, ``z = d_i rS_i`` (exact) and
+  ``L = bitlen(z)``, the scale is ``rm_i = floor_shift(z, L - 24)`` and
+  ``t_i = 47 + pS_i - max(p_i - 25, 0) - L``, clamped to 0 to 31, so that
+  ``rm_i 2^-t_i`` approximates ``D_i / DS_i``.
+* For any row with ``DS_i = 0``, ``T_i = 2^18`` (1.0) and the scale is the
+  identity.
+
+Every ``b_j`` starts at ``2^18``. Two start passes follow, each visiting
+``i = 0`` to 63 in order and skipping ``ref`` and the flagged antennas. Pass
+A writes the rows in ``P``, pass B the phase-2 rows::
+
+   n_i = T_i 2^18 + sum over j in C_i of Q_ij b_j     (exact complex sum)
+   v_i = sat(round_shift(n_i, 18), 25)                 (per component)
+   b_i = sat(round_shift(v_i rm_i, t_i), 24)           (per component)
+
+where ``C_i`` is empty in pass A and ``P`` in pass B. Pass B reads only
+values that pass A wrote, so its rows do not depend on each other. A phase-2
+row gets ``D_i / DS_i`` times its row sum over ``P``, which is the phase-2
+formula of the specification because ``Q_ij`` carries ``1 / D_i``. For the
+other antennas of the reference group ``V_i`` lies inside ``P``, so
+``DS_i = D_i``.
+
 Sweeps
 ~~~~~~
 
-``b_j`` is int24 with 18 fraction bits, starting at ``2^18`` (1.0) for every
-antenna in every subband. A sweep visits ``i = 0`` to 63 in order, skipping
-the reference antenna and empty rows::
+``b_j`` is int24 with 18 fraction bits. A sweep visits ``i = 0`` to 63 in
+order, skipping the reference antenna and empty rows::
 
    n_i = sum over j = 0 to 63 of Q_ij * b_j        (exact complex sum)
    b_i = sat(round_shift(n_i, 18), 24)             (per component)
@@ -360,41 +428,46 @@ the reference antenna and empty rows::
 Each ``b_i`` is written before the next row uses it (Gauss-Seidel). Because
 ``Q_ij = 0`` for ``j`` in the group of ``i``, the four rows of a group do not
 depend on each other, which the hardware uses to overlap them. The number of
-sweeps (0 to 15) comes from the descriptor.
+sweeps is ``D_CAL.SWEEPS``, and 0 selects 8.
 
 Corrections
 ~~~~~~~~~~~
 
 The correction of antenna ``i`` in subband ``b < S`` is::
 
-   c_i = sat(round_shift(b_i, 5), 16)   (per component, 13 fraction bits)
+   c_i = sat(round_shift(b_i, 4), 20)   (per component, 14 fraction bits)
 
-written as I in bits 15:0 and Q in bits 31:16. A flagged antenna gets the
-word that the current buffer holds at the same antenna and subband, which is
-``COR_UNITY`` when the current buffer was never written. Subbands ``S`` to 7
-are written with ``COR_UNITY``. The reference antenna's ``b`` stays
-``2^18``, so its correction is ``COR_UNITY`` unless it is flagged.
+written as I in bits 19:0 and Q in bits 39:20 of the 40-bit correction word.
+A flagged antenna gets the word that the current buffer holds at the same
+antenna and subband, which is ``COR_UNITY`` when the current buffer was never
+written. Subbands ``S`` to 7 are written with ``COR_UNITY``. The reference
+antenna's ``b`` stays ``2^18``, so its correction is ``COR_UNITY`` unless it
+is flagged.
+
+A correction is saturated when a saturation above acted on its ``b_i`` in a
+start pass or a sweep, or when either component saturates in the conversion
+to 20 bits. An unflagged saturated correction pulses ``evt_cal_sat`` when it
+is written and sets its antenna's bit in ``CAL_SATURATED0`` or
+``CAL_SATURATED1`` of the solve.
 
 Accuracy
 ~~~~~~~~
 
-The formats above are chosen so that the corrections stay well inside the
-calibration target (0.5 degrees and 0.05 dB from the float64 Gauss-Seidel
-solution of the same responses after the same sweeps). The denominator keeps
+The target is the float64 least-squares solution of the same responses, the
+fixed point of the sweep formula. The start through the reference puts every
+antenna within the noise of its own pair, so the sweeps only have to spread
+the information of the other pairs, and the default of 8 sweeps is meant to
+bring every correction within 0.5 degrees and 0.05 dB. The denominators keep
 at least 30 significant bits for responses 40 dB below the strongest word of
-the slice, ``Q`` has a step of ``2^-18`` and ``b`` the same, so the error
-before the final rounding is far below the step of the int16 correction. The
-largest error comes from that final rounding, about ``2^-13 / |c|``. A
-correction below 0.1 in magnitude, which a partly converged solution can
-have, loses accuracy in the int16 format whatever the solver does, and one
-below about 0.015 can miss the target on that rounding alone.
+the slice, and ``Q``, ``T`` and ``b`` have a step of ``2^-18``. The final
+rounding to 14 fraction bits costs at most about ``2^-15 / |c|`` radians,
+which stays inside the target for ``|c|`` above about 1/16 (24 dB below the
+reference). A phase-2 row whose pairs with ``P`` are much weaker than its
+other pairs gets a coarse start, which the sweeps then correct.
 
-``make test TESTS=cal_model_scan`` runs the model on 12 random settings
-(levels from ``2^16`` to ``2^50``, 15 to 45 dB SNR, 1 to 15 sweeps). It
-measured at most 0.0122 degrees and 0.0021 dB for ``b`` before the final
-rounding and at most 0.2168 degrees and 0.0253 dB for the int16 corrections.
-The RTL tests report their own worst errors (0.0190 degrees and 0.0032 dB in
-``cal_basic_s1``).
+``make test TESTS=cal_model_scan`` runs the model on random settings against
+the converged float64 solve and reports the worst errors after the start, and
+after the default sweeps.
 
 ``X`` takes the largest exponent over every direction with its ok flag set,
 also one whose reverse direction turns out invalid or whose transmitting

@@ -329,19 +329,26 @@ Numerics
 --------
 
 Every coefficient ``h`` of antenna ``m`` in PRB ``p`` is multiplied by the
-correction ``c`` of antenna ``m`` in subband ``b`` of the locked buffer. Both
-are complex int16, ``h`` as read back and ``c`` with 13 fraction bits::
+correction ``c`` of antenna ``m`` in subband ``b`` of the locked buffer.
+``h`` is complex int16 as read back, and ``c`` is complex int20 with 14
+fraction bits (I in bits 19:0 of the correction word, Q in bits 39:20)::
 
    re = h_re c_re - h_im c_im
    im = h_re c_im + h_im c_re
-   out_re = sat16(floor((re + 2^14) / 2^15))
-   out_im = sat16(floor((im + 2^14) / 2^15))
+   out_re = sat16(floor((re + 2^18) / 2^19))
+   out_im = sat16(floor((im + 2^18) / 2^19))
 
-``sat16`` limits to -32,768 to 32,767. The products and sums are exact (33
-bits). At ``c`` = 1.0 (``COR_UNITY``, ``0x2000``) the output is ``h / 4``
+``sat16`` limits to -32,768 to 32,767. The products and sums are exact (37
+bits). At ``c`` = 1.0 (``COR_UNITY``, I = ``0x4000``) the output is ``h / 32``
 rounded half up, which the exponent makes up::
 
-   exponent_k = min(e_k + 2, 127)
+   exponent_k = min(e_k + 5, 127)
+
+The headroom of 5 (``EXP_HEADROOM``) matches the range of the format, so a
+correction of magnitude up to 32 does not saturate a coefficient whose
+magnitude stays within ``2^15``. Only a coefficient and a correction that
+are both near full scale, with their phases adding up, can still reach
+``sat16``.
 
 ``e_k`` is the int8 exponent of slice ``k``'s word 0 of the PRB, and the
 other seven words of the slice are assumed to carry the same exponent. The ok

@@ -50,11 +50,13 @@ package esm_regs_pkg;
   // Calibration window, answered by the calibration unit
   localparam [19:0] REG_CAL_BASE = 20'h08000;
   localparam [19:0] REG_CAL_COR_BASE = 20'h08000;
-  localparam [19:0] REG_CAL_VALID_BASE = 20'h08800;
-  localparam [19:0] REG_CAL_FLAGGED0 = 20'h08840;
-  localparam [19:0] REG_CAL_FLAGGED1 = 20'h08844;
-  localparam [19:0] REG_CAL_STATUS = 20'h08848;
-  localparam integer REG_CAL_WINDOW_WORDS = 1024;
+  localparam [19:0] REG_CAL_VALID_BASE = 20'h09000;
+  localparam [19:0] REG_CAL_FLAGGED0 = 20'h09040;
+  localparam [19:0] REG_CAL_FLAGGED1 = 20'h09044;
+  localparam [19:0] REG_CAL_STATUS = 20'h09048;
+  localparam [19:0] REG_CAL_SATURATED0 = 20'h0904C;
+  localparam [19:0] REG_CAL_SATURATED1 = 20'h09050;
+  localparam integer REG_CAL_WINDOW_WORDS = 2048;
   localparam integer REG_CAL_COR_ENTRIES = 512;
 
   // ID fields
@@ -171,7 +173,7 @@ package esm_regs_pkg;
   localparam [19:0] REG_CNT_MISALIGN_BASE = 20'h00200;
   localparam [19:0] REG_CNT_RESET_DISCARD_BASE = 20'h00240;
   localparam [19:0] REG_CNT_SAT_BASE = 20'h00300;
-  localparam integer REG_CNT_SINGLES = 12;
+  localparam integer REG_CNT_SINGLES = 14;
 
   // Descriptor window offsets, added to either window base
   localparam [11:0] REG_D_FORMAT = 12'h000;

@@ -23,17 +23,17 @@ localparam integer CAL_STEP_W = 2;
 localparam integer CAL_GROUP_W = 4;
 localparam integer CAL_ADVANCE_DELAY = 64;
 
-// Corrections: int16 I and Q with 13 fraction bits
-localparam integer COR_W = 32;
-localparam integer COR_FRAC = 13;
-localparam [COR_W-1:0] COR_UNITY = 32'h0000_2000;
+// Corrections: int20 I and Q with 14 fraction bits, I in 19:0
+localparam integer COR_W = 40;
+localparam integer COR_FRAC = 14;
+localparam [COR_W-1:0] COR_UNITY = 40'h00000_04000;
 localparam integer COR_RD_LAT = 2;
 
 // Export record and burst geometry
 localparam integer EXP_BEAT_BYTES = 32;
 localparam integer EXP_PRB_BEATS = 128;
 localparam integer EXP_BURST_BEATS = 16;
-localparam integer EXP_HEADROOM = 2;
+localparam integer EXP_HEADROOM = 5;
 localparam integer EXP_ENTRY_SLOT_LSB = 128;
 localparam integer EXP_ENTRY_OCC_LSB = 144;
 localparam integer EXP_ENTRY_HBANK_BIT = 152;
