@@ -8,6 +8,7 @@ module esm_cal (
     reg_desc1,
     reg_cal_enable,
     reg_cal_groups,
+    reg_cal_ctrl_write,
     sch_re_valid,
     sch_re_tag,
     sch_re_ctl,
@@ -41,6 +42,8 @@ module esm_cal (
     cal_rd_valid,
     cal_rd_data,
     evt_cal_done,
+    evt_cal_skip,
+    evt_cal_sat,
     cal_dbank_busy
 );
 
@@ -59,11 +62,14 @@ module esm_cal (
   localparam integer RESP_WORD_W = ANT_PER_SLICE * CAL_RESP_W + X_W;
   localparam integer RESP_DEPTH = 4096;
   localparam integer ADDR_W = 12;
-  localparam integer WORD_W = 10;
-  localparam [WORD_W-1:0] W_VALID = REG_CAL_VALID_BASE[11:2];
-  localparam [WORD_W-1:0] W_FLAGGED0 = REG_CAL_FLAGGED0[11:2];
-  localparam [WORD_W-1:0] W_FLAGGED1 = REG_CAL_FLAGGED1[11:2];
-  localparam [WORD_W-1:0] W_STATUS = REG_CAL_STATUS[11:2];
+  localparam integer WORD_W = 11;
+  localparam integer COR_PART_W = COR_W / 2;
+  localparam [WORD_W-1:0] W_VALID = REG_CAL_VALID_BASE[12:2];
+  localparam [WORD_W-1:0] W_FLAGGED0 = REG_CAL_FLAGGED0[12:2];
+  localparam [WORD_W-1:0] W_FLAGGED1 = REG_CAL_FLAGGED1[12:2];
+  localparam [WORD_W-1:0] W_STATUS = REG_CAL_STATUS[12:2];
+  localparam [WORD_W-1:0] W_SATURATED0 = REG_CAL_SATURATED0[12:2];
+  localparam [WORD_W-1:0] W_SATURATED1 = REG_CAL_SATURATED1[12:2];
 
   input clk;
   input rst_n;
@@ -72,6 +78,7 @@ module esm_cal (
   input [DESC_W-1:0] reg_desc1;
   input reg_cal_enable;
   input [REG_CAL_GROUPS_W-1:0] reg_cal_groups;
+  input reg_cal_ctrl_write;
   input sch_re_valid;
   input [TAG_W-1:0] sch_re_tag;
   input [RECTL_W-1:0] sch_re_ctl;
@@ -105,6 +112,8 @@ module esm_cal (
   output cal_rd_valid;
   output [31:0] cal_rd_data;
   output evt_cal_done;
+  output evt_cal_skip;
+  output evt_cal_sat;
   output [1:0] cal_dbank_busy;
 
   wire resp_wr_en;
@@ -120,6 +129,7 @@ module esm_cal (
   wire [DESC_SUBBAND_W-1:0] run_subbands;
   wire [DESC_SB_PRBS_W-1:0] run_sb_prbs;
   wire [REG_CAL_RUN_SYMBOL_W-1:0] run_symbol;
+  wire run_skip;
   wire solve_resp_rd_en;
   wire [ADDR_W-1:0] solve_resp_rd_addr;
   wire [RESP_WORD_W-1:0] resp_rd_data0;
@@ -129,12 +139,14 @@ module esm_cal (
   wire [ANT_W-1:0] solve_cor_ant;
   wire [COR_W-1:0] solve_cor_value;
   wire solve_cor_copy;
+  wire solve_cor_sat;
   wire cor_ready;
   wire solve_busy;
   wire solve_resp_busy;
   wire solve_done;
   wire [PAIRS-1:0] solve_valid;
   wire [NUM_ANT-1:0] solve_flagged;
+  wire [NUM_ANT-1:0] solve_saturated;
   wire [REG_CAL_EXCLUDED_W-1:0] solve_excluded;
   wire [DESC_SB_PRBS_W-1:0] solve_sb_prbs;
   wire cor_switched;
@@ -199,7 +211,8 @@ module esm_cal (
       .run_sweeps(run_sweeps),
       .run_subbands(run_subbands),
       .run_sb_prbs(run_sb_prbs),
-      .run_symbol(run_symbol)
+      .run_symbol(run_symbol),
+      .run_skip(run_skip)
   );
 
   // Bank the response RAM
@@ -252,12 +265,14 @@ module esm_cal (
       .solve_cor_ant(solve_cor_ant),
       .solve_cor_value(solve_cor_value),
       .solve_cor_copy(solve_cor_copy),
+      .solve_cor_sat(solve_cor_sat),
       .cor_ready(cor_ready),
       .solve_busy(solve_busy),
       .solve_resp_busy(solve_resp_busy),
       .solve_done(solve_done),
       .solve_valid(solve_valid),
       .solve_flagged(solve_flagged),
+      .solve_saturated(solve_saturated),
       .solve_excluded(solve_excluded),
       .solve_sb_prbs(solve_sb_prbs)
   );
@@ -284,7 +299,7 @@ module esm_cal (
       .exp_cor_lock(exp_cor_lock),
       .exp_cor_lock_buf(exp_cor_lock_buf),
       .host_rd_en(reg_cal_rd_en && !reg_cal_rd_word[WORD_W-1]),
-      .host_rd_index(reg_cal_rd_word[WORD_W-2:0]),
+      .host_rd_index(reg_cal_rd_word[WORD_W-2:1]),
       .host_rd_valid(host_rd_valid),
       .host_rd_data(host_rd_data),
       .cal_cor_buf(cal_cor_buf),
@@ -295,18 +310,30 @@ module esm_cal (
   // Keep the results of the last solve
   reg [PAIRS-1:0] shown_valid_q;
   reg [NUM_ANT-1:0] shown_flagged_q;
+  reg [NUM_ANT-1:0] shown_saturated_q;
   reg [REG_CAL_EXCLUDED_W-1:0] shown_excluded_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shown_valid_q <= {PAIRS{1'b0}};
       shown_flagged_q <= {NUM_ANT{1'b0}};
+      shown_saturated_q <= {NUM_ANT{1'b0}};
       shown_excluded_q <= {REG_CAL_EXCLUDED_W{1'b0}};
     end else if (cor_switched) begin
       shown_valid_q <= solve_valid;
       shown_flagged_q <= solve_flagged;
+      shown_saturated_q <= solve_saturated;
       shown_excluded_q <= solve_excluded;
     end
+  end
+
+  // Hold the skip status until the next write of CAL_CTRL
+  reg skipped_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) skipped_q <= 1'b0;
+    else if (run_skip) skipped_q <= 1'b1;
+    else if (reg_cal_ctrl_write) skipped_q <= 1'b0;
   end
 
   // Answer the host window
@@ -324,7 +351,8 @@ module esm_cal (
     status_word[REG_CAL_BUSY_BIT] = busy;
     status_word[REG_CAL_BUFFER_BIT] = cal_cor_buf;
     status_word[REG_CAL_SOLVED_ANY_BIT] = cal_cor_solved;
-    if ((reg_cal_rd_word & ~10'd15) == W_VALID) begin
+    status_word[REG_CAL_SKIPPED_BIT] = skipped_q;
+    if ((reg_cal_rd_word & ~11'd15) == W_VALID) begin
       window_word = {16'd0, shown_valid_q[reg_cal_rd_word[3:0]*NUM_SLICES+:NUM_SLICES]};
     end else if (reg_cal_rd_word == W_FLAGGED0) begin
       window_word = shown_flagged_q[31:0];
@@ -332,6 +360,10 @@ module esm_cal (
       window_word = shown_flagged_q[63:32];
     end else if (reg_cal_rd_word == W_STATUS) begin
       window_word = status_word;
+    end else if (reg_cal_rd_word == W_SATURATED0) begin
+      window_word = shown_saturated_q[31:0];
+    end else if (reg_cal_rd_word == W_SATURATED1) begin
+      window_word = shown_saturated_q[63:32];
     end else begin
       window_word = 32'd0;
     end
@@ -347,8 +379,22 @@ module esm_cal (
     end
   end
 
+  // Sign-extend the I or Q half of a correction read
+  reg host_half_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) host_half_q <= 1'b0;
+    else if (reg_cal_rd_en) host_half_q <= reg_cal_rd_word[0];
+  end
+
+  wire [COR_PART_W-1:0] host_part = host_half_q ? host_rd_data[COR_W-1:COR_PART_W] :
+      host_rd_data[COR_PART_W-1:0];
+
   assign cal_rd_valid = register_valid_q || host_rd_valid;
-  assign cal_rd_data  = register_valid_q ? register_data_q : host_rd_data;
+  assign cal_rd_data = register_valid_q ? register_data_q :
+      {{(32 - COR_PART_W) {host_part[COR_PART_W-1]}}, host_part};
   assign evt_cal_done = cor_switched;
+  assign evt_cal_skip = run_skip;
+  assign evt_cal_sat = solve_cor_sat && solve_cor_valid && cor_ready;
 
 endmodule

@@ -40,7 +40,8 @@ module esm_cal_run (
     run_sweeps,
     run_subbands,
     run_sb_prbs,
-    run_symbol
+    run_symbol,
+    run_skip
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -107,6 +108,7 @@ module esm_cal_run (
   output [DESC_SUBBAND_W-1:0] run_subbands;
   output [DESC_SB_PRBS_W-1:0] run_sb_prbs;
   output [REG_CAL_RUN_SYMBOL_W-1:0] run_symbol;
+  output run_skip;
 
   reg armed_q;
   reg [POS_W-1:0] pos_q;
@@ -160,7 +162,14 @@ module esm_cal_run (
   wire group_done = advance_run && (pos_q[1:0] == 2'b11);
   wire run_done = advance_run && ({2'b00, pos_q} == last_pos);
   wire abandon = armed_q && !reg_cal_enable;
-  wire arm = !armed_q && !complete_wait_q && reg_cal_enable && !symbol_busy_q && !solve_hold;
+  wire arm = !armed_q && !complete_wait_q && reg_cal_enable && !symbol_busy_q && !solve_hold &&
+      !cal_re;
+
+  // Skip a symbol that begins while no run is armed
+  // Arming never coincides with a first RE, so every calibration symbol that starts while
+  // ENABLE is set is either accumulated or skipped.
+  wire symbol_first = cal_re && !symbol_busy_q;
+  assign run_skip = symbol_first && reg_cal_enable && !armed_q && !reg_dp_clear;
   wire [DESC_SUBBAND_W-1:0] subbands_used = (subbands_q > CAL_MAX_SUBBANDS[DESC_SUBBAND_W-1:0]) ?
       CAL_MAX_SUBBANDS[DESC_SUBBAND_W-1:0] :
       ((subbands_q == {DESC_SUBBAND_W{1'b0}}) ? {{(DESC_SUBBAND_W - 1) {1'b0}}, 1'b1} : subbands_q);

@@ -21,12 +21,14 @@ module esm_cal_solve (
     solve_cor_ant,
     solve_cor_value,
     solve_cor_copy,
+    solve_cor_sat,
     cor_ready,
     solve_busy,
     solve_resp_busy,
     solve_done,
     solve_valid,
     solve_flagged,
+    solve_saturated,
     solve_excluded,
     solve_sb_prbs
 );
@@ -74,12 +76,14 @@ module esm_cal_solve (
   output [ANT_W-1:0] solve_cor_ant;
   output [COR_W-1:0] solve_cor_value;
   output solve_cor_copy;
+  output solve_cor_sat;
   input cor_ready;
   output solve_busy;
   output solve_resp_busy;
   output solve_done;
   output [PAIRS-1:0] solve_valid;
   output [NUM_ANT-1:0] solve_flagged;
+  output [NUM_ANT-1:0] solve_saturated;
   output [REG_CAL_EXCLUDED_W-1:0] solve_excluded;
   output [DESC_SB_PRBS_W-1:0] solve_sb_prbs;
 
@@ -114,6 +118,7 @@ module esm_cal_solve (
   wire sw_cor_valid;
   wire [ANT_W-1:0] sw_cor_ant;
   wire [COR_W-1:0] sw_cor_value;
+  wire sw_cor_sat;
 
   wire last_band = (band_q + 1'b1 == subbands_q);
   wire unity_take = (state_q == ST_UNITY) && cor_ready && (band_q != CAL_MAX_SUBBANDS[CAL_SB_W:0]);
@@ -209,10 +214,13 @@ module esm_cal_solve (
     end
   end
 
-  // Find the flagged antennas and count the excluded pairs
+  // Find the flagged antennas, the phase-1 antennas and count the excluded pairs
   reg [2:0] live_count[0:GROUPS-1];
   reg [GROUPS-1:0] partner;
   reg [NUM_ANT-1:0] flagged;
+  reg [NUM_ANT-1:0] phase1;
+  reg [3:0] other_group;
+  wire [3:0] ref_group = ref_q[ANT_W-1:2];
   reg [7:0] scan_q;
   reg [REG_CAL_EXCLUDED_W-1:0] excluded_q;
   integer group;
@@ -234,6 +242,9 @@ module esm_cal_solve (
     end
     for (other = 0; other < NUM_ANT; other = other + 1) begin
       flagged[other] = mask_q[other] || !partner[other/4];
+      other_group = other[5:2];
+      phase1[other] = (other_group != ref_group) && !mask_q[other] && !mask_q[ref_q] &&
+          valid_q[{other_group, ref_group}] && valid_q[{ref_group, other_group}];
     end
   end
 
@@ -265,6 +276,8 @@ module esm_cal_solve (
       .sol_valid(valid_q),
       .sol_xmax(xmax_q),
       .sol_mask(mask_q),
+      .sol_ref(ref_q),
+      .sol_phase1(phase1),
       .pre_resp_rd_en(solve_resp_rd_en),
       .pre_resp_rd_addr(solve_resp_rd_addr),
       .resp_rd_data0(resp_rd_data0),
@@ -287,6 +300,7 @@ module esm_cal_solve (
       .sw_ref(ref_q),
       .sw_sweeps(sweeps_q),
       .sw_nonzero(nonzero_q[band_q[CAL_SB_W-1:0]]),
+      .sw_phase1(phase1),
       .sw_q_rd_en(sw_q_rd_en),
       .sw_q_rd_addr(sw_q_rd_addr),
       .q_rd_data0(q_rd_data0),
@@ -294,6 +308,7 @@ module esm_cal_solve (
       .sw_cor_valid(sw_cor_valid),
       .sw_cor_ant(sw_cor_ant),
       .sw_cor_value(sw_cor_value),
+      .sw_cor_sat(sw_cor_sat),
       .cor_ready(cor_ready),
       .sw_busy(sw_busy),
       .sw_done(sw_done)
@@ -332,6 +347,22 @@ module esm_cal_solve (
   assign solve_cor_ant = (state_q == ST_UNITY) ? unity_q[ANT_W-1:0] : sw_cor_ant;
   assign solve_cor_value = (state_q == ST_UNITY) ? COR_UNITY : sw_cor_value;
   assign solve_cor_copy = (state_q != ST_UNITY) && flagged[sw_cor_ant];
+  assign solve_cor_sat = (state_q != ST_UNITY) && sw_cor_sat && !flagged[sw_cor_ant];
+
+  // Collect the saturated antennas over the subbands
+  reg [NUM_ANT-1:0] saturated_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      saturated_q <= {NUM_ANT{1'b0}};
+    end else if (solve_start && (state_q == ST_IDLE)) begin
+      saturated_q <= {NUM_ANT{1'b0}};
+    end else if (solve_cor_valid && cor_ready && solve_cor_sat) begin
+      saturated_q[sw_cor_ant] <= 1'b1;
+    end
+  end
+
+  assign solve_saturated = saturated_q;
   assign solve_busy = (state_q != ST_IDLE) || pre_busy || sw_busy;
   assign solve_resp_busy = (state_q == ST_PRE) || (state_q == ST_PRE_WAIT) || pre_busy;
   assign solve_done = done_q;

@@ -9,6 +9,7 @@ module esm_cal_sweep (
     sw_ref,
     sw_sweeps,
     sw_nonzero,
+    sw_phase1,
     sw_q_rd_en,
     sw_q_rd_addr,
     q_rd_data0,
@@ -16,6 +17,7 @@ module esm_cal_sweep (
     sw_cor_valid,
     sw_cor_ant,
     sw_cor_value,
+    sw_cor_sat,
     cor_ready,
     sw_busy,
     sw_done
@@ -41,7 +43,16 @@ module esm_cal_sweep (
   localparam integer ACC_W = 56;
   localparam integer COR_PART_W = COR_W / 2;
   localparam integer COR_SHIFT = B_FRAC - COR_FRAC;
-  localparam integer PIPE_STAGES = 8;
+  localparam integer PIPE_STAGES = 11;
+  localparam integer PASS_W = 5;
+  localparam integer V_W = 25;
+  localparam integer RM_W = 24;
+  localparam integer RM_HALF_W = 12;
+  localparam integer T_W = 5;
+  localparam integer SCALE_W = RM_W + T_W;
+  localparam integer SCALE_LSB = 2 * Q_W;
+  localparam integer SCALED_W = V_W + RM_W;
+  localparam integer DEFAULT_SWEEPS = 8;
   localparam [B_W-1:0] B_ONE = 24'd262144;
 
   localparam [1:0] ST_IDLE = 2'd0;
@@ -57,6 +68,7 @@ module esm_cal_sweep (
   input [ANT_W-1:0] sw_ref;
   input [DESC_SWEEPS_W-1:0] sw_sweeps;
   input [NUM_ANT-1:0] sw_nonzero;
+  input [NUM_ANT-1:0] sw_phase1;
   output sw_q_rd_en;
   output [ADDR_W-1:0] sw_q_rd_addr;
   input [Q_WORD_W-1:0] q_rd_data0;
@@ -64,6 +76,7 @@ module esm_cal_sweep (
   output sw_cor_valid;
   output [ANT_W-1:0] sw_cor_ant;
   output [COR_W-1:0] sw_cor_value;
+  output sw_cor_sat;
   input cor_ready;
   output sw_busy;
   output sw_done;
@@ -71,8 +84,8 @@ module esm_cal_sweep (
   reg [1:0] state_q;
   reg [CAL_SB_W-1:0] band_q;
   reg [ANT_W-1:0] ref_q;
-  reg [DESC_SWEEPS_W-1:0] sweeps_q;
-  reg [DESC_SWEEPS_W-1:0] sweep_q;
+  reg [PASS_W-1:0] last_pass_q;
+  reg [PASS_W-1:0] pass_q;
   reg [ANT_W-1:0] row_q;
   reg [2:0] phase_q;
   reg [ANT_W:0] stream_q;
@@ -80,12 +93,16 @@ module esm_cal_sweep (
   reg cor_valid_q;
   reg [ANT_W-1:0] cor_ant_q;
   reg [COR_W-1:0] cor_value_q;
+  reg cor_sat_q;
+  reg [NUM_ANT-1:0] b_sat_q;
   reg signed [B_W-1:0] b_re_q[0:NUM_ANT-1];
   reg signed [B_W-1:0] b_im_q[0:NUM_ANT-1];
 
   reg [PIPE_STAGES-1:0] pipe_valid_q;
   reg [PIPE_STAGES-1:0] pipe_last_q;
   reg [PIPE_STAGES-1:0] pipe_first_q;
+  reg [PIPE_STAGES-1:0] pipe_start_a_q;
+  reg [PIPE_STAGES-1:0] pipe_start_b_q;
   reg [ANT_W-1:0] pipe_row_q[0:PIPE_STAGES-1];
 
   integer ant;
@@ -98,7 +115,14 @@ module esm_cal_sweep (
   wire [2:0] pair_index = row_q[5:3] + 3'd1 + phase_q;
   wire last_phase = (phase_q == 3'd7);
   wire last_row = (row_q == {ANT_W{1'b1}});
-  wire last_sweep = (sweep_q == sweeps_q - 1'b1);
+  wire last_pass = (pass_q == last_pass_q);
+  wire start_a = (pass_q == {PASS_W{1'b0}});
+  wire start_b = (pass_q == {{(PASS_W - 1) {1'b0}}, 1'b1});
+  wire start_pass = start_a || start_b;
+
+  // Two start passes, then the sweeps, 0 selecting the default
+  wire [PASS_W-1:0] sweeps_used = (sw_sweeps == {DESC_SWEEPS_W{1'b0}}) ?
+      DEFAULT_SWEEPS[PASS_W-1:0] : {{(PASS_W - DESC_SWEEPS_W) {1'b0}}, sw_sweeps};
 
   // Sequence sweeps, rows and the correction stream
   wire stream_take = (state_q == ST_STREAM) && (!cor_valid_q || cor_ready) &&
@@ -109,15 +133,15 @@ module esm_cal_sweep (
       state_q <= ST_IDLE;
       band_q <= {CAL_SB_W{1'b0}};
       ref_q <= {ANT_W{1'b0}};
-      sweeps_q <= {DESC_SWEEPS_W{1'b0}};
-      sweep_q <= {DESC_SWEEPS_W{1'b0}};
+      last_pass_q <= {PASS_W{1'b0}};
+      pass_q <= {PASS_W{1'b0}};
       row_q <= {ANT_W{1'b0}};
       phase_q <= 3'd0;
       stream_q <= {(ANT_W + 1) {1'b0}};
       done_q <= 1'b0;
     end else if (reg_dp_clear) begin
       state_q <= ST_IDLE;
-      sweep_q <= {DESC_SWEEPS_W{1'b0}};
+      pass_q <= {PASS_W{1'b0}};
       row_q <= {ANT_W{1'b0}};
       phase_q <= 3'd0;
       stream_q <= {(ANT_W + 1) {1'b0}};
@@ -129,12 +153,12 @@ module esm_cal_sweep (
           if (sw_start) begin
             band_q <= sw_band;
             ref_q <= sw_ref;
-            sweeps_q <= sw_sweeps;
-            sweep_q <= {DESC_SWEEPS_W{1'b0}};
+            last_pass_q <= sweeps_used + 1'b1;
+            pass_q <= {PASS_W{1'b0}};
             row_q <= {ANT_W{1'b0}};
             phase_q <= 3'd0;
             stream_q <= {(ANT_W + 1) {1'b0}};
-            state_q <= (sw_sweeps == {DESC_SWEEPS_W{1'b0}}) ? ST_STREAM : ST_ROWS;
+            state_q <= ST_ROWS;
           end
         end
         ST_ROWS: begin
@@ -143,8 +167,8 @@ module esm_cal_sweep (
             if (last_phase) begin
               row_q <= row_q + 1'b1;
               if (last_row) begin
-                sweep_q <= sweep_q + 1'b1;
-                if (last_sweep) state_q <= ST_DRAIN;
+                pass_q <= pass_q + 1'b1;
+                if (last_pass) state_q <= ST_DRAIN;
               end
             end
           end
@@ -181,15 +205,20 @@ module esm_cal_sweep (
   always @(posedge clk) begin
     pipe_last_q   <= {pipe_last_q[PIPE_STAGES-2:0], last_phase};
     pipe_first_q  <= {pipe_first_q[PIPE_STAGES-2:0], phase_q == 3'd0};
+    pipe_start_a_q <= {pipe_start_a_q[PIPE_STAGES-2:0], start_a};
+    pipe_start_b_q <= {pipe_start_b_q[PIPE_STAGES-2:0], start_b};
     pipe_row_q[0] <= row_q;
     for (stage = 1; stage < PIPE_STAGES; stage = stage + 1) begin
       pipe_row_q[stage] <= pipe_row_q[stage-1];
     end
   end
 
-  // Multiply eight terms per cycle, the row's own group forced to zero
+  // Multiply eight terms per cycle
+  // The row's own group is zero in the sweeps. In a start pass its entry 0 is the start value,
+  // taken times 1.0, and pass B keeps only the columns of the phase-1 antennas.
   reg [TERMS*B_W-1:0] b_re_sel_q;
   reg [TERMS*B_W-1:0] b_im_sel_q;
+  reg [TERMS-1:0] zero_q;
   reg [TERMS-1:0] own_q;
   wire signed [PRODUCT_W-1:0] product_re[0:TERMS-1];
   wire signed [PRODUCT_W-1:0] product_im[0:TERMS-1];
@@ -203,18 +232,22 @@ module esm_cal_sweep (
       /* verilator lint_off UNUSEDSIGNAL */
       wire [Q_WORD_W-1:0] word = (BANK == 0) ? q_rd_data0 : q_rd_data1;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [Q_W-1:0] q_re = own_q[term] ? {Q_W{1'b0}} : word[ENTRY*2*Q_W+:Q_W];
-      wire signed [Q_W-1:0] q_im = own_q[term] ? {Q_W{1'b0}} : word[ENTRY*2*Q_W+Q_W+:Q_W];
+      wire signed [Q_W-1:0] q_re = zero_q[term] ? {Q_W{1'b0}} : word[ENTRY*2*Q_W+:Q_W];
+      wire signed [Q_W-1:0] q_im = zero_q[term] ? {Q_W{1'b0}} : word[ENTRY*2*Q_W+Q_W+:Q_W];
       wire [ANT_W-1:0] column = {pair_index, BANK[0], ENTRY[1:0]};
+      wire own = (column[5:2] == row_q[5:2]);
+      wire start_value = own && start_pass && (ENTRY == 0);
       // The multiplier's valid is replaced by the pipeline's own
       /* verilator lint_off UNUSEDSIGNAL */
       wire product_valid;
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
-        b_re_sel_q[term*B_W+:B_W] <= b_re_q[column];
-        b_im_sel_q[term*B_W+:B_W] <= b_im_q[column];
-        own_q[term] <= (column[5:2] == row_q[5:2]);
+        b_re_sel_q[term*B_W+:B_W] <= start_value ? B_ONE : b_re_q[column];
+        b_im_sel_q[term*B_W+:B_W] <= start_value ? {B_W{1'b0}} : b_im_q[column];
+        own_q[term] <= own;
+        if (own) zero_q[term] <= !start_value;
+        else zero_q[term] <= start_a || (start_b && !sw_phase1[column]);
       end
 
       esm_cmul3 #(
@@ -273,20 +306,116 @@ module esm_cal_sweep (
     end
   end
 
-  // Round, saturate and write back b
-  localparam integer WB_STAGE = 7;
+  // Pick up the start scale from the row's own-group word
+  localparam integer SCALE_DELAY = ACC_STAGE;
+  wire [SCALE_W-1:0] scale_word0 = own_q[1] ? q_rd_data0[SCALE_LSB+:SCALE_W] : {SCALE_W{1'b0}};
+  wire [SCALE_W-1:0] scale_word1 = own_q[LANES+1] ? q_rd_data1[SCALE_LSB+:SCALE_W] :
+      {SCALE_W{1'b0}};
+  reg [SCALE_W-1:0] scale_pipe_q[1:SCALE_DELAY];
+  reg [SCALE_W-1:0] scale_acc_q;
+  integer scale_stage;
+
+  always @(posedge clk) begin
+    scale_pipe_q[1] <= scale_word0 | scale_word1;
+    for (scale_stage = 2; scale_stage <= SCALE_DELAY; scale_stage = scale_stage + 1) begin
+      scale_pipe_q[scale_stage] <= scale_pipe_q[scale_stage-1];
+    end
+    if (pipe_valid_q[ACC_STAGE]) begin
+      scale_acc_q <= acc_first ? scale_pipe_q[SCALE_DELAY] :
+          (scale_acc_q | scale_pipe_q[SCALE_DELAY]);
+    end
+  end
+
+  // Round the row sum to v, with the identity scale in the sweeps
+  localparam integer V_STAGE = 7;
   localparam signed [ACC_W-1:0] ACC_HALF = 56'sd131072;
-  localparam signed [ACC_W-1:0] B_MAX = 56'sd8388607;
-  localparam signed [ACC_W-1:0] B_MIN = -56'sd8388608;
+  localparam signed [ACC_W-1:0] V_MAX = 56'sd16777215;
+  localparam signed [ACC_W-1:0] V_MIN = -56'sd16777216;
+  localparam [SCALE_W-1:0] SCALE_IDENTITY = {5'd23, 24'h800000};
   wire signed [ACC_W-1:0] round_re = (acc_re_q + ACC_HALF) >>> B_FRAC;
   wire signed [ACC_W-1:0] round_im = (acc_im_q + ACC_HALF) >>> B_FRAC;
-  wire [B_W-1:0] new_re = (round_re > B_MAX) ? B_MAX[B_W-1:0] :
-      ((round_re < B_MIN) ? B_MIN[B_W-1:0] : round_re[B_W-1:0]);
-  wire [B_W-1:0] new_im = (round_im > B_MAX) ? B_MAX[B_W-1:0] :
-      ((round_im < B_MIN) ? B_MIN[B_W-1:0] : round_im[B_W-1:0]);
+  wire v_re_high = (round_re > V_MAX);
+  wire v_re_low = (round_re < V_MIN);
+  wire v_im_high = (round_im > V_MAX);
+  wire v_im_low = (round_im < V_MIN);
+  wire start_row = pipe_start_a_q[V_STAGE] || pipe_start_b_q[V_STAGE];
+  reg signed [V_W-1:0] v_re_q;
+  reg signed [V_W-1:0] v_im_q;
+  reg [RM_W-1:0] rm_q;
+  reg [T_W-1:0] t_q;
+  reg v_sat_q;
+
+  always @(posedge clk) begin
+    v_re_q <= v_re_high ? V_MAX[V_W-1:0] : (v_re_low ? V_MIN[V_W-1:0] : round_re[V_W-1:0]);
+    v_im_q <= v_im_high ? V_MAX[V_W-1:0] : (v_im_low ? V_MIN[V_W-1:0] : round_im[V_W-1:0]);
+    v_sat_q <= v_re_high || v_re_low || v_im_high || v_im_low;
+    {t_q, rm_q} <= start_row ? scale_acc_q : SCALE_IDENTITY;
+  end
+
+  // Scale by rm in two halves
+  localparam integer PART_W = V_W + RM_HALF_W + 1;
+  reg signed [PART_W-1:0] high_re_q;
+  reg signed [PART_W-1:0] high_im_q;
+  reg signed [PART_W-1:0] low_re_q;
+  reg signed [PART_W-1:0] low_im_q;
+  reg [T_W-1:0] t_s9;
+  reg v_sat_s9;
+
+  always @(posedge clk) begin
+    high_re_q <= v_re_q * $signed({1'b0, rm_q[RM_W-1:RM_HALF_W]});
+    high_im_q <= v_im_q * $signed({1'b0, rm_q[RM_W-1:RM_HALF_W]});
+    low_re_q <= v_re_q * $signed({1'b0, rm_q[RM_HALF_W-1:0]});
+    low_im_q <= v_im_q * $signed({1'b0, rm_q[RM_HALF_W-1:0]});
+    t_s9 <= t_q;
+    v_sat_s9 <= v_sat_q;
+  end
+
+  // Add the halves with the rounding bias of the shift
+  localparam integer FULL_W = SCALED_W + 1;
+  wire signed [FULL_W-1:0] half_t = (t_s9 == {T_W{1'b0}}) ? {FULL_W{1'b0}} :
+      ($signed({{(FULL_W - 1) {1'b0}}, 1'b1}) <<< (t_s9 - 1'b1));
+  wire signed [FULL_W-1:0] full_re = ($signed(
+      {{(FULL_W - PART_W) {high_re_q[PART_W-1]}}, high_re_q}
+  ) <<< RM_HALF_W) + $signed(
+      {{(FULL_W - PART_W) {low_re_q[PART_W-1]}}, low_re_q}
+  ) + half_t;
+  wire signed [FULL_W-1:0] full_im = ($signed(
+      {{(FULL_W - PART_W) {high_im_q[PART_W-1]}}, high_im_q}
+  ) <<< RM_HALF_W) + $signed(
+      {{(FULL_W - PART_W) {low_im_q[PART_W-1]}}, low_im_q}
+  ) + half_t;
+  reg signed [FULL_W-1:0] full_re_q;
+  reg signed [FULL_W-1:0] full_im_q;
+  reg [T_W-1:0] t_s10;
+  reg v_sat_s10;
+
+  always @(posedge clk) begin
+    full_re_q <= full_re;
+    full_im_q <= full_im;
+    t_s10 <= t_s9;
+    v_sat_s10 <= v_sat_s9;
+  end
+
+  // Shift, saturate and write back b
+  localparam integer WB_STAGE = 10;
+  localparam signed [FULL_W-1:0] B_MAX = 50'sd8388607;
+  localparam signed [FULL_W-1:0] B_MIN = -50'sd8388608;
+  wire signed [FULL_W-1:0] shifted_re = full_re_q >>> t_s10;
+  wire signed [FULL_W-1:0] shifted_im = full_im_q >>> t_s10;
+  wire b_re_high = (shifted_re > B_MAX);
+  wire b_re_low = (shifted_re < B_MIN);
+  wire b_im_high = (shifted_im > B_MAX);
+  wire b_im_low = (shifted_im < B_MIN);
+  wire [B_W-1:0] new_re = b_re_high ? B_MAX[B_W-1:0] : (b_re_low ? B_MIN[B_W-1:0] :
+      shifted_re[B_W-1:0]);
+  wire [B_W-1:0] new_im = b_im_high ? B_MAX[B_W-1:0] : (b_im_low ? B_MIN[B_W-1:0] :
+      shifted_im[B_W-1:0]);
+  wire new_sat = v_sat_s10 || b_re_high || b_re_low || b_im_high || b_im_low;
   wire [ANT_W-1:0] wb_row = pipe_row_q[WB_STAGE];
+  wire wb_pass_ok = pipe_start_a_q[WB_STAGE] ? sw_phase1[wb_row] :
+      (pipe_start_b_q[WB_STAGE] ? !sw_phase1[wb_row] : 1'b1);
   wire wb_write = pipe_valid_q[WB_STAGE] && pipe_last_q[WB_STAGE] && (wb_row != ref_q) &&
-      sw_nonzero[wb_row];
+      sw_nonzero[wb_row] && wb_pass_ok;
 
   always @(posedge clk) begin
     if ((state_q == ST_IDLE) && sw_start) begin
@@ -300,33 +429,50 @@ module esm_cal_sweep (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_sat_q <= {NUM_ANT{1'b0}};
+    end else if ((state_q == ST_IDLE) && sw_start) begin
+      b_sat_q <= {NUM_ANT{1'b0}};
+    end else if (wb_write && new_sat) begin
+      b_sat_q[wb_row] <= 1'b1;
+    end
+  end
+
   // Round the corrections and stream them out
   wire [ANT_W-1:0] stream_ant = stream_q[ANT_W-1:0];
-  localparam signed [B_W:0] COR_HALF = 25'sd16;
+  localparam signed [B_W:0] COR_HALF = 25'sd8;
+  localparam signed [B_W:0] COR_MAX = 25'sd524287;
+  localparam signed [B_W:0] COR_MIN = -25'sd524288;
   wire signed [B_W:0] cor_re_round = ($signed(
       {b_re_q[stream_ant][B_W-1], b_re_q[stream_ant]}
   ) + COR_HALF) >>> COR_SHIFT;
   wire signed [B_W:0] cor_im_round = ($signed(
       {b_im_q[stream_ant][B_W-1], b_im_q[stream_ant]}
   ) + COR_HALF) >>> COR_SHIFT;
-  localparam signed [B_W:0] COR_MAX = 25'sd32767;
-  localparam signed [B_W:0] COR_MIN = -25'sd32768;
-  wire [COR_PART_W-1:0] cor_re = (cor_re_round > COR_MAX) ? COR_MAX[COR_PART_W-1:0] :
-      ((cor_re_round < COR_MIN) ? COR_MIN[COR_PART_W-1:0] : cor_re_round[COR_PART_W-1:0]);
-  wire [COR_PART_W-1:0] cor_im = (cor_im_round > COR_MAX) ? COR_MAX[COR_PART_W-1:0] :
-      ((cor_im_round < COR_MIN) ? COR_MIN[COR_PART_W-1:0] : cor_im_round[COR_PART_W-1:0]);
+  wire cor_re_high = (cor_re_round > COR_MAX);
+  wire cor_re_low = (cor_re_round < COR_MIN);
+  wire cor_im_high = (cor_im_round > COR_MAX);
+  wire cor_im_low = (cor_im_round < COR_MIN);
+  wire [COR_PART_W-1:0] cor_re = cor_re_high ? COR_MAX[COR_PART_W-1:0] :
+      (cor_re_low ? COR_MIN[COR_PART_W-1:0] : cor_re_round[COR_PART_W-1:0]);
+  wire [COR_PART_W-1:0] cor_im = cor_im_high ? COR_MAX[COR_PART_W-1:0] :
+      (cor_im_low ? COR_MIN[COR_PART_W-1:0] : cor_im_round[COR_PART_W-1:0]);
+  wire cor_sat = b_sat_q[stream_ant] || cor_re_high || cor_re_low || cor_im_high || cor_im_low;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cor_valid_q <= 1'b0;
       cor_ant_q   <= {ANT_W{1'b0}};
       cor_value_q <= {COR_W{1'b0}};
+      cor_sat_q   <= 1'b0;
     end else if (reg_dp_clear) begin
       cor_valid_q <= 1'b0;
     end else if (stream_take) begin
       cor_valid_q <= 1'b1;
       cor_ant_q   <= stream_ant;
       cor_value_q <= {cor_im, cor_re};
+      cor_sat_q   <= cor_sat;
     end else if (cor_ready) begin
       cor_valid_q <= 1'b0;
     end
@@ -335,6 +481,7 @@ module esm_cal_sweep (
   assign sw_cor_valid = cor_valid_q;
   assign sw_cor_ant = cor_ant_q;
   assign sw_cor_value = cor_value_q;
+  assign sw_cor_sat = cor_sat_q;
   assign sw_busy = (state_q != ST_IDLE);
   assign sw_done = done_q;
 
