@@ -38,9 +38,11 @@ module esm_export_cor (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer LANES = RB_DATA_W / CPLX_W;
-  localparam integer PRODUCT_W = 2 * IQ_W + 1;
-  localparam integer ROUNDED_W = PRODUCT_W - 15;
-  localparam [PRODUCT_W-1:0] ROUND_HALF = 1 << 14;
+  localparam integer COR_PART_W = COR_W / 2;
+  localparam integer ROUND_SHIFT = COR_FRAC + EXP_HEADROOM;
+  localparam integer PRODUCT_W = IQ_W + COR_PART_W + 1;
+  localparam integer ROUNDED_W = PRODUCT_W - ROUND_SHIFT;
+  localparam [PRODUCT_W-1:0] ROUND_HALF = 1 << (ROUND_SHIFT - 1);
   localparam integer ENTRY_W = RB_DATA_W;
   localparam integer EXPS_W = NUM_SLICES * EXP_W;
   localparam integer SEQ_LSB = 160;
@@ -141,8 +143,8 @@ module esm_export_cor (
     cor_q <= cal_cor_rd_data;
   end
 
-  wire signed [IQ_W-1:0] cor_re = cor_q[IQ_W-1:0];
-  wire signed [IQ_W-1:0] cor_im = cor_q[COR_W-1:IQ_W];
+  wire signed [COR_PART_W-1:0] cor_re = cor_q[COR_PART_W-1:0];
+  wire signed [COR_PART_W-1:0] cor_im = cor_q[COR_W-1:COR_PART_W];
 
   // Multiply, round and saturate every lane
   wire [LANES-1:0] mul_valid;
@@ -159,8 +161,8 @@ module esm_export_cor (
       wire signed [PRODUCT_W-1:0] biased_re = product_re + ROUND_HALF;
       wire signed [PRODUCT_W-1:0] biased_im = product_im + ROUND_HALF;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [ROUNDED_W-1:0] rounded_re = biased_re[PRODUCT_W-1:15];
-      wire signed [ROUNDED_W-1:0] rounded_im = biased_im[PRODUCT_W-1:15];
+      wire signed [ROUNDED_W-1:0] rounded_re = biased_re[PRODUCT_W-1:ROUND_SHIFT];
+      wire signed [ROUNDED_W-1:0] rounded_im = biased_im[PRODUCT_W-1:ROUND_SHIFT];
       wire [IQ_W-1:0] out_re = (rounded_re > OUT_MAX) ? OUT_MAX[IQ_W-1:0]
           : (rounded_re < OUT_MIN) ? OUT_MIN[IQ_W-1:0] : rounded_re[IQ_W-1:0];
       wire [IQ_W-1:0] out_im = (rounded_im > OUT_MAX) ? OUT_MAX[IQ_W-1:0]
@@ -168,7 +170,7 @@ module esm_export_cor (
 
       esm_cmul2 #(
           .A_WIDTH(IQ_W),
-          .B_WIDTH(IQ_W)
+          .B_WIDTH(COR_PART_W)
       ) u_cmul (
           .clk(clk),
           .rst_n(rst_n),
