@@ -53,6 +53,8 @@ module esm_regs (
     evt_export_abort,
     evt_export_err,
     evt_cal_done,
+    evt_cal_skip,
+    evt_cal_sat,
     reg_intake_stop,
     reg_flush_req,
     det_quiet,
@@ -61,6 +63,7 @@ module esm_regs (
     reg_dp_clear,
     reg_cal_enable,
     reg_cal_groups,
+    reg_cal_ctrl_write,
     reg_cal_rd_en,
     reg_cal_rd_word,
     cal_rd_valid,
@@ -164,6 +167,8 @@ module esm_regs (
   input evt_export_abort;
   input evt_export_err;
   input evt_cal_done;
+  input evt_cal_skip;
+  input evt_cal_sat;
   output reg_intake_stop;
   output reg_flush_req;
   input det_quiet;
@@ -172,6 +177,7 @@ module esm_regs (
   output reg_dp_clear;
   output reg_cal_enable;
   output [REG_CAL_GROUPS_W-1:0] reg_cal_groups;
+  output reg_cal_ctrl_write;
   output reg_exp_enable;
   output [31:0] reg_exp_base;
   output [REG_EXPORT_REGIONS_W-1:0] reg_exp_regions;
@@ -180,7 +186,7 @@ module esm_regs (
 
   // Calibration window reads
   output reg_cal_rd_en;
-  output [WORD_W-1:0] reg_cal_rd_word;
+  output [WORD_W:0] reg_cal_rd_word;
   input cal_rd_valid;
   input [31:0] cal_rd_data;
 
@@ -365,7 +371,9 @@ module esm_regs (
 
   // Forward a calibration window read
   assign reg_cal_rd_en = (rd_state_q == RD_SAMPLE) && (rd_kind_q == RK_CAL) && (OPT_CAL != 0);
-  assign reg_cal_rd_word = rd_word_q;
+  // The calibration window spans two 4 KB regions, so its word index takes address bit 12
+  assign reg_cal_rd_word = {rd_index_q[10], rd_word_q};
+  assign reg_cal_ctrl_write = ctrl_apply && (wr_word_q == W_CAL_CTRL) && (OPT_CAL != 0);
 
   assign reg_intake_stop = !dp_idle;
   assign reg_flush_req = !dp_idle;
@@ -562,6 +570,8 @@ module esm_regs (
       .evt_export_abort(evt_export_abort),
       .evt_export_err(evt_export_err),
       .evt_cal_done(evt_cal_done),
+      .evt_cal_skip(evt_cal_skip),
+      .evt_cal_sat(evt_cal_sat),
       .dp_done(dp_finish),
       .cnt_clear(ctrl_apply && (wr_word_q == W_CNT_CLEAR) && wr_data_masked[REG_CNT_CLEAR_ALL_BIT]),
       .status_clear((ctrl_apply && (wr_word_q == W_STATUS)) ?

@@ -18,6 +18,8 @@ module esm_regs_events (
     evt_export_abort,
     evt_export_err,
     evt_cal_done,
+    evt_cal_skip,
+    evt_cal_sat,
     dp_done,
     cnt_clear,
     status_clear,
@@ -65,6 +67,8 @@ module esm_regs_events (
   input evt_export_abort;
   input evt_export_err;
   input evt_cal_done;
+  input evt_cal_skip;
+  input evt_cal_sat;
   input dp_done;
   input cnt_clear;
   input [REG_STATUS_W-1:0] status_clear;
@@ -86,6 +90,8 @@ module esm_regs_events (
   wire export_abort = evt_export_abort && (OPT_EXPORT != 0);
   wire export_err = evt_export_err && (OPT_EXPORT != 0);
   wire cal_done = evt_cal_done && (OPT_CAL != 0);
+  wire cal_skip = evt_cal_skip && (OPT_CAL != 0);
+  wire cal_sat = evt_cal_sat && (OPT_CAL != 0);
 
   // Register the event pulses
   always @(posedge clk or negedge rst_n) begin
@@ -96,6 +102,8 @@ module esm_regs_events (
         evt_sat,
         evt_reset_discard,
         evt_misalign,
+        cal_sat,
+        cal_skip,
         cal_done,
         export_err,
         export_abort,

@@ -134,7 +134,7 @@ module esm_regs_read (
         if (word < PRB_LIMIT) read_kind = RK_PRB;
       end else if (address[19:12] == RG_DESC_SHADOW || address[19:12] == RG_DESC_ACTIVE) begin
         if (desc_word_writable(word) || word == W_D_LAYERS_USED) read_kind = RK_DESC;
-      end else if (address[19:12] == RG_CAL) begin
+      end else if (address[19:13] == RG_CAL[7:1]) begin
         read_kind = RK_CAL;
       end else if (address[19:12] == RG_CTRL) begin
         case (word)

@@ -127,7 +127,7 @@ module esm_regs_write (
         end else if (word == W_D_LAYERS_USED) begin
           write_kind = WK_SLVERR;
         end
-      end else if (address[19:12] == RG_CAL) begin
+      end else if (address[19:13] == RG_CAL[7:1]) begin
         write_kind = (OPT_CAL != 0) ? WK_SLVERR : WK_IGNORE;
       end else if (address[19:12] == RG_CTRL) begin
         case (word)

@@ -261,7 +261,8 @@ module esm_top (
   wire reg_cal_enable;
   wire [REG_CAL_GROUPS_W-1:0] reg_cal_groups;
   wire reg_cal_rd_en;
-  wire [9:0] reg_cal_rd_word;
+  wire [10:0] reg_cal_rd_word;
+  wire reg_cal_ctrl_write;
   wire reg_exp_enable;
   wire [31:0] reg_exp_base;
   wire [REG_EXPORT_REGIONS_W-1:0] reg_exp_regions;
@@ -418,6 +419,8 @@ module esm_top (
   wire cal_rd_valid;
   wire [31:0] cal_rd_data;
   wire evt_cal_done;
+  wire evt_cal_skip;
+  wire evt_cal_sat;
 
   wire exp_rb_req;
   wire exp_rb_req_bank;
@@ -548,6 +551,8 @@ module esm_top (
       .evt_export_abort   (evt_export_abort),
       .evt_export_err     (evt_export_err),
       .evt_cal_done       (evt_cal_done),
+      .evt_cal_skip       (evt_cal_skip),
+      .evt_cal_sat        (evt_cal_sat),
       .reg_intake_stop    (reg_intake_stop),
       .reg_flush_req      (reg_flush_req),
       .det_quiet          (det_quiet),
@@ -556,6 +561,7 @@ module esm_top (
       .reg_dp_clear       (reg_dp_clear),
       .reg_cal_enable     (reg_cal_enable),
       .reg_cal_groups     (reg_cal_groups),
+      .reg_cal_ctrl_write (reg_cal_ctrl_write),
       .reg_cal_rd_en      (reg_cal_rd_en),
       .reg_cal_rd_word    (reg_cal_rd_word),
       .cal_rd_valid       (cal_rd_valid),
@@ -830,6 +836,7 @@ module esm_top (
           .reg_desc1       (reg_desc1),
           .reg_cal_enable  (reg_cal_enable),
           .reg_cal_groups  (reg_cal_groups),
+          .reg_cal_ctrl_write(reg_cal_ctrl_write),
           .sch_re_valid    (sch_re_valid),
           .sch_re_tag      (sch_re_tag),
           .sch_re_ctl      (sch_re_ctl),
@@ -863,6 +870,8 @@ module esm_top (
           .cal_rd_valid    (cal_rd_valid),
           .cal_rd_data     (cal_rd_data),
           .evt_cal_done    (evt_cal_done),
+          .evt_cal_skip    (evt_cal_skip),
+          .evt_cal_sat     (evt_cal_sat),
           .cal_dbank_busy  (cal_dbank_busy)
       );
     end else begin : g_no_cal
@@ -880,6 +889,8 @@ module esm_top (
       assign cal_rd_valid = 1'b0;
       assign cal_rd_data = 32'd0;
       assign evt_cal_done = 1'b0;
+      assign evt_cal_skip = 1'b0;
+      assign evt_cal_sat = 1'b0;
     end
   endgenerate
 
