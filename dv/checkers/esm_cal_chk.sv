@@ -26,7 +26,11 @@ module esm_cal_chk (
     input logic solve_pending,
     input logic cal_run_active,
     input logic solve_start,
-    input logic solve_done
+    input logic solve_done,
+    input logic evt_cal_skip,
+    input logic evt_cal_sat,
+    input logic reg_cal_enable,
+    input logic solve_busy
 );
 
   localparam int HOST_LIMIT = 32;
@@ -116,6 +120,16 @@ module esm_cal_chk (
   assert property (disable iff (!rst_n || reg_dp_clear) solve_pending |=> !$rose(cal_run_active))
   else $error("esm_cal_chk: run armed while a solve waits");
 
+  // A skipped symbol belongs to no run and needs ENABLE
+  assert_skip_unarmed :
+  assert property (disable iff (!rst_n || reg_dp_clear) evt_cal_skip |-> !cal_run_active && reg_cal_enable)
+  else $error("esm_cal_chk: calibration symbol skipped while a run is armed or ENABLE is clear");
+
+  // A saturated correction is reported only while a solve writes its corrections
+  assert_sat_in_solve :
+  assert property (disable iff (!rst_n || reg_dp_clear) evt_cal_sat |-> solve_busy)
+  else $error("esm_cal_chk: saturation reported outside a solve");
+
   // A solve keeps its results until its buffer is current
   logic switch_pending_q;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,7 +172,11 @@ bind esm_cal esm_cal_chk u_esm_cal_chk (
     .solve_pending(pending_q),
     .cal_run_active(cal_run_active),
     .solve_start(solve_start),
-    .solve_done(solve_done)
+    .solve_done(solve_done),
+    .evt_cal_skip(evt_cal_skip),
+    .evt_cal_sat(evt_cal_sat),
+    .reg_cal_enable(reg_cal_enable),
+    .solve_busy(solve_busy)
 );
 
 // Run control

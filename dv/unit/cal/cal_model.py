@@ -12,8 +12,16 @@ Q_W = 24
 Q_FRAC = 18
 B_W = 24
 B_FRAC = 18
-COR_W = 16
-COR_FRAC = 13
+COR_W = 20
+COR_FRAC = 14
+V_W = 25
+RM_W = 24
+RM_ONE = 1 << 23
+T_ONE = 23
+T_MAX = 31
+DEFAULT_SWEEPS = 8
+FLOAT_SWEEPS_MAX = 4000
+FLOAT_TOLERANCE = 1e-13
 U_SHIFT = 23
 S_MIN = -25
 S_MAX = 51
@@ -99,9 +107,29 @@ def run_max_exponents(resp):
     return xmax
 
 
-def precompute(resp, mask, band, xmax):
-    """Denominators, reciprocals and the normalized matrix Q of one subband."""
+def phase1_antennas(resp, mask, ref):
+    """Antennas outside the reference group with a valid pair with the reference."""
+    return [i // 4 != ref // 4 and pair_valid(resp, mask, i, ref) for i in range(NUM_ANT)]
+
+
+def q_entry(resp, band, xk, i, j, rec, dlen):
+    """One normalized entry for the pair (i, j) with the given reciprocal and bit length."""
+    m1re, m1im, x1 = (int(v) for v in resp.value(i, j, band))
+    m2re, m2im, x2 = (int(v) for v in resp.value(j, i, band))
+    ure = round_shift(m2re * rec, U_SHIFT)
+    uim = round_shift(-m2im * rec, U_SHIFT)
+    wre = m1re * ure - m1im * uim
+    wim = m1re * uim + m1im * ure
+    shift = dlen + 2 * xk - x1 - x2 - Q_FRAC
+    shift = max(S_MIN, min(S_MAX, shift))
+    return sat(round_shift(wre, shift), Q_W), sat(round_shift(wim, shift), Q_W)
+
+
+def precompute(resp, mask, band, xmax, ref):
+    """Denominators, the normalized matrix Q and the start values and scales of one subband."""
+    phase1 = phase1_antennas(resp, mask, ref)
     denom = [0] * NUM_ANT
+    start_denom = [0] * NUM_ANT
     for i in range(NUM_ANT):
         k = i // 4
         for j in range(NUM_ANT):
@@ -109,44 +137,87 @@ def precompute(resp, mask, band, xmax):
                 continue
             mre, mim, x = resp.value(j, i, band)
             shift = 2 * (int(xmax[k, band]) - int(x))
-            denom[i] += floor_shift(int(mre) ** 2 + int(mim) ** 2, shift)
+            term = floor_shift(int(mre) ** 2 + int(mim) ** 2, shift)
+            denom[i] += term
+            if (j == ref) if phase1[i] else phase1[j]:
+                start_denom[i] += term
     rec = [0] * NUM_ANT
     dlen = [0] * NUM_ANT
+    start_rec = [0] * NUM_ANT
+    start_len = [0] * NUM_ANT
     for i in range(NUM_ANT):
-        if denom[i] == 0:
-            continue
-        dlen[i] = bitlen(denom[i])
-        rec[i] = recip(floor_shift(denom[i], max(dlen[i] - D_PRE_BITS, 0)))
+        if denom[i] != 0:
+            dlen[i] = bitlen(denom[i])
+            rec[i] = recip(floor_shift(denom[i], max(dlen[i] - D_PRE_BITS, 0)))
+        if start_denom[i] != 0:
+            start_len[i] = bitlen(start_denom[i])
+            start_rec[i] = recip(floor_shift(start_denom[i], max(start_len[i] - D_PRE_BITS, 0)))
     qre = np.zeros((NUM_ANT, NUM_ANT), dtype=object)
     qim = np.zeros((NUM_ANT, NUM_ANT), dtype=object)
     for i in range(NUM_ANT):
+        qre[i, :] = 0
+        qim[i, :] = 0
         if denom[i] == 0:
-            qre[i, :] = 0
-            qim[i, :] = 0
             continue
         xk = int(xmax[i // 4, band])
         for j in range(NUM_ANT):
-            if not pair_valid(resp, mask, i, j):
-                qre[i, j] = 0
-                qim[i, j] = 0
-                continue
-            m1re, m1im, x1 = (int(v) for v in resp.value(i, j, band))
-            m2re, m2im, x2 = (int(v) for v in resp.value(j, i, band))
-            ure = round_shift(m2re * rec[i], U_SHIFT)
-            uim = round_shift(-m2im * rec[i], U_SHIFT)
-            wre = m1re * ure - m1im * uim
-            wim = m1re * uim + m1im * ure
-            shift = dlen[i] + 2 * xk - x1 - x2 - Q_FRAC
-            shift = max(S_MIN, min(S_MAX, shift))
-            qre[i, j] = sat(round_shift(wre, shift), Q_W)
-            qim[i, j] = sat(round_shift(wim, shift), Q_W)
-    return denom, rec, dlen, qre, qim
+            if pair_valid(resp, mask, i, j):
+                qre[i, j], qim[i, j] = q_entry(resp, band, xk, i, j, rec[i], dlen[i])
+    start = []
+    for i in range(NUM_ANT):
+        xk = int(xmax[i // 4, band])
+        if start_denom[i] == 0:
+            start.append(((1 << B_FRAC, 0), (RM_ONE, T_ONE)))
+        elif phase1[i]:
+            start.append((q_entry(resp, band, xk, i, ref, start_rec[i], start_len[i]), (RM_ONE, T_ONE)))
+        else:
+            pivot_shift = max(dlen[i] - D_PRE_BITS, 0)
+            z = floor_shift(denom[i], pivot_shift) * start_rec[i]
+            zlen = bitlen(z)
+            rm = floor_shift(z, zlen - RM_W)
+            t = max(0, min(T_MAX, 47 + start_len[i] - pivot_shift - zlen))
+            start.append(((0, 0), (rm, t)))
+    return {"denom": denom, "qre": qre, "qim": qim, "start": start, "phase1": phase1}
 
 
-def sweeps(denom, qre, qim, ref, count):
+def sweep_count(count):
+    return DEFAULT_SWEEPS if count == 0 else count
+
+
+def solve_band(pre, ref, count):
+    """Start passes A and B, then the sweeps: b values and the saturation flags."""
+    denom, qre, qim, start, phase1 = (pre[k] for k in ("denom", "qre", "qim", "start", "phase1"))
     bre = [1 << B_FRAC] * NUM_ANT
     bim = [0] * NUM_ANT
-    for _ in range(count):
+    bsat = [False] * NUM_ANT
+
+    def write(i, nre, nim, scale):
+        rm, t = scale
+        vre = round_shift(nre, Q_FRAC)
+        vim = round_shift(nim, Q_FRAC)
+        hit = any(not (-(1 << (V_W - 1)) <= v < (1 << (V_W - 1))) for v in (vre, vim))
+        vre, vim = sat(vre, V_W), sat(vim, V_W)
+        ore = round_shift(vre * rm, t)
+        oim = round_shift(vim * rm, t)
+        hit = hit or any(not (-(1 << (B_W - 1)) <= v < (1 << (B_W - 1))) for v in (ore, oim))
+        bre[i], bim[i] = sat(ore, B_W), sat(oim, B_W)
+        bsat[i] = bsat[i] or hit
+
+    for pass_b in (False, True):
+        for i in range(NUM_ANT):
+            if i == ref or denom[i] == 0 or phase1[i] == pass_b:
+                continue
+            (tre, tim), scale = start[i]
+            nre = tre << B_FRAC
+            nim = tim << B_FRAC
+            if pass_b:
+                for j in range(NUM_ANT):
+                    if phase1[j] and j // 4 != i // 4:
+                        nre += qre[i, j] * bre[j] - qim[i, j] * bim[j]
+                        nim += qre[i, j] * bim[j] + qim[i, j] * bre[j]
+            write(i, nre, nim, scale)
+    start_values = (list(bre), list(bim))
+    for _ in range(sweep_count(count)):
         for i in range(NUM_ANT):
             if i == ref or denom[i] == 0:
                 continue
@@ -155,13 +226,19 @@ def sweeps(denom, qre, qim, ref, count):
             for j in range(NUM_ANT):
                 nre += qre[i, j] * bre[j] - qim[i, j] * bim[j]
                 nim += qre[i, j] * bim[j] + qim[i, j] * bre[j]
-            bre[i] = sat(round_shift(nre, Q_FRAC), B_W)
-            bim[i] = sat(round_shift(nim, Q_FRAC), B_W)
-    return bre, bim
+            write(i, nre, nim, (RM_ONE, T_ONE))
+    return bre, bim, bsat, start_values
 
 
 def pack_cor(cre, cim):
-    return ((cim & 0xFFFF) << 16) | (cre & 0xFFFF)
+    mask = (1 << COR_W) - 1
+    return ((cim & mask) << COR_W) | (cre & mask)
+
+
+def convert(b):
+    """Correction component from b and whether it saturated."""
+    value = round_shift(b, B_FRAC - COR_FRAC)
+    return sat(value, COR_W), not (-(1 << (COR_W - 1)) <= value < (1 << (COR_W - 1)))
 
 
 COR_UNITY = 1 << COR_FRAC
@@ -189,28 +266,33 @@ def excluded_pairs(resp, mask):
 
 
 def solve(resp, mask, ref, count, previous):
-    """New correction buffer (8 x 64 packed words) from the responses and the current buffer."""
+    """New correction buffer (8 x 64 packed words) from the responses and the current buffer,
+    the flags, the excluded count, the b values per subband and the saturated corrections."""
     xmax = run_max_exponents(resp)
     flags = flagged_antennas(resp, mask)
     out = [[pack_cor(COR_UNITY, 0)] * NUM_ANT for _ in range(8)]
     bvals = []
+    saturated = [[False] * NUM_ANT for _ in range(8)]
     for band in range(resp.subbands):
-        denom, _, _, qre, qim = precompute(resp, mask, band, xmax)
-        bre, bim = sweeps(denom, qre, qim, ref, count)
-        bvals.append((bre, bim))
+        pre = precompute(resp, mask, band, xmax, ref)
+        bre, bim, bsat, start_values = solve_band(pre, ref, count)
+        bvals.append((bre, bim, start_values))
         for i in range(NUM_ANT):
             if flags[i]:
                 out[band][i] = previous[band][i]
             else:
-                cre = sat(round_shift(bre[i], B_FRAC - COR_FRAC), COR_W)
-                cim = sat(round_shift(bim[i], B_FRAC - COR_FRAC), COR_W)
+                cre, sre = convert(bre[i])
+                cim, sim = convert(bim[i])
                 out[band][i] = pack_cor(cre, cim)
-    return out, flags, excluded_pairs(resp, mask), bvals
+                saturated[band][i] = bsat[i] or sre or sim
+    return out, flags, excluded_pairs(resp, mask), bvals, saturated
 
 
-def float_solve(resp, mask, ref, count):
-    """Float64 Gauss-Seidel of the same responses, per subband."""
+def float_solve(resp, mask, ref, count=None):
+    """Float64 solve of the same responses per subband: the start of the specification, then
+    Gauss-Seidel sweeps, until they converge when count is None."""
     result = []
+    starts = []
     for band in range(resp.subbands):
         h = np.zeros((NUM_ANT, NUM_ANT), dtype=complex)
         valid = np.zeros((NUM_ANT, NUM_ANT), dtype=bool)
@@ -220,17 +302,29 @@ def float_solve(resp, mask, ref, count):
                     valid[i, j] = True
                 mre, mim, x = resp.value(i, j, band)
                 h[i, j] = complex(int(mre), int(mim)) * 2.0 ** int(x)
+        num = h * np.conj(h.T) * valid
+        den = (np.abs(h.T) ** 2) * valid
+        phase1 = phase1_antennas(resp, mask, ref)
         b = np.ones(NUM_ANT, dtype=complex)
-        for _ in range(count):
-            for i in range(NUM_ANT):
-                if i == ref or not valid[i].any():
-                    continue
-                num = 0j
-                den = 0.0
-                for j in np.nonzero(valid[i])[0]:
-                    num += b[j] * h[i, j] * np.conj(h[j, i])
-                    den += abs(h[j, i]) ** 2
-                if den > 0:
-                    b[i] = num / den
+        for i in range(NUM_ANT):
+            if phase1[i]:
+                b[i] = num[i, ref] / den[i, ref]
+        for i in range(NUM_ANT):
+            if i == ref or phase1[i] or not valid[i].any():
+                continue
+            cols = [j for j in range(NUM_ANT) if phase1[j] and valid[i, j]]
+            if cols:
+                b[i] = sum(num[i, j] * b[j] for j in cols) / sum(den[i, j] for j in cols)
+        starts.append(b.copy())
+        rows = [i for i in range(NUM_ANT) if i != ref and valid[i].any()]
+        limit = FLOAT_SWEEPS_MAX if count is None else sweep_count(count)
+        for _ in range(limit):
+            change = 0.0
+            for i in rows:
+                new = (num[i] @ b) / den[i].sum()
+                change = max(change, abs(new - b[i]))
+                b[i] = new
+            if count is None and change < FLOAT_TOLERANCE * max(1.0, np.abs(b).max()):
+                break
         result.append(b)
-    return result
+    return result, starts

@@ -13,12 +13,14 @@ import cal_model as cm  # noqa: E402
 
 PHASE_LIMIT_DEG = 0.5
 MAG_LIMIT_DB = 0.05
-WINDOW_WORDS = 1024
-VALID_WORD = 512
-FLAGGED_WORD = 528
-STATUS_WORD = 530
+WINDOW_WORDS = 2048
+VALID_WORD = 1024
+FLAGGED_WORD = 1040
+STATUS_WORD = 1042
+SATURATED_WORD = 1043
 BUFFER_BIT = 25
 SOLVED_BIT = 26
+SKIPPED_BIT = 27
 
 
 def responses(run, words):
@@ -37,12 +39,22 @@ def responses(run, words):
     return resp
 
 
-def signed16(value):
-    return value - (1 << 16) if value & 0x8000 else value
+def signed_part(value):
+    value &= (1 << cm.COR_W) - 1
+    return value - (1 << cm.COR_W) if value >> (cm.COR_W - 1) else value
 
 
 def to_complex(word):
-    return complex(signed16(word & 0xFFFF), signed16(word >> 16)) / (1 << cm.COR_FRAC)
+    return complex(signed_part(word), signed_part(word >> cm.COR_W)) / (1 << cm.COR_FRAC)
+
+
+def window_part(value):
+    """A correction half as the window shows it, sign-extended to 32 bits."""
+    return signed_part(value) & 0xFFFFFFFF
+
+
+def export_text(word):
+    return f"{word:010x}"
 
 
 def read_words(path, skip_header=False):
@@ -63,21 +75,32 @@ def main():
     buffers = [[[unity] * cm.NUM_ANT for _ in range(8)] for _ in range(2)]
     current = 0
     solved = False
-    shown = {"valid": np.zeros((16, 16), dtype=bool), "flags": [False] * 64, "excluded": 0}
+    shown = {"valid": np.zeros((16, 16), dtype=bool), "flags": [False] * 64, "excluded": 0,
+             "saturated": [False] * 64}
+    skipped = False
     expected = []
+    enforce = stimulus.get("accuracy", True)
+    sat_expected = 0
+    skip_expected = 0
 
     # Expected state after reset, then after every run that is not abandoned
     def snapshot(export_buffer):
         window = [0] * WINDOW_WORDS
         for band in range(8):
             for ant in range(cm.NUM_ANT):
-                window[64 * band + ant] = buffers[current][band][ant]
+                word = buffers[current][band][ant]
+                window[2 * (64 * band + ant)] = window_part(word)
+                window[2 * (64 * band + ant) + 1] = window_part(word >> cm.COR_W)
         for g in range(16):
             window[VALID_WORD + g] = sum(1 << k for k in range(16) if shown["valid"][g, k])
         flags = sum(1 << ant for ant in range(64) if shown["flags"][ant])
         window[FLAGGED_WORD] = flags & 0xFFFFFFFF
         window[FLAGGED_WORD + 1] = flags >> 32
-        window[STATUS_WORD] = (shown["excluded"] | (current << BUFFER_BIT) | (int(solved) << SOLVED_BIT))
+        window[STATUS_WORD] = (shown["excluded"] | (current << BUFFER_BIT) | (int(solved) << SOLVED_BIT)
+                               | (int(skipped) << SKIPPED_BIT))
+        saturated = sum(1 << ant for ant in range(64) if shown["saturated"][ant])
+        window[SATURATED_WORD] = saturated & 0xFFFFFFFF
+        window[SATURATED_WORD + 1] = saturated >> 32
         export = [buffers[export_buffer][e // 64][e % 64] for e in range(512)]
         return window, export_buffer, export
 
@@ -85,6 +108,8 @@ def main():
     states = [expected[0][0]]
     worst_phase = 0.0
     worst_mag = 0.0
+    start_phase = 0.0
+    start_mag = 0.0
     measured = 0
     for index, entry in enumerate(stimulus["runs"]):
         run = entry["run"]
@@ -93,22 +118,32 @@ def main():
             continue
         resp = responses(run, entry["words"])
         mask = [ant in run["mask"] for ant in range(cm.NUM_ANT)]
-        out, flags, excluded, _ = cm.solve(resp, mask, run["ref"], run["sweeps"], buffers[current])
-        reference = cm.float_solve(resp, mask, run["ref"], run["sweeps"])
+        # Every run starts with a write of CAL_CTRL, which clears SKIPPED
+        skipped = run.get("early", 0) > 0
+        skip_expected += run.get("early", 0)
+        out, flags, excluded, _, saturated = cm.solve(resp, mask, run["ref"], run["sweeps"],
+                                                      buffers[current])
+        same, _ = cm.float_solve(resp, mask, run["ref"], run["sweeps"])
+        converged, _ = cm.float_solve(resp, mask, run["ref"])
         for band in range(run["subbands"]):
             for ant in range(cm.NUM_ANT):
                 if flags[ant]:
                     continue
+                sat_expected += int(saturated[band][ant])
                 got = to_complex(out[band][ant])
-                want = reference[band][ant]
-                worst_phase = max(worst_phase, abs(np.angle(got / want, deg=True)))
-                worst_mag = max(worst_mag, abs(20 * np.log10(abs(got) / abs(want))))
+                worst_phase = max(worst_phase, abs(np.angle(got / same[band][ant], deg=True)))
+                worst_mag = max(worst_mag, abs(20 * np.log10(abs(got) / abs(same[band][ant]))))
+                want = converged[band][ant]
+                start_phase = max(start_phase, abs(np.angle(got / want, deg=True)))
+                start_mag = max(start_mag, abs(20 * np.log10(abs(got) / abs(want))))
                 measured += 1
         previous = current
         current ^= 1
         buffers[current] = out
         solved = True
-        shown = {"valid": resp.valid.copy(), "flags": flags, "excluded": excluded}
+        any_saturated = [any(saturated[band][ant] for band in range(8)) for ant in range(64)]
+        shown = {"valid": resp.valid.copy(), "flags": flags, "excluded": excluded,
+                 "saturated": any_saturated}
         export_buffer = previous if run["lock"] == "hold" else current
         states.append(snapshot(current)[0])
         if run["lock"] != "nowait":
@@ -120,7 +155,9 @@ def main():
     buffers = [[[unity] * cm.NUM_ANT for _ in range(8)] for _ in range(2)]
     current = 0
     solved = False
-    shown = {"valid": np.zeros((16, 16), dtype=bool), "flags": [False] * 64, "excluded": 0}
+    skipped = False
+    shown = {"valid": np.zeros((16, 16), dtype=bool), "flags": [False] * 64, "excluded": 0,
+             "saturated": [False] * 64}
     expected.append(snapshot(0))
 
     errors = 0
@@ -150,6 +187,10 @@ def main():
             continue
         got_window = read_words(window_path)
         got_buffer, got_export = read_words(export_path, skip_header=True)
+        if len(got_window) != WINDOW_WORDS or len(got_export) != 512:
+            print(f"check_cal: dump {dump} is short")
+            errors += 1
+            continue
         bad = [w for w in range(WINDOW_WORDS) if got_window[w] != window[w]]
         for w in bad[:8]:
             print(f"check_cal: dump {dump} window word {w}: got {got_window[w]:08x}, "
@@ -159,8 +200,8 @@ def main():
             errors += 1
         bad_export = [e for e in range(512) if got_export[e] != export[e]]
         for e in bad_export[:8]:
-            print(f"check_cal: dump {dump} export entry {e}: got {got_export[e]:08x}, "
-                  f"expected {export[e]:08x}")
+            print(f"check_cal: dump {dump} export entry {e}: got {export_text(got_export[e])}, "
+                  f"expected {export_text(export[e])}")
         errors += len(bad) + len(bad_export)
         print(f"check_cal: dump {dump}: {WINDOW_WORDS - len(bad)} of {WINDOW_WORDS} window words and "
               f"{512 - len(bad_export)} of 512 export reads match")
@@ -169,14 +210,36 @@ def main():
         print("check_cal: more dumps than solves")
         errors += 1
 
-    print(f"check_cal: worst error against float64 over {measured} corrections: "
-          f"{worst_phase:.4f} degrees, {worst_mag:.4f} dB")
-    if measured == 0:
+    counts = {}
+    with open(os.path.join(args.dir, "events.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 2 and fields[0] in ("skips", "saturated"):
+                counts[fields[0]] = int(fields[1])
+    for name, want in (("skips", skip_expected), ("saturated", sat_expected)):
+        if name not in counts:
+            print(f"check_cal: events.txt has no {name} line")
+            errors += 1
+        elif counts[name] != want:
+            print(f"check_cal: {counts[name]} {name} events, expected {want}")
+            errors += 1
+        else:
+            print(f"check_cal: {want} {name} events as expected")
+
+    print(f"check_cal: worst error of {measured} corrections against float64 with the same start "
+          f"and sweeps: {worst_phase:.4f} degrees, {worst_mag:.4f} dB")
+    print(f"check_cal: worst error against the converged float64 solution, reported only: "
+          f"{start_phase:.4f} degrees, {start_mag:.4f} dB")
+    if measured == 0 and enforce:
         print("check_cal: no correction measured")
         errors += 1
     if worst_phase > PHASE_LIMIT_DEG or worst_mag > MAG_LIMIT_DB:
-        print(f"check_cal: accuracy target missed ({PHASE_LIMIT_DEG} degrees, {MAG_LIMIT_DB} dB)")
-        errors += 1
+        if enforce:
+            print(f"check_cal: accuracy target missed ({PHASE_LIMIT_DEG} degrees, {MAG_LIMIT_DB} dB)")
+            errors += 1
+        else:
+            print("check_cal: this case saturates a correction on purpose, so the accuracy "
+                  "target is reported and not applied")
     if errors:
         print(f"check_cal: FAIL, {errors} mismatches")
         return 1

@@ -15,11 +15,13 @@ GROUPS = 16
 # shortest real symbol, 1024 points at cadence 1). Each run lists groups, subbands, sweeps, reference, subband size, masked
 # antennas, pairs (group, slice) read back with the ok flag clear, the abort point and what the
 # export does: nothing special, hold the current buffer through the run, release it while the
-# solve waits, or not wait for the solve at all
+# solve waits, or not wait for the solve at all. A run's early symbols are played as soon as
+# ENABLE is set, before the run is armed. A case's boost raises the transmit chains of the named
+# antennas by that many dB.
 CASES = {
     "basic": {
         "level": 2.0 ** 34, "snr_db": 40.0, "runs": [
-            {"groups": 16, "subbands": 2, "sweeps": 8, "ref": 9, "sb_prbs": 137, "mask": [5],
+            {"groups": 16, "subbands": 2, "sweeps": 0, "ref": 9, "sb_prbs": 137, "mask": [5],
              "bad": [[3, 7]], "abort_group": -1, "abort_kind": 0, "lock": "none"},
             {"groups": 16, "subbands": 2, "sweeps": 8, "ref": 9, "sb_prbs": 137, "mask": [5],
              "bad": [[12, k] for k in range(16)], "abort_group": -1, "abort_kind": 0,
@@ -48,8 +50,13 @@ CASES = {
             {"groups": 16, "subbands": 8, "sweeps": 15, "ref": 33, "sb_prbs": 35, "mask": [2],
              "bad": [[5, 9]], "abort_group": -1, "abort_kind": 0, "lock": "nowait"},
             {"groups": 1, "subbands": 8, "sweeps": 15, "ref": 1, "sb_prbs": 35, "mask": [2],
-             "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "none"},
+             "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "nowait"},
             {"groups": 2, "subbands": 8, "sweeps": 2, "ref": 1, "sb_prbs": 35, "mask": [2],
+             "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "none", "early": 3},
+        ]},
+    "saturate": {
+        "level": 2.0 ** 30, "snr_db": 40.0, "boost": {21: 60.0}, "accuracy": False, "runs": [
+            {"groups": 16, "subbands": 1, "sweeps": 0, "ref": 40, "sb_prbs": 273, "mask": [7],
              "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "none"},
         ]},
     "half_groups": {
@@ -67,15 +74,17 @@ def word_exponent(values):
     return shift
 
 
-def channel(rng, subbands, level, snr_db):
-    """Per-antenna chains within +-3 dB each (ratio within +-6 dB) and a symmetric coupling
-    whose pair magnitudes span 40 dB, one coupling per subband."""
-    tx = 10 ** (rng.uniform(-3, 3, NUM_ANT) / 20) * np.exp(2j * np.pi * rng.random(NUM_ANT))
-    rx = 10 ** (rng.uniform(-3, 3, NUM_ANT) / 20) * np.exp(2j * np.pi * rng.random(NUM_ANT))
+def channel(rng, subbands, level, snr_db, boost=None):
+    """Per-antenna transmit and receive chains within +-6 dB each (the reference's included)
+    and a symmetric Rayleigh coupling of unit mean power per pair, one coupling per subband."""
+    tx = 10 ** (rng.uniform(-6, 6, NUM_ANT) / 20) * np.exp(2j * np.pi * rng.random(NUM_ANT))
+    rx = 10 ** (rng.uniform(-6, 6, NUM_ANT) / 20) * np.exp(2j * np.pi * rng.random(NUM_ANT))
+    for ant, gain_db in (boost or {}).items():
+        tx[int(ant)] *= 10 ** (gain_db / 20)
     bands = []
     for _ in range(subbands):
-        mag = 10 ** (rng.uniform(-40, 0, (NUM_ANT, NUM_ANT)) / 20)
-        coupling = np.triu(mag * np.exp(2j * np.pi * rng.random((NUM_ANT, NUM_ANT))), 1)
+        pairs = rng.standard_normal((NUM_ANT, NUM_ANT)) + 1j * rng.standard_normal((NUM_ANT, NUM_ANT))
+        coupling = np.triu(pairs / np.sqrt(2), 1)
         coupling = coupling + coupling.T
         resp = level * tx[:, None] * coupling * rx[None, :]
         sigma = level * 10 ** (-snr_db / 20) * 0.1
@@ -131,8 +140,9 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     print(f"gen_cal: case {args.case}, seed {args.seed}, {len(case['runs'])} runs")
     max_bands = max(run["subbands"] for run in case["runs"])
-    _, _, bands = channel(rng, max_bands, case["level"], case["snr_db"])
-    record = {"case": args.case, "seed": args.seed, "runs": []}
+    _, _, bands = channel(rng, max_bands, case["level"], case["snr_db"], case.get("boost"))
+    record = {"case": args.case, "seed": args.seed, "accuracy": case.get("accuracy", True),
+              "runs": []}
     with open(os.path.join(args.out, "config.txt"), "w") as config:
         config.write(f"{len(case['runs'])}\n")
         for index, run in enumerate(case["runs"]):
@@ -142,7 +152,7 @@ def main():
             config.write(f"{run['groups']} {run['subbands']} {run['sweeps']} {run['ref']} "
                          f"{run['sb_prbs']} {mask >> 32:08x} {mask & 0xFFFFFFFF:08x} "
                          f"{run['abort_group']} {run['abort_kind']} {lock} "
-                         f"{case.get('symbol_gap', 400)}\n")
+                         f"{case.get('symbol_gap', 400)} {run.get('early', 0)}\n")
             with open(os.path.join(args.out, f"words_{index}.txt"), "w") as out:
                 for g, k, w, ok, x, lanes in words:
                     out.write(f"{g} {k} {w} {ok} {x} {pack_lanes(lanes):064x}\n")

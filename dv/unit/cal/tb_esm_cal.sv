@@ -16,7 +16,8 @@ module tb_esm_cal;
   localparam int RELEASE_DELAY = 60000;
   localparam int CLEAR_CYCLES = 16;
   localparam int SOLVE_ABORT_DELAY = 15000;
-  localparam int WINDOW_WORDS = 1024;
+  localparam int WINDOW_WORDS = 2048;
+  localparam int REGISTER_WORD = 1024;
   localparam int ENTRIES = 512;
 
   logic clk = 1'b0;
@@ -55,10 +56,13 @@ module tb_esm_cal;
   logic exp_cor_lock = 1'b0;
   logic exp_cor_lock_buf = 1'b0;
   logic reg_cal_rd_en = 1'b0;
-  logic [9:0] reg_cal_rd_word = '0;
+  logic [10:0] reg_cal_rd_word = '0;
+  logic reg_cal_ctrl_write = 1'b0;
   wire cal_rd_valid;
   wire [31:0] cal_rd_data;
   wire evt_cal_done;
+  wire evt_cal_skip;
+  wire evt_cal_sat;
 
   wire [1:0] cal_dbank_busy;
 
@@ -70,6 +74,7 @@ module tb_esm_cal;
       .reg_desc1(reg_desc1),
       .reg_cal_enable(reg_cal_enable),
       .reg_cal_groups(reg_cal_groups),
+      .reg_cal_ctrl_write(reg_cal_ctrl_write),
       .sch_re_valid(sch_re_valid),
       .sch_re_tag(sch_re_tag),
       .sch_re_ctl(sch_re_ctl),
@@ -103,6 +108,8 @@ module tb_esm_cal;
       .cal_rd_valid(cal_rd_valid),
       .cal_rd_data(cal_rd_data),
       .evt_cal_done(evt_cal_done),
+      .evt_cal_skip(evt_cal_skip),
+      .evt_cal_sat(evt_cal_sat),
       .cal_dbank_busy(cal_dbank_busy)
   );
 
@@ -120,6 +127,7 @@ module tb_esm_cal;
     int abort_kind;
     int lock_mode;
     int symbol_gap;
+    int early;
   } run_t;
 
 
@@ -143,12 +151,22 @@ module tb_esm_cal;
   int run_first_readback = 0;
   int last_delivery = 0;
   int event_file;
+  int skip_count = 0;
+  int sat_count = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (evt_cal_done) begin
       done_count <= done_count + 1;
       $fdisplay(event_file, "%0d done buf %0d", cycle, cal_cor_buf);
+    end
+    if (evt_cal_skip) begin
+      skip_count <= skip_count + 1;
+      $fdisplay(event_file, "%0d skip", cycle);
+    end
+    if (evt_cal_sat) begin
+      sat_count <= sat_count + 1;
+      $fdisplay(event_file, "%0d sat", cycle);
     end
   end
 
@@ -168,10 +186,10 @@ module tb_esm_cal;
     if (handle == 0) $fatal(1, "tb_esm_cal: cannot open %s/config.txt", dir);
     fields = $fscanf(handle, "%d\n", count);
     for (int index = 0; index < count; index++) begin
-      fields = $fscanf(handle, "%d %d %d %d %d %h %h %d %d %d %d\n", run.groups, run.subbands,
+      fields = $fscanf(handle, "%d %d %d %d %d %h %h %d %d %d %d %d\n", run.groups, run.subbands,
                        run.sweeps, run.ref_ant, run.sb_prbs, mask_hi, mask_lo,
-                       run.abort_group, run.abort_kind, run.lock_mode, run.symbol_gap);
-      if (fields != 11) $fatal(1, "tb_esm_cal: config line %0d has %0d fields", index, fields);
+                       run.abort_group, run.abort_kind, run.lock_mode, run.symbol_gap, run.early);
+      if (fields != 12) $fatal(1, "tb_esm_cal: config line %0d has %0d fields", index, fields);
       run.mask = {mask_hi, mask_lo};
       runs.push_back(run);
     end
@@ -317,7 +335,7 @@ module tb_esm_cal;
     int wait_cycles = 0;
     host_in_use = 1'b1;
     reg_cal_rd_en <= 1'b1;
-    reg_cal_rd_word <= word[9:0];
+    reg_cal_rd_word <= word[10:0];
     @(posedge clk);
     reg_cal_rd_en <= 1'b0;
     while (!cal_rd_valid) begin
@@ -345,7 +363,8 @@ module tb_esm_cal;
     forever begin
       repeat ($urandom_range(20, 80)) @(posedge clk);
       if (background_on && !host_in_use) begin
-        word = ($urandom_range(0, 7) == 0) ? 512 + $urandom_range(0, 17) : $urandom_range(0, 511);
+        word = ($urandom_range(0, 7) == 0) ? REGISTER_WORD + $urandom_range(0, 17) :
+            $urandom_range(0, REGISTER_WORD - 1);
         solves_seen = done_count;
         host_read(word, data);
         $fdisplay(background_file, "%0d %0d %0d %08x", solves_seen, done_count, word, data);
@@ -394,7 +413,7 @@ module tb_esm_cal;
     join
     handle = $fopen($sformatf("%s/export_%0d.txt", dir, dump_index), "w");
     $fdisplay(handle, "buf %0d", buffer);
-    for (int entry = 0; entry < ENTRIES; entry++) $fdisplay(handle, "%08x", seen[entry]);
+    for (int entry = 0; entry < ENTRIES; entry++) $fdisplay(handle, "%010x", seen[entry]);
     $fclose(handle);
     if (!keep_lock) exp_cor_lock <= 1'b0;
   endtask
@@ -413,6 +432,7 @@ module tb_esm_cal;
     run_t run;
     int last_symbol;
     int start_cycle;
+    int skips_before;
     run = runs[index];
     read_words(index);
     current_run = index;
@@ -421,7 +441,26 @@ module tb_esm_cal;
     set_descriptor(run);
     reg_cal_groups <= run.groups[REG_CAL_GROUPS_W-1:0];
     reg_cal_enable <= 1'b1;
+    reg_cal_ctrl_write <= 1'b1;
+    @(posedge clk);
+    reg_cal_ctrl_write <= 1'b0;
     start_cycle = cycle;
+    // Symbols that arrive while a completed run's solve waits are skipped and counted
+    if (run.early > 0) begin
+      skips_before = skip_count;
+      if (cal_run_active) fail($sformatf("run %0d armed while a solve waits", index));
+      for (int number = 0; number < run.early; number++) begin
+        cal_symbol(number % SYM_PER_SLOT);
+        repeat (run.symbol_gap) @(posedge clk);
+        if (cal_run_active) fail($sformatf("run %0d armed before the waiting solve started", index));
+      end
+      if (skip_count - skips_before != run.early) begin
+        fail($sformatf("run %0d: %0d of %0d early symbols counted as skipped", index,
+                       skip_count - skips_before, run.early));
+      end
+      $display("tb_esm_cal: cycle %0d, run %0d: %0d symbols skipped while a solve waits", cycle,
+               index, skip_count - skips_before);
+    end
     while (!(cal_run_active && cal_run_step == 0)) begin
       @(posedge clk);
       if (cycle - start_cycle > RUN_WATCHDOG) begin
@@ -526,6 +565,8 @@ module tb_esm_cal;
     dump_all(0, 1'b0);
     background_on = 1'b0;
     $fdisplay(event_file, "dumps %0d", dump_index);
+    $fdisplay(event_file, "skips %0d", skip_count);
+    $fdisplay(event_file, "saturated %0d", sat_count);
     $fclose(event_file);
     $fclose(background_file);
     if (errors == 0) $display("tb_esm_cal: PASS handshakes and timing, %0d dumps, %0d solves", dump_index, done_count);

@@ -28,7 +28,7 @@ BEAT_BYTES = 32
 SLICES = 16
 WORDS = 8
 LANES = 8
-HEADROOM = 2
+HEADROOM = 5
 MASK32 = 0xFFFFFFFF
 
 
@@ -42,11 +42,11 @@ def sat16(value):
 
 
 def corrected(h_word, c_word):
-    """sat16((h * c + 2^14) >> 15) for I and Q, as a 32-bit word."""
+    """sat16((h * c + 2^18) >> 19) for I and Q, c with 14 fraction bits, as a 32-bit word."""
     h_re, h_im = signed(h_word, 16), signed(h_word >> 16, 16)
-    c_re, c_im = signed(c_word, 16), signed(c_word >> 16, 16)
-    out_re = sat16((h_re * c_re - h_im * c_im + (1 << 14)) >> 15)
-    out_im = sat16((h_re * c_im + h_im * c_re + (1 << 14)) >> 15)
+    c_re, c_im = signed(c_word, 20), signed(c_word >> 20, 20)
+    out_re = sat16((h_re * c_re - h_im * c_im + (1 << 18)) >> 19)
+    out_im = sat16((h_re * c_im + h_im * c_re + (1 << 18)) >> 19)
     return (out_re & 0xFFFF) | ((out_im & 0xFFFF) << 16)
 
 

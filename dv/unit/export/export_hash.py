@@ -6,7 +6,7 @@ functions in SystemVerilog, so the reference needs no copy of the stimulus.
 
 MASK = 0xFFFFFFFF
 UNWRITTEN = 0xFFFF
-COR_UNITY = 0x00002000
+COR_UNITY = 0x00000_04000
 
 
 def mix(value):
@@ -42,10 +42,11 @@ def h_exp(uid, prb, slice_index):
 
 
 def correction(buf, gen, subband, antenna):
-    """32-bit correction, I in the low half; generation 0 is the reset value 1.0."""
+    """40-bit correction, I in the low 20 bits; generation 0 is the reset value 1.0."""
     if gen == 0:
         return COR_UNITY
-    return key(0x1000 + buf, gen, subband, antenna, 3)
+    high = key(0x1000 + buf, gen, subband, antenna, 4) & 0xFF
+    return (high << 32) | key(0x1000 + buf, gen, subband, antenna, 3)
 
 
 def cal_word(buf, slice_index, word, lane):

@@ -237,8 +237,10 @@ module tb_esm_export;
                                                   input int unsigned gen,
                                                   input int unsigned subband,
                                                   input int unsigned antenna);
+    logic [31:0] high;
     if (gen == 0) return COR_UNITY;
-    return hash_key(32'h1000 + buf_index, gen, subband, antenna, 3);
+    high = hash_key(32'h1000 + buf_index, gen, subband, antenna, 4);
+    return {high[7:0], hash_key(32'h1000 + buf_index, gen, subband, antenna, 3)};
   endfunction
 
   // Case contents
