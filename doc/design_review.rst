@@ -202,9 +202,10 @@ Calibration start and correction range
 The change to the start of the sweeps and to the correction format was
 worked through against the specification before the RTL was changed. The
 cases below are the ones that the previous design failed or that the new
-start has to route around. The figures of the first row come from the open
-task's float64 study, not from a run in this repository. An independent
-review of the change is still open.
+start has to route around. The figures of the first row are those that
+``model_cal_accuracy`` gave for the old start. Nobody outside the design
+has reviewed the change yet, so this section is not a review in the sense
+of the two above.
 
 .. list-table::
    :header-rows: 1

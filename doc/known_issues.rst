@@ -94,17 +94,32 @@ run.
      - ``esm_top.v`` is about 1,000 lines of instances, wires and tie-offs
        with no logic of its own, and is not split. Every other RTL file
        holds fewer than 600 lines of code.
+   * - ``cal_model_scan``
+     - missed target
+     - The start of the specification is built, and the bit-true solve
+       follows float64 with the same start and sweeps to within 0.0121
+       degrees and 0.0014 dB in the calibration unit tests. Against the
+       converged float64 solution, the default 8 sweeps miss the 0.5 degree
+       and 0.05 dB target: ``cal_model_scan`` measured up to 0.9965 degrees
+       and 1.7101 dB over 12 settings from 11 to 35 dB SNR (the unit
+       generator's Rayleigh coupling without accumulation gain), and met it
+       only at 27 dB and above. Nearly all of the error is one magnitude
+       offset shared by every antenna. The fixed point of the sweep formula
+       is biased low by the noise in the denominators (0.18 dB below the
+       true chain ratios at 25 dB and 0.85 dB at 16 dB in two of these
+       settings), while the start from the pairs with the reference is not,
+       and the sweeps approach the fixed point by only about 2% of the
+       offset per sweep, the reference's share of a row. The figure for the
+       top-level channel, whose responses gain about 20 dB from subband
+       accumulation, waits for the float64 study of the model.
    * - Calibration convergence
      - weakness
-     - The sweeps start from ``b = 1`` as specified, and Gauss-Seidel moves
-       slowly from there. The bit-true corrections meet the 0.5 degree and
-       0.05 dB target against float64 after the same sweeps, but with at
-       most 15 sweeps the solution is still far from the true chain ratios
-       (``model_cal_accuracy``: float64 is 6.6 degrees and 13.5 dB from the
-       true chains after 8 sweeps at 35 dB with 16 groups, and needs about
-       200 sweeps to come within 0.2 degrees). Starting each antenna from
-       its own pair with the reference antenna would start near the
-       solution. It is not built.
+     - Each antenna now starts from its own pair with the reference, or
+       through those antennas, so the start is unbiased but carries the
+       noise of a single pair: a pair with the reference in a deep fade
+       gives a start tens of degrees off (44 degrees in one
+       ``cal_model_scan`` setting at 11 dB), which the first sweep mostly
+       removes.
    * - Calibration against the true chains
      - weakness
      - Even when converged, subband averaging over a frequency-selective
@@ -113,16 +128,28 @@ run.
        is stated against float64 and is met.
    * - Correction range
      - weakness
-     - Corrections are int16 with 13 fraction bits and saturate at 4.0
-       (12 dB). Chains spread over +-6 dB on both directions give ratios up
-       to 24 dB against the reference, so the generator keeps the reference
-       antenna's chains at 0 dB. Corrections below about 0.015 lose the
-       0.05 dB target to the final rounding alone.
+     - Corrections are int20 with 14 fraction bits and saturate at 32
+       (30 dB), which holds the ratios of chains over +-6 dB each on both
+       directions (up to about 24 dB). A saturated correction sets its
+       antenna's bit in ``CAL_SATURATED0`` or ``CAL_SATURATED1`` and counts
+       in ``CNT_CAL_SAT`` (``cal_saturate_s7``). The rounding step of
+       ``2^-14`` keeps the 0.05 dB target down to magnitudes of about 1/16
+       (24 dB below the reference) and loses it below about 1/128.
    * - Calibration run during a solve
      - weakness
      - A run that ends while the previous solve still sweeps waits for it,
-       and no new run starts meanwhile, so short runs back to back with many
-       sweeps can miss calibration symbols.
+       and no new run is armed meanwhile. Calibration symbols that arrive
+       then are skipped, counted in ``CNT_CAL_SKIP`` and flagged in
+       ``CAL_STATUS.SKIPPED`` (``cal_back_to_back_s5``), so they are lost
+       with a trace. Accumulating the next run during the old solve is not
+       built.
+   * - Top-level calibration tests on this change
+     - missed target
+     - The RTL moved the calibration window, widened the corrections and
+       raised the export headroom, and the bit-true model and the top-level
+       calibration and export tests have not followed yet on this branch.
+       The ``top_cal_*`` and ``top_export_*`` tests were not run here and
+       are expected to fail until the model follows the specification.
    * - SINR unit size
      - weakness
      - The SINR unit runs 34 single-PRB engines to reach one PRB per 24

@@ -65,9 +65,13 @@ tests for the rules that the top-level tests reach only rarely.
        specification
    * - Calibration unit
      - run control, readback of groups, valid bits, masked and flagged
-       antennas, the solve against its bit-true reference and float64
-       Gauss-Seidel, the correction lock, run and solve aborts, host window,
-       random initial state
+       antennas, the start passes (phase 1 and phase 2 with a failed pair
+       to the reference group), the default sweeps, the solve against its
+       bit-true reference and against float64 with the same start and
+       sweeps, the distance from the converged float64 solution, saturated
+       corrections and their count, symbols skipped while a solve waits and
+       the next run armed after it, the correction lock, run and solve
+       aborts, the 2,048-word host window, random initial state
    * - Readback multiplexer and export
      - image and exponent entries, ring, bursts, SLVERR, the overtaking case
        of DR-15 under memory backpressure, a dropped waiting occasion, flush
@@ -93,6 +97,14 @@ review document. The cases of the second review map to these tests:
 * calibration subcarriers and missed calibration symbols:
   ``model_cal_run`` against the channel generator's true gains with delay,
   with and without stepping, and ``top_cal_missed_symbol``.
+
+The cases of the calibration change map to these tests:
+
+* the start near the solution and the target against the converged float64
+  solution: ``cal_model_scan`` and ``cal_basic_s1``;
+* the correction range and its saturation flag: ``cal_saturate_s7`` and the
+  export unit tests with random int20 corrections;
+* a run requested while a solve waits, both orders: ``cal_back_to_back_s5``.
 
 Cover points
 ------------

@@ -183,8 +183,8 @@ Solve schedule
 
 The solve runs on a fixed schedule whatever the data. It precomputes every
 subband first, so that the response RAM is free as early as possible, then
-sweeps the subbands one after the other and hands each subband's 64
-corrections to the writer of the correction RAM.
+solves the subbands one after the other (two start passes and the sweeps) and
+hands each subband's 64 corrections to the writer of the correction RAM.
 
 .. list-table::
    :header-rows: 1
@@ -196,21 +196,29 @@ corrections to the writer of the correction RAM.
    * - Pass 1, per subband
      - 520
      - two response words per cycle (one per bank), four lanes each: the
-       squared magnitudes, aligned and added into the 64 denominators
+       squared magnitudes, aligned and added into the 64 denominators and
+       the 64 start denominators
    * - Reciprocals, per subband
-     - 82
-     - one denominator per cycle through the 13-stage reciprocal unit
+     - 146
+     - one denominator per cycle through the 13-stage reciprocal unit, the
+       64 denominators and then the 64 start denominators
    * - Pass 2, per subband
      - 978
      - 120 group pairs of eight words each, four ``Q`` entries (one Q RAM
        word) per cycle
+   * - Pass 3, per subband
+     - 146
+     - 16 blocks, one per group paired with the reference group: the start
+       value with the start reciprocal, the start scale, and one own-group
+       word per row
    * - Precompute, per subband
-     - 1,582
-     - the three steps above with their hand-over cycles
-   * - Sweep, per subband
-     - 640
-     - 64 rows of eight cycles (eight terms per cycle) and a wait of eight
-       cycles before each group's first row (632 for the first sweep)
+     - 1,793
+     - the four steps above with their hand-over cycles
+   * - Start or sweep pass, per subband
+     - 689
+     - 64 rows of eight cycles (eight terms per cycle) and a wait of 11
+       cycles before each group's first row, two start passes and then
+       ``W`` sweeps
    * - Corrections, per subband
      - about 130
      - 64 entries at two cycles each, four for a flagged antenna
@@ -219,18 +227,24 @@ corrections to the writer of the correction RAM.
      - ``COR_UNITY`` for subbands ``S`` to 7
 
 A solve of ``S`` subbands with ``W`` sweeps therefore takes about
-``1,582 S + (640 W + 130) S + 128 (8 - S)`` cycles from the last response word
-to ``evt_cal_done``: 14,449 cycles for ``S = 2``, ``W = 8`` and about 90,500
-cycles for the largest case (``S = 8``, ``W = 15``), measured by
-``make test TESTS=cal_basic_s1`` for the first. The response RAM is read only
-during the first ``1,582 S`` cycles (at most 12,656). The next run's first
-readback comes at least four calibration symbols after the solve started,
-which is at least 17,424 cycles (1024 points, cadence 1, the shortest legal
-CP), so the precompute never meets a new run's readback.
+``1,793 S + (689 (W + 2) + 130) S + 128 (8 - S)`` cycles from the last
+response word to ``evt_cal_done``: 18,394 cycles for ``S = 2`` and the
+default ``W = 8``, measured by ``make test TESTS=cal_basic_s1``, about 70,500
+for ``S = 8`` with the default and about 109,100 for the largest case
+(``S = 8``, ``W = 15``). The response RAM is read only during the first
+``1,793 S`` cycles (at most 14,344). The next run's first readback comes at
+least four calibration symbols after the solve started, which is at least
+17,424 cycles (1024 points, cadence 1, the shortest legal CP), so the
+precompute never meets a new run's readback.
 
 The wait before a group's first row lets the previous group's results reach
 the ``b`` registers, because the group's first row reads them in its last
 two cycles. The four rows within a group do not read each other's results.
+The row pipeline has 11 stages: the Q RAM read, the operand registers, the
+complex multiplier, the three adder levels, the row accumulator, the rounding
+to ``v``, the two halves of the product with ``rm`` and the shift to ``b``.
+In the sweeps the scale is the identity, so a sweep gives the same ``b`` as a
+plain rounding.
 
 Readback
 --------
@@ -514,13 +528,15 @@ reset. Between these it reads random correction and valid words through the
 host port while runs and solves go on, and each answer is compared with the
 state after the number of solves finished at the time. ``gen_cal.py`` makes
 the responses from per-antenna transmit and receive chains (each within
-``+-3`` dB, so the ratio spreads over ``+-6`` dB), a symmetric coupling whose
-pair magnitudes span 40 dB, noise, masked antennas, buffers read back with the
-ok flag clear, and random data in the transmitting group's own words and in
-failed buffers. ``check_cal.py`` compares every window word and every export
-read with ``cal_model.py``, the bit-true model written from this document,
-and measures the corrections of every unflagged antenna against the float64
-Gauss-Seidel solve of the same responses with the same sweeps.
+``+-6`` dB, the reference's included), a symmetric Rayleigh coupling of unit
+mean power per pair, noise, masked antennas, buffers read back with the ok
+flag clear, and random data in the transmitting group's own words and in
+failed buffers. ``check_cal.py`` compares every window word, every export
+read and the numbers of skip and saturation events with ``cal_model.py``, the
+bit-true model written from this document. It checks the corrections of every
+unflagged antenna against a float64 solve with the same start and the same
+sweeps, which tests the numerics, and it reports their distance from the
+converged float64 solution.
 
 .. list-table::
    :header-rows: 1
@@ -529,10 +545,12 @@ Gauss-Seidel solve of the same responses with the same sweeps.
    * - Test
      - Content
    * - ``cal_basic_s1``
-     - three runs, two subbands, eight sweeps, reference 9; run 2 with a
-       whole group read back as failed (flagged antennas keep the previous
-       correction); the export holds run 1's buffer through runs 2 and 3,
-       so run 3's solve waits for the release
+     - three runs, two subbands, the default sweeps (``D_CAL.SWEEPS`` = 0)
+       and then eight, reference 9; run 2 with a whole group read back as
+       failed (flagged antennas keep the previous correction); run 3 with the
+       pair of group 9 and the reference's slice failed, so group 9 starts in
+       phase 2; the export holds run 1's buffer through runs 2 and 3, so run
+       3's solve waits for the release
    * - ``cal_ref0_clear_s2``
      - reference 0, eight subbands, three sweeps: a run abandoned by a
        datapath reset, a complete run, a solve abandoned by a datapath reset
@@ -548,18 +566,31 @@ Gauss-Seidel solve of the same responses with the same sweeps.
      - the eight-group case with another seed, the unit started from a
        random two-state initial state
    * - ``cal_model_scan``
-     - the model alone against float64 on 12 random settings (see Accuracy)
+     - the model alone, after the default sweeps, against the converged
+       float64 solution on 12 random settings from 10 to 35 dB SNR with one
+       masked antenna and the reference in group 0 or another group (see
+       Accuracy)
    * - ``cal_back_to_back_s5``
      - symbols 4,400 cycles apart: a run of 16 groups with eight subbands
        and 15 sweeps, then runs of one and two groups; the second run's
-       solve waits for the first, and no run is armed while it waits
+       solve waits for the first. Three calibration symbols of the third
+       run arrive while that solve waits and must be skipped and counted,
+       and its first symbol after the waiting solve started must arm it as
+       run symbol 0
+   * - ``cal_saturate_s7``
+     - one run with the transmit chain of antenna 21 raised by 60 dB, so its
+       corrections saturate: the saturated bits, the ``evt_cal_sat`` count
+       and the window must match the model (the accuracy is only reported)
 
 Limits
 ------
 
 * A run that ends while the previous solve is still sweeping waits, and no
   run is armed meanwhile. With runs of one group, eight subbands and many
-  sweeps, calibration symbols can therefore be skipped.
+  sweeps, calibration symbols are therefore skipped. Each one is counted and
+  sets ``CAL_STATUS.SKIPPED``. A symbol that begins in the cycle in which a
+  run would otherwise be armed is skipped as well, because arming waits for
+  a cycle without a first RE.
 * The export must lock a buffer before it reads it and must lock only the
   current buffer. The writer checks the lock before every write, but a lock
   taken on the target buffer after its writing began would see a partly
@@ -572,3 +603,8 @@ Limits
   rejects both.
 * Each correction entry takes two cycles to write (four for a flagged
   antenna), which the schedule above includes.
+* The start scale ``t_i`` is clamped to 0, so a phase-2 row whose start
+  denominator is more than about ``2^24`` below its full denominator gets a
+  start that is too small. The sweeps then correct it.
+* A saturation during an early sweep marks the correction as saturated even
+  when later sweeps bring ``b`` back into range.

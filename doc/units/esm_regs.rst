@@ -109,10 +109,11 @@ Ports
      - in
      - ``NUM_ANT``
      - event pulses per antenna
-   * - ``evt_strobe_err`` to ``evt_cal_done``
+   * - ``evt_strobe_err`` to ``evt_cal_sat``
      - in
      - 1 each
-     - the twelve single event pulses of the interface document
+     - the fourteen single event pulses of the interface document. The
+       last two, ``evt_cal_skip`` and ``evt_cal_sat``, have no status bit
    * - ``reg_intake_stop``, ``reg_flush_req``
      - out
      - 1, 1
@@ -129,6 +130,15 @@ Ports
      - out
      - 1, 1
      - calibration and export enables (zero in the base build)
+   * - ``reg_cal_ctrl_write``
+     - out
+     - 1
+     - one pulse per write of ``CAL_CTRL`` (zero in the base build)
+   * - ``reg_cal_rd_en``, ``reg_cal_rd_word``
+     - out
+     - 1, 11
+     - read of the calibration window, word ``(address - 0x08000) / 4`` of
+       the 2,048-word window at ``0x08000`` to ``0x09FFC``
    * - ``reg_exp_base``, ``reg_exp_regions``
      - out
      - 32, 4
