@@ -68,7 +68,8 @@ module tb_esm_regs;
   logic reg_cal_enable;
   logic [REG_CAL_GROUPS_W-1:0] reg_cal_groups;
   logic reg_cal_rd_en;
-  logic [9:0] reg_cal_rd_word;
+  logic [10:0] reg_cal_rd_word;
+  logic reg_cal_ctrl_write;
   logic cal_rd_valid = 1'b0;
   logic [31:0] cal_rd_data = '0;
   logic reg_exp_enable;
@@ -132,6 +133,8 @@ module tb_esm_regs;
       .evt_export_abort(events[9]),
       .evt_export_err(events[10]),
       .evt_cal_done(events[11]),
+      .evt_cal_skip(events[12]),
+      .evt_cal_sat(events[13]),
       .evt_misalign(events[REG_CNT_SINGLES+:NUM_SLICES]),
       .evt_reset_discard(events[REG_CNT_SINGLES+NUM_SLICES+:NUM_SLICES]),
       .evt_sat(events[REG_CNT_SINGLES+2*NUM_SLICES+:NUM_ANT]),
@@ -143,6 +146,7 @@ module tb_esm_regs;
       .reg_dp_clear(reg_dp_clear),
       .reg_cal_enable(reg_cal_enable),
       .reg_cal_groups(reg_cal_groups),
+      .reg_cal_ctrl_write(reg_cal_ctrl_write),
       .reg_cal_rd_en(reg_cal_rd_en),
       .reg_cal_rd_word(reg_cal_rd_word),
       .cal_rd_valid(cal_rd_valid),
@@ -752,7 +756,7 @@ module tb_esm_regs;
 
     // Unmapped addresses in every region
     read_expect("unmapped control", 20'h00050, 0, REG_RESP_DECERR);
-    read_expect("unmapped counter gap", 20'h00130, 0, REG_RESP_DECERR);
+    read_expect("unmapped counter gap", 20'h00138, 0, REG_RESP_DECERR);
     read_expect("unmapped region", 20'h03000, 0, REG_RESP_DECERR);
     read_expect("PRB entry 273", REG_PRB_SHADOW_BASE + 20'h444, 0, REG_RESP_DECERR);
     read_expect("pilot entry 3276", REG_PILOT_SHADOW_BASE + 20'(4 * 3276), 0, REG_RESP_DECERR);
@@ -962,8 +966,12 @@ module tb_esm_regs;
   longint model_count[COUNTERS];
   logic [15:0] model_status = '0;
 
+  // The calibration skip and saturation counters have no status bit
+  localparam int SINGLES_WITH_STATUS = 12;
+
   function automatic int event_class(int index);
-    if (index < REG_CNT_SINGLES) return REG_STATUS_STROBE_ERR_BIT + index;
+    if (index < SINGLES_WITH_STATUS) return REG_STATUS_STROBE_ERR_BIT + index;
+    if (index < REG_CNT_SINGLES) return -1;
     if (index < REG_CNT_SINGLES + NUM_SLICES) return REG_STATUS_MISALIGN_BIT;
     if (index < REG_CNT_SINGLES + 2 * NUM_SLICES) return REG_STATUS_RESET_DISCARD_BIT;
     return REG_STATUS_SAT_BIT;
@@ -972,7 +980,7 @@ module tb_esm_regs;
   function automatic bit event_present(int index);
     if (index == 8) return OPT_SINR != 0;
     if (index == 9 || index == 10) return OPT_EXPORT != 0;
-    if (index == 11) return OPT_CAL != 0;
+    if (index >= 11 && index < REG_CNT_SINGLES) return OPT_CAL != 0;
     return 1;
   endfunction
 
@@ -995,7 +1003,7 @@ module tb_esm_regs;
     events[index] = 1'b0;
     if (event_present(index)) begin
       model_count[index]++;
-      model_status[event_class(index)] = 1'b1;
+      if (event_class(index) >= 0) model_status[event_class(index)] = 1'b1;
     end
   endtask
 
@@ -1024,7 +1032,7 @@ module tb_esm_regs;
         events[index] = ($urandom_range(99) < (index % 7) * 5);
         if (events[index] && event_present(index)) begin
           model_count[index]++;
-          model_status[event_class(index)] = 1'b1;
+          if (event_class(index) >= 0) model_status[event_class(index)] = 1'b1;
         end
       end
     end
@@ -1251,17 +1259,21 @@ module tb_esm_regs;
     read_expect("gain after hard reset", REG_DESC_SHADOW_BASE + REG_D_GAIN_BASE, REG_D_GAIN_RESET);
   endtask
 
+  // Count the CAL_CTRL write pulses
+  int cal_ctrl_writes = 0;
+  always @(posedge clk) if (reg_cal_ctrl_write === 1'b1) cal_ctrl_writes++;
+
   // Answer calibration window reads after a random delay, with data made from the word
   int cal_reads = 0;
   always @(posedge clk) begin
     if (reg_cal_rd_en) begin
-      automatic logic [9:0] word = reg_cal_rd_word;
+      automatic logic [10:0] word = reg_cal_rd_word;
       cal_reads++;
       fork
         begin
           repeat ($urandom_range(1, 20)) @(posedge clk);
           cal_rd_valid <= 1'b1;
-          cal_rd_data <= {12'hCA1, 10'd0, word};
+          cal_rd_data <= {12'hCA1, 9'd0, word};
           @(posedge clk);
           cal_rd_valid <= 1'b0;
           cal_rd_data <= '0;
@@ -1272,13 +1284,14 @@ module tb_esm_regs;
 
   // Calibration window reads and writes, export position and calibration groups
   task automatic test_option_windows();
-    int words[$] = '{0, 1, 63, 64, 511, 512, 527, 528, 529, 530, 1023};
+    int writes_before;
+    int words[$] = '{0, 1, 63, 64, 511, 512, 1023, 1024, 1040, 1042, 1043, 1044, 2047};
     int asked_before;
     $display("tb_esm_regs: calibration window and export position");
     foreach (words[index]) begin
       asked_before = cal_reads;
       read_expect("calibration window read", REG_CAL_BASE + 20'(4 * words[index]),
-                  OPT_CAL != 0 ? {12'hCA1, 10'd0, 10'(words[index])} : 32'd0);
+                  OPT_CAL != 0 ? {12'hCA1, 9'd0, 11'(words[index])} : 32'd0);
       check("calibration unit asked once", 32'(cal_reads - asked_before), OPT_CAL != 0 ? 1 : 0);
       write_expect("calibration window write", REG_CAL_BASE + 20'(4 * words[index]), 32'h1,
                    OPT_CAL != 0 ? REG_RESP_SLVERR : REG_RESP_OKAY);
@@ -1291,7 +1304,9 @@ module tb_esm_regs;
     exp_pos_prb = '0;
     exp_pos_region = '0;
     exp_busy = 1'b0;
+    writes_before = cal_ctrl_writes;
     write_expect("calibration groups", REG_CAL_CTRL, 32'h0010_0001, REG_RESP_OKAY);
+    check("one CAL_CTRL write pulse", 32'(cal_ctrl_writes - writes_before), OPT_CAL != 0 ? 1 : 0);
     check("calibration groups output", 32'(reg_cal_groups), OPT_CAL != 0 ? 32'd16 : 32'd0);
     check("calibration enable output", 32'(reg_cal_enable), OPT_CAL != 0 ? 32'd1 : 32'd0);
     write_expect("calibration control off", REG_CAL_CTRL, 32'h0, REG_RESP_OKAY);
