@@ -510,7 +510,9 @@ makes one read at a time, checks that every host read is answered once within
 32 cycles, that the buffer, the solved flag and the subband size change only
 with ``evt_cal_done``, that the response RAM is never written during the
 precompute, that no run is armed while a solve waits and that a waiting solve
-starts no earlier than the previous solve's buffer switch. ``esm_cal_run_chk`` checks that the broadcast does not change while
+starts no earlier than the previous solve's buffer switch, that a skipped
+symbol is reported only with ``reg_cal_enable`` set and no run armed, and
+that a saturated correction is reported only while a solve runs. ``esm_cal_run_chk`` checks that the broadcast does not change while
 a calibration symbol is in flight. ``esm_cal_cor_chk`` checks that the writer
 never writes the current buffer or a buffer that the export holds or reads.
 
