@@ -381,8 +381,9 @@ module esm_cal_pre (
     end else if (p1_valid_r6) begin
       for (ant = 0; ant < LANES; ant = ant + 1) begin
         denom_q[{p1_rx_r6, ant[1:0]}] <= held_r6[ant] + {{(D_W - TERM_W - 1) {1'b0}}, pair_r6[ant]};
-        start_denom_q[{p1_rx_r6, ant[1:0]}] <= start_held_r6[ant] +
-            {{(D_W - TERM_W - 1) {1'b0}}, start_pair_r6[ant]};
+        start_denom_q[{
+          p1_rx_r6, ant[1:0]
+        }] <= start_held_r6[ant] + {{(D_W - TERM_W - 1) {1'b0}}, start_pair_r6[ant]};
       end
     end
   end
@@ -454,7 +455,8 @@ module esm_cal_pre (
       start_nonzero_q[recip_ant_q2[5:0]] <= (recip_length_q2 != {LEN_W{1'b0}});
     end
     if (recip_resp_valid && !recip_resp_ant[6]) recip_q[recip_resp_ant[5:0]] <= recip_resp_value;
-    if (recip_resp_valid && recip_resp_ant[6]) start_recip_q[recip_resp_ant[5:0]] <= recip_resp_value;
+    if (recip_resp_valid && recip_resp_ant[6])
+      start_recip_q[recip_resp_ant[5:0]] <= recip_resp_value;
   end
 
   esm_ldl_recip #(
@@ -554,8 +556,11 @@ module esm_cal_pre (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [D_W-1:0] sc_pivot_full = sc_denom_s1 >> sc_pivot_shift;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [9:0] sc_base = 10'sd47 + $signed({4'd0, sc_start_length_s1}) -
-      $signed({4'd0, sc_pivot_shift});
+  wire signed [9:0] sc_base = 10'sd47 + $signed(
+      {4'd0, sc_start_length_s1}
+  ) - $signed(
+      {4'd0, sc_pivot_shift}
+  );
   wire signed [9:0] sc_t_raw = sc_base_s5 - $signed({4'd0, sc_zlen_s5});
   // The normalized product has 24 significant bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -599,7 +604,7 @@ module esm_cal_pre (
     else if (sc_t_raw > 10'sd31) sc_t_s6 <= {T_W{1'b1}};
     else sc_t_s6 <= sc_t_raw[T_W-1:0];
     sc_rm_s7 <= sc_rm_s6;
-    sc_t_s7 <= sc_t_s6;
+    sc_t_s7  <= sc_t_s6;
   end
 
   // Write the own-group word of a pass 3 row: start value in entry 0, scale in entry 1

@@ -207,7 +207,7 @@ module esm_cal_run (
       // Advance, finish or abandon the run
       if (abandon) begin
         armed_q <= 1'b0;
-        pos_q <= {POS_W{1'b0}};
+        pos_q   <= {POS_W{1'b0}};
       end else if (run_done) begin
         armed_q <= 1'b0;
         pos_q <= {POS_W{1'b0}};

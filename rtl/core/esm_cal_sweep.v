@@ -203,8 +203,8 @@ module esm_cal_sweep (
   end
 
   always @(posedge clk) begin
-    pipe_last_q   <= {pipe_last_q[PIPE_STAGES-2:0], last_phase};
-    pipe_first_q  <= {pipe_first_q[PIPE_STAGES-2:0], phase_q == 3'd0};
+    pipe_last_q <= {pipe_last_q[PIPE_STAGES-2:0], last_phase};
+    pipe_first_q <= {pipe_first_q[PIPE_STAGES-2:0], phase_q == 3'd0};
     pipe_start_a_q <= {pipe_start_a_q[PIPE_STAGES-2:0], start_a};
     pipe_start_b_q <= {pipe_start_b_q[PIPE_STAGES-2:0], start_b};
     pipe_row_q[0] <= row_q;
@@ -372,8 +372,9 @@ module esm_cal_sweep (
 
   // Add the halves with the rounding bias of the shift
   localparam integer FULL_W = SCALED_W + 1;
-  wire signed [FULL_W-1:0] half_t = (t_s9 == {T_W{1'b0}}) ? {FULL_W{1'b0}} :
-      ($signed({{(FULL_W - 1) {1'b0}}, 1'b1}) <<< (t_s9 - 1'b1));
+  wire signed [FULL_W-1:0] half_t = (t_s9 == {T_W{1'b0}}) ? {FULL_W{1'b0}} : ($signed(
+      {{(FULL_W - 1) {1'b0}}, 1'b1}
+  ) <<< (t_s9 - 1'b1));
   wire signed [FULL_W-1:0] full_re = ($signed(
       {{(FULL_W - PART_W) {high_re_q[PART_W-1]}}, high_re_q}
   ) <<< RM_HALF_W) + $signed(
