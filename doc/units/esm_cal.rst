@@ -469,19 +469,28 @@ Accuracy
 
 The target is the float64 least-squares solution of the same responses, the
 fixed point of the sweep formula. The start through the reference puts every
-antenna within the noise of its own pair, so the sweeps only have to spread
-the information of the other pairs, and the default of 8 sweeps is meant to
-bring every correction within 0.5 degrees and 0.05 dB. The denominators keep
-at least 30 significant bits for responses 40 dB below the strongest word of
-the slice, and ``Q``, ``T`` and ``b`` have a step of ``2^-18``. The final
-rounding to 14 fraction bits costs at most about ``2^-15 / |c|`` radians,
-which stays inside the target for ``|c|`` above about 1/16 (24 dB below the
-reference). A phase-2 row whose pairs with ``P`` are much weaker than its
-other pairs gets a coarse start, which the sweeps then correct.
+antenna within the noise of its own pair with the reference. The
+denominators keep at least 30 significant bits for responses 40 dB below the
+strongest word of the slice, and ``Q``, ``T`` and ``b`` have a step of
+``2^-18``. The final rounding to 14 fraction bits costs at most about
+``2^-15 / |c|`` radians, which stays inside the target for ``|c|`` above
+about 1/16 (24 dB below the reference). A phase-2 row whose pairs with ``P``
+are much weaker than its other pairs gets a coarse start, which the sweeps
+then correct.
 
-``make test TESTS=cal_model_scan`` runs the model on random settings against
-the converged float64 solve and reports the worst errors after the start, and
-after the default sweeps.
+The numerics follow float64 closely: the calibration unit tests measured at
+most 0.0121 degrees and 0.0014 dB between the corrections and a float64
+solve with the same start and sweeps. The distance from the converged
+solution is a property of the sweeps, not of the numerics. The fixed point
+of the sweep formula lies below the true chain ratios by a magnitude offset
+common to all antennas, because the noise in the denominators pulls every
+row down and only the reference's share of each row (about 1/60) pulls it
+back. The start does not carry that offset, and each sweep removes only about
+2% of it. ``make test TESTS=cal_model_scan`` runs the model after the default
+sweeps against the converged float64 solution on 12 random settings from 10
+to 35 dB SNR and measured up to 0.9965 degrees and 1.7101 dB, which misses
+the target below about 27 dB (see the known-issues list). ``b`` before the
+final rounding showed the same figures, so the rounding is not the cause.
 
 ``X`` takes the largest exponent over every direction with its ok flag set,
 also one whose reverse direction turns out invalid or whose transmitting
@@ -492,11 +501,17 @@ saturation.
 Synthesis
 ---------
 
-``make synth UNIT=esm_cal`` met the clock by the estimate of the layout with
-8 ps of slack, with 169,807 cells, 27,050 registers and 164,018 um2, of which
-the 392 SRAM macros of the response and Q RAMs (3.2 Mbit) and the correction
-RAM take about 139,000 um2. The worst paths are the sweep's adder tree after
-the multipliers and the 24 x 26 bit products of the precompute.
+Before the start passes were added, ``make synth UNIT=esm_cal`` met the clock
+by the estimate of the layout with 8 ps of slack, with 169,807 cells, 27,050
+registers and 164,018 um2, of which the 392 SRAM macros of the response and
+Q RAMs (3.2 Mbit) and the correction RAM take about 139,000 um2. The worst
+paths were the sweep's adder tree after the multipliers and the 24 x 26 bit
+products of the precompute.
+
+With the start passes, ``make synth UNIT=esm_cal_sweep`` meets the clock by
+the estimate of the layout with 25 ps of slack, with 63,629 cells and 8,956
+registers. Its worst path is inside a complex multiplier of the row, and the
+new scale and write-back stages have more than 150 ps of slack.
 
 Checkers
 --------
@@ -580,9 +595,11 @@ converged float64 solution.
        and its first symbol after the waiting solve started must arm it as
        run symbol 0
    * - ``cal_saturate_s7``
-     - one run with the transmit chain of antenna 21 raised by 60 dB, so its
+     - two runs with the transmit chain of antenna 21 raised by 60 dB, so its
        corrections saturate: the saturated bits, the ``evt_cal_sat`` count
-       and the window must match the model (the accuracy is only reported)
+       and the window must match the model (the accuracy is only reported).
+       In the second run groups 3 and 4 pair only with each other, so their
+       phase-2 start set is empty and they start at 1
 
 Limits
 ------

@@ -58,6 +58,10 @@ CASES = {
         "level": 2.0 ** 30, "snr_db": 40.0, "boost": {21: 60.0}, "accuracy": False, "runs": [
             {"groups": 16, "subbands": 1, "sweeps": 0, "ref": 40, "sb_prbs": 273, "mask": [7],
              "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "none"},
+            # Groups 3 and 4 pair only with each other, so their phase-2 start set is empty
+            {"groups": 16, "subbands": 1, "sweeps": 0, "ref": 40, "sb_prbs": 273, "mask": [7],
+             "bad": [[3, k] for k in range(16) if k != 4] + [[4, k] for k in range(16) if k != 3],
+             "abort_group": -1, "abort_kind": 0, "lock": "none"},
         ]},
     "half_groups": {
         "level": 2.0 ** 45, "snr_db": 35.0, "runs": [
