@@ -543,10 +543,10 @@ constraints of ``syn/esm.sdc``.
      - Worst path
    * - esm_export
      - ``make synth UNIT=esm_export``
-     - 4
-     - 28,440
-     - 6,652
-     - correction register to product register
+     - 29
+     - 33,168
+     - 7,253
+     - correction register to product register (16 x 20 bits)
    * - esm_rbmux
      - ``make synth UNIT=esm_rbmux``
      - 35
