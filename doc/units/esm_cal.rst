@@ -171,12 +171,14 @@ A run that completes while the previous solve is still sweeping leaves its
 solve waiting, and while a solve waits no new run is armed, which keeps the
 waiting solve's responses from being overwritten. This only happens with
 short runs back to back and many sweeps (see the schedule below). A
-calibration symbol whose first RE arrives while ``reg_cal_enable`` is set, no
-run is armed and a completed run's solve has not yet started is skipped: the
-slices do not accumulate it, ``evt_cal_skip`` pulses once and
-``CAL_STATUS.SKIPPED`` is set until ``reg_cal_ctrl_write``. The first
-calibration symbol that begins after the waiting solve has started is run
-symbol 0 of a new run.
+calibration symbol whose first RE arrives while ``reg_cal_enable`` is set and
+no run is armed is skipped: the slices do not accumulate it, ``evt_cal_skip``
+pulses once and ``CAL_STATUS.SKIPPED`` is set until ``reg_cal_ctrl_write``.
+Arming never happens in the cycle of a first RE, so every calibration symbol
+that begins while ``reg_cal_enable`` is set is either accumulated or skipped.
+With real symbol spacing a symbol finds no run armed only while a completed
+run's solve has not yet started. The first calibration symbol that begins
+after the waiting solve has started is run symbol 0 of a new run.
 
 Solve schedule
 --------------
