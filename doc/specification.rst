@@ -675,9 +675,10 @@ be armed for that reason is skipped: it is not accumulated, it counts once in
 ``CNT_CAL_SKIP``, and ``CAL_STATUS.SKIPPED`` is set until the next write of
 ``CAL_CTRL``. The first calibration symbol after the waiting solve has started
 arms a new run as its run symbol 0. A run is never accumulated while an
-older solve waits. The calibration unit keeps the run
-position and broadcasts the step, the accumulation buffer (the group's
-parity) and an active flag to the slices. It advances them
+older solve waits.
+
+The calibration unit keeps the run position and broadcasts the step, the
+accumulation buffer (the group's parity) and an active flag to the slices. It advances them
 ``CAL_ADVANCE_DELAY`` (64) cycles after the last calibration RE of a symbol
 was issued, so they are constant while any RE of a symbol is in flight.
 
@@ -749,7 +750,7 @@ The numerics are those of the calibration unit's document. After the default
 sweeps, every correction must be within 0.5 degrees and 0.05 dB of the
 float64 least-squares solution of the same responses, that is, the fixed point
 of the sweep formula, reached by running the sweeps in float64 until they
-converge. This holds from 10 to 35 dB SNR with 16 groups, per-chain transmit
+converge. The target applies from 10 to 35 dB SNR with 16 groups, per-chain transmit
 and receive gains spread over +-6 dB each (the reference antenna's chains
 included) with chain delays, one masked antenna, and the reference in group 0
 or in another group. The error against the true chain ratios is reported as
@@ -771,8 +772,8 @@ saturated correction (antenna and subband) counts once in ``CNT_CAL_SAT``
 when it is written. A flagged antenna keeps its previous correction and is
 never counted as saturated.
 
-The corrections are double-buffered: a solve writes the buffer that is not current and
-then makes it current, so an export never mixes two solutions. While an
+The corrections are double-buffered: a solve writes the buffer that is not
+current and then makes it current, so an export never mixes two solutions. While an
 export holds the other buffer, the write waits. A finished solve pulses
 ``CAL_DONE``, which counts, sets the sticky status bit and ``CAL_CTRL.SOLVED``.
 Before the first solve every correction reads as 1.0. A datapath reset
