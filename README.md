@@ -108,7 +108,7 @@ the longest test (25 minutes). `make coverage` reuses the Verilator builds of
 | `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make test` | every test of `dv/tests.list` (unit, model and top-level), ending with `N passed, N failed` |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (combining tags, pre-pilot buffer release, bank swaps) |
-| `make mutants` | the 40 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree): 37 to be killed by their test, 1 proved equivalent, 2 waived |
+| `make mutants` | the 42 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree): 39 to be killed by their test, 1 proved equivalent, 2 waived |
 | `make coverage` | line and branch coverage of the tests that run under Verilator, per unit and in total, against 90% |
 | `make synth UNIT=...` | synthesis of one unit at the slow corner against `syn/esm.sdc` |
 | `make sim TB=... F=...` | one testbench in the simulator (`RANDOM_INIT=N` starts the design from a random state) |
