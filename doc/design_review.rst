@@ -239,7 +239,8 @@ of the two above.
        saturated correction sets its antenna's bit in ``CAL_SATURATED0`` or
        ``CAL_SATURATED1`` and counts in ``CNT_CAL_SAT``, and the export
        headroom rises from 2 to 5.
-     - ``cal_half_groups_s3`` (large ratios), ``export_unit``,
+     - ``cal_saturate_s7`` (a saturated correction, its bit and its count),
+       ``export_basic`` and ``export_calmix`` (random int20 corrections),
        ``top_cal_run``
    * - CR-3
      - A run is requested while the previous solve still sweeps. Its
@@ -257,4 +258,6 @@ of the two above.
      - They start through the phase-1 antennas only, over their valid pairs,
        and start at 1 when they have none. Masked and flagged antennas never
        enter a start.
-     - ``cal_basic_s1`` (a group pair read back failed), ``cal_ref0_clear_s2``
+     - ``cal_basic_s1`` (a group cut from the reference group),
+       ``cal_saturate_s7`` (two groups with an empty start set),
+       ``cal_ref0_clear_s2``
