@@ -143,6 +143,15 @@ run.
        ``CAL_STATUS.SKIPPED`` (``cal_back_to_back_s5``), so they are lost
        with a trace. Accumulating the next run during the old solve is not
        built.
+   * - Clock of esm_cal with the start passes
+     - weakness
+     - The whole unit has not been synthesized since the start passes, the
+       start denominators and pass 3 were added: ``make synth UNIT=esm_cal``
+       waited for a shared synthesis slot and did not run. The row
+       datapath alone, ``make synth UNIT=esm_cal_sweep``, meets the clock
+       with 25 ps, and its new stages have more than 150 ps. The precompute
+       with its new scale pipeline (``esm_cal_pre``) has not been
+       synthesized either.
    * - Top-level calibration tests on this change
      - missed target
      - The RTL moved the calibration window, widened the corrections and
