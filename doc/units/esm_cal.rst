@@ -124,7 +124,8 @@ Ports
    * - ``evt_cal_skip``
      - out
      - 1
-     - one pulse per skipped calibration symbol
+     - one pulse per skipped calibration symbol, registered, one cycle
+       after the symbol's first RE
    * - ``evt_cal_sat``
      - out
      - 1
@@ -174,8 +175,9 @@ short runs back to back and many sweeps (see the schedule below). A
 calibration symbol whose first RE arrives while ``reg_cal_enable`` is set and
 no run is armed is skipped: the slices do not accumulate it, ``evt_cal_skip``
 pulses once and ``CAL_STATUS.SKIPPED`` is set until ``reg_cal_ctrl_write``.
-Arming never happens in the cycle of a first RE, so every calibration symbol
-that begins while ``reg_cal_enable`` is set is either accumulated or skipped.
+A symbol whose first RE comes in the cycle in which the run is armed is
+skipped as well, so every calibration symbol that begins while
+``reg_cal_enable`` is set is either accumulated or skipped.
 With real symbol spacing a symbol finds no run armed only while a completed
 run's solve has not yet started. The first calibration symbol that begins
 after the waiting solve has started is run symbol 0 of a new run.
@@ -610,8 +612,9 @@ Limits
   run is armed meanwhile. With runs of one group, eight subbands and many
   sweeps, calibration symbols are therefore skipped. Each one is counted and
   sets ``CAL_STATUS.SKIPPED``. A symbol that begins in the cycle in which a
-  run would otherwise be armed is skipped as well, because arming waits for
-  a cycle without a first RE.
+  run is armed is skipped as well, and the broadcast then turns active
+  within that symbol. The next symbol, run symbol 0, overwrites what the
+  slices accumulated from it.
 * The export must lock a buffer before it reads it and must lock only the
   current buffer. The writer checks the lock before every write, but a lock
   taken on the target buffer after its writing began would see a partly

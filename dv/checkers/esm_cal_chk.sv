@@ -173,7 +173,7 @@ bind esm_cal esm_cal_chk u_esm_cal_chk (
     .cal_run_active(cal_run_active),
     .solve_start(solve_start),
     .solve_done(solve_done),
-    .evt_cal_skip(evt_cal_skip),
+    .evt_cal_skip(run_skip),
     .evt_cal_sat(evt_cal_sat),
     .reg_cal_enable(reg_cal_enable),
     .solve_busy(solve_busy)

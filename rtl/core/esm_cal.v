@@ -328,12 +328,19 @@ module esm_cal (
   end
 
   // Hold the skip status until the next write of CAL_CTRL
+  // The skip pulse leaves the unit from a register, so no input reaches the event output.
   reg skipped_q;
+  reg skip_pulse_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) skipped_q <= 1'b0;
     else if (run_skip) skipped_q <= 1'b1;
     else if (reg_cal_ctrl_write) skipped_q <= 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) skip_pulse_q <= 1'b0;
+    else skip_pulse_q <= run_skip;
   end
 
   // Answer the host window
@@ -394,7 +401,7 @@ module esm_cal (
   assign cal_rd_data = register_valid_q ? register_data_q :
       {{(32 - COR_PART_W) {host_part[COR_PART_W-1]}}, host_part};
   assign evt_cal_done = cor_switched;
-  assign evt_cal_skip = run_skip;
+  assign evt_cal_skip = skip_pulse_q;
   assign evt_cal_sat = solve_cor_sat && solve_cor_valid && cor_ready;
 
 endmodule

@@ -162,12 +162,11 @@ module esm_cal_run (
   wire group_done = advance_run && (pos_q[1:0] == 2'b11);
   wire run_done = advance_run && ({2'b00, pos_q} == last_pos);
   wire abandon = armed_q && !reg_cal_enable;
-  wire arm = !armed_q && !complete_wait_q && reg_cal_enable && !symbol_busy_q && !solve_hold &&
-      !cal_re;
+  wire arm = !armed_q && !complete_wait_q && reg_cal_enable && !symbol_busy_q && !solve_hold;
 
   // Skip a symbol that begins while no run is armed
-  // Arming never coincides with a first RE, so every calibration symbol that starts while
-  // ENABLE is set is either accumulated or skipped.
+  // A symbol whose first RE comes in the arming cycle is skipped too: it is not counted in the
+  // run, and the next symbol becomes run symbol 0.
   wire symbol_first = cal_re && !symbol_busy_q;
   assign run_skip = symbol_first && reg_cal_enable && !armed_q && !reg_dp_clear;
   wire [DESC_SUBBAND_W-1:0] subbands_used = (subbands_q > CAL_MAX_SUBBANDS[DESC_SUBBAND_W-1:0]) ?
