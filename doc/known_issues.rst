@@ -143,15 +143,22 @@ run.
        ``CAL_STATUS.SKIPPED`` (``cal_back_to_back_s5``), so they are lost
        with a trace. Accumulating the next run during the old solve is not
        built.
-   * - Clock of esm_cal with the start passes
-     - weakness
-     - The whole unit has not been synthesized since the start passes, the
-       start denominators and pass 3 were added: ``make synth UNIT=esm_cal``
-       waited for a shared synthesis slot and did not run. The row
-       datapath alone, ``make synth UNIT=esm_cal_sweep``, meets the clock
-       with 25 ps, and its new stages have more than 150 ps. The precompute
-       with its new scale pipeline (``esm_cal_pre``) has not been
-       synthesized either.
+   * - Clock of esm_cal
+     - missed target
+     - ``make synth UNIT=esm_cal`` misses 2,034 ps by 80 ps, with 212,442
+       cells, 35,470 registers and 400 SRAM macros. The worst path runs
+       from the RE tag input to the ``cal_dbank_busy`` output through no
+       register, logic that this change left alone: the same command on
+       the tree before the change missed by 58 ps on the same path, with
+       172,899 cells, so the figure of 109 ps in the synthesis table was
+       out of date. The worst register-to-register paths are a complex
+       multiplier of the sweep (-14.8 ps, +12.8 ps before the change) and a
+       product of the precompute (-12.4 ps), both unchanged logic that the
+       larger unit's wire estimate slows. The start denominators, the start
+       reciprocals and the longer row pipeline add about 7,650 registers.
+       ``make synth UNIT=esm_cal_pre`` alone (126,304 cells) misses by 88
+       ps, on paths that cross its ports and on the denominator update,
+       which do not show in the whole unit.
    * - Top-level calibration tests on this change
      - missed target
      - The RTL moved the calibration window, widened the corrections and

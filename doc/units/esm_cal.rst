@@ -512,9 +512,13 @@ Q RAMs (3.2 Mbit) and the correction RAM take about 139,000 um2. The worst
 paths were the sweep's adder tree after the multipliers and the 24 x 26 bit
 products of the precompute.
 
-With the start passes, ``make synth UNIT=esm_cal_sweep`` meets the clock by
-the estimate of the layout with 25 ps of slack, with 63,629 cells and 8,956
-registers. Its worst path is inside a complex multiplier of the row, and the
+With the start passes, ``make synth UNIT=esm_cal`` misses the clock by 80 ps,
+with 212,442 cells, 35,470 registers and 400 SRAM macros. The worst path
+runs from the RE tag to ``cal_dbank_busy`` without a register, and the same
+command on the unit before the change missed by 58 ps on that path (see the
+known-issues list). The worst register-to-register path is a complex
+multiplier of the sweep at -14.8 ps. ``make synth UNIT=esm_cal_sweep`` alone
+meets the clock with 25 ps, with 63,629 cells and 8,956 registers, and its
 new scale and write-back stages have more than 150 ps of slack.
 
 Checkers
