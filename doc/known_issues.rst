@@ -102,8 +102,9 @@ run.
        converged float64 solution, the default 8 sweeps miss the 0.5 degree
        and 0.05 dB target: ``cal_model_scan`` measured up to 0.9965 degrees
        and 1.7101 dB over 12 settings from 11 to 35 dB SNR (the unit
-       generator's Rayleigh coupling without accumulation gain), and met it
-       only at 27 dB and above. Nearly all of the error is one magnitude
+       generator's Rayleigh coupling without accumulation gain). It met the
+       target in 6 settings and missed it in the other 6 (11, 14, 16, 25,
+       25 and 26 dB). Nearly all of the error is one magnitude
        offset shared by every antenna. The fixed point of the sweep formula
        is biased low by the noise in the denominators (0.18 dB below the
        true chain ratios at 25 dB and 0.85 dB at 16 dB in two of these

@@ -492,8 +492,9 @@ row down and only the reference's share of each row (about 1/60) pulls it
 back. The start does not carry that offset, and each sweep removes only about
 2% of it. ``make test TESTS=cal_model_scan`` runs the model after the default
 sweeps against the converged float64 solution on 12 random settings from 10
-to 35 dB SNR and measured up to 0.9965 degrees and 1.7101 dB, which misses
-the target below about 27 dB (see the known-issues list). ``b`` before the
+to 35 dB SNR and measured up to 0.9965 degrees and 1.7101 dB. The target was
+met in 6 of the settings and missed in the other 6 (see the known-issues
+list). ``b`` before the
 final rounding showed the same figures, so the rounding is not the cause.
 
 ``X`` takes the largest exponent over every direction with its ok flag set,
