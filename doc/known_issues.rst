@@ -109,8 +109,10 @@ run.
        is biased low by the noise in the denominators (0.18 dB below the
        true chain ratios at 25 dB and 0.85 dB at 16 dB in two of these
        settings), while the start from the pairs with the reference is not,
-       and the sweeps approach the fixed point by only about 2% of the
-       offset per sweep, the reference's share of a row. The figure for the
+       and the sweeps approach the fixed point by only 1 to 3% of the
+       offset per sweep (float64 in the 16 dB setting: 0.98 dB after one
+       sweep, 0.78 dB after 8, 0.43 dB after 64), of the order of the
+       reference's share of a row. The figure for the
        top-level channel, whose responses gain about 20 dB from subband
        accumulation, waits for the float64 study of the model.
    * - Calibration convergence
