@@ -98,31 +98,30 @@ run.
      - missed target
      - The start of the specification is built, and the bit-true solve
        follows float64 with the same start and sweeps to within 0.0121
-       degrees and 0.0014 dB in the calibration unit tests. Against the
+       degrees and 0.0014 dB in the calibration unit tests
+       (``make test TESTS='^cal_'``). Against the
        converged float64 solution, the default 8 sweeps miss the 0.5 degree
        and 0.05 dB target: ``cal_model_scan`` measured up to 0.9965 degrees
        and 1.7101 dB over 12 settings from 11 to 35 dB SNR (the unit
        generator's Rayleigh coupling without accumulation gain). It met the
        target in 6 settings and missed it in the other 6 (11, 14, 16, 25,
        25 and 26 dB). Nearly all of the error is one magnitude
-       offset shared by every antenna. The fixed point of the sweep formula
-       is biased low by the noise in the denominators (0.18 dB below the
-       true chain ratios at 25 dB and 0.85 dB at 16 dB in two of these
-       settings), while the start from the pairs with the reference is not,
-       and the sweeps approach the fixed point by only 1 to 3% of the
-       offset per sweep (float64 in the 16 dB setting: 0.98 dB after one
-       sweep, 0.78 dB after 8, 0.43 dB after 64), of the order of the
+       offset shared by every antenna. A probe with the unit's generator and
+       model, outside the test list, showed why: the fixed point of the
+       sweep formula lies below the true chain ratios by that offset,
+       because the noise in the denominators pulls every row down, while
+       the start from the pairs with the reference carries no such offset,
+       and each sweep removes only a few percent of it, of the order of the
        reference's share of a row. The figure for the
-       top-level channel, whose responses gain about 20 dB from subband
-       accumulation, waits for the float64 study of the model.
+       top-level channel, whose responses gain from the accumulation over
+       each subband's subcarriers, waits for the float64 study of the model.
    * - Calibration convergence
      - weakness
      - Each antenna now starts from its own pair with the reference, or
        through those antennas, so the start is unbiased but carries the
        noise of a single pair: a pair with the reference in a deep fade
-       gives a start tens of degrees off (44 degrees in one
-       ``cal_model_scan`` setting at 11 dB), which the first sweep mostly
-       removes.
+       gives a start tens of degrees off (44 degrees from the converged
+       solution in one ``cal_model_scan`` setting at 11 dB).
    * - Calibration against the true chains
      - weakness
      - Even when converged, subband averaging over a frequency-selective

@@ -482,15 +482,15 @@ about 1/16 (24 dB below the reference). A phase-2 row whose pairs with ``P``
 are much weaker than its other pairs gets a coarse start, which the sweeps
 then correct.
 
-The numerics follow float64 closely: the calibration unit tests measured at
-most 0.0121 degrees and 0.0014 dB between the corrections and a float64
-solve with the same start and sweeps. The distance from the converged
+The numerics follow float64 closely: the calibration unit tests
+(``make test TESTS='^cal_'``) measured at most 0.0121 degrees and 0.0014 dB
+between the corrections and a float64 solve with the same start and sweeps. The distance from the converged
 solution is a property of the sweeps, not of the numerics. The fixed point
 of the sweep formula lies below the true chain ratios by a magnitude offset
 common to all antennas, because the noise in the denominators pulls every
 row down and only the reference's share of each row (about 1/60) pulls it
-back. The start does not carry that offset, and each sweep removes only 1 to
-3% of it. ``make test TESTS=cal_model_scan`` runs the model after the default
+back. The start does not carry that offset, and each sweep removes only a few
+percent of it, as a probe outside the test list showed. ``make test TESTS=cal_model_scan`` runs the model after the default
 sweeps against the converged float64 solution on 12 random settings from 10
 to 35 dB SNR and measured up to 0.9965 degrees and 1.7101 dB. The target was
 met in 6 of the settings and missed in the other 6 (see the known-issues
