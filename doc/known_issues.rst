@@ -99,7 +99,8 @@ run.
      - The start of the specification is built, and the bit-true solve
        follows float64 with the same start and sweeps to within 0.0121
        degrees and 0.0014 dB in the calibration unit tests
-       (``make test TESTS='^cal_'``). Against the
+       (``make test TESTS='^cal_'``, apart from ``cal_saturate_s7``, which
+       saturates a correction on purpose). Against the
        converged float64 solution, the default 8 sweeps miss the 0.5 degree
        and 0.05 dB target: ``cal_model_scan`` measured up to 0.9965 degrees
        and 1.7101 dB over 12 settings from 11 to 35 dB SNR (the unit

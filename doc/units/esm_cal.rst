@@ -484,7 +484,8 @@ then correct.
 
 The numerics follow float64 closely: the calibration unit tests
 (``make test TESTS='^cal_'``) measured at most 0.0121 degrees and 0.0014 dB
-between the corrections and a float64 solve with the same start and sweeps. The distance from the converged
+between the corrections and a float64 solve with the same start and sweeps,
+apart from ``cal_saturate_s7``, which saturates a correction on purpose. The distance from the converged
 solution is a property of the sweeps, not of the numerics. The fixed point
 of the sweep formula lies below the true chain ratios by a magnitude offset
 common to all antennas, because the noise in the denominators pulls every
