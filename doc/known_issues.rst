@@ -118,17 +118,35 @@ run.
      - ``esm_top.v`` is about 1,000 lines of instances, wires and tie-offs
        with no logic of its own, and is not split. Every other RTL file
        holds fewer than 600 lines of code.
+   * - ``cal_model_scan``
+     - missed target
+     - The start of the specification is built, and the bit-true solve
+       follows float64 with the same start and sweeps to within 0.0121
+       degrees and 0.0014 dB in the calibration unit tests
+       (``make test TESTS='^cal_'``, apart from ``cal_saturate_s7``, which
+       saturates a correction on purpose). Against the
+       converged float64 solution, the default 8 sweeps miss the 0.5 degree
+       and 0.05 dB target: ``cal_model_scan`` measured up to 0.9965 degrees
+       and 1.7101 dB over 12 settings from 11 to 35 dB SNR (the unit
+       generator's Rayleigh coupling without accumulation gain). It met the
+       target in 6 settings and missed it in the other 6 (11, 14, 16, 25,
+       25 and 26 dB). Nearly all of the error is one magnitude
+       offset shared by every antenna. A probe with the unit's generator and
+       model, outside the test list, showed why: the fixed point of the
+       sweep formula lies below the true chain ratios by that offset,
+       because the noise in the denominators pulls every row down, while
+       the start from the pairs with the reference carries no such offset,
+       and each sweep removes only a few percent of it, of the order of the
+       reference's share of a row. The figure for the
+       top-level channel, whose responses gain from the accumulation over
+       each subband's subcarriers, waits for the float64 study of the model.
    * - Calibration convergence
      - weakness
-     - The sweeps start from ``b = 1`` as specified, and Gauss-Seidel moves
-       slowly from there. The bit-true corrections meet the 0.5 degree and
-       0.05 dB target against float64 after the same sweeps, but with at
-       most 15 sweeps the solution is still far from the true chain ratios
-       (``model_cal_accuracy``: float64 is 6.6 degrees and 13.5 dB from the
-       true chains after 8 sweeps at 35 dB with 16 groups, and needs about
-       200 sweeps to come within 0.2 degrees). Starting each antenna from
-       its own pair with the reference antenna would start near the
-       solution. It is not built.
+     - Each antenna now starts from its own pair with the reference, or
+       through those antennas, so the start is unbiased but carries the
+       noise of a single pair: a pair with the reference in a deep fade
+       gives a start tens of degrees off (44 degrees from the converged
+       solution in one ``cal_model_scan`` setting at 11 dB).
    * - Calibration against the true chains
      - weakness
      - Even when converged, subband averaging over a frequency-selective
@@ -137,16 +155,44 @@ run.
        is stated against float64 and is met.
    * - Correction range
      - weakness
-     - Corrections are int16 with 13 fraction bits and saturate at 4.0
-       (12 dB). Chains spread over +-6 dB on both directions give ratios up
-       to 24 dB against the reference, so the generator keeps the reference
-       antenna's chains at 0 dB. Corrections below about 0.015 lose the
-       0.05 dB target to the final rounding alone.
+     - Corrections are int20 with 14 fraction bits and saturate at 32
+       (30 dB), which holds the ratios of chains over +-6 dB each on both
+       directions (up to about 24 dB). A saturated correction sets its
+       antenna's bit in ``CAL_SATURATED0`` or ``CAL_SATURATED1`` and counts
+       in ``CNT_CAL_SAT`` (``cal_saturate_s7``). The rounding step of
+       ``2^-14`` keeps the 0.05 dB target down to magnitudes of about 1/16
+       (24 dB below the reference) and loses it below about 1/128.
    * - Calibration run during a solve
      - weakness
      - A run that ends while the previous solve still sweeps waits for it,
-       and no new run starts meanwhile, so short runs back to back with many
-       sweeps can miss calibration symbols.
+       and no new run is armed meanwhile. Calibration symbols that arrive
+       then are skipped, counted in ``CNT_CAL_SKIP`` and flagged in
+       ``CAL_STATUS.SKIPPED`` (``cal_back_to_back_s5``), so they are lost
+       with a trace. Accumulating the next run during the old solve is not
+       built.
+   * - Clock of esm_cal
+     - missed target
+     - ``make synth UNIT=esm_cal`` misses 2,034 ps by 80 ps, with 212,442
+       cells, 35,470 registers and 400 SRAM macros. The worst path runs
+       from the RE tag input to the ``cal_dbank_busy`` output through no
+       register, logic that this change left alone: the same command on
+       the tree before the change missed by 58 ps on the same path, with
+       172,899 cells, so the figure of 109 ps in the synthesis table was
+       out of date. The worst register-to-register paths are a complex
+       multiplier of the sweep (-14.8 ps, +12.8 ps before the change) and a
+       product of the precompute (-12.4 ps), both unchanged logic that the
+       larger unit's wire estimate slows. The start denominators, the start
+       reciprocals and the longer row pipeline add about 7,650 registers.
+       ``make synth UNIT=esm_cal_pre`` alone (126,304 cells) misses by 88
+       ps, on paths that cross its ports and on the denominator update,
+       which do not show in the whole unit.
+   * - Top-level calibration tests on this change
+     - missed target
+     - The RTL moved the calibration window, widened the corrections and
+       raised the export headroom, and the bit-true model and the top-level
+       calibration and export tests have not followed yet on this branch.
+       The ``top_cal_*`` and ``top_export_*`` tests were not run here and
+       are expected to fail until the model follows the specification.
    * - SINR unit size
      - weakness
      - The SINR unit runs 34 single-PRB engines to reach one PRB per 24

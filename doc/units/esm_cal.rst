@@ -6,8 +6,9 @@ keeps the position of the calibration run and tells the slices which step and
 accumulation buffer the current calibration symbol uses. After each group's
 last symbol it reads the sixteen slices' responses over the readback bus into
 its response RAM. At the end of the run it solves, per subband, for one
-complex correction per antenna with the configured number of Gauss-Seidel
-sweeps and writes the corrections into the buffer of the correction RAM that
+complex correction per antenna: it starts every antenna from its pair with
+the reference antenna (or through those antennas), runs the configured number
+of Gauss-Seidel sweeps and writes the corrections into the buffer of the correction RAM that
 is not current. The export reads the current corrections, and the host reads
 them, the valid bits and the status through the calibration window.
 
@@ -15,7 +16,9 @@ The solve is split into a precompute and the sweeps. The precompute reads the
 response RAM twice per subband and leaves a normalized matrix ``Q`` per
 subband in the Q RAM. The sweeps then need no division and no exponent
 handling: each row is one complex dot product of 64 terms, eight terms per
-cycle. The response RAM is free again once the precompute ends, long before
+cycle. The precompute also leaves each row's start value and start scale in
+the row's own-group word of the Q RAM, which the sweeps never use, so the two
+start passes run on the sweep datapath. The response RAM is free again once the precompute ends, long before
 the next run can overwrite it.
 
 The precompute is ``esm_cal_pre``: it sequences the two passes, sums the
@@ -91,8 +94,9 @@ Ports
      - correction read of the export
    * - ``cal_cor_rd_data``
      - out
-     - ``COR_W``
-     - correction, ``COR_RD_LAT`` (2) cycles after the read
+     - ``COR_W`` (40)
+     - correction (I in 19:0, Q in 39:20), ``COR_RD_LAT`` (2) cycles after
+       the read
    * - ``cal_cor_buf``, ``cal_cor_solved``, ``cal_cor_sb_prbs``
      - out
      - 1, 1, ``DESC_SB_PRBS_W``
@@ -101,9 +105,13 @@ Ports
      - in
      - 1, 1
      - the export holds a buffer
+   * - ``reg_cal_ctrl_write``
+     - in
+     - 1
+     - a write of ``CAL_CTRL``, which clears ``CAL_STATUS.SKIPPED``
    * - ``reg_cal_rd_en``, ``reg_cal_rd_word``
      - in
-     - 1, 10
+     - 1, 11
      - host read of word ``(address - REG_CAL_BASE) / 4``
    * - ``cal_rd_valid``, ``cal_rd_data``
      - out
@@ -113,6 +121,15 @@ Ports
      - out
      - 1
      - one pulse per finished solve
+   * - ``evt_cal_skip``
+     - out
+     - 1
+     - one pulse per skipped calibration symbol, registered, one cycle
+       after the symbol's first RE
+   * - ``evt_cal_sat``
+     - out
+     - 1
+     - one pulse per saturated correction written
 
 Run control
 -----------
@@ -152,17 +169,26 @@ Once a run is complete, clearing ``reg_cal_enable`` no longer affects it: its
 solve runs or waits as usual.
 
 A run that completes while the previous solve is still sweeping leaves its
-solve waiting, and while a solve waits no new run is armed. This only happens
-with short runs back to back and many sweeps (see the schedule below), and it
-keeps the waiting solve's responses from being overwritten.
+solve waiting, and while a solve waits no new run is armed, which keeps the
+waiting solve's responses from being overwritten. This only happens with
+short runs back to back and many sweeps (see the schedule below). A
+calibration symbol whose first RE arrives while ``reg_cal_enable`` is set and
+no run is armed is skipped: the slices do not accumulate it, ``evt_cal_skip``
+pulses once and ``CAL_STATUS.SKIPPED`` is set until ``reg_cal_ctrl_write``.
+A symbol whose first RE comes in the cycle in which the run is armed is
+skipped as well, so every calibration symbol that begins while
+``reg_cal_enable`` is set is either accumulated or skipped.
+With real symbol spacing a symbol finds no run armed only while a completed
+run's solve has not yet started. The first calibration symbol that begins
+after the waiting solve has started is run symbol 0 of a new run.
 
 Solve schedule
 --------------
 
 The solve runs on a fixed schedule whatever the data. It precomputes every
 subband first, so that the response RAM is free as early as possible, then
-sweeps the subbands one after the other and hands each subband's 64
-corrections to the writer of the correction RAM.
+solves the subbands one after the other (two start passes and the sweeps) and
+hands each subband's 64 corrections to the writer of the correction RAM.
 
 .. list-table::
    :header-rows: 1
@@ -174,21 +200,29 @@ corrections to the writer of the correction RAM.
    * - Pass 1, per subband
      - 520
      - two response words per cycle (one per bank), four lanes each: the
-       squared magnitudes, aligned and added into the 64 denominators
+       squared magnitudes, aligned and added into the 64 denominators and
+       the 64 start denominators
    * - Reciprocals, per subband
-     - 82
-     - one denominator per cycle through the 13-stage reciprocal unit
+     - 146
+     - one denominator per cycle through the 13-stage reciprocal unit, the
+       64 denominators and then the 64 start denominators
    * - Pass 2, per subband
      - 978
      - 120 group pairs of eight words each, four ``Q`` entries (one Q RAM
        word) per cycle
+   * - Pass 3, per subband
+     - 146
+     - 16 blocks, one per group paired with the reference group: the start
+       value with the start reciprocal, the start scale, and one own-group
+       word per row
    * - Precompute, per subband
-     - 1,582
-     - the three steps above with their hand-over cycles
-   * - Sweep, per subband
-     - 640
-     - 64 rows of eight cycles (eight terms per cycle) and a wait of eight
-       cycles before each group's first row (632 for the first sweep)
+     - 1,793
+     - the four steps above with their hand-over cycles
+   * - Start or sweep pass, per subband
+     - 689
+     - 64 rows of eight cycles (eight terms per cycle) and a wait of 11
+       cycles before each group's first row, two start passes and then
+       ``W`` sweeps
    * - Corrections, per subband
      - about 130
      - 64 entries at two cycles each, four for a flagged antenna
@@ -197,18 +231,24 @@ corrections to the writer of the correction RAM.
      - ``COR_UNITY`` for subbands ``S`` to 7
 
 A solve of ``S`` subbands with ``W`` sweeps therefore takes about
-``1,582 S + (640 W + 130) S + 128 (8 - S)`` cycles from the last response word
-to ``evt_cal_done``: 14,449 cycles for ``S = 2``, ``W = 8`` and about 90,500
-cycles for the largest case (``S = 8``, ``W = 15``), measured by
-``make test TESTS=cal_basic_s1`` for the first. The response RAM is read only
-during the first ``1,582 S`` cycles (at most 12,656). The next run's first
-readback comes at least four calibration symbols after the solve started,
-which is at least 17,424 cycles (1024 points, cadence 1, the shortest legal
-CP), so the precompute never meets a new run's readback.
+``1,793 S + (689 (W + 2) + 130) S + 128 (8 - S)`` cycles from the last
+response word to ``evt_cal_done``: 18,394 cycles for ``S = 2`` and the
+default ``W = 8``, measured by ``make test TESTS=cal_basic_s1``, about 70,500
+for ``S = 8`` with the default and about 109,100 for the largest case
+(``S = 8``, ``W = 15``). The response RAM is read only during the first
+``1,793 S`` cycles (at most 14,344). The next run's first readback comes at
+least four calibration symbols after the solve started, which is at least
+17,424 cycles (1024 points, cadence 1, the shortest legal CP), so the
+precompute never meets a new run's readback.
 
 The wait before a group's first row lets the previous group's results reach
 the ``b`` registers, because the group's first row reads them in its last
 two cycles. The four rows within a group do not read each other's results.
+The row pipeline has 11 stages: the Q RAM read, the operand registers, the
+complex multiplier, the three adder levels, the row accumulator, the rounding
+to ``v``, the two halves of the product with ``rm`` and the shift to ``b``.
+In the sweeps the scale is the identity, so a sweep gives the same ``b`` as a
+plain rounding.
 
 Readback
 --------
@@ -257,12 +297,14 @@ Memories
      - two banks of 4,096 x 192 (``esm_ram_sp``)
      - entries ``Q[b][i][j]`` for the four columns ``j`` of group ``K``
        in bank ``K % 2`` at address ``512 b + 8 i + K / 2``, entry ``j % 4``
-       at ``[48 (j % 4) +: 48]``, I low
+       at ``[48 (j % 4) +: 48]``, I low. The row's own group ``K = g_i``
+       holds ``T_i`` in entry 0 and ``rm_i`` (23:0) and ``t_i`` (28:24) in
+       entry 1
    * - Correction RAM, export copy
-     - two RAMs of 512 x 32 (``esm_ram_sp``), one per buffer
+     - two RAMs of 512 x 40 (``esm_ram_sp``), one per buffer
      - correction of antenna ``ant`` in subband ``sb`` at ``64 sb + ant``
    * - Correction RAM, host copy
-     - 1,024 x 32 (``esm_ram_sp``)
+     - 1,024 x 40 (``esm_ram_sp``)
      - both buffers, buffer ``c`` at ``512 c + 64 sb + ant``
    * - Registers
      - flops
@@ -347,12 +389,56 @@ not change the result: a right shift of 51 or more gives 0 and a left shift of
 25 or more saturates every nonzero ``w``. ``Q_ij`` is 0 when ``j`` is not in
 ``V_i`` or the row is empty.
 
+Start
+~~~~~
+
+``P`` is the set of antennas ``i`` with ``g_i != g_ref`` that form a valid
+pair with ``ref``. For every other antenna ``i`` that is not ``ref`` and not
+flagged (phase 2), the start runs through ``P``. Each row has a start set
+``S_i``: ``{ref}`` for ``i`` in ``P`` and ``P`` for the phase-2 rows. The
+start denominator is the denominator restricted to the start set::
+
+   DS_i = sum over j in V_i and S_i of floor_shift(mI^2 + mQ^2, 2 (X_i - x(j -> i)))
+
+with the same exact sum as ``D_i``. ``pS_i = bitlen(DS_i)`` and ``rS_i`` is
+the reciprocal of ``floor_shift(DS_i, max(pS_i - 25, 0))``, as for ``D_i``.
+
+Each row gets a start value ``T_i`` (int24 I and Q, 18 fraction bits) and a
+start scale ``(rm_i, t_i)``:
+
+* For ``i`` in ``P`` with ``DS_i > 0``, ``T_i`` is the ``Q`` formula of the
+  normalized matrix for the pair ``(i, ref)``, with ``rS_i`` and ``pS_i`` in
+  place of ``r_i`` and ``p_i``, so ``T_i`` approximates
+  ``h(i -> ref) / h(ref -> i)``. The scale is the identity,
+  ``rm_i = 2^23`` and ``t_i = 23``.
+* For a phase-2 row with ``DS_i > 0``, ``T_i = 0``. With
+  ``d_i = floor_shift(D_i, max(p_i - 25, 0))``, ``z = d_i rS_i`` (exact) and
+  ``L = bitlen(z)``, the scale is ``rm_i = floor_shift(z, L - 24)`` and
+  ``t_i = 47 + pS_i - max(p_i - 25, 0) - L``, clamped to 0 to 31, so that
+  ``rm_i 2^-t_i`` approximates ``D_i / DS_i``.
+* For any row with ``DS_i = 0``, ``T_i = 2^18`` (1.0) and the scale is the
+  identity.
+
+Every ``b_j`` starts at ``2^18``. Two start passes follow, each visiting
+``i = 0`` to 63 in order and skipping ``ref`` and the flagged antennas. Pass
+A writes the rows in ``P``, pass B the phase-2 rows::
+
+   n_i = T_i 2^18 + sum over j in C_i of Q_ij b_j     (exact complex sum)
+   v_i = sat(round_shift(n_i, 18), 25)                 (per component)
+   b_i = sat(round_shift(v_i rm_i, t_i), 24)           (per component)
+
+where ``C_i`` is empty in pass A and ``P`` in pass B. Pass B reads only
+values that pass A wrote, so its rows do not depend on each other. A phase-2
+row gets ``D_i / DS_i`` times its row sum over ``P``, which is the phase-2
+formula of the specification because ``Q_ij`` carries ``1 / D_i``. For the
+other antennas of the reference group ``V_i`` lies inside ``P``, so
+``DS_i = D_i``.
+
 Sweeps
 ~~~~~~
 
-``b_j`` is int24 with 18 fraction bits, starting at ``2^18`` (1.0) for every
-antenna in every subband. A sweep visits ``i = 0`` to 63 in order, skipping
-the reference antenna and empty rows::
+``b_j`` is int24 with 18 fraction bits. A sweep visits ``i = 0`` to 63 in
+order, skipping the reference antenna and empty rows::
 
    n_i = sum over j = 0 to 63 of Q_ij * b_j        (exact complex sum)
    b_i = sat(round_shift(n_i, 18), 24)             (per component)
@@ -360,41 +446,57 @@ the reference antenna and empty rows::
 Each ``b_i`` is written before the next row uses it (Gauss-Seidel). Because
 ``Q_ij = 0`` for ``j`` in the group of ``i``, the four rows of a group do not
 depend on each other, which the hardware uses to overlap them. The number of
-sweeps (0 to 15) comes from the descriptor.
+sweeps is ``D_CAL.SWEEPS``, and 0 selects 8.
 
 Corrections
 ~~~~~~~~~~~
 
 The correction of antenna ``i`` in subband ``b < S`` is::
 
-   c_i = sat(round_shift(b_i, 5), 16)   (per component, 13 fraction bits)
+   c_i = sat(round_shift(b_i, 4), 20)   (per component, 14 fraction bits)
 
-written as I in bits 15:0 and Q in bits 31:16. A flagged antenna gets the
-word that the current buffer holds at the same antenna and subband, which is
-``COR_UNITY`` when the current buffer was never written. Subbands ``S`` to 7
-are written with ``COR_UNITY``. The reference antenna's ``b`` stays
-``2^18``, so its correction is ``COR_UNITY`` unless it is flagged.
+written as I in bits 19:0 and Q in bits 39:20 of the 40-bit correction word.
+A flagged antenna gets the word that the current buffer holds at the same
+antenna and subband, which is ``COR_UNITY`` when the current buffer was never
+written. Subbands ``S`` to 7 are written with ``COR_UNITY``. The reference
+antenna's ``b`` stays ``2^18``, so its correction is ``COR_UNITY`` unless it
+is flagged.
+
+A correction is saturated when a saturation above acted on its ``b_i`` in a
+start pass or a sweep, or when either component saturates in the conversion
+to 20 bits. An unflagged saturated correction pulses ``evt_cal_sat`` when it
+is written and sets its antenna's bit in ``CAL_SATURATED0`` or
+``CAL_SATURATED1`` of the solve.
 
 Accuracy
 ~~~~~~~~
 
-The formats above are chosen so that the corrections stay well inside the
-calibration target (0.5 degrees and 0.05 dB from the float64 Gauss-Seidel
-solution of the same responses after the same sweeps). The denominator keeps
-at least 30 significant bits for responses 40 dB below the strongest word of
-the slice, ``Q`` has a step of ``2^-18`` and ``b`` the same, so the error
-before the final rounding is far below the step of the int16 correction. The
-largest error comes from that final rounding, about ``2^-13 / |c|``. A
-correction below 0.1 in magnitude, which a partly converged solution can
-have, loses accuracy in the int16 format whatever the solver does, and one
-below about 0.015 can miss the target on that rounding alone.
+The target is the float64 least-squares solution of the same responses, the
+fixed point of the sweep formula. The start through the reference puts every
+antenna within the noise of its own pair with the reference. The
+denominators keep at least 30 significant bits for responses 40 dB below the
+strongest word of the slice, and ``Q``, ``T`` and ``b`` have a step of
+``2^-18``. The final rounding to 14 fraction bits costs at most about
+``2^-15 / |c|`` radians, which stays inside the target for ``|c|`` above
+about 1/16 (24 dB below the reference). A phase-2 row whose pairs with ``P``
+are much weaker than its other pairs gets a coarse start, which the sweeps
+then correct.
 
-``make test TESTS=cal_model_scan`` runs the model on 12 random settings
-(levels from ``2^16`` to ``2^50``, 15 to 45 dB SNR, 1 to 15 sweeps). It
-measured at most 0.0122 degrees and 0.0021 dB for ``b`` before the final
-rounding and at most 0.2168 degrees and 0.0253 dB for the int16 corrections.
-The RTL tests report their own worst errors (0.0190 degrees and 0.0032 dB in
-``cal_basic_s1``).
+The numerics follow float64 closely: the calibration unit tests
+(``make test TESTS='^cal_'``) measured at most 0.0121 degrees and 0.0014 dB
+between the corrections and a float64 solve with the same start and sweeps,
+apart from ``cal_saturate_s7``, which saturates a correction on purpose. The distance from the converged
+solution is a property of the sweeps, not of the numerics. The fixed point
+of the sweep formula lies below the true chain ratios by a magnitude offset
+common to all antennas, because the noise in the denominators pulls every
+row down and only the reference's share of each row (about 1/60) pulls it
+back. The start does not carry that offset, and each sweep removes only a few
+percent of it, as a probe outside the test list showed. ``make test TESTS=cal_model_scan`` runs the model after the default
+sweeps against the converged float64 solution on 12 random settings from 10
+to 35 dB SNR and measured up to 0.9965 degrees and 1.7101 dB. The target was
+met in 6 of the settings and missed in the other 6 (see the known-issues
+list). ``b`` before the
+final rounding showed the same figures, so the rounding is not the cause.
 
 ``X`` takes the largest exponent over every direction with its ok flag set,
 also one whose reverse direction turns out invalid or whose transmitting
@@ -405,11 +507,21 @@ saturation.
 Synthesis
 ---------
 
-``make synth UNIT=esm_cal`` met the clock by the estimate of the layout with
-8 ps of slack, with 169,807 cells, 27,050 registers and 164,018 um2, of which
-the 392 SRAM macros of the response and Q RAMs (3.2 Mbit) and the correction
-RAM take about 139,000 um2. The worst paths are the sweep's adder tree after
-the multipliers and the 24 x 26 bit products of the precompute.
+Before the start passes were added, ``make synth UNIT=esm_cal`` met the clock
+by the estimate of the layout with 8 ps of slack, with 169,807 cells, 27,050
+registers and 164,018 um2, of which the 392 SRAM macros of the response and
+Q RAMs (3.2 Mbit) and the correction RAM take about 139,000 um2. The worst
+paths were the sweep's adder tree after the multipliers and the 24 x 26 bit
+products of the precompute.
+
+With the start passes, ``make synth UNIT=esm_cal`` misses the clock by 80 ps,
+with 212,442 cells, 35,470 registers and 400 SRAM macros. The worst path
+runs from the RE tag to ``cal_dbank_busy`` without a register, and the same
+command on the unit before the change missed by 58 ps on that path (see the
+known-issues list). The worst register-to-register path is a complex
+multiplier of the sweep at -14.8 ps. ``make synth UNIT=esm_cal_sweep`` alone
+meets the clock with 25 ps, with 63,629 cells and 8,956 registers, and its
+new scale and write-back stages have more than 150 ps of slack.
 
 Checkers
 --------
@@ -423,7 +535,9 @@ makes one read at a time, checks that every host read is answered once within
 32 cycles, that the buffer, the solved flag and the subband size change only
 with ``evt_cal_done``, that the response RAM is never written during the
 precompute, that no run is armed while a solve waits and that a waiting solve
-starts no earlier than the previous solve's buffer switch. ``esm_cal_run_chk`` checks that the broadcast does not change while
+starts no earlier than the previous solve's buffer switch, that a skipped
+symbol is reported only with ``reg_cal_enable`` set and no run armed, and
+that a saturated correction is reported only while a solve runs. ``esm_cal_run_chk`` checks that the broadcast does not change while
 a calibration symbol is in flight. ``esm_cal_cor_chk`` checks that the writer
 never writes the current buffer or a buffer that the export holds or reads.
 
@@ -441,13 +555,15 @@ reset. Between these it reads random correction and valid words through the
 host port while runs and solves go on, and each answer is compared with the
 state after the number of solves finished at the time. ``gen_cal.py`` makes
 the responses from per-antenna transmit and receive chains (each within
-``+-3`` dB, so the ratio spreads over ``+-6`` dB), a symmetric coupling whose
-pair magnitudes span 40 dB, noise, masked antennas, buffers read back with the
-ok flag clear, and random data in the transmitting group's own words and in
-failed buffers. ``check_cal.py`` compares every window word and every export
-read with ``cal_model.py``, the bit-true model written from this document,
-and measures the corrections of every unflagged antenna against the float64
-Gauss-Seidel solve of the same responses with the same sweeps.
+``+-6`` dB, the reference's included), a symmetric Rayleigh coupling of unit
+mean power per pair, noise, masked antennas, buffers read back with the ok
+flag clear, and random data in the transmitting group's own words and in
+failed buffers. ``check_cal.py`` compares every window word, every export
+read and the numbers of skip and saturation events with ``cal_model.py``, the
+bit-true model written from this document. It checks the corrections of every
+unflagged antenna against a float64 solve with the same start and the same
+sweeps, which tests the numerics, and it reports their distance from the
+converged float64 solution.
 
 .. list-table::
    :header-rows: 1
@@ -456,10 +572,12 @@ Gauss-Seidel solve of the same responses with the same sweeps.
    * - Test
      - Content
    * - ``cal_basic_s1``
-     - three runs, two subbands, eight sweeps, reference 9; run 2 with a
-       whole group read back as failed (flagged antennas keep the previous
-       correction); the export holds run 1's buffer through runs 2 and 3,
-       so run 3's solve waits for the release
+     - three runs, two subbands, the default sweeps (``D_CAL.SWEEPS`` = 0)
+       and then eight, reference 9; run 2 with a whole group read back as
+       failed (flagged antennas keep the previous correction); run 3 with the
+       pair of group 9 and the reference's slice failed, so group 9 starts in
+       phase 2; the export holds run 1's buffer through runs 2 and 3, so run
+       3's solve waits for the release
    * - ``cal_ref0_clear_s2``
      - reference 0, eight subbands, three sweeps: a run abandoned by a
        datapath reset, a complete run, a solve abandoned by a datapath reset
@@ -475,18 +593,34 @@ Gauss-Seidel solve of the same responses with the same sweeps.
      - the eight-group case with another seed, the unit started from a
        random two-state initial state
    * - ``cal_model_scan``
-     - the model alone against float64 on 12 random settings (see Accuracy)
+     - the model alone, after the default sweeps, against the converged
+       float64 solution on 12 random settings from 10 to 35 dB SNR with one
+       masked antenna and the reference in group 0 or another group (see
+       Accuracy)
    * - ``cal_back_to_back_s5``
      - symbols 4,400 cycles apart: a run of 16 groups with eight subbands
        and 15 sweeps, then runs of one and two groups; the second run's
-       solve waits for the first, and no run is armed while it waits
+       solve waits for the first. Three calibration symbols of the third
+       run arrive while that solve waits and must be skipped and counted,
+       and its first symbol after the waiting solve started must arm it as
+       run symbol 0
+   * - ``cal_saturate_s7``
+     - two runs with the transmit chain of antenna 21 raised by 60 dB, so its
+       corrections saturate: the saturated bits, the ``evt_cal_sat`` count
+       and the window must match the model (the accuracy is only reported).
+       In the second run groups 3 and 4 pair only with each other, so their
+       phase-2 start set is empty and they start at 1
 
 Limits
 ------
 
 * A run that ends while the previous solve is still sweeping waits, and no
   run is armed meanwhile. With runs of one group, eight subbands and many
-  sweeps, calibration symbols can therefore be skipped.
+  sweeps, calibration symbols are therefore skipped. Each one is counted and
+  sets ``CAL_STATUS.SKIPPED``. A symbol that begins in the cycle in which a
+  run is armed is skipped as well, and the broadcast then turns active
+  within that symbol. The next symbol, run symbol 0, overwrites what the
+  slices accumulated from it.
 * The export must lock a buffer before it reads it and must lock only the
   current buffer. The writer checks the lock before every write, but a lock
   taken on the target buffer after its writing began would see a partly
@@ -499,3 +633,8 @@ Limits
   rejects both.
 * Each correction entry takes two cycles to write (four for a flagged
   antenna), which the schedule above includes.
+* The start scale ``t_i`` is clamped to 0, so a phase-2 row whose start
+  denominator is more than about ``2^24`` below its full denominator gets a
+  start that is too small. The sweeps then correct it.
+* A saturation during an early sweep marks the correction as saturated even
+  when later sweeps bring ``b`` back into range.

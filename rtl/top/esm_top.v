@@ -261,7 +261,8 @@ module esm_top (
   wire reg_cal_enable;
   wire [REG_CAL_GROUPS_W-1:0] reg_cal_groups;
   wire reg_cal_rd_en;
-  wire [9:0] reg_cal_rd_word;
+  wire [10:0] reg_cal_rd_word;
+  wire reg_cal_ctrl_write;
   wire reg_exp_enable;
   wire [31:0] reg_exp_base;
   wire [REG_EXPORT_REGIONS_W-1:0] reg_exp_regions;
@@ -418,6 +419,8 @@ module esm_top (
   wire cal_rd_valid;
   wire [31:0] cal_rd_data;
   wire evt_cal_done;
+  wire evt_cal_skip;
+  wire evt_cal_sat;
 
   wire exp_rb_req;
   wire exp_rb_req_bank;
@@ -548,6 +551,8 @@ module esm_top (
       .evt_export_abort   (evt_export_abort),
       .evt_export_err     (evt_export_err),
       .evt_cal_done       (evt_cal_done),
+      .evt_cal_skip       (evt_cal_skip),
+      .evt_cal_sat        (evt_cal_sat),
       .reg_intake_stop    (reg_intake_stop),
       .reg_flush_req      (reg_flush_req),
       .det_quiet          (det_quiet),
@@ -556,6 +561,7 @@ module esm_top (
       .reg_dp_clear       (reg_dp_clear),
       .reg_cal_enable     (reg_cal_enable),
       .reg_cal_groups     (reg_cal_groups),
+      .reg_cal_ctrl_write (reg_cal_ctrl_write),
       .reg_cal_rd_en      (reg_cal_rd_en),
       .reg_cal_rd_word    (reg_cal_rd_word),
       .cal_rd_valid       (cal_rd_valid),
@@ -823,47 +829,50 @@ module esm_top (
   generate
     if (OPT_CAL != 0) begin : g_cal
       esm_cal u_cal (
-          .clk             (clk),
-          .rst_n           (rst_sync_n),
-          .reg_dp_clear    (reg_dp_clear),
-          .reg_desc0       (reg_desc0),
-          .reg_desc1       (reg_desc1),
-          .reg_cal_enable  (reg_cal_enable),
-          .reg_cal_groups  (reg_cal_groups),
-          .sch_re_valid    (sch_re_valid),
-          .sch_re_tag      (sch_re_tag),
-          .sch_re_ctl      (sch_re_ctl),
-          .cal_run_active  (cal_run_active),
-          .cal_run_step    (cal_run_step),
-          .cal_run_buf     (cal_run_buf),
-          .cal_rb_req      (cal_rb_req),
-          .cal_rb_req_buf  (cal_rb_req_buf),
-          .cal_rb_req_words(cal_rb_req_words),
-          .cal_rb_grant    (cal_rb_grant),
-          .rb_rsp_valid    (rb_rsp_valid),
-          .rb_rsp_kind     (rb_rsp_kind),
-          .rb_rsp_slice    (rb_rsp_slice),
-          .rb_rsp_word     (rb_rsp_word),
-          .rb_rsp_data     (rb_rsp_data),
-          .rb_rsp_exp      (rb_rsp_exp),
-          .rb_rsp_ok       (rb_rsp_ok),
-          .rb_rsp_last     (rb_rsp_last),
-          .exp_cor_rd_en   (exp_cor_rd_en),
-          .exp_cor_rd_buf  (exp_cor_rd_buf),
-          .exp_cor_rd_sb   (exp_cor_rd_sb),
-          .exp_cor_rd_ant  (exp_cor_rd_ant),
-          .cal_cor_rd_data (cal_cor_rd_data),
-          .cal_cor_buf     (cal_cor_buf),
-          .cal_cor_solved  (cal_cor_solved),
-          .cal_cor_sb_prbs (cal_cor_sb_prbs),
-          .exp_cor_lock    (exp_cor_lock),
-          .exp_cor_lock_buf(exp_cor_lock_buf),
-          .reg_cal_rd_en   (reg_cal_rd_en),
-          .reg_cal_rd_word (reg_cal_rd_word),
-          .cal_rd_valid    (cal_rd_valid),
-          .cal_rd_data     (cal_rd_data),
-          .evt_cal_done    (evt_cal_done),
-          .cal_dbank_busy  (cal_dbank_busy)
+          .clk               (clk),
+          .rst_n             (rst_sync_n),
+          .reg_dp_clear      (reg_dp_clear),
+          .reg_desc0         (reg_desc0),
+          .reg_desc1         (reg_desc1),
+          .reg_cal_enable    (reg_cal_enable),
+          .reg_cal_groups    (reg_cal_groups),
+          .reg_cal_ctrl_write(reg_cal_ctrl_write),
+          .sch_re_valid      (sch_re_valid),
+          .sch_re_tag        (sch_re_tag),
+          .sch_re_ctl        (sch_re_ctl),
+          .cal_run_active    (cal_run_active),
+          .cal_run_step      (cal_run_step),
+          .cal_run_buf       (cal_run_buf),
+          .cal_rb_req        (cal_rb_req),
+          .cal_rb_req_buf    (cal_rb_req_buf),
+          .cal_rb_req_words  (cal_rb_req_words),
+          .cal_rb_grant      (cal_rb_grant),
+          .rb_rsp_valid      (rb_rsp_valid),
+          .rb_rsp_kind       (rb_rsp_kind),
+          .rb_rsp_slice      (rb_rsp_slice),
+          .rb_rsp_word       (rb_rsp_word),
+          .rb_rsp_data       (rb_rsp_data),
+          .rb_rsp_exp        (rb_rsp_exp),
+          .rb_rsp_ok         (rb_rsp_ok),
+          .rb_rsp_last       (rb_rsp_last),
+          .exp_cor_rd_en     (exp_cor_rd_en),
+          .exp_cor_rd_buf    (exp_cor_rd_buf),
+          .exp_cor_rd_sb     (exp_cor_rd_sb),
+          .exp_cor_rd_ant    (exp_cor_rd_ant),
+          .cal_cor_rd_data   (cal_cor_rd_data),
+          .cal_cor_buf       (cal_cor_buf),
+          .cal_cor_solved    (cal_cor_solved),
+          .cal_cor_sb_prbs   (cal_cor_sb_prbs),
+          .exp_cor_lock      (exp_cor_lock),
+          .exp_cor_lock_buf  (exp_cor_lock_buf),
+          .reg_cal_rd_en     (reg_cal_rd_en),
+          .reg_cal_rd_word   (reg_cal_rd_word),
+          .cal_rd_valid      (cal_rd_valid),
+          .cal_rd_data       (cal_rd_data),
+          .evt_cal_done      (evt_cal_done),
+          .evt_cal_skip      (evt_cal_skip),
+          .evt_cal_sat       (evt_cal_sat),
+          .cal_dbank_busy    (cal_dbank_busy)
       );
     end else begin : g_no_cal
       assign cal_dbank_busy = 2'b00;
@@ -880,6 +889,8 @@ module esm_top (
       assign cal_rd_valid = 1'b0;
       assign cal_rd_data = 32'd0;
       assign evt_cal_done = 1'b0;
+      assign evt_cal_skip = 1'b0;
+      assign evt_cal_sat = 1'b0;
     end
   endgenerate
 

@@ -108,7 +108,7 @@ the longest test (25 minutes). `make coverage` reuses the Verilator builds of
 | `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make test` | every test of `dv/tests.list` (unit, model and top-level), ending with `N passed, N failed` |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (combining tags, pre-pilot buffer release, bank swaps) |
-| `make mutants` | the 40 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree): 37 to be killed by their test, 1 proved equivalent, 2 waived |
+| `make mutants` | the 44 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree): 41 to be killed by their test, 1 proved equivalent, 2 waived |
 | `make coverage` | line and branch coverage of the tests that run under Verilator, per unit and in total, against 90%, and the test plan's cover points over the top-level tests that passed, failing on a point not hit |
 | `make synth UNIT=...` | synthesis of one unit at the slow corner against `syn/esm.sdc` |
 | `make sim TB=... F=...` | one testbench in the simulator (`RANDOM_INIT=N` starts the design from a random state) |
@@ -127,9 +127,9 @@ compares every output beat and counter with the model.
 | Detection accuracy, condition number 1,000, 35 dB SNR, worst layer, bit-true model against float64 | at least 40 dB below signal | 64.3 dB | `make test TESTS=model_accuracy_cond1000_35` |
 | Detection accuracy, i.i.d. and correlated channels, 10 to 35 dB SNR | at least 40 dB | 74.9 dB or better | `make test TESTS=model_accuracy` |
 | Reported SINR against float64, i.i.d., correlated and condition 1,000, 10 to 35 dB, worst layer | within 0.5 dB | 0.0059 dB | `make test TESTS=model_sinr_accuracy` |
-| Calibration corrections against float64 after the same sweeps, 10 to 35 dB | within 0.5 degrees and 0.05 dB | 0.068 degrees, 0.012 dB | `make test TESTS=model_cal_accuracy` |
+| Calibration corrections after the default sweeps against the converged float64 solution, 10 to 35 dB | within 0.5 degrees and 0.05 dB | missed on the calibration unit's generator: up to 0.9965 degrees and 1.7101 dB (see the known-issues list); the top-level channel is not measured yet | `make test TESTS=cal_model_scan` |
 | SINR unit rate, 16 layers | one PRB per 24 cycles | 22.97 cycles per PRB | `make test TESTS=sinr_rate_s4` |
-| Clock, 491.52 MHz, slow corner, units synthesized alone | no negative slack | met except esm_ldl (-65 ps), esm_sinr (-242 ps with 34 engines) and esm_slice (-0.4 ps) (see `syn/README.rst`) | `make synth UNIT=...` |
+| Clock, 491.52 MHz, slow corner, units synthesized alone | no negative slack | met except esm_ldl (-65 ps), esm_sinr (-242 ps with 34 engines), esm_cal (-80 ps) and esm_slice (-0.4 ps) (see `syn/README.rst`) | `make synth UNIT=...` |
 | Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl` | at least 90% | 97.3% of lines, 95.6% of branches | `make coverage` |
 
 The accuracy figures compare the bit-true model with the float64 reference,
