@@ -29,7 +29,8 @@ class CalSettings:
         self.taps = int(config.get("taps", 3))
         self.spread = int(config.get("delay_spread", 2))
         self.stepping = bool(config.get("stepping", True))
-        self.ref_unity = bool(config.get("ref_unity", True))
+        self.skipped = [list(symbol) for symbol in config.get("skipped", [])]
+        self.ref_unity = bool(config.get("ref_unity", False))
 
     def run_groups(self):
         """G of a run: 0 and values above 16 count as 16."""
@@ -58,7 +59,7 @@ class CalChannel:
         self.tx_delay_ns = rng.uniform(0, settings.delay_ns, n_ant)
         self.rx_delay_ns = rng.uniform(0, settings.delay_ns, n_ant)
 
-        # Keep the reference's magnitude ratio at 1, so every ratio fits the correction range
+        # Hold the reference's chains at 0 dB on request
         if settings.ref_unity:
             ref = settings.ref
             self.tx_gain[ref] /= np.abs(self.tx_gain[ref])
@@ -114,16 +115,23 @@ class CalChannel:
 
 
 def run_schedule(case, settings):
-    """(group, step) of every calibration symbol, keyed by (slot index, symbol), for runs back to back."""
+    """(group, step, run) of every calibration symbol, keyed by (slot index, symbol), for runs back
+    to back. A symbol listed as skipped sends group 0 in step 0 and takes no run position, with run
+    None."""
     schedule = {}
     length = 4 * settings.run_groups()
+    skipped = {tuple(symbol) for symbol in settings.skipped}
     n = 0
     for slot_index in range(len(case.slot_numbers)):
         for s in range(P.SYM_PER_SLOT):
-            if case.symbol_types[s] == P.SYMT_CAL:
-                position = n % length
-                schedule[(slot_index, s)] = (position // 4, position % 4, n // length)
-                n += 1
+            if case.symbol_types[s] != P.SYMT_CAL:
+                continue
+            if (slot_index, s) in skipped:
+                schedule[(slot_index, s)] = (0, 0, None)
+                continue
+            position = n % length
+            schedule[(slot_index, s)] = (position // 4, position % 4, n // length)
+            n += 1
     return schedule
 
 

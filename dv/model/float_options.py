@@ -27,6 +27,8 @@ def cal_float(case, pilots, re, im, valid, stepping=True):
     length = 4 * settings.run_groups()
     runs = {}
     for (slot_index, s), (group, step, run) in sorted(schedule.items()):
+        if run is None:
+            continue
         entry = runs.setdefault(run, {"sums": {}, "ok": {}, "count": 0})
         entry["count"] += 1
         y, ok = float_ref.frequency_domain(case, re, im, valid, slot_index, s)
@@ -56,10 +58,144 @@ def cal_float(case, pilots, re, im, valid, stepping=True):
                 for j in range(P.NUM_ANT):
                     for b in range(n_sb):
                         response[4 * group + a][j][b] = sums[a, j, b]
-        b_float, flagged = esm_options.solve_float(response, valid_bits, masked, settings.ref,
-                                                   settings.sweeps, n_sb)
-        results.append({"b": b_float, "flagged": flagged, "valid": valid_bits})
+        sweeps = esm_options.sweep_count(settings.sweeps)
+        b_float, flagged = solve_float(response, valid_bits, masked, settings.ref, sweeps, n_sb)
+        b_converged, _, passes = solve_converged(response, valid_bits, masked, settings.ref, n_sb)
+        results.append({"b": b_float, "converged": b_converged, "passes": passes,
+                        "flagged": flagged, "valid": valid_bits, "response": response})
     return results
+
+
+# Float sweeps, their start and their fixed point
+CONVERGED_TOLERANCE = 1e-12
+CONVERGED_CAP = 20000
+
+
+def subband_rows(response, partners, b):
+    """Normalized rows Q[i, j] and the pair matrix of subband b, both [64, 64] complex."""
+    n_ant = P.NUM_ANT
+    rows = np.zeros((n_ant, n_ant), dtype=complex)
+    cross = np.zeros((n_ant, n_ant), dtype=complex)
+    power = np.zeros((n_ant, n_ant))
+    for i in range(n_ant):
+        for j in partners[i]:
+            cross[i, j] = response[i][j][b] * np.conj(response[j][i][b])
+            power[i, j] = abs(response[j][i][b]) ** 2
+        denominator = power[i].sum()
+        if denominator > 0:
+            rows[i] = cross[i] / denominator
+    return rows, cross, power
+
+
+def start_float(cross, power, partners, flagged, ref):
+    """Start values of one subband: phase 1 from the pair with the reference, phase 2 through it."""
+    n_ant = P.NUM_ANT
+    x = np.ones(n_ant, dtype=complex)
+    eligible = [i for i in range(n_ant) if i != ref and not flagged[i]]
+
+    # Start from the own pair with the reference
+    first = [i for i in eligible if i // 4 != ref // 4 and ref in partners[i] and power[i, ref] > 0]
+    for i in first:
+        x[i] = cross[i, ref] / power[i, ref]
+
+    # Start the rest through the first phase
+    for i in eligible:
+        if i in first:
+            continue
+        through = [j for j in first if j in partners[i]]
+        denominator = sum(power[i, j] for j in through)
+        if through and denominator > 0:
+            x[i] = sum(x[j] * cross[i, j] for j in through) / denominator
+    return x, first
+
+
+def sweep_float(x, rows, active, ref):
+    """One Gauss-Seidel sweep in ascending antenna order, in place. Returns the largest relative change."""
+    change = 0.0
+    for i in active:
+        if i == ref:
+            continue
+        value = rows[i] @ x
+        change = max(change, abs(value - x[i]) / max(abs(value), 1e-300))
+        x[i] = value
+    return change
+
+
+def solve_float(response, valid, masked, ref, sweeps, n_subbands, start=True):
+    """Float sweeps on complex responses h[i][j][b] (None where unread).
+
+    Starts from the two-phase start (or from 1 with start False) and runs the given sweeps.
+    Returns b [64, S] (NaN for a flagged antenna) and the flagged antennas.
+    """
+    partners, flagged = pairs(valid, masked)
+    active = [i for i in range(P.NUM_ANT) if partners[i]]
+    result = np.full((P.NUM_ANT, n_subbands), np.nan + 0j)
+    for b in range(n_subbands):
+        rows, cross, power = subband_rows(response, partners, b)
+        x = start_float(cross, power, partners, flagged, ref)[0] if start else np.ones(P.NUM_ANT, complex)
+        for _ in range(sweeps):
+            sweep_float(x, rows, active, ref)
+        for i in range(P.NUM_ANT):
+            if not flagged[i]:
+                result[i, b] = x[i]
+    return result, flagged
+
+
+def solve_converged(response, valid, masked, ref, n_subbands):
+    """Fixed point of the sweep formula: float sweeps until no b moves by more than
+    CONVERGED_TOLERANCE (relative) in a sweep. Missing that within CONVERGED_CAP sweeps is an error.
+
+    Returns b [64, S], the flagged antennas and the sweeps taken per subband.
+    """
+    partners, flagged = pairs(valid, masked)
+    active = [i for i in range(P.NUM_ANT) if partners[i]]
+    result = np.full((P.NUM_ANT, n_subbands), np.nan + 0j)
+    passes = []
+    for b in range(n_subbands):
+        rows, cross, power = subband_rows(response, partners, b)
+        x = start_float(cross, power, partners, flagged, ref)[0]
+        for count in range(1, CONVERGED_CAP + 1):
+            if sweep_float(x, rows, active, ref) <= CONVERGED_TOLERANCE:
+                break
+        else:
+            raise RuntimeError(f"float sweeps of subband {b} did not converge to {CONVERGED_TOLERANCE} "
+                               f"within {CONVERGED_CAP} sweeps")
+        passes.append(count)
+        for i in range(P.NUM_ANT):
+            if not flagged[i]:
+                result[i, b] = x[i]
+    return result, flagged, passes
+
+
+def sweeps_to_target(response, valid, masked, ref, n_subbands, converged, phase_limit, db_limit,
+                     start=True, cap=CONVERGED_CAP):
+    """Fewest float sweeps after which every solved b is within the limits of the converged b."""
+    partners, flagged = pairs(valid, masked)
+    active = [i for i in range(P.NUM_ANT) if partners[i]]
+    solved = [i for i in range(P.NUM_ANT) if not flagged[i] and i != ref]
+    worst = 0
+    for b in range(n_subbands):
+        rows, cross, power = subband_rows(response, partners, b)
+        x = start_float(cross, power, partners, flagged, ref)[0] if start else np.ones(P.NUM_ANT, complex)
+        for count in range(cap + 1):
+            if count:
+                sweep_float(x, rows, active, ref)
+            ratio = x[solved] / converged[solved, b]
+            if np.all(np.abs(np.degrees(np.angle(ratio))) <= phase_limit) and \
+                    np.all(np.abs(20 * np.log10(np.abs(ratio))) <= db_limit):
+                break
+        else:
+            raise RuntimeError(f"float sweeps of subband {b} did not reach the limits within {cap} sweeps")
+        worst = max(worst, count)
+    return worst
+
+
+def pairs(valid, masked):
+    """Valid-pair sets V_i and flagged antennas, with the pair rules of the specification."""
+    partners = [[j for j in range(P.NUM_ANT) if esm_options.pair_valid(valid, masked, i, j)]
+                for i in range(P.NUM_ANT)]
+    flagged = [bool(masked[i]) or not partners[i] for i in range(P.NUM_ANT)]
+    return partners, flagged
 
 
 def compare(estimate, reference, flagged, ref, common=False):
@@ -164,3 +300,75 @@ def cal_errors(case, stimulus, solves):
             "model_truth": compare(bit_true, truth, flagged, case.cal_ref)[:2],
             "flagged_same": flagged == floating["flagged"]})
     return results, len(reference)
+
+
+# Sweep study
+STUDY_SNR_DB = (10, 15, 20, 25, 30, 35)
+STUDY_REFS = (2, 37)
+
+
+def study_case(base, snr_db, ref, seed, rng):
+    """A 16-group case of the study: chains over +-6 dB including the reference, one masked antenna."""
+    import channel
+    config = dict(base)
+    masked = int(rng.choice([i for i in range(P.NUM_ANT) if i != ref]))
+    config.update(name=f"study_{snr_db}_{ref}_{seed}", seed=seed, cal_ref=ref, masked_antennas=[masked])
+    config["calibration"] = dict(base["calibration"], groups=16, snr_db=snr_db, chain_db=6.0,
+                                 delay_ns=50.0, seed=seed + 104729)
+    return channel.Case(config)
+
+
+def sweep_study(base, seeds, phase_limit=0.5, db_limit=0.05, log=print):
+    """Float sweeps that reach the limits of the converged solution, from the start and from 1."""
+    import channel
+    rng = np.random.default_rng(seeds[0])
+    rows = []
+    for snr_db in STUDY_SNR_DB:
+        for ref in STUDY_REFS:
+            for seed in seeds:
+                case = study_case(base, snr_db, ref, seed, rng)
+                stimulus = channel.Stimulus(case)
+                for run in cal_float(case, stimulus.pilots, stimulus.re, stimulus.im, stimulus.valid):
+                    arguments = (run["response"], run["valid"], [bool(m) for m in case.ant_mask], ref,
+                                 case.cal_subband, run["converged"], phase_limit, db_limit)
+                    started = sweeps_to_target(*arguments)
+                    from_one = sweeps_to_target(*arguments, start=False)
+                    row = {"snr_db": snr_db, "ref": ref, "seed": seed,
+                           "masked": case.config["masked_antennas"][0],
+                           "converged_passes": max(run["passes"]), "from_start": started,
+                           "from_one": from_one}
+                    log(f"float_options: {snr_db} dB, reference {ref}, seed {seed}, antenna "
+                        f"{row['masked']} masked: {started} sweeps from the start, {from_one} from 1, "
+                        f"{row['converged_passes']} to converge", flush=True)
+                    rows.append(row)
+    return rows
+
+
+def main():
+    import argparse
+    import json
+    from pathlib import Path
+    parser = argparse.ArgumentParser(description="Float64 sweeps that reach the calibration target")
+    parser.add_argument("base", help="case configuration (JSON) whose carrier the study uses")
+    parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2])
+    parser.add_argument("--sweeps", type=int, default=esm_options.DEFAULT_SWEEPS,
+                        help="sweeps that must reach the limits")
+    parser.add_argument("--out", help="JSON file of the study's rows")
+    arguments = parser.parse_args()
+    base = json.loads(Path(arguments.base).read_text())
+    rows = sweep_study(base, arguments.seeds)
+    worst = max(row["from_start"] for row in rows)
+    print(f"float_options: {len(rows)} runs, at most {worst} float sweeps from the start reach 0.5 deg "
+          f"and 0.05 dB of the converged solution (at most {max(r['from_one'] for r in rows)} from 1, "
+          f"convergence to {CONVERGED_TOLERANCE} in at most {max(r['converged_passes'] for r in rows)})")
+    if arguments.out:
+        Path(arguments.out).write_text(json.dumps(rows, indent=1) + "\n")
+    passed = worst <= arguments.sweeps
+    print(f"float_options: {'PASS' if passed else 'FAIL'}: {worst} sweeps needed, {arguments.sweeps} "
+          f"configured by default")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    import sys
+    sys.exit(main())
