@@ -10,6 +10,18 @@ R = load(("esm_regmap", "esm_option"))
 INT24_MIN, INT24_MAX = -(1 << 23), (1 << 23) - 1
 EXP_START_DELAY = 214
 
+# Correction format, export headroom and calibration window of the interface document
+COR_FRAC = 14
+COR_BITS = 20
+EXP_HEADROOM = 5
+EXP_SHIFT = 19
+CAL_COR_BASE = 0x08000
+CAL_VALID_BASE = 0x09000
+CAL_FLAGGED = (0x09040, 0x09044)
+CAL_STATUS = 0x09048
+CAL_SATURATED = (0x0904C, 0x09050)
+CAL_WINDOW_END = 0x0A000
+
 
 # Slice accumulation
 def cal_products(symbol, pilot_re, pilot_im):
@@ -94,7 +106,7 @@ def export_record(estimates, prb, corrections):
     exponents = []
     for k in range(P.NUM_SLICES):
         estimate = estimates[k]
-        exponents.append(min(int(estimate["exp"][prb]) + R.EXP_HEADROOM, 127))
+        exponents.append(min(int(estimate["exp"][prb]) + EXP_HEADROOM, 127))
         for w in range(8):
             m = 4 * k + w // 2
             c_re, c_im = corrections[m]
@@ -105,8 +117,8 @@ def export_record(estimates, prb, corrections):
                 h_im = int(estimate["h_im"][w // 2][layer][prb])
                 re = h_re * c_re - h_im * c_im
                 im = h_re * c_im + h_im * c_re
-                out_re = sat16((re + (1 << 14)) >> 15)
-                out_im = sat16((im + (1 << 14)) >> 15)
+                out_re = sat16((re + (1 << (EXP_SHIFT - 1))) >> EXP_SHIFT)
+                out_im = sat16((im + (1 << (EXP_SHIFT - 1))) >> EXP_SHIFT)
                 data |= ((out_im & 0xFFFF) << 16 | (out_re & 0xFFFF)) << (32 * j)
             beats.append(data)
     return beats, exponents
@@ -152,35 +164,6 @@ def pair_valid(valid, masked, i, j):
     return gi != gj and valid[gi][gj] and valid[gj][gi] and not masked[i] and not masked[j]
 
 
-def solve_float(response, valid, masked, ref, sweeps, n_subbands):
-    """Float sweeps on complex responses h[i][j][b] (None where unread).
-
-    Returns b [64, S] (NaN for an antenna without a valid pair) and the flagged antennas.
-    Gauss-Seidel in ascending antenna order with the reference at 1.
-    """
-    n_ant = P.NUM_ANT
-    partners = [[j for j in range(n_ant) if j != i and pair_valid(valid, masked, i, j)]
-                for i in range(n_ant)]
-    flagged = [masked[i] or not partners[i] for i in range(n_ant)]
-    result = np.full((n_ant, n_subbands), np.nan + 0j)
-    for b in range(n_subbands):
-        x = np.ones(n_ant, dtype=complex)
-        for _ in range(sweeps):
-            for i in range(n_ant):
-                if i == ref or not partners[i]:
-                    continue
-                numerator, denominator = 0j, 0.0
-                for j in partners[i]:
-                    numerator += x[j] * response[i][j][b] * np.conj(response[j][i][b])
-                    denominator += abs(response[j][i][b]) ** 2
-                if denominator > 0:
-                    x[i] = numerator / denominator
-        for i in range(n_ant):
-            if not flagged[i]:
-                result[i, b] = x[i]
-    return result, flagged
-
-
 def responses_from_words(words, n_subbands):
     """h[i][j][b] as complex floats from the read-back words[g][k] (list of (data, x, ok))."""
     n_ant = P.NUM_ANT
@@ -196,19 +179,41 @@ def responses_from_words(words, n_subbands):
     return response
 
 
-UNITY = (1 << R.COR_FRAC, 0)
+UNITY = (1 << COR_FRAC, 0)
+DEFAULT_SWEEPS = 8
+
+
+def sweep_count(field):
+    """Sweeps of a solve from D_CAL.SWEEPS: 0 selects the default."""
+    return field if field else DEFAULT_SWEEPS
+
+
+START_PASSES = 2
+
+
+def solve_cycles(desc):
+    """Nominal cycles of a solve from its start to evt_cal_done, after the solve schedule of the
+    calibration unit's document, with each start phase taken as one more sweep."""
+    subbands, sweeps = desc["cal_subband"], sweep_count(desc["cal_sweeps"])
+    return (1582 * subbands + (640 * (sweeps + START_PASSES) + 130) * subbands
+            + 128 * (R.CAL_MAX_SUBBANDS - subbands))
+
+
+def readback_window(desc):
+    """Earliest and latest cycle after a run's completion at which its last readback has ended:
+    64 S words, plus the multiplexer's gaps at the latest."""
+    return 64 * desc["cal_subband"], 1024 + 64 * desc["cal_subband"]
+
+
+def solve_window(desc):
+    """Shortest and longest solve, a tenth either side of the nominal schedule."""
+    cycles = solve_cycles(desc)
+    return (9 * cycles) // 10, (11 * cycles) // 10
 
 
 def solve_bound(desc):
-    """Cycles from the end of a run's last symbol by which its solve is taken to be finished.
-
-    The calibration unit's solve schedule gives about 1,582 S + (640 W + 130) S + 128 (8 - S)
-    cycles from the last response word. The readback of the last group (64 S words and the
-    multiplexer's gaps) comes before it, and a tenth is added for the schedule's rounding.
-    """
-    subbands, sweeps = desc["cal_subband"], desc["cal_sweeps"]
-    solve = 1582 * subbands + (640 * sweeps + 130) * subbands + 128 * (8 - subbands)
-    return 1024 + 64 * subbands + (11 * solve) // 10
+    """Cycles from the end of a run's last symbol by which a solve that did not wait is finished."""
+    return readback_window(desc)[1] + solve_window(desc)[1]
 
 
 class OptionModel:
@@ -235,13 +240,20 @@ class OptionModel:
         self.solved = False
         self.solves = []
         self.runs = []
+        self.skipped = []
+        self.saturated_count = 0
         self.exports = []
         self.memory = {}
         self.counters = {"CAL_DONE": 0, "EXPORT_ABORT": 0, "EXPORT_ERR": 0, "SINR_DROP": 0}
 
     # Calibration runs
     def run_calibration(self):
-        """Accumulate, read back and solve every completed run, in time order."""
+        """Accumulate, read back and solve every completed run, in time order.
+
+        A run that completes while the solve before it still runs leaves its solve waiting, and
+        every calibration symbol that arrives before the waiting solve starts is skipped. Returns
+        the solves as ("solve", earliest finish, latest finish, run).
+        """
         model, settings = self.model, self.cal
         length = 4 * settings.run_groups()
         position = 0
@@ -249,10 +261,30 @@ class OptionModel:
                    for _ in range(P.NUM_SLICES)]
         run = None
         events = []
+        waiting = None
+        armed_after = None
+        finish = None
         for readout in model.readouts:
             if readout["kind"] != P.KIND_CAL:
                 continue
             slot_index, s = readout["slot"], readout["sym"]
+
+            # Skip symbols until the waiting solve has started
+            if waiting is not None:
+                if readout["rs"] < waiting[0]:
+                    self.log(f"options: calibration symbol at slot {slot_index} symbol {s} skipped, "
+                             f"the waiting solve starts from cycle {waiting[0]}")
+                    self.skipped.append((slot_index, s))
+                    continue
+                if readout["rs"] <= waiting[1]:
+                    raise ValueError(f"calibration symbol at slot {slot_index} symbol {s} (cycle "
+                                     f"{readout['rs']}) arrives inside the start window {waiting[0]} to "
+                                     f"{waiting[1]} of a waiting solve")
+                waiting = None
+            if position == 0 and armed_after is not None and readout["rs"] <= armed_after:
+                raise ValueError(f"calibration symbol at slot {slot_index} symbol {s} arrives before the "
+                                 f"solve of the run before it can have started; not modelled")
+
             info = model.slot_info[slot_index]
             desc = info["desc"]
             n_sb = desc["cal_subband"]
@@ -273,19 +305,32 @@ class OptionModel:
             if step == 3:
                 run["words"][group] = [cal_readback(buffers[port][group % 2])
                                        for port in range(P.NUM_SLICES)]
-            # Close the run after its last symbol and queue its solve
+
+            # Close the run after its last symbol and place its solve
             position += 1
-            if position == length:
-                done = readout["end"] + R.CAL_ADVANCE_DELAY
-                if self.runs and done <= self.runs[-1]["end"] + solve_bound(self.runs[-1]["desc"]):
-                    raise ValueError(f"the run ending at slot {slot_index} symbol {s} may end while the "
-                                     f"solve before it still sweeps; not modelled")
-                run.update(desc=desc, end=done, last=(slot_index, s))
-                self.runs.append(run)
-                events.append(("solve", done, run))
-                position = 0
+            if position < length:
+                continue
+            position = 0
+            done = readout["end"] + R.CAL_ADVANCE_DELAY
+            readback = readback_window(desc)
+            start = (done + readback[0], done + readback[1])
+            if finish is not None and start[0] <= finish[1]:
+                if start[1] >= finish[0]:
+                    raise ValueError(f"the run ending at slot {slot_index} symbol {s} completes too close "
+                                     f"to the end of the solve before it to tell whether it waits")
+                start = finish
+                waiting = start
+            shortest, longest = solve_window(desc)
+            finish = (start[0] + shortest, start[1] + longest)
+            armed_after = start[1]
+            run.update(desc=desc, end=done, last=(slot_index, s), start=start, finish=finish,
+                       waited=waiting is not None)
+            self.runs.append(run)
+            events.append(("solve", finish[0], finish[1], run))
         if position:
             self.log(f"options: a calibration run is left open at run symbol {position}")
+        if self.skipped:
+            self.log(f"options: {len(self.skipped)} calibration symbols skipped")
         self.open_position = position
         return events
 
@@ -301,6 +346,7 @@ class OptionModel:
         result = solver(run["words"], valid, masked, desc, self.corrections)
         run.update(valid=valid, masked=masked, result=result)
         self.corrections = [list(row) for row in result["cor"]]
+        self.saturated_count += sum(sum(row) for row in result["saturated"])
         self.cor_sb_prbs = desc["cal_sb_prbs"]
         self.solved = True
         self.counters["CAL_DONE"] += 1
@@ -319,9 +365,10 @@ class OptionModel:
             within = int(previous is not None and previous[0] == slot_number
                          and previous[1] < readout["sym"])
             previous = (slot_number, readout["sym"])
-            events.append(("occasion", complete, {"readout": readout, "within": within,
-                                                  "slot_number": slot_number,
-                                                  "n_prb": info["n_prb"]}))
+            start = complete + EXP_START_DELAY
+            events.append(("occasion", start, start, {"readout": readout, "within": within,
+                                                      "slot_number": slot_number,
+                                                      "n_prb": info["n_prb"]}))
         return events
 
     def run_export(self, occasion, start):
@@ -365,40 +412,50 @@ class OptionModel:
         return reads
 
     def cal_reads(self):
-        """Calibration window: corrections of the current buffer, valid bits, flags and status.
-
-        CAL_VALID word g holds the valid bit of (group g, slice k) in bit k, and the window's
-        correction words are those of the current buffer at word 64 b + antenna.
-        """
+        """Calibration window: corrections of the current buffer, valid bits, flags, status and
+        saturation, a few unused words, and the calibration skip and saturation counters."""
         reads = []
         for b in range(R.CAL_MAX_SUBBANDS):
             for i in range(P.NUM_ANT):
+                address = CAL_COR_BASE + 8 * (64 * b + i)
                 re, im = self.corrections[i][b]
-                reads.append((R.REG_CAL_COR_BASE + 4 * (64 * b + i), ((im & 0xFFFF) << 16) | (re & 0xFFFF),
-                              f"CAL_COR_{i}_{b}"))
+                reads.append((address, re & 0xFFFFFFFF, f"CAL_COR_I_{i}_{b}"))
+                reads.append((address + 4, im & 0xFFFFFFFF, f"CAL_COR_Q_{i}_{b}"))
         last = self.solves[-1]["result"] if self.solves else None
         valid = self.solves[-1]["valid"] if self.solves else [[False] * 16 for _ in range(16)]
         for g in range(P.NUM_SLICES):
             word = sum(int(valid[g][k]) << k for k in range(P.NUM_SLICES))
-            reads.append((R.REG_CAL_VALID_BASE + 4 * g, word, f"CAL_VALID_{g}"))
+            reads.append((CAL_VALID_BASE + 4 * g, word, f"CAL_VALID_{g}"))
         flagged = last["flagged"] if last else [False] * P.NUM_ANT
-        words = [sum(int(flagged[32 * half + i]) << i for i in range(32)) for half in range(2)]
-        reads += [(R.REG_CAL_FLAGGED0, words[0], "CAL_FLAGGED0"),
-                  (R.REG_CAL_FLAGGED1, words[1], "CAL_FLAGGED1")]
+        saturated = [any(row) for row in last["saturated"]] if last else [False] * P.NUM_ANT
+        for half in range(2):
+            word = sum(int(flagged[32 * half + i]) << i for i in range(32))
+            reads.append((CAL_FLAGGED[half], word, f"CAL_FLAGGED{half}"))
         status = (last["excluded"] if last else 0) << R.REG_CAL_EXCLUDED_LSB
         status |= self.open_position << R.REG_CAL_RUN_SYMBOL_LSB
         status |= (len(self.solves) % 2) << R.REG_CAL_BUFFER_BIT
         status |= int(self.solved) << R.REG_CAL_SOLVED_ANY_BIT
-        reads.append((R.REG_CAL_STATUS, status, "CAL_STATUS"))
+        status |= int(bool(self.skipped)) << R.REG_CAL_SKIPPED_BIT
+        reads.append((CAL_STATUS, status, "CAL_STATUS"))
+        for half in range(2):
+            word = sum(int(saturated[32 * half + i]) << i for i in range(32))
+            reads.append((CAL_SATURATED[half], word, f"CAL_SATURATED{half}"))
+        for address in (CAL_SATURATED[1] + 4, CAL_WINDOW_END - 4):
+            reads.append((address, 0, f"CAL_UNUSED_{address:05X}"))
+        reads.append((R.REG_CNT_CAL_SKIP, len(self.skipped), "CNT_CAL_SKIP"))
+        reads.append((R.REG_CNT_CAL_SAT, self.saturated_count, "CNT_CAL_SAT"))
         return reads
 
     def summary(self):
         """What the options did, for summary.json."""
         return {
-            "solves": [{"last_symbol": list(run["last"]), "done_after_cycle": run["end"],
-                        "done_by_cycle": run["end"] + solve_bound(run["desc"]),
+            "solves": [{"last_symbol": list(run["last"]), "run_end_cycle": run["end"],
+                        "done_after_cycle": run["finish"][0], "done_by_cycle": run["finish"][1],
+                        "waited": run["waited"], "sweeps": run["result"]["sweeps"],
                         "flagged": int(sum(run["result"]["flagged"])),
+                        "saturated": int(sum(sum(row) for row in run["result"]["saturated"])),
                         "excluded": run["result"]["excluded"]} for run in self.solves],
+            "skipped": [list(symbol) for symbol in self.skipped],
             "open_run_symbol": getattr(self, "open_position", 0),
             "exports": self.exports, "export_beats": len(self.memory),
             "sinr_beats": len(self.sinr_beats)}
@@ -427,11 +484,8 @@ class OptionModel:
         if self.export.enabled:
             events += self.occasion_events()
         timed = []
-        for kind, cycle, payload in events:
-            if kind == "solve":
-                timed.append((cycle, cycle + solve_bound(payload["desc"]), kind, payload))
-            else:
-                timed.append((cycle + EXP_START_DELAY, cycle + EXP_START_DELAY, kind, payload))
+        for kind, early, late, payload in events:
+            timed.append((early, late, kind, payload))
         # Take solves and export starts in time order
         timed.sort(key=lambda item: item[0])
         busy_until = None
@@ -640,18 +694,93 @@ def cal_pairs(valid, masked, groups_read):
     return partners, flagged, excluded
 
 
+def _sat_flag(x, bits):
+    """Saturated value and whether it clipped."""
+    value = _sat(x, bits)
+    return value, value != x
+
+
+def _pair_entry(m1, x1, m2, x2, reciprocal_value, p, x_row):
+    """h(i -> j) conj(h(j -> i)) over a denominator with bit length p in units of 2^(2 x_row),
+    int24 with 18 fraction bits, and whether it saturated."""
+    u_re = _round_shift(m2[0] * reciprocal_value, 23)
+    u_im = _round_shift(-m2[1] * reciprocal_value, 23)
+    w_re = m1[0] * u_re - m1[1] * u_im
+    w_im = m1[0] * u_im + m1[1] * u_re
+    s = _clamp(p + 2 * x_row - x1 - x2 - 18, -25, 51)
+    re, re_sat = _sat_flag(_round_shift(w_re, s), 24)
+    im, im_sat = _sat_flag(_round_shift(w_im, s), 24)
+    return (re, im), re_sat or im_sat
+
+
+def _reciprocal(denominator):
+    """Seed-table reciprocal of a positive denominator: (r, bit length)."""
+    from esm_model import reciprocal
+    p_value = _bitlen(denominator)
+    value, _ = reciprocal(_floor_shift(denominator, max(p_value - 25, 0)))
+    return value, p_value
+
+
+def cal_start(mant, expo, row_exp, partners, flagged, ref, b):
+    """Start values of subband b: (re, im) lists, the phase-1 set and the saturated antennas."""
+    n_ant = P.NUM_ANT
+    x_re = [1 << 18] * n_ant
+    x_im = [0] * n_ant
+    saturated = set()
+    eligible = [i for i in range(n_ant) if i != ref and not flagged[i]]
+
+    # Start from the own pair with the reference
+    first = [i for i in eligible if i // 4 != ref // 4 and ref in partners[i]]
+    for i in first:
+        m2 = mant[(ref, i, b)]
+        x2 = expo[(ref, i, b)]
+        power = m2[0] * m2[0] + m2[1] * m2[1]
+        if power == 0:
+            continue
+        r_value, p_value = _reciprocal(power)
+        (x_re[i], x_im[i]), clipped = _pair_entry(mant[(i, ref, b)], expo[(i, ref, b)], m2, x2,
+                                                  r_value, p_value, x2)
+        if clipped:
+            saturated.add(i)
+
+    # Start the rest through the first phase
+    in_first = set(first)
+    for i in eligible:
+        if i in in_first:
+            continue
+        through = [j for j in partners[i] if j in in_first]
+        x_i = row_exp[i // 4][b]
+        denominator = 0
+        for j in through:
+            m = mant[(j, i, b)]
+            denominator += _floor_shift(m[0] * m[0] + m[1] * m[1], 2 * (x_i - expo[(j, i, b)]))
+        if denominator == 0:
+            continue
+        r_value, p_value = _reciprocal(denominator)
+        n_re, n_im = 0, 0
+        for j in through:
+            (q_re, q_im), _ = _pair_entry(mant[(i, j, b)], expo[(i, j, b)], mant[(j, i, b)],
+                                          expo[(j, i, b)], r_value, p_value, x_i)
+            n_re += q_re * x_re[j] - q_im * x_im[j]
+            n_im += q_re * x_im[j] + q_im * x_re[j]
+        x_re[i], re_sat = _sat_flag(_round_shift(n_re, 18), 24)
+        x_im[i], im_sat = _sat_flag(_round_shift(n_im, 18), 24)
+        if re_sat or im_sat:
+            saturated.add(i)
+    return x_re, x_im, first, saturated
+
+
 def cal_solve(words, valid, masked, desc, current):
     """Corrections of one run with the numerics of the calibration unit's document.
 
     words[g][k] holds slice k's 4 S readback words (data, x, ok) of group g, valid[g][k] the
     valid bits, current[i][b] the words of the current correction buffer.
-    Returns cor [64][8] as (re, im), flagged, excluded, b [S][64] and the Q rows.
+    Returns cor [64][8] as (re, im), flagged, saturated [64][8], excluded, b [S][64] and the Q rows.
     """
-    from esm_model import reciprocal
     n_ant = P.NUM_ANT
     n_sb = desc["cal_subband"]
     ref = desc["cal_ref"]
-    sweeps = desc["cal_sweeps"]
+    sweeps = sweep_count(desc["cal_sweeps"])
     partners, flagged, excluded = cal_pairs(valid, masked, list(words))
 
     # Mantissas and exponents per direction and subband
@@ -673,9 +802,12 @@ def cal_solve(words, valid, masked, desc, current):
 
     b_values = []
     q_rows = []
+    starts = []
+    b_saturated = []
     for b in range(n_sb):
         q = [dict() for _ in range(n_ant)]
         empty = [True] * n_ant
+        saturated = set()
         # Build Q row by row from the denominator's reciprocal
         for i in range(n_ant):
             x_i = row_exp[i // 4][b]
@@ -686,21 +818,15 @@ def cal_solve(words, valid, masked, desc, current):
             if denominator == 0:
                 continue
             empty[i] = False
-            p_i = _bitlen(denominator)
-            r_i, _ = reciprocal(_floor_shift(denominator, max(p_i - 25, 0)))
+            r_i, p_i = _reciprocal(denominator)
             for j in partners[i]:
-                m1_re, m1_im = mant[(i, j, b)]
-                m2_re, m2_im = mant[(j, i, b)]
-                u_re = _round_shift(m2_re * r_i, 23)
-                u_im = _round_shift(-m2_im * r_i, 23)
-                w_re = m1_re * u_re - m1_im * u_im
-                w_im = m1_re * u_im + m1_im * u_re
-                s = _clamp(p_i + 2 * x_i - expo[(i, j, b)] - expo[(j, i, b)] - 18, -25, 51)
-                q[i][j] = (_sat(_round_shift(w_re, s), 24), _sat(_round_shift(w_im, s), 24))
+                q[i][j], _ = _pair_entry(mant[(i, j, b)], expo[(i, j, b)], mant[(j, i, b)],
+                                         expo[(j, i, b)], r_i, p_i, x_i)
 
-        # Gauss-Seidel sweeps in ascending antenna order
-        x_re = [1 << 18] * n_ant
-        x_im = [0] * n_ant
+        # Start values, then Gauss-Seidel sweeps in ascending antenna order
+        x_re, x_im, first, start_saturated = cal_start(mant, expo, row_exp, partners, flagged, ref, b)
+        saturated |= start_saturated
+        starts.append({"b": list(zip(x_re, x_im)), "first": first})
         for _ in range(sweeps):
             for i in range(n_ant):
                 if i == ref or empty[i]:
@@ -709,19 +835,27 @@ def cal_solve(words, valid, masked, desc, current):
                 for j, (q_re, q_im) in q[i].items():
                     n_re += q_re * x_re[j] - q_im * x_im[j]
                     n_im += q_re * x_im[j] + q_im * x_re[j]
-                x_re[i] = _sat(_round_shift(n_re, 18), 24)
-                x_im[i] = _sat(_round_shift(n_im, 18), 24)
+                x_re[i], re_sat = _sat_flag(_round_shift(n_re, 18), 24)
+                x_im[i], im_sat = _sat_flag(_round_shift(n_im, 18), 24)
+                if re_sat or im_sat:
+                    saturated.add(i)
         b_values.append(list(zip(x_re, x_im)))
         q_rows.append(q)
+        b_saturated.append(saturated)
 
     # Round to corrections, keeping the current word of a flagged antenna
     cor = [[UNITY] * R.CAL_MAX_SUBBANDS for _ in range(n_ant)]
+    cor_saturated = [[False] * R.CAL_MAX_SUBBANDS for _ in range(n_ant)]
+    shift = 18 - COR_FRAC
     for i in range(n_ant):
         for b in range(n_sb):
             if flagged[i]:
                 cor[i][b] = current[i][b]
-            else:
-                re, im = b_values[b][i]
-                cor[i][b] = (_sat(_round_shift(re, 5), 16), _sat(_round_shift(im, 5), 16))
-    return {"cor": cor, "flagged": flagged, "excluded": excluded, "b": b_values, "q": q_rows,
-            "row_exp": row_exp}
+                continue
+            re, im = b_values[b][i]
+            c_re, re_sat = _sat_flag(_round_shift(re, shift), COR_BITS)
+            c_im, im_sat = _sat_flag(_round_shift(im, shift), COR_BITS)
+            cor[i][b] = (c_re, c_im)
+            cor_saturated[i][b] = re_sat or im_sat or i in b_saturated[b]
+    return {"cor": cor, "flagged": flagged, "saturated": cor_saturated, "excluded": excluded,
+            "b": b_values, "start": starts, "q": q_rows, "row_exp": row_exp, "sweeps": sweeps}

@@ -88,6 +88,14 @@ def main():
             expected_solves = case.expect.get("cal_solves")
             if expected_solves is not None and len(options.solves) != expected_solves:
                 problems.append(f"{len(options.solves)} calibration solves, expected {expected_solves}")
+            skipped = [list(symbol) for symbol in options.skipped]
+            expected_skipped = case.config.get("calibration", {}).get("skipped", [])
+            if case.config.get("calibration") and skipped != expected_skipped:
+                problems.append(f"calibration symbols {skipped} skipped, the generator leaves out "
+                                f"{expected_skipped}")
+            waited = case.expect.get("cal_waited")
+            if waited is not None and [run["waited"] for run in options.solves] != waited:
+                problems.append(f"solves waited {[run['waited'] for run in options.solves]}, expected {waited}")
 
         failing = commit_failures(case)
         if failing:

@@ -80,8 +80,7 @@ def check_case(case, limit_db):
     for region, (sequence, (slot_index, symbols, number, within, bank)) in sorted(expected_region.items()):
         export = options.exports[sequence]
         if export["solved"]:
-            solves_seen = sum(1 for run in options.solves
-                              if run["end"] + esm_options.solve_bound(run["desc"]) < export["start"])
+            solves_seen = sum(1 for run in options.solves if run["finish"][1] < export["start"])
         estimate = float_ref.estimate(case, stimulus.pilots, symbols, slot_index, stimulus.re, stimulus.im,
                                       stimulus.valid)
         correction = np.ones((P.NUM_ANT, max(case.cal_subband, 1)), dtype=complex)
@@ -116,7 +115,7 @@ def check_case(case, limit_db):
     for export in options.exports:
         end = export["start"] + 129 * export["prbs"]
         for run in options.solves:
-            if export["start"] < run["end"] and run["end"] + esm_options.solve_bound(run["desc"]) < end:
+            if export["start"] < run["end"] and run["finish"][1] < end:
                 overlaps += 1
                 print(f"check_export: {case.name}: the solve of the run ending at slot {run['last'][0]} "
                       f"symbol {run['last'][1]} finishes inside export {export['sequence']}")

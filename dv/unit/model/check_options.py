@@ -142,8 +142,8 @@ def solve_range(rng):
     desc = {"cal_subband": 1, "cal_ref": 0, "cal_sweeps": 6}
     current = [[esm_options.UNITY] * 8 for _ in range(64)]
     result = esm_options.cal_solve(words, valid, masked, desc, current)
-    floating, flagged = esm_options.solve_float(esm_options.responses_from_words(words, 1), valid, masked,
-                                                0, 6, 1)
+    floating, flagged = float_options.solve_float(esm_options.responses_from_words(words, 1), valid, masked,
+                                                  0, 6, 1)
     b24 = np.array([[complex(*result["b"][0][i]) / 2 ** 18] for i in range(64)])
     phase, db, _ = float_options.compare(b24, floating, flagged, 0)
     check("solve range", phase < 0.05 and db < 0.005,
@@ -157,20 +157,20 @@ def export_rounding(rng):
         h_re = rng.integers(-32768, 32768, size=(4, 16, 1))
         h_im = rng.integers(-32768, 32768, size=(4, 16, 1))
         estimates = [{"h_re": h_re, "h_im": h_im, "exp": np.array([int(rng.integers(-20, 20))])}] * 16
-        corrections = [(int(rng.integers(-32768, 32768)), int(rng.integers(-32768, 32768)))
+        corrections = [(int(rng.integers(-(1 << 19), 1 << 19)), int(rng.integers(-(1 << 19), 1 << 19)))
                        for _ in range(64)]
         beats, exponents = esm_options.export_record(estimates, 0, corrections)
         for beat_index in (0, 77, 127):
             k, w = divmod(beat_index, 8)
-            c = complex(*corrections[4 * k + w // 2]) / 8192
+            c = complex(*corrections[4 * k + w // 2]) / 2 ** esm_options.COR_FRAC
             for j in range(8):
                 word = (beats[beat_index] >> (32 * j)) & 0xFFFFFFFF
                 out = complex(word & 0xFFFF, word >> 16)
                 out = complex(out.real - 65536 * (out.real >= 32768), out.imag - 65536 * (out.imag >= 32768))
-                exact = complex(h_re[w // 2, 8 * (w % 2) + j, 0], h_im[w // 2, 8 * (w % 2) + j, 0]) * c / 4
+                exact = complex(h_re[w // 2, 8 * (w % 2) + j, 0], h_im[w // 2, 8 * (w % 2) + j, 0]) * c / 2 ** esm_options.EXP_HEADROOM
                 clipped = complex(min(max(exact.real, -32768), 32767), min(max(exact.imag, -32768), 32767))
                 bad += abs(out.real - clipped.real) > 0.5 or abs(out.imag - clipped.imag) > 0.5
-        bad += exponents[0] != min(int(estimates[0]["exp"][0]) + 2, 127)
+        bad += exponents[0] != min(int(estimates[0]["exp"][0]) + esm_options.EXP_HEADROOM, 127)
     check("export rounding", bad == 0, f"200 random records, {bad} coefficients off by more than half a step")
 
 
