@@ -93,6 +93,10 @@ def main():
             if case.config.get("calibration") and skipped != expected_skipped:
                 problems.append(f"calibration symbols {skipped} skipped, the generator leaves out "
                                 f"{expected_skipped}")
+            saturated = sum(sum(sum(row) for row in run["result"]["saturated"]) for run in options.solves)
+            if saturated < case.expect.get("cal_saturated_min", 0):
+                problems.append(f"{saturated} saturated corrections, at least "
+                                f"{case.expect['cal_saturated_min']} expected")
             waited = case.expect.get("cal_waited")
             if waited is not None and [run["waited"] for run in options.solves] != waited:
                 problems.append(f"solves waited {[run['waited'] for run in options.solves]}, expected {waited}")
