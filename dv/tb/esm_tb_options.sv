@@ -109,7 +109,9 @@ class esm_option_checks;
           esm_tb_map_pkg::REG_CNT_SINR_DROP,
           esm_tb_map_pkg::REG_CNT_EXPORT_ABORT,
           esm_tb_map_pkg::REG_CNT_EXPORT_ERR,
-          esm_tb_map_pkg::REG_CNT_CAL_DONE
+          esm_tb_map_pkg::REG_CNT_CAL_DONE,
+          esm_tb_map_pkg::REG_CNT_CAL_SKIP,
+          esm_tb_map_pkg::REG_CNT_CAL_SAT
       };
       readable_names = '{
           "EXPORT_POS",
@@ -120,7 +122,9 @@ class esm_option_checks;
           "CNT_SINR_DROP",
           "CNT_EXPORT_ABORT",
           "CNT_EXPORT_ERR",
-          "CNT_CAL_DONE"
+          "CNT_CAL_DONE",
+          "CNT_CAL_SKIP",
+          "CNT_CAL_SAT"
       };
     end
     foreach (writable[i]) begin
