@@ -721,52 +721,66 @@ def _reciprocal(denominator):
     return value, p_value
 
 
-def cal_start(mant, expo, row_exp, partners, flagged, ref, b):
-    """Start values of subband b: (re, im) lists, the phase-1 set and the saturated antennas."""
+def cal_start(mant, expo, row_exp, partners, flagged, ref, b, q, denominators):
+    """Start values of subband b after the two start passes: (re, im) lists, the phase-1 set P and
+    the antennas whose b saturated.
+
+    q[i] holds the row's Q entries and denominators[i] its D_i (0 for an empty row).
+    """
     n_ant = P.NUM_ANT
+    first = [i for i in range(n_ant) if i // 4 != ref // 4 and ref in partners[i]]
+    in_first = set(first)
+    second = [i for i in range(n_ant) if i != ref and not flagged[i] and i not in in_first]
+    saturated = set()
+    identity = (1 << 23, 23)
+
+    # Start value and start scale of every row
+    start_value = {}
+    scale = {}
+    for i in first + second:
+        x_i = row_exp[i // 4][b]
+        start_set = [ref] if i in in_first else [j for j in partners[i] if j in in_first]
+        start_denominator = 0
+        for j in start_set:
+            m = mant[(j, i, b)]
+            start_denominator += _floor_shift(m[0] * m[0] + m[1] * m[1], 2 * (x_i - expo[(j, i, b)]))
+        if start_denominator == 0:
+            start_value[i], scale[i] = (1 << 18, 0), identity
+            continue
+        r_start, p_start = _reciprocal(start_denominator)
+        if i in in_first:
+            start_value[i], clipped = _pair_entry(mant[(i, ref, b)], expo[(i, ref, b)], mant[(ref, i, b)],
+                                                  expo[(ref, i, b)], r_start, p_start, x_i)
+            if clipped:
+                saturated.add(i)
+            scale[i] = identity
+        else:
+            start_value[i] = (0, 0)
+            p_row = _bitlen(denominators[i])
+            product = _floor_shift(denominators[i], max(p_row - 25, 0)) * r_start
+            length = _bitlen(product)
+            scale[i] = (_floor_shift(product, length - 24),
+                        _clamp(47 + p_start - max(p_row - 25, 0) - length, 0, 31))
+
+    # Pass A writes the rows in P, pass B the others through P
     x_re = [1 << 18] * n_ant
     x_im = [0] * n_ant
-    saturated = set()
-    eligible = [i for i in range(n_ant) if i != ref and not flagged[i]]
-
-    # Start from the own pair with the reference
-    first = [i for i in eligible if i // 4 != ref // 4 and ref in partners[i]]
-    for i in first:
-        m2 = mant[(ref, i, b)]
-        x2 = expo[(ref, i, b)]
-        power = m2[0] * m2[0] + m2[1] * m2[1]
-        if power == 0:
-            continue
-        r_value, p_value = _reciprocal(power)
-        (x_re[i], x_im[i]), clipped = _pair_entry(mant[(i, ref, b)], expo[(i, ref, b)], m2, x2,
-                                                  r_value, p_value, x2)
-        if clipped:
-            saturated.add(i)
-
-    # Start the rest through the first phase
-    in_first = set(first)
-    for i in eligible:
-        if i in in_first:
-            continue
-        through = [j for j in partners[i] if j in in_first]
-        x_i = row_exp[i // 4][b]
-        denominator = 0
-        for j in through:
-            m = mant[(j, i, b)]
-            denominator += _floor_shift(m[0] * m[0] + m[1] * m[1], 2 * (x_i - expo[(j, i, b)]))
-        if denominator == 0:
-            continue
-        r_value, p_value = _reciprocal(denominator)
-        n_re, n_im = 0, 0
-        for j in through:
-            (q_re, q_im), _ = _pair_entry(mant[(i, j, b)], expo[(i, j, b)], mant[(j, i, b)],
-                                          expo[(j, i, b)], r_value, p_value, x_i)
-            n_re += q_re * x_re[j] - q_im * x_im[j]
-            n_im += q_re * x_im[j] + q_im * x_re[j]
-        x_re[i], re_sat = _sat_flag(_round_shift(n_re, 18), 24)
-        x_im[i], im_sat = _sat_flag(_round_shift(n_im, 18), 24)
-        if re_sat or im_sat:
-            saturated.add(i)
+    for rows, through in ((first, []), (second, first)):
+        for i in sorted(rows):
+            t_re, t_im = start_value[i]
+            n_re, n_im = t_re << 18, t_im << 18
+            for j in through:
+                if j in q[i]:
+                    q_re, q_im = q[i][j]
+                    n_re += q_re * x_re[j] - q_im * x_im[j]
+                    n_im += q_re * x_im[j] + q_im * x_re[j]
+            v_re, v_re_sat = _sat_flag(_round_shift(n_re, 18), 25)
+            v_im, v_im_sat = _sat_flag(_round_shift(n_im, 18), 25)
+            multiplier, shift = scale[i]
+            x_re[i], re_sat = _sat_flag(_round_shift(v_re * multiplier, shift), 24)
+            x_im[i], im_sat = _sat_flag(_round_shift(v_im * multiplier, shift), 24)
+            if v_re_sat or v_im_sat or re_sat or im_sat:
+                saturated.add(i)
     return x_re, x_im, first, saturated
 
 
@@ -807,6 +821,7 @@ def cal_solve(words, valid, masked, desc, current):
     for b in range(n_sb):
         q = [dict() for _ in range(n_ant)]
         empty = [True] * n_ant
+        denominators = [0] * n_ant
         saturated = set()
         # Build Q row by row from the denominator's reciprocal
         for i in range(n_ant):
@@ -818,13 +833,15 @@ def cal_solve(words, valid, masked, desc, current):
             if denominator == 0:
                 continue
             empty[i] = False
+            denominators[i] = denominator
             r_i, p_i = _reciprocal(denominator)
             for j in partners[i]:
                 q[i][j], _ = _pair_entry(mant[(i, j, b)], expo[(i, j, b)], mant[(j, i, b)],
                                          expo[(j, i, b)], r_i, p_i, x_i)
 
         # Start values, then Gauss-Seidel sweeps in ascending antenna order
-        x_re, x_im, first, start_saturated = cal_start(mant, expo, row_exp, partners, flagged, ref, b)
+        x_re, x_im, first, start_saturated = cal_start(mant, expo, row_exp, partners, flagged, ref, b, q,
+                                                       denominators)
         saturated |= start_saturated
         starts.append({"b": list(zip(x_re, x_im)), "first": first})
         for _ in range(sweeps):

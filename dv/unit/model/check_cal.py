@@ -77,6 +77,19 @@ def check_case(case, stepping_check, target):
             floating["response"], floating["valid"], [bool(m) for m in case.ant_mask], ref,
             case.cal_subband, floating["converged"], PHASE_LIMIT, DB_LIMIT)
 
+        # Start values against the float64 start
+        partners, _ = float_options.pairs(floating["valid"], [bool(m) for m in case.ant_mask])
+        float_start = np.zeros((64, case.cal_subband), dtype=complex)
+        for b in range(case.cal_subband):
+            _, cross, power = float_options.subband_rows(floating["response"], partners, b)
+            float_start[:, b] = float_options.start_float(cross, power, partners, flagged, ref)[0]
+        bit_start = np.array([[complex(*result["start"][b]["b"][i]) / 2 ** 18 for b in range(case.cal_subband)]
+                              for i in range(64)])
+        start_phase, start_db, _ = float_options.compare(bit_start, float_start, flagged, ref)
+        print(f"check_cal: {case.name}: run {index}: start values against the float64 start: "
+              f"{start_phase:.4f} deg {start_db:.5f} dB (phase 1: {len(result['start'][0]['first'])} antennas)")
+        ok_start = start_phase <= PHASE_LIMIT and start_db <= DB_LIMIT
+
         # Report: the true chain ratios
         truth_phase, truth_db, _ = float_options.compare(floating["converged"], truth, flagged, ref)
         model_truth_phase, model_truth_db, _ = float_options.compare(bit_true, truth, flagged, ref)
@@ -99,6 +112,9 @@ def check_case(case, stepping_check, target):
               f"{truth_phase:.3f} deg {truth_db:.4f} dB (subband averaging), model {model_truth_phase:.3f} "
               f"deg {model_truth_db:.4f} dB, converged float64 without a common factor per subband "
               f"{common_phase:.3f} deg {common_db:.4f} dB (reported, not checked)")
+        if not ok_start:
+            print(f"check_cal: {case.name}: run {index}: start values differ from the float64 start")
+            passed = False
         if target == "same":
             ok = same_phase <= PHASE_LIMIT and same_db <= DB_LIMIT
             print(f"check_cal: {case.name}: run {index}: checked against float64 after the same sweeps "
@@ -106,7 +122,8 @@ def check_case(case, stepping_check, target):
         else:
             ok = phase <= PHASE_LIMIT and db <= DB_LIMIT
         passed &= ok
-        record["runs"].append({"phase_deg": phase, "magnitude_db": db,
+        record["runs"].append({"phase_deg": phase, "magnitude_db": db, "start_phase_deg": start_phase,
+                               "start_magnitude_db": start_db,
                                "same_sweeps_phase_deg": same_phase, "same_sweeps_magnitude_db": same_db,
                                "float_sweeps_needed": needed, "converge_passes": max(floating["passes"]),
                                "truth_phase_deg": truth_phase, "truth_magnitude_db": truth_db,
