@@ -92,7 +92,13 @@ review document. The cases of the second review map to these tests:
   even first pilot index;
 * calibration subcarriers and missed calibration symbols:
   ``model_cal_run`` against the channel generator's true gains with delay,
-  with and without stepping, and ``top_cal_missed_symbol``.
+  with and without stepping, and ``top_cal_missed_symbol``;
+* calibration start and range: ``model_cal_accuracy`` and
+  ``model_cal_sweeps`` against the converged float64 solution,
+  ``top_cal_chains`` and ``top_cal_saturated`` bit for bit against the
+  model;
+* a calibration run requested during a solve: ``top_cal_skip`` and
+  ``top_cal_wait_run``.
 
 Cover points
 ------------
@@ -605,22 +611,48 @@ Tests
        by seven cycles): SLVERR, code 15 alone, the old descriptor carries on
    * - ``top_cal_run``
      - ``cal_run``
-     - calibration run of 4 groups, 3 subbands, 3 sweeps, reference antenna 5, corrections, valid bits and status read back
+     - calibration run of 4 groups, 3 subbands, 3 sweeps, reference antenna
+       5, the I and Q words of every correction, valid bits, flags,
+       saturation, status and the unused words of the window read back
    * - ``top_cal_dead_antenna``
      - ``cal_dead_antenna``
-     - masked antenna excluded from the sums and flagged
+     - masked antenna excluded from the sums, the start and the sweeps, and
+       flagged
    * - ``top_cal_missed_symbol``
      - ``cal_missed_symbol``
      - a port misses a calibration symbol, its (group, slice) pairs invalid and reported
    * - ``top_cal_export``
      - ``cal_export``
-     - occasion exported before and after a solve, each with one correction buffer
+     - occasion exported before and after a solve, each with one correction
+       buffer, int20 corrections applied with a headroom of 5
    * - ``top_cal_export_overlap``
      - ``cal_export_overlap``
-     - each solve finishes while an export of 85 PRBs holds the other buffer
+     - each solve (one sweep) finishes while an export of 85 PRBs holds the
+       other buffer
    * - ``top_cal_eight_subbands``
      - ``cal_eight_subbands``
      - eight subbands, 32 readback words per slice
+   * - ``top_cal_chains``
+     - ``cal_chains``
+     - chains over +-6 dB on both directions of every antenna, the
+       reference's included, reference 9 outside group 0, antenna 13 masked,
+       the default sweeps (``D_CAL`` sweeps field 0)
+   * - ``top_cal_saturated``
+     - ``cal_saturated``
+     - chains over +-14 dB, so that corrections beyond 32 saturate:
+       ``CAL_SATURATED0``, ``CAL_SATURATED1`` and ``CNT_CAL_SAT``
+   * - ``top_cal_skip``
+     - ``cal_skip``
+     - runs of two groups, eight subbands and 10 sweeps. The second run
+       completes while the first solve sweeps, and the calibration symbols
+       that follow before its solve starts are skipped: ``CNT_CAL_SKIP``,
+       ``CAL_STATUS.SKIPPED`` and the run position. The first symbol after
+       the waiting solve started begins the third run
+   * - ``top_cal_wait_run``
+     - ``cal_wait_run``
+     - as ``top_cal_skip`` without a symbol inside the wait: the next run's
+       first symbol comes after the waiting solve started and is accumulated
+       normally, nothing is skipped
    * - ``top_export_occasions``
      - ``export_occasions``
      - several occasions, region ring wrapping, image and exponent entries
