@@ -95,34 +95,64 @@ run.
        with no logic of its own, and is not split. Every other RTL file
        holds fewer than 600 lines of code.
    * - Calibration convergence
-     - weakness
-     - The sweeps start from ``b = 1`` as specified, and Gauss-Seidel moves
-       slowly from there. The bit-true corrections meet the 0.5 degree and
-       0.05 dB target against float64 after the same sweeps, but with at
-       most 15 sweeps the solution is still far from the true chain ratios
-       (``model_cal_accuracy``: float64 is 6.6 degrees and 13.5 dB from the
-       true chains after 8 sweeps at 35 dB with 16 groups, and needs about
-       200 sweeps to come within 0.2 degrees). Starting each antenna from
-       its own pair with the reference antenna would start near the
-       solution. It is not built.
+     - missed target
+     - The sweeps start from each antenna's pair with the reference (or
+       through those antennas), but Gauss-Seidel still reaches the float64
+       least-squares solution slowly, because the common factor of all
+       corrections against the reference is pulled in only through the
+       reference's own pairs, about 1/60 of every row. ``make test
+       TESTS=model_cal_sweeps`` (16 groups, 10 to 35 dB, chains over +-6 dB
+       including the reference, one masked antenna, reference 2 and 37)
+       measured up to 217 float64 sweeps from the start to come within 0.5
+       degrees and 0.05 dB of the converged solution (88 with reference 2 at
+       10 dB, 3 or fewer at 35 dB, and 25 with reference 37 at 30 dB), so
+       the default of 8 and the largest setting of 15 both miss the target.
+       The bit-true corrections follow float64 after the same sweeps within
+       0.017 degrees and 0.0024 dB.
+   * - ``model_cal_sweeps``
+     - failing test
+     - Fails as measured above: 217 float64 sweeps are needed, 8 are
+       configured by default.
+   * - ``model_cal_accuracy``
+     - failing test
+     - After the default 8 sweeps the bit-true corrections are up to 1.69
+       degrees and 1.72 dB from the converged float64 solution
+       (``cal_accuracy_ref0_10``), 0.45 degrees and 0.90 dB at 20 dB and
+       0.13 degrees and 0.064 dB at 35 dB with reference 9. Only
+       ``cal_accuracy_ref0_35`` (0.068 degrees, 0.021 dB) meets the target.
    * - Calibration against the true chains
      - weakness
-     - Even when converged, subband averaging over a frequency-selective
-       coupling leaves about 0.08 dB of magnitude error against the true
-       chain ratios (``cal_run``), above 0.05 dB. The requirement's target
-       is stated against float64 and is met.
+     - The converged float64 solution itself is 0.17 degrees and 0.098 dB
+       from the true chain ratios at 35 dB, which is the residual of
+       subband averaging over a frequency-selective coupling, and 1.7 to
+       4.0 degrees and 1.1 to 2.1 dB at 10 dB (``model_cal_accuracy``,
+       reported and not checked). At low SNR the noise in the denominators
+       biases the least-squares magnitudes, and the corrections after 8
+       sweeps are sometimes nearer the true chains in magnitude than the
+       converged solution. The requirement's target is stated against
+       float64.
    * - Correction range
      - weakness
-     - Corrections are int16 with 13 fraction bits and saturate at 4.0
-       (12 dB). Chains spread over +-6 dB on both directions give ratios up
-       to 24 dB against the reference, so the generator keeps the reference
-       antenna's chains at 0 dB. Corrections below about 0.015 lose the
-       0.05 dB target to the final rounding alone.
+     - Corrections are int20 with 14 fraction bits and saturate at 32
+       (30 dB). A saturated correction is flagged in ``CAL_SATURATED0`` or
+       ``CAL_SATURATED1`` and counted in ``CNT_CAL_SAT``
+       (``top_cal_saturated`` with chains over +-14 dB). Corrections below
+       about 1/16 lose the 0.05 dB target to the final rounding.
    * - Calibration run during a solve
      - weakness
-     - A run that ends while the previous solve still sweeps waits for it,
-       and no new run starts meanwhile, so short runs back to back with many
-       sweeps can miss calibration symbols.
+     - A run that completes while the previous solve still sweeps waits for
+       it, and the calibration symbols that arrive meanwhile are skipped and
+       counted in ``CNT_CAL_SKIP`` with ``CAL_STATUS.SKIPPED`` set
+       (``top_cal_skip``). Short runs back to back with many sweeps
+       therefore still lose symbols, though never without a trace.
+   * - Solve timing in the model
+     - weakness
+     - The model knows the length of a solve only to a tenth, with each
+       start pass counted as one more sweep, because the solve schedule of
+       the calibration unit's document does not list the start passes. It
+       stops with an error when an export start, a run's completion or a
+       calibration symbol falls inside that window, so a case near a
+       boundary cannot be modelled.
    * - SINR unit size
      - weakness
      - The SINR unit runs 34 single-PRB engines to reach one PRB per 24
