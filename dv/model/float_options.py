@@ -292,10 +292,11 @@ def cal_errors(case, stimulus, solves):
         result = run["result"]
         flagged = result["flagged"]
         n_sb = run["desc"]["cal_subband"]
-        bit_true = np.array([[complex(*result["cor"][i][b]) / 8192 for b in range(n_sb)]
+        bit_true = np.array([[complex(*result["cor"][i][b]) / 2 ** esm_options.COR_FRAC for b in range(n_sb)]
                              for i in range(P.NUM_ANT)])
         results.append({
             "model_float": compare(bit_true, floating["b"], flagged, case.cal_ref)[:2],
+            "model_converged": compare(bit_true, floating["converged"], flagged, case.cal_ref)[:2],
             "float_truth": compare(floating["b"], truth, flagged, case.cal_ref)[:2],
             "model_truth": compare(bit_true, truth, flagged, case.cal_ref)[:2],
             "flagged_same": flagged == floating["flagged"]})
