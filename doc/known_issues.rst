@@ -147,12 +147,11 @@ run.
        therefore still lose symbols, though never without a trace.
    * - Solve timing in the model
      - weakness
-     - The model knows the length of a solve only to a tenth, with each
-       start pass counted as one more sweep, because the solve schedule of
-       the calibration unit's document does not list the start passes. It
-       stops with an error when an export start, a run's completion or a
-       calibration symbol falls inside that window, so a case near a
-       boundary cannot be modelled.
+     - The model knows the length of a solve only to a tenth, because the
+       solve schedule of the calibration unit's document gives its cycles
+       as approximate. It stops with an error when an export start, a run's
+       completion or a calibration symbol falls inside that window, so a
+       case near a boundary cannot be modelled.
    * - SINR unit size
      - weakness
      - The SINR unit runs 34 single-PRB engines to reach one PRB per 24

@@ -643,7 +643,7 @@ Tests
        ``CAL_SATURATED0``, ``CAL_SATURATED1`` and ``CNT_CAL_SAT``
    * - ``top_cal_skip``
      - ``cal_skip``
-     - runs of two groups, eight subbands and 10 sweeps. The second run
+     - runs of two groups, eight subbands and 9 sweeps. The second run
        completes while the first solve sweeps, and the calibration symbols
        that follow before its solve starts are skipped: ``CNT_CAL_SKIP``,
        ``CAL_STATUS.SKIPPED`` and the run position. The first symbol after

@@ -193,9 +193,9 @@ START_PASSES = 2
 
 def solve_cycles(desc):
     """Nominal cycles of a solve from its start to evt_cal_done, after the solve schedule of the
-    calibration unit's document, with each start phase taken as one more sweep."""
+    calibration unit's document: the precompute, two start passes and the sweeps per subband."""
     subbands, sweeps = desc["cal_subband"], sweep_count(desc["cal_sweeps"])
-    return (1582 * subbands + (640 * (sweeps + START_PASSES) + 130) * subbands
+    return (1793 * subbands + (689 * (sweeps + START_PASSES) + 130) * subbands
             + 128 * (R.CAL_MAX_SUBBANDS - subbands))
 
 
