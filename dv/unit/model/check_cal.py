@@ -69,7 +69,7 @@ def check_case(case, stepping_check, target):
         ref = case.cal_ref
         saturated = int(sum(sum(row) for row in result["saturated"]))
 
-        # Target: the converged float64 solution
+        # Compare with the converged float64 solution
         phase, db, where = float_options.compare(bit_true, floating["converged"], flagged, ref)
         same_phase, same_db, _ = float_options.compare(bit_true, floating["b"], flagged, ref)
         float_phase, float_db, _ = float_options.compare(floating["b"], floating["converged"], flagged, ref)
@@ -77,7 +77,7 @@ def check_case(case, stepping_check, target):
             floating["response"], floating["valid"], [bool(m) for m in case.ant_mask], ref,
             case.cal_subband, floating["converged"], PHASE_LIMIT, DB_LIMIT)
 
-        # Start values against the float64 start
+        # Compare the start values with the float64 start
         partners, _ = float_options.pairs(floating["valid"], [bool(m) for m in case.ant_mask])
         float_start = np.zeros((64, case.cal_subband), dtype=complex)
         for b in range(case.cal_subband):
@@ -90,7 +90,7 @@ def check_case(case, stepping_check, target):
               f"{start_phase:.4f} deg {start_db:.5f} dB (phase 1: {len(result['start'][0]['first'])} antennas)")
         ok_start = start_phase <= PHASE_LIMIT and start_db <= DB_LIMIT
 
-        # Report: the true chain ratios
+        # Report the distance from the true chain ratios
         truth_phase, truth_db, _ = float_options.compare(floating["converged"], truth, flagged, ref)
         model_truth_phase, model_truth_db, _ = float_options.compare(bit_true, truth, flagged, ref)
         common_phase, common_db, _ = float_options.compare(floating["converged"], truth, flagged, ref,
