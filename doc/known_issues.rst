@@ -141,35 +141,60 @@ run.
        top-level channel, whose responses gain from the accumulation over
        each subband's subcarriers, waits for the float64 study of the model.
    * - Calibration convergence
-     - weakness
-     - Each antenna now starts from its own pair with the reference, or
-       through those antennas, so the start is unbiased but carries the
-       noise of a single pair: a pair with the reference in a deep fade
-       gives a start tens of degrees off (44 degrees from the converged
-       solution in one ``cal_model_scan`` setting at 11 dB).
+     - missed target
+     - The sweeps start from each antenna's pair with the reference (or
+       through those antennas), but Gauss-Seidel still reaches the float64
+       least-squares solution slowly, because the common factor of all
+       corrections against the reference is pulled in only through the
+       reference's own pairs, about 1/60 of every row. ``make test
+       TESTS=model_cal_sweeps`` (16 groups, 10 to 35 dB, chains over +-6 dB
+       including the reference, one masked antenna, reference 2 and 37)
+       measured up to 217 float64 sweeps from the start to come within 0.5
+       degrees and 0.05 dB of the converged solution (88 with reference 2 at
+       10 dB, 3 or fewer at 35 dB, and 25 with reference 37 at 30 dB), so
+       the default of 8 and the largest setting of 15 both miss the target.
+       The bit-true corrections follow float64 after the same sweeps within
+       0.017 degrees and 0.0024 dB. A start through a pair with the
+       reference in a deep fade can be tens of degrees off (44 degrees from
+       the converged solution in one ``cal_model_scan`` setting at 11 dB).
+   * - ``model_cal_sweeps``
+     - failing test
+     - Fails as measured above: 217 float64 sweeps are needed, 8 are
+       configured by default.
+   * - ``model_cal_accuracy``
+     - failing test
+     - After the default 8 sweeps the bit-true corrections are up to 1.69
+       degrees and 1.72 dB from the converged float64 solution
+       (``cal_accuracy_ref0_10``), 0.45 degrees and 0.90 dB at 20 dB and
+       0.13 degrees and 0.064 dB at 35 dB with reference 9. Only
+       ``cal_accuracy_ref0_35`` (0.068 degrees, 0.021 dB) meets the target.
    * - Calibration against the true chains
      - weakness
-     - Even when converged, subband averaging over a frequency-selective
-       coupling leaves about 0.08 dB of magnitude error against the true
-       chain ratios (``cal_run``), above 0.05 dB. The requirement's target
-       is stated against float64 and is met.
+     - The converged float64 solution itself is 0.17 degrees and 0.098 dB
+       from the true chain ratios at 35 dB, which is the residual of
+       subband averaging over a frequency-selective coupling, and 1.7 to
+       4.0 degrees and 1.1 to 2.1 dB at 10 dB (``model_cal_accuracy``,
+       reported and not checked). At low SNR the noise in the denominators
+       biases the least-squares magnitudes, and the corrections after 8
+       sweeps are sometimes nearer the true chains in magnitude than the
+       converged solution. The requirement's target is stated against
+       float64.
    * - Correction range
      - weakness
      - Corrections are int20 with 14 fraction bits and saturate at 32
        (30 dB), which holds the ratios of chains over +-6 dB each on both
        directions (up to about 24 dB). A saturated correction sets its
        antenna's bit in ``CAL_SATURATED0`` or ``CAL_SATURATED1`` and counts
-       in ``CNT_CAL_SAT`` (``cal_saturate_s7``). The rounding step of
+       in ``CNT_CAL_SAT`` (``cal_saturate_s7`` and ``top_cal_saturated``). The rounding step of
        ``2^-14`` keeps the 0.05 dB target down to magnitudes of about 1/16
        (24 dB below the reference) and loses it below about 1/128.
    * - Calibration run during a solve
      - weakness
-     - A run that ends while the previous solve still sweeps waits for it,
-       and no new run is armed meanwhile. Calibration symbols that arrive
-       then are skipped, counted in ``CNT_CAL_SKIP`` and flagged in
-       ``CAL_STATUS.SKIPPED`` (``cal_back_to_back_s5``), so they are lost
-       with a trace. Accumulating the next run during the old solve is not
-       built.
+     - A run that completes while the previous solve still sweeps waits for
+       it, and the calibration symbols that arrive meanwhile are skipped and
+       counted in ``CNT_CAL_SKIP`` with ``CAL_STATUS.SKIPPED`` set
+       (``cal_back_to_back_s5`` and ``top_cal_skip``). Short runs back to back with many sweeps
+       therefore still lose symbols, though never without a trace.
    * - Clock of esm_cal
      - missed target
      - ``make synth UNIT=esm_cal`` misses 2,034 ps by 80 ps, with 212,442
@@ -186,13 +211,13 @@ run.
        ``make synth UNIT=esm_cal_pre`` alone (126,304 cells) misses by 88
        ps, on paths that cross its ports and on the denominator update,
        which do not show in the whole unit.
-   * - Top-level calibration tests on this change
-     - missed target
-     - The RTL moved the calibration window, widened the corrections and
-       raised the export headroom, and the bit-true model and the top-level
-       calibration and export tests have not followed yet on this branch.
-       The ``top_cal_*`` and ``top_export_*`` tests were not run here and
-       are expected to fail until the model follows the specification.
+   * - Solve timing in the model
+     - weakness
+     - The model knows the length of a solve only to a tenth, because the
+       solve schedule of the calibration unit's document gives its cycles
+       as approximate. It stops with an error when an export start, a run's
+       completion or a calibration symbol falls inside that window, so a
+       case near a boundary cannot be modelled.
    * - SINR unit size
      - weakness
      - The SINR unit runs 34 single-PRB engines to reach one PRB per 24

@@ -105,22 +105,32 @@ class esm_option_checks;
           esm_tb_map_pkg::REG_CAL_STATUS,
           esm_tb_map_pkg::REG_CAL_FLAGGED0,
           esm_tb_map_pkg::REG_CAL_FLAGGED1,
+          esm_tb_map_pkg::REG_CAL_SATURATED0,
+          esm_tb_map_pkg::REG_CAL_SATURATED1,
           esm_tb_map_pkg::REG_CAL_COR_BASE,
+          esm_tb_map_pkg::REG_CAL_COR_BASE + 20'h4,
           esm_tb_map_pkg::REG_CNT_SINR_DROP,
           esm_tb_map_pkg::REG_CNT_EXPORT_ABORT,
           esm_tb_map_pkg::REG_CNT_EXPORT_ERR,
-          esm_tb_map_pkg::REG_CNT_CAL_DONE
+          esm_tb_map_pkg::REG_CNT_CAL_DONE,
+          esm_tb_map_pkg::REG_CNT_CAL_SKIP,
+          esm_tb_map_pkg::REG_CNT_CAL_SAT
       };
       readable_names = '{
           "EXPORT_POS",
           "CAL_STATUS",
           "CAL_FLAGGED0",
           "CAL_FLAGGED1",
-          "CAL_COR_0",
+          "CAL_SATURATED0",
+          "CAL_SATURATED1",
+          "CAL_COR_I_0",
+          "CAL_COR_Q_0",
           "CNT_SINR_DROP",
           "CNT_EXPORT_ABORT",
           "CNT_EXPORT_ERR",
-          "CNT_CAL_DONE"
+          "CNT_CAL_DONE",
+          "CNT_CAL_SKIP",
+          "CNT_CAL_SAT"
       };
     end
     foreach (writable[i]) begin
