@@ -1,0 +1,37 @@
+# Layout, equivalence and gate-level simulation commands, included by the Makefile
+
+# Units laid out by make pnr without UNIT, each as UNIT or UNIT:PARAMS
+PNR_UNITS ?= \
+	esm_ingest esm_rbslice esm_rbmux esm_sched esm_demap esm_calacc \
+	esm_export esm_regs esm_fft esm_chest esm_mf esm_comb \
+	esm_cal_run esm_cal_qword esm_cal_pre esm_cal_sweep esm_cal_solve esm_cal_cor \
+	esm_det_regfifo esm_det_stage esm_det_factor esm_det_align esm_det_delay \
+	esm_det_solve esm_det_output esm_det_queue \
+	esm_ldl_engine esm_ldl_norm esm_ldl_fram \
+	esm_sinr_engine esm_sinr_out esm_sinr:ENGINES=4,ENGINE_W=2
+
+# A unit named on the command line is laid out alone, with PARAMS
+PNR_SELECT = $(if $(filter command line environment,$(origin UNIT)),$(UNIT)$(if $(PARAMS),:$(PARAMS)),$(PNR_UNITS))
+pnr_tag = $(subst :,_,$(subst =,,$(subst $(comma),_,$(1))))
+
+PNR_ROOT ?= build/pnr
+PNR_CORES ?= 4
+PNR_UTILIZATION ?= 0.4
+PNR_EQ_BUDGET ?= 3600
+PNR_CONFIG ?= syn/layout/config.mk
+PNR_FLOW_HOME ?= $(FLOW_HOME)
+
+# Each unit: synthesis with inner stages, layout, equivalence of the routed netlist
+PNR_ENV = PNR_CELL_LIBS="$(SYN_CELL_LIBS)" PNR_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+	PNR_DONT_USE="$(SYN_DONT_USE)" PNR_SDC=$(SYN_SDC) \
+	PNR_LISTS="$(BUILD_LIST) $(MACRO_STUBS)" PNR_CONFIG=$(PNR_CONFIG) \
+	PNR_FLOW_HOME=$(PNR_FLOW_HOME) PNR_CORES=$(PNR_CORES) \
+	PNR_UTILIZATION=$(PNR_UTILIZATION) PNR_EQ_BUDGET=$(PNR_EQ_BUDGET)
+PNR_RUN = status=0; for entry in $(PNR_SELECT); do \
+	  unit=$${entry%%:*}; params=$$(echo "$$entry" | sed -n 's/^[^:]*://p'); \
+	  $(PNR_ENV) bash tools/pnr.sh $$unit "$$params" \
+	    $(PNR_ROOT)/$(BUILD)/$$(echo "$$entry" | sed 's/:/_/; s/=//g; s/,/_/g') || status=1; \
+	done; \
+	python3 syn/layout/report.py $(addprefix $(PNR_ROOT)/$(BUILD)/,$(foreach entry,$(PNR_SELECT),$(call pnr_tag,$(entry)))) \
+	  || status=1; \
+	exit $$status
