@@ -38,8 +38,9 @@ SYN_OUT ?= build/synth/$(BUILD)/$(SYN_TAG)
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
-.PHONY: lint elab sim vsim test synth mutants formal coverage
+.PHONY: lint elab sim vsim test synth mutants formal coverage pnr gls
 
 # Lint each build with Verilator and slang
 lint: $(addprefix lint-,$(BUILDS))
@@ -112,3 +113,8 @@ mutants:
 # Run every proof in dv/formal, or the proofs whose names match the regular expression PROOFS
 formal:
 	@python3 dv/formal/run_proofs -j $(JOBS) $(if $(PROOFS),--proofs '$(PROOFS)')
+
+# Lay out UNIT (PARAMS as for synth), or every unit of the layout list, check each layout
+# and prove its routed netlist equal to the RTL. Outside CI.
+pnr:
+	@$(PNR_RUN)

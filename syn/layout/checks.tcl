@@ -1,0 +1,100 @@
+# Layout checks of a routed block
+
+set checks_file [file join $::env(REPORTS_DIR) layout_checks.rpt]
+set checks [open $checks_file w]
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+puts $checks "design $::env(DESIGN_NAME)"
+
+# Count signal nets of two or more pins that have no wire
+set signal_nets 0
+set open_nets 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr open_nets
+    if {$open_nets <= 10} {
+      puts $checks "open net [$net getName]"
+    }
+  }
+}
+puts $checks "signal_nets $signal_nets"
+puts $checks "open_nets $open_nets"
+
+# Count cells and macros
+set macros {}
+set logic_cells {}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    lappend macros $inst
+  } elseif {[$master getType] eq "CORE"} {
+    lappend logic_cells $inst
+  }
+}
+puts $checks "cells [llength $logic_cells]"
+puts $checks "macros [llength $macros]"
+set core [$block getCoreArea]
+puts $checks [format "core_um %.2f %.2f" \
+  [expr {([$core xMax] - [$core xMin]) / double($dbu)}] \
+  [expr {([$core yMax] - [$core yMin]) / double($dbu)}]]
+
+# Measure the clearance of every macro from logic cells and other macros
+set halo_x [expr {round([lindex $::env(MACRO_PLACE_HALO) 0] * $dbu)}]
+set halo_y [expr {round([lindex $::env(MACRO_PLACE_HALO) 1] * $dbu)}]
+proc box_gap {a b} {
+  set gap_x [expr {max([$a xMin] - [$b xMax], [$b xMin] - [$a xMax])}]
+  set gap_y [expr {max([$a yMin] - [$b yMax], [$b yMin] - [$a yMax])}]
+  return [list $gap_x $gap_y]
+}
+proc inside_halo {gaps halo_x halo_y} {
+  lassign $gaps gap_x gap_y
+  return [expr {$gap_x < $halo_x && $gap_y < $halo_y}]
+}
+set halo_faults 0
+set macro_boxes {}
+foreach macro $macros {
+  lappend macro_boxes [$macro getBBox]
+}
+set rest $macro_boxes
+foreach box_a $macro_boxes {
+  set rest [lrange $rest 1 end]
+  foreach box_b $rest {
+    if {[inside_halo [box_gap $box_a $box_b] $halo_x $halo_y]} {
+      incr halo_faults
+    }
+  }
+}
+if {[llength $macro_boxes] > 0} {
+  foreach cell $logic_cells {
+    set cell_box [$cell getBBox]
+    foreach box $macro_boxes {
+      if {[inside_halo [box_gap $cell_box $box] $halo_x $halo_y]} {
+        incr halo_faults
+        if {$halo_faults <= 10} {
+          puts $checks "halo fault [$cell getName]"
+        }
+      }
+    }
+  }
+}
+puts $checks "macro_halo_um $::env(MACRO_PLACE_HALO)"
+puts $checks "halo_faults $halo_faults"
+
+close $checks
+
+# Report the worst setup and hold paths of each corner
+foreach corner $::env(CORNERS) {
+  foreach {kind path_delay} {setup max hold min} {
+    report_checks -corner $corner -path_delay $path_delay -group_path_count 1 \
+      -sort_by_slack -format full_clock_expanded \
+      > [file join $::env(REPORTS_DIR) layout_${kind}_${corner}.rpt]
+  }
+}

@@ -1,0 +1,36 @@
+# Estragon-MIMO layout settings for OpenROAD-flow-scripts on ASAP7
+
+# DESIGN_NAME, SYNTH_NETLIST_FILES, DIE_AREA and CORE_AREA are given on the make
+# command line
+LAYOUT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export SDC_FILE = $(LAYOUT_DIR)/../esm.sdc
+
+# SRAM and register-file macros of the RAM wrappers
+LAYOUT_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 \
+	fakeram7_256x32 fakeram7_256x34 fakeregfile_128x64 fakeregfile_32x46 \
+	fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow corner for optimization, slow and fast corners for the checks
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Placement
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Margins of the timing repair
+export SETUP_SLACK_MARGIN ?= 0
+export HOLD_SLACK_MARGIN ?= 0
+
+# Write the figures of both corners after the final report. The final stage
+# keeps every variable, so that the check can read the macro halo.
+export KEEP_VARS = 1
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/checks.tcl
