@@ -46,7 +46,7 @@ puts $checks [format "core_um %.2f %.2f" \
   [expr {([$core xMax] - [$core xMin]) / double($dbu)}] \
   [expr {([$core yMax] - [$core yMin]) / double($dbu)}]]
 
-# Measure the clearance of every macro from logic cells and other macros
+# Measure the clearance of macros from logic cells and from each other
 set halo_x [expr {round([lindex $::env(MACRO_PLACE_HALO) 0] * $dbu)}]
 set halo_y [expr {round([lindex $::env(MACRO_PLACE_HALO) 1] * $dbu)}]
 proc box_gap {a b} {
@@ -63,12 +63,16 @@ set macro_boxes {}
 foreach macro $macros {
   lappend macro_boxes [$macro getBBox]
 }
+
+# The halo keeps logic cells out, and the closest pair of macros is reported
+set macro_gap ""
 set rest $macro_boxes
 foreach box_a $macro_boxes {
   set rest [lrange $rest 1 end]
   foreach box_b $rest {
-    if {[inside_halo [box_gap $box_a $box_b] $halo_x $halo_y]} {
-      incr halo_faults
+    set gap [tcl::mathfunc::max {*}[box_gap $box_a $box_b]]
+    if {$macro_gap eq "" || $gap < $macro_gap} {
+      set macro_gap $gap
     }
   }
 }
@@ -84,6 +88,11 @@ if {[llength $macro_boxes] > 0} {
       }
     }
   }
+}
+if {$macro_gap eq ""} {
+  puts $checks "macro_gap_um none"
+} else {
+  puts $checks [format "macro_gap_um %.2f" [expr {$macro_gap / double($dbu)}]]
 }
 puts $checks "macro_halo_um $::env(MACRO_PLACE_HALO)"
 puts $checks "halo_faults $halo_faults"

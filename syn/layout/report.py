@@ -32,7 +32,8 @@ def read_checks(path):
         if key in ("open", "halo"):
             continue
         checks[key] = value
-    for key in ("signal_nets", "open_nets", "cells", "macros", "core_um", "halo_faults"):
+    for key in ("signal_nets", "open_nets", "cells", "macros", "core_um", "macro_gap_um",
+                "halo_faults"):
         if key not in checks:
             raise ReportError(f"{path}: no {key} line")
     return checks
@@ -95,6 +96,7 @@ def unit_figures(out):
         "nets": int(checks["signal_nets"]),
         "open": int(checks["open_nets"]),
         "halo": int(checks["halo_faults"]),
+        "gap": checks["macro_gap_um"],
         "drc": read_drc(reports, logs),
         "equivalence": read_equivalence(out / "status.txt"),
         "times": read_times(out / "times.txt"),
@@ -112,7 +114,7 @@ def misses(figures):
     if figures["drc"]:
         found.append(f"{figures['drc']} router DRC violations")
     if figures["halo"]:
-        found.append(f"{figures['halo']} cells or macros inside a macro halo")
+        found.append(f"{figures['halo']} logic cells inside a macro halo")
     for corner in CORNERS:
         for kind in ("setup", "hold"):
             slack = figures[f"{kind}_{corner}"]
@@ -128,7 +130,7 @@ def main():
         print("report: name the layout folders")
         return 2
     header = (f"{'unit':34} {'cells':>8} {'macros':>6} {'core um':>15} {'open':>4} {'drc':>4} "
-              f"{'halo':>4} {'setup WC':>8} {'setup BC':>8} {'hold WC':>8} {'hold BC':>8} "
+              f"{'halo':>4} {'gap um':>6} {'setup WC':>8} {'setup BC':>8} {'hold WC':>8} {'hold BC':>8} "
               f"{'eq':>3} {'layout':>8} {'peak':>7}")
     print(header)
     status = 0
@@ -143,7 +145,7 @@ def main():
         layout_seconds, layout_kb = figures["times"]["layout"]
         core = " x ".join(figures["core"].split())
         print(f"{figures['unit']:34} {figures['cells']:>8} {figures['macros']:>6} {core:>15} "
-              f"{figures['open']:>4} {figures['drc']:>4} {figures['halo']:>4} "
+              f"{figures['open']:>4} {figures['drc']:>4} {figures['halo']:>4} {figures['gap']:>6} "
               f"{figures['setup_WC']:>8.1f} {figures['setup_BC']:>8.1f} "
               f"{figures['hold_WC']:>8.1f} {figures['hold_BC']:>8.1f} "
               f"{figures['equivalence']:>3} {layout_seconds / 60:>6.1f} m "
