@@ -36,3 +36,22 @@ PNR_RUN = status=0; for entry in $(PNR_SELECT); do \
 	python3 syn/layout/report.py $(addprefix $(PNR_ROOT)/$(BUILD)/,$(foreach entry,$(PNR_SELECT),$(call pnr_tag,$(entry)))) \
 	  || status=1; \
 	exit $$status
+
+# Gate-level runs of UNIT's synthesized netlist, synthesized first where missing:
+# the shortest top-level case with the netlist in place of the RTL, and the
+# netlist alone started from X and reset
+GLS_CASE ?= dv/tests/cases/top_one_symbol.json
+GLS_SEED ?= 1
+GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELL_MODELS = $(wildcard $(GLS_CELL_DIR)/*_RVT_TT_*.v) $(GLS_CELL_DIR)/empty.v
+GLS_OUT ?= build/gls/$(BUILD)/$(UNIT)
+GLS_LAYOUT_NETLIST = $(PNR_ROOT)/$(BUILD)/$(UNIT)/syn/netlist.v
+GLS_RUN = netlist=$(GLS_LAYOUT_NETLIST); \
+	if [ ! -f $$netlist ]; then \
+	  PNR_STOP=synthesis $(PNR_ENV) bash tools/pnr.sh $(UNIT) "" $(GLS_OUT)/synthesis || exit 1; \
+	  netlist=$(GLS_OUT)/synthesis/syn/netlist.v; \
+	fi; \
+	GLS_CASE=$(GLS_CASE) GLS_SEED=$(GLS_SEED) GLS_LIST=$(BUILD_LIST) \
+	GLS_MACRO_MODELS=$(MACRO_MODELS) GLS_CELL_MODELS="$(GLS_CELL_MODELS)" \
+	GLS_CHECKERS="$(CHECKERS)" GLS_TB_LIST=dv/tb/top.f \
+	bash tools/gls.sh $(UNIT) $$netlist $(GLS_OUT)
