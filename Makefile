@@ -118,3 +118,9 @@ formal:
 # and prove its routed netlist equal to the RTL. Outside CI.
 pnr:
 	@$(PNR_RUN)
+
+# Run the shortest top-level case with UNIT's synthesized netlist in place of its RTL,
+# and start that netlist from X and reset it. Outside CI.
+gls:
+	@test -n "$(filter command line environment,$(origin UNIT))" || { echo "gls: set UNIT"; exit 1; }
+	@$(GLS_RUN)
