@@ -3,7 +3,7 @@
 #
 # Usage: tools/gls.sh UNIT NETLIST OUT
 # The top-level case runs with the netlist in place of the unit's RTL, and the
-# netlist alone is started from X and reset. Environment: GLS_CASE, GLS_LIST,
+# netlist alone is started from X and reset. Environment: GLS_CASE, GLS_CASE_DIR, GLS_LIST,
 # GLS_MACRO_MODELS, GLS_CELL_MODELS, GLS_CHECKERS, GLS_TB_LIST, GLS_SEED.
 
 set -uo pipefail
@@ -59,13 +59,16 @@ source_file=$(grep -E "(^|/)$unit\.v$" "$GLS_LIST")
   cat "$GLS_TB_LIST"
 } > "$out/top.f"
 
-# Run the shortest top-level case and time it
+# Run the model on the case once for every unit, then run the case and time it
 case_name=$(basename "$GLS_CASE" .json)
-python3 dv/model/run_case.py "$GLS_CASE" "$out/$case_name" > "$out/model.log" 2>&1 \
-  || { tail -n 5 "$out/model.log"; fail "the model did not run the case"; }
+case_dir=$GLS_CASE_DIR/$case_name
+if [ ! -f "$case_dir/summary.json" ]; then
+  python3 dv/model/run_case.py "$GLS_CASE" "$case_dir" > "$out/model.log" 2>&1 \
+    || { tail -n 5 "$out/model.log"; fail "the model did not run the case"; }
+fi
 start=$(date +%s)
 poppy sim --timescale 1ns/1ps --top tb_top --seed "$GLS_SEED" -nospecify "${cell_words[@]}" \
-  -f "$out/top.f" +case="$out/$case_name" +seed="$GLS_SEED" > "$out/top.log" 2>&1
+  -f "$out/top.f" +case="$case_dir" +seed="$GLS_SEED" > "$out/top.log" 2>&1
 top_status=$?
 seconds=$(( $(date +%s) - start ))
 last_cycle=$(grep -oE "ended in cycle [0-9]+" "$out/top.log" | tail -n 1 | awk '{print $4}')

@@ -51,7 +51,8 @@ GLS_RUN = netlist=$(GLS_LAYOUT_NETLIST); \
 	  PNR_STOP=synthesis $(PNR_ENV) bash tools/pnr.sh $(UNIT) "" $(GLS_OUT)/synthesis || exit 1; \
 	  netlist=$(GLS_OUT)/synthesis/syn/netlist.v; \
 	fi; \
-	GLS_CASE=$(GLS_CASE) GLS_SEED=$(GLS_SEED) GLS_LIST=$(BUILD_LIST) \
+	GLS_CASE=$(GLS_CASE) GLS_CASE_DIR=build/gls/$(BUILD)/cases \
+	GLS_SEED=$(GLS_SEED) GLS_LIST=$(BUILD_LIST) \
 	GLS_MACRO_MODELS=$(MACRO_MODELS) GLS_CELL_MODELS="$(GLS_CELL_MODELS)" \
 	GLS_CHECKERS="$(CHECKERS)" GLS_TB_LIST=dv/tb/top.f \
 	bash tools/gls.sh $(UNIT) $$netlist $(GLS_OUT)
