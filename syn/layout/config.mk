@@ -22,8 +22,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Placement
+# Placement. Pins take every track of M4 and M5, because the units have
+# thousands of port bits and a die sized for them spreads the clock tree.
 export PLACE_DENSITY ?= 0.60
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export MACRO_PLACE_HALO = 2 2
 
 # Margins of the timing repair

@@ -73,7 +73,7 @@ def main():
     parser.add_argument("top")
     parser.add_argument("--lib", action="append", default=[])
     parser.add_argument("--utilization", type=float, default=0.4)
-    parser.add_argument("--pin-pitch", type=float, default=0.096, help="um per pin on an edge")
+    parser.add_argument("--pin-pitch", type=float, default=0.048, help="um per pin on an edge")
     parser.add_argument("--margin", type=float, default=2.0, help="um between die and core")
     args = parser.parse_args()
 
