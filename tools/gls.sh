@@ -4,7 +4,8 @@
 # Usage: tools/gls.sh UNIT NETLIST OUT
 # The top-level case runs with the netlist in place of the unit's RTL, and the
 # netlist alone is started from X and reset. Environment: GLS_CASE, GLS_CASE_DIR, GLS_LIST,
-# GLS_MACRO_MODELS, GLS_CELL_MODELS, GLS_CHECKERS, GLS_TB_LIST, GLS_SEED.
+# GLS_MACRO_MODELS, GLS_CELL_MODELS, GLS_CHECKERS, GLS_TB_LIST, GLS_SEED,
+# GLS_THREADS.
 
 set -uo pipefail
 unit=$1
@@ -34,7 +35,7 @@ done
 step "start from X"
 python3 dv/gls/xstart_tb.py "$netlist" "$unit" "$out/tb_xstart.v" || fail "no X-start testbench"
 start=$(date +%s.%N)
-poppy sim --timescale 1ns/1ps --top tb_xstart --seed "$GLS_SEED" -nospecify "${cell_words[@]}" \
+poppy sim --timescale 1ns/1ps --top tb_xstart --seed "$GLS_SEED" --threads "$GLS_THREADS" -nospecify "${cell_words[@]}" \
   -f "$GLS_MACRO_MODELS" "$netlist" "$out/tb_xstart.v" > "$out/xstart.log" 2>&1
 xstart_status=$?
 grep -h "^xstart:" "$out/xstart.log" | sed "s/^/gls: $unit: /"
@@ -67,7 +68,7 @@ if [ ! -f "$case_dir/summary.json" ]; then
     || { tail -n 5 "$out/model.log"; fail "the model did not run the case"; }
 fi
 start=$(date +%s)
-poppy sim --timescale 1ns/1ps --top tb_top --seed "$GLS_SEED" -nospecify "${cell_words[@]}" \
+poppy sim --timescale 1ns/1ps --top tb_top --seed "$GLS_SEED" --threads "$GLS_THREADS" -nospecify "${cell_words[@]}" \
   -f "$out/top.f" +case="$case_dir" +seed="$GLS_SEED" > "$out/top.log" 2>&1
 top_status=$?
 seconds=$(( $(date +%s) - start ))
