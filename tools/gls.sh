@@ -5,7 +5,7 @@
 # The top-level case runs with the netlist in place of the unit's RTL, and the
 # netlist alone is started from X and reset. Environment: GLS_CASE, GLS_CASE_DIR, GLS_LIST,
 # GLS_MACRO_MODELS, GLS_CELL_MODELS, GLS_CHECKERS, GLS_TB_LIST, GLS_SEED,
-# GLS_THREADS.
+# GLS_THREADS, and GLS_TOP=0 for the start from X alone.
 
 set -uo pipefail
 unit=$1
@@ -43,7 +43,12 @@ echo "xstart exit $xstart_status" >> "$status_file"
 grep -q "^xstart: PASS" "$out/xstart.log" && [ "$xstart_status" -eq 0 ] \
   || fail "control outputs not known after reset (exit $xstart_status)"
 
-# Put the netlist in place of the unit's RTL in the build list
+# Put the netlist in place of the unit's RTL in the build list, unless GLS_TOP is 0
+if [ "${GLS_TOP:-1}" = 0 ]; then
+  step "top-level case not run (GLS_TOP=0)"
+  echo "top not run" >> "$status_file"
+  exit 0
+fi
 step "top-level case with the netlist in place of the RTL"
 if grep -qE "^\s+$unit\s+#" $(grep -E "\.s?v$" "$GLS_LIST"); then
   fail "not run: $unit is instantiated with parameters, which one netlist cannot take"

@@ -43,6 +43,7 @@ PNR_RUN = status=0; for entry in $(PNR_SELECT); do \
 GLS_CASE ?= dv/tests/cases/top_one_symbol.json
 GLS_SEED ?= 1
 GLS_THREADS ?= 2
+GLS_TOP ?= 1
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS = $(wildcard $(GLS_CELL_DIR)/*_RVT_TT_*.v) $(GLS_CELL_DIR)/empty.v
 GLS_OUT ?= build/gls/$(BUILD)/$(UNIT)
@@ -53,7 +54,7 @@ GLS_RUN = netlist=$(GLS_LAYOUT_NETLIST); \
 	  netlist=$(GLS_OUT)/synthesis/syn/netlist.v; \
 	fi; \
 	GLS_CASE=$(GLS_CASE) GLS_CASE_DIR=build/gls/$(BUILD)/cases \
-	GLS_SEED=$(GLS_SEED) GLS_THREADS=$(GLS_THREADS) GLS_LIST=$(BUILD_LIST) \
+	GLS_SEED=$(GLS_SEED) GLS_THREADS=$(GLS_THREADS) GLS_TOP=$(GLS_TOP) GLS_LIST=$(BUILD_LIST) \
 	GLS_MACRO_MODELS=$(MACRO_MODELS) GLS_CELL_MODELS="$(GLS_CELL_MODELS)" \
 	GLS_CHECKERS="$(CHECKERS)" GLS_TB_LIST=dv/tb/top.f \
 	bash tools/gls.sh $(UNIT) $$netlist $(GLS_OUT)
