@@ -43,7 +43,8 @@ echo "xstart exit $xstart_status" >> "$status_file"
 grep -q "^xstart: PASS" "$out/xstart.log" && [ "$xstart_status" -eq 0 ] \
   || fail "control outputs not known after reset (exit $xstart_status)"
 
-# Put the netlist in place of the unit's RTL in the build list, unless GLS_TOP is 0
+# Put the netlist in place of the unit's RTL in the build list, unless GLS_TOP is 0.
+# Checkers bound to the unit are left out, because they read its inner signals.
 if [ "${GLS_TOP:-1}" = 0 ]; then
   step "top-level case not run (GLS_TOP=0)"
   echo "top not run" >> "$status_file"
@@ -60,7 +61,7 @@ source_file=$(grep -E "(^|/)$unit\.v$" "$GLS_LIST")
   echo "$netlist"
   cat "$GLS_MACRO_MODELS"
   for checker in $GLS_CHECKERS; do
-    [ "$(basename "$checker")" = "${unit}_chk.sv" ] || echo "$checker"
+    grep -qE "^bind $unit " "$checker" || echo "$checker"
   done
   cat "$GLS_TB_LIST"
 } > "$out/top.f"
