@@ -2,13 +2,15 @@
 
 # Units laid out by make pnr without UNIT, each as UNIT or UNIT:PARAMS
 PNR_UNITS ?= \
-	esm_ingest esm_rbslice esm_rbmux esm_sched esm_demap esm_calacc \
+	esm_ingest esm_rbslice esm_rbmux esm_sched esm_demap esm_calacc esm_slice_bank \
 	esm_export esm_regs esm_fft esm_chest esm_mf esm_comb \
-	esm_cal_run esm_cal_qword esm_cal_pre esm_cal_sweep esm_cal_solve esm_cal_cor \
-	esm_det_regfifo esm_det_stage esm_det_factor esm_det_align esm_det_delay \
-	esm_det_solve esm_det_output esm_det_queue \
+	esm_cal_run esm_cal_solve esm_cal_cor \
+	esm_det_output esm_det_align esm_det_factor \
+	esm_det_queue:DEPTH=129,WIDTH=569,COUNT_W=8 esm_det_queue:DEPTH=160,WIDTH=569,COUNT_W=8 \
+	esm_det_delay:DELAY=120,WIDTH=64,DEPTH=128 esm_det_delay:DELAY=248,WIDTH=43,DEPTH=256 \
+	esm_det_stage:PIVOT=0,MODE=0,SIDE_W=4,PASS=65534 \
 	esm_ldl_engine esm_ldl_norm esm_ldl_fram \
-	esm_sinr_engine esm_sinr_out esm_sinr:ENGINES=4,ENGINE_W=2
+	esm_sinr_engine esm_sinr_out esm_sinr_log esm_sinr:ENGINES=4,ENGINE_W=2
 
 # A unit named on the command line is laid out alone, with PARAMS
 PNR_SELECT = $(if $(filter command line environment,$(origin UNIT)),$(UNIT)$(if $(PARAMS),:$(PARAMS)),$(PNR_UNITS))
