@@ -69,9 +69,38 @@ run.
        the six largest units, or those and the three option units, were
        stopped unfinished after 26, 15 and 13 minutes, the last two because
        other jobs had left the machine short of memory (see the synthesis
-       README). Only units synthesized alone have been timed. No layout,
-       hold check, equivalence check or gate-level simulation has been run,
-       and ``make pnr`` does not exist yet.
+       README). Only units synthesized alone have been timed. The block
+       has no layout of its own. ``make pnr`` lays it out unit by unit, and
+       in this run laid out esm_rbslice, esm_rbmux, esm_demap and esm_ldl_engine, which pass every check, and esm_sched and esm_regs, which miss (rows below). The rest of ``PNR_UNITS`` (esm_ingest with the present settings, esm_calacc, esm_slice_bank, esm_export, esm_fft, esm_chest, esm_mf, esm_comb, the parts of esm_cal and esm_det, esm_ldl_norm, esm_ldl_fram, esm_sinr_engine, esm_sinr_out, esm_sinr_log and esm_sinr with four engines)
+       has not been laid out, because the layouts queued behind other jobs
+       on a loaded machine. The netlist of ``esm_top`` has had no
+       gate-level run, because no whole-block netlist exists. The
+       synthesized netlists of esm_rbmux, esm_cal_run, esm_cal_cor, esm_det_align, esm_det_output, esm_calacc and esm_demap each passed ``top_one_symbol`` in
+       place of their RTL (``make gls``), and every unit netlist that was
+       laid out left reset from X with every control output known.
+   * - Layout of esm_sched
+     - missed target
+     - ``make pnr UNIT=esm_sched`` misses setup at WC by 206 ps and hold at
+       BC by 80 ps, on the one combinational path from the input ports
+       ``slot_strobe`` and ``reg_intake_stop`` to the output port
+       ``sch_slot_accept``, which the half-period split of the unit
+       constraints leaves no time for. Every register path meets both.
+       Registering the accept moves the bank swap by a cycle and has not
+       been tried (one layout attempt).
+   * - Layout of esm_regs
+     - missed target
+     - ``make pnr UNIT=esm_regs`` misses setup at WC by 178 ps on the pilot
+       table read to ``reg_pilot_rd_data`` and hold at BC by 143 ps on the
+       descriptor outputs, both at ports timed against the port clock over
+       a clock tree that spans about 230 ps on the 347 um die, and a
+       register path by 19 ps at WC. One layout attempt; the second, on a
+       smaller die, has not been run.
+   * - Reduced count of esm_ldl
+     - not run
+     - The LDL^H array has no layout at a reduced engine count, because its
+       engine count is a local parameter of ``esm_ldl``. The detection
+       solver's 31 stages follow from ``NUM_LAYERS`` in the same way, so one
+       stage is laid out alone.
    * - Cover points
      - missed target
      - ``make coverage`` (run in CI after ``make test``) merges the line and

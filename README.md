@@ -112,6 +112,8 @@ the longest test (25 minutes). `make coverage` reuses the Verilator builds of
 | `make coverage` | line and branch coverage of the tests that run under Verilator, per unit and in total, against 90% |
 | `make synth UNIT=...` | synthesis of one unit at the slow corner against `syn/esm.sdc` |
 | `make sim TB=... F=...` | one testbench in the simulator (`RANDOM_INIT=N` starts the design from a random state) |
+| `make pnr UNIT=...` | synthesis, layout and layout checks of one unit, and equivalence of its routed netlist with the RTL, outside CI (`syn/README.rst`, Layout) |
+| `make gls UNIT=...` | the shortest top-level case with one unit's synthesized netlist in place of its RTL, and that netlist started from X, outside CI |
 
 Every top-level test runs the bit-true model in `dv/model` on a case of
 `dv/tests/cases`, plays the generated port samples through `esm_top` and
@@ -131,9 +133,13 @@ compares every output beat and counter with the model.
 | SINR unit rate, 16 layers | one PRB per 24 cycles | 22.97 cycles per PRB | `make test TESTS=sinr_rate_s4` |
 | Clock, 491.52 MHz, slow corner, units synthesized alone | no negative slack | met except esm_ldl (-65 ps), esm_sinr (-242 ps with 34 engines) and esm_slice (-0.4 ps) (see `syn/README.rst`) | `make synth UNIT=...` |
 | Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl` | at least 90% | 97.3% of lines, 95.6% of branches | `make coverage` |
+| Layout of units alone at WC and BC: every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all checks pass | 4 units pass every check (esm_rbslice, esm_rbmux, esm_demap, esm_ldl_engine); esm_sched misses by 206 ps setup and 80 ps hold on a port-to-port path, esm_regs by 178 ps setup and 143 ps hold; the rest not run (see `syn/README.rst`, Layout) | `make pnr UNIT=...` |
+| Unit netlists in `top_one_symbol`, and started from X | pass, every control output known after reset | 7 unit netlists pass top_one_symbol; 10 laid-out or synthesized netlists leave reset with every control output known; the esm_top netlist not run | `make gls UNIT=...` |
 
 The accuracy figures compare the bit-true model with the float64 reference,
 and every top-level test checks that the RTL matches the bit-true model beat
 for beat, SINR beat for SINR beat, export memory image and calibration
-register read for read. No layout, hold timing or full-top synthesis has been run;
-the whole block did not synthesize on this machine (see the known-issues list).
+register read for read. No full-top synthesis, layout of the whole block or
+gate-level run of its netlist has been made; the whole block did not synthesize
+on this machine (see the known-issues list). Units are laid out alone with
+`make pnr`, and the layouts that were run are listed in `syn/README.rst`.
