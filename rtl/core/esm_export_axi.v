@@ -340,7 +340,7 @@ module esm_export_axi (
   assign m_axi_awvalid = aw_valid_q;
   assign m_axi_wdata = out_head[RB_DATA_W-1:0];
   assign m_axi_wstrb = out_head[RB_DATA_W+1] ? {STRB_W{1'b0}} : {STRB_W{1'b1}};
-  assign m_axi_wlast = out_head[RB_DATA_W];
+  assign m_axi_wlast = !out_empty && out_head[RB_DATA_W];
   assign m_axi_wvalid = !out_empty;
   assign m_axi_bready = b_ready_q;
   assign axi_quiet = flush_q && !aw_valid_q && (bursts_open_q == {BURST_COUNT_W{1'b0}})
