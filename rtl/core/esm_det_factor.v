@@ -311,9 +311,20 @@ module esm_det_factor (
     end
   end
 
+  // Clear the slot valid flags at reset, so that a lookup never reads an unknown flag
+  integer slot;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        slot_valid_q[slot] <= 1'b0;
+      end
+    end else if (meta_s3) begin
+      slot_valid_q[load_slot_q] <= meta_valid_q;
+    end
+  end
+
   always @(posedge clk) begin
     if (meta_s3) begin
-      slot_valid_q[load_slot_q] <= meta_valid_q;
       slot_mask_q[load_slot_q] <= meta_mask_q;
       slot_floored_q[load_slot_q] <= meta_floored_q;
       slot_incomplete_q[load_slot_q] <= meta_incomplete_q;
