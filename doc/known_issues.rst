@@ -70,14 +70,18 @@ run.
        stopped unfinished after 26, 15 and 13 minutes, the last two because
        other jobs had left the machine short of memory (see the synthesis
        README). Only units synthesized alone have been timed. The block
-       has no layout of its own. ``make pnr`` lays it out unit by unit, and
-       in this run laid out esm_rbslice, esm_rbmux, esm_demap and esm_ldl_engine, which pass every check, and esm_sched and esm_regs, which miss (rows below). The rest of ``PNR_UNITS`` (esm_ingest with the present settings, esm_calacc, esm_slice_bank, esm_export, esm_fft, esm_chest, esm_mf, esm_comb, the parts of esm_cal and esm_det, esm_ldl_norm, esm_ldl_fram, esm_sinr_engine, esm_sinr_out, esm_sinr_log and esm_sinr with four engines)
-       has not been laid out, because the layouts queued behind other jobs
-       on a loaded machine. The netlist of ``esm_top`` has had no
-       gate-level run, because no whole-block netlist exists. The
-       synthesized netlists of esm_rbmux, esm_cal_run, esm_cal_cor, esm_det_align, esm_det_output, esm_calacc and esm_demap each passed ``top_one_symbol`` in
-       place of their RTL (``make gls``), and every unit netlist that was
-       laid out left reset from X with every control output known.
+       has no layout of its own. ``make pnr`` lays it out unit by unit. In
+       this run ``esm_ingest``, ``esm_rbslice``, ``esm_rbmux``,
+       ``esm_demap``, ``esm_calacc`` and ``esm_ldl_engine`` passed every
+       check, ``esm_sched`` and ``esm_regs`` missed timing, and
+       ``esm_sinr_engine`` and ``esm_sinr`` with four engines missed the
+       router DRC check (rows below). The other 21 entries of ``PNR_UNITS`` have not been laid
+       out, because the layouts queued behind other jobs on the machine.
+       The netlist of ``esm_top`` has had no gate-level run, because no
+       whole-block netlist exists. The synthesized netlists of 12 units
+       passed ``top_one_symbol`` in place of their RTL (``make gls``), and
+       those of 14 units left reset from X with every control output known
+       (see the synthesis README, Layout).
    * - Layout of esm_sched
      - missed target
      - ``make pnr UNIT=esm_sched`` misses setup at WC by 206 ps and hold at
@@ -95,6 +99,16 @@ run.
        a clock tree that spans about 230 ps on the 347 um die, and a
        register path by 19 ps at WC. One layout attempt; the second, on a
        smaller die, has not been run.
+   * - Layout of the SINR engine and array
+     - missed target
+     - ``make pnr UNIT=esm_sinr_engine PNR_UTILIZATION=0.3`` leaves 337
+       router DRC violations (metal and end-of-line spacing, no short), the
+       best of two attempts (410 with one short at 40% utilization). It
+       meets setup and hold at both corners and its routed netlist is
+       proved equal to the RTL. ``make pnr UNIT=esm_sinr
+       PARAMS=ENGINES=4,ENGINE_W=2`` left 339, 31 of them shorts, which
+       the extraction refuses, so that layout reached no timing check (one
+       attempt).
    * - Reduced count of esm_ldl
      - not run
      - The LDL^H array has no layout at a reduced engine count, because its

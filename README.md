@@ -133,8 +133,8 @@ compares every output beat and counter with the model.
 | SINR unit rate, 16 layers | one PRB per 24 cycles | 22.97 cycles per PRB | `make test TESTS=sinr_rate_s4` |
 | Clock, 491.52 MHz, slow corner, units synthesized alone | no negative slack | met except esm_ldl (-65 ps), esm_sinr (-242 ps with 34 engines) and esm_slice (-0.4 ps) (see `syn/README.rst`) | `make synth UNIT=...` |
 | Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl` | at least 90% | 97.3% of lines, 95.6% of branches | `make coverage` |
-| Layout of units alone at WC and BC: every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all checks pass | 4 units pass every check (esm_rbslice, esm_rbmux, esm_demap, esm_ldl_engine); esm_sched misses by 206 ps setup and 80 ps hold on a port-to-port path, esm_regs by 178 ps setup and 143 ps hold; the rest not run (see `syn/README.rst`, Layout) | `make pnr UNIT=...` |
-| Unit netlists in `top_one_symbol`, and started from X | pass, every control output known after reset | 7 unit netlists pass top_one_symbol; 10 laid-out or synthesized netlists leave reset with every control output known; the esm_top netlist not run | `make gls UNIT=...` |
+| Layout of units alone at WC and BC: every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all checks pass | 6 of 10 units laid out pass every check; esm_sched (-206 ps setup, -80 ps hold, one port-to-port path) and esm_regs (-178 ps setup, -143 ps hold) miss; the SINR engine (337) and the four-engine SINR array (339) end with router DRC violations; 21 units not laid out (see `syn/README.rst`, Layout) | `make pnr UNIT=...` |
+| Unit netlists in `top_one_symbol`, and started from X | pass, every control output known after reset | 12 unit netlists pass `top_one_symbol`; 14 leave reset with every control output known; the `esm_top` netlist not run | `make gls UNIT=...` |
 
 The accuracy figures compare the bit-true model with the float64 reference,
 and every top-level test checks that the RTL matches the bit-true model beat
