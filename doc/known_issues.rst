@@ -109,6 +109,15 @@ run.
        PARAMS=ENGINES=4,ENGINE_W=2`` left 339, 31 of them shorts, which
        the extraction refuses, so that layout reached no timing check (one
        attempt).
+   * - Port clock of the unit layouts
+     - weakness
+     - Each unit layout times its ports against a virtual clock that takes
+       the earliest arrival of the unit's own clock tree for a launch and
+       the latest for a capture, over both corners at once. On the large
+       dies that the port counts need, the tree spans 100 ps to 230 ps, so
+       port paths read worse than in a whole-block layout with one tree,
+       and the misses of ``esm_sched`` and ``esm_regs`` are partly this
+       spread.
    * - Reduced count of esm_ldl
      - not run
      - The LDL^H array has no layout at a reduced engine count, because its
