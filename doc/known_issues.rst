@@ -75,7 +75,7 @@ run.
        and a port whose netlist timing misses its budget is taken at the
        budget. No flat timing of the whole netlist, layout, clock tree,
        hold check, reset recovery check, equivalence check or gate-level
-       simulation has been run, and ``make pnr`` does not exist yet. A flat
+       simulation of the whole block has been run. A flat
        synthesis (``make synth UNIT=esm_top``) runs out of memory on this
        machine (see the synthesis README).
    * - Word order of the SINR reader
@@ -88,6 +88,62 @@ run.
        array it expected. A read granted in the cycle in which an occasion
        starts in its bank is not performed and returns no word, so a reader
        must count such a grant without a word, as the SINR unit does.
+   * - Layout, equivalence and gate-level runs
+     - not run
+     - The block has no layout of its own. ``make pnr`` lays it out unit by unit. In
+       this run ``esm_ingest``, ``esm_rbslice``, ``esm_rbmux``,
+       ``esm_demap``, ``esm_calacc`` and ``esm_ldl_engine`` passed every
+       check, ``esm_sched`` and ``esm_regs`` missed timing, and
+       ``esm_sinr_engine`` and ``esm_sinr`` with four engines missed the
+       router DRC check (rows below). The other 21 entries of ``PNR_UNITS`` have not been laid
+       out, because the layouts queued behind other jobs on the machine.
+       The netlist of ``esm_top`` has had no gate-level run, because no
+       whole-block netlist exists. The synthesized netlists of 12 units
+       passed ``top_one_symbol`` in place of their RTL (``make gls``), and
+       those of 14 units left reset from X with every control output known
+       (see the synthesis README, Layout).
+   * - Layout of esm_sched
+     - missed target
+     - ``make pnr UNIT=esm_sched`` misses setup at WC by 206 ps and hold at
+       BC by 80 ps, on the one combinational path from the input ports
+       ``slot_strobe`` and ``reg_intake_stop`` to the output port
+       ``sch_slot_accept``, which the half-period split of the unit
+       constraints leaves no time for. Every register path meets both.
+       Registering the accept moves the bank swap by a cycle and has not
+       been tried (one layout attempt).
+   * - Layout of esm_regs
+     - missed target
+     - ``make pnr UNIT=esm_regs`` misses setup at WC by 178 ps on the pilot
+       table read to ``reg_pilot_rd_data`` and hold at BC by 143 ps on the
+       descriptor outputs, both at ports timed against the port clock over
+       a clock tree that spans about 230 ps on the 347 um die, and a
+       register path by 19 ps at WC. One layout attempt; the second, on a
+       smaller die, has not been run.
+   * - Layout of the SINR engine and array
+     - missed target
+     - ``make pnr UNIT=esm_sinr_engine PNR_UTILIZATION=0.3`` leaves 337
+       router DRC violations (metal and end-of-line spacing, no short), the
+       best of two attempts (410 with one short at 40% utilization). It
+       meets setup and hold at both corners and its routed netlist is
+       proved equal to the RTL. ``make pnr UNIT=esm_sinr
+       PARAMS=ENGINES=4,ENGINE_W=2`` left 339, 31 of them shorts, which
+       the extraction refuses, so that layout reached no timing check (one
+       attempt).
+   * - Port clock of the unit layouts
+     - weakness
+     - Each unit layout times its ports against a virtual clock that takes
+       the earliest arrival of the unit's own clock tree for a launch and
+       the latest for a capture, over both corners at once. On the large
+       dies that the port counts need, the tree spans 100 ps to 230 ps, so
+       port paths read worse than in a whole-block layout with one tree,
+       and the misses of ``esm_sched`` and ``esm_regs`` are partly this
+       spread.
+   * - Reduced count of esm_ldl
+     - not run
+     - The LDL^H array has no layout at a reduced engine count, because its
+       engine count is a local parameter of ``esm_ldl``. The detection
+       solver's 31 stages follow from ``NUM_LAYERS`` in the same way, so one
+       stage is laid out alone.
    * - Cover points
      - missed target
      - ``make coverage`` (run in CI after ``make test``) merges the line and
