@@ -47,6 +47,7 @@ rtl/core/esm_det.v
 rtl/tables/esm_recip_seed_rom.v
 rtl/core/esm_ldl_recip.v
 rtl/core/esm_ldl_floor.v
+rtl/core/esm_ldl_cmul.v
 rtl/core/esm_ldl_mac.v
 rtl/core/esm_ldl_engine.v
 rtl/core/esm_ldl_norm.v

@@ -9,10 +9,10 @@ rows and columns, normalizes the matrix to a block exponent, factors it as
 and the PRB's flags to the factor RAM as one 14-word factor record.
 
 The factoring is done by 42 identical engines. Each engine
-holds one PRB and works through it alone with one three-stage complex
+holds one PRB and works through it alone with one four-stage complex
 multiplier, so 42 PRBs are interleaved and the pivot recurrence of one PRB is
 hidden behind the work of the others. PRBs are handed to the engines in
-round-robin order. Every engine runs the same fixed schedule of 937 cycles
+round-robin order. Every engine runs the same fixed schedule of 977 cycles
 and starts only on a 24-cycle grid, so engines never compete for the shared
 reciprocal unit or the record bus and PRBs complete in arrival order. An
 engine is free again before its next PRB arrives, because 42 PRB periods
@@ -25,8 +25,8 @@ engine is free again before its next PRB arrives, because 42 PRB periods
    * - Module
      - Job
    * - ``esm_ldl``
-     - input capture, descriptor select, grid counter, engine array, record
-       bus, floor event
+     - input capture, descriptor select, grid counter, engine start, engine
+       array in groups, record bus, floor event
    * - ``esm_ldl_norm``
      - Gram buffer, regularization, normalization, pivot floor threshold,
        engine load
@@ -36,6 +36,9 @@ engine is free again before its next PRB arrives, because 42 PRB periods
    * - ``esm_ldl_mac``
      - the engine's complex multiply-accumulate path: slot tags, operand
        registers, multiplier, rounding, accumulator
+   * - ``esm_ldl_cmul``
+     - the engine's complex multiplier: product parts, row reduction,
+       final add in two halves
    * - ``esm_ldl_floor``
      - pivot saturation, floor compare and clamp
    * - ``esm_ldl_recip``
@@ -146,8 +149,9 @@ Ports
    * - ``ldl_dbank_busy``
      - out
      - 2
-     - descriptor bank of the Gram word in this cycle, whose noise override
-       and pivot floor are read (one bit per bank)
+     - descriptor bank of the Gram word of the cycle before, whose noise
+       override, pivot floor, symbol types and ``n_PRB`` are read in this
+       cycle (one bit per bank, a register output)
 
 Input and timing
 ----------------
@@ -163,9 +167,14 @@ imaginary parts of the diagonal entries are ignored. Part 0 of successive PRBs
 must be at least 24 cycles apart, and there is no ready signal.
 
 The descriptor bank is the tag's dbank bit. The engine uses its noise
-override enable, noise scale, override mantissa and exponent, and pivot floor.
-The factor bank is the tag's hbank bit and the record address is the tag's
-PRB index.
+override enable, noise scale, override mantissa and exponent, pivot floor,
+symbol types and ``n_PRB``, and reads them in the cycle after part 0, from a
+registered copy of the tag. ``ldl_dbank_busy`` follows every Gram word by one
+cycle, so that it comes from a register and covers that read. The scheduler
+holds the bank busy until the Gram word reaches the engine (the combining
+latency ``LAT_CMB`` after the link word), so the bank cannot be released
+between the two. The factor bank is the tag's hbank bit and the record
+address is the tag's PRB index.
 
 .. list-table::
    :header-rows: 1
@@ -174,21 +183,21 @@ PRB index.
    * - Event (cycle of part 0 is ``t``)
      - Cycle
    * - normalized matrix written into the engine
-     - ``t + 28`` to ``t + 44``
+     - ``t + 29`` to ``t + 45``
    * - engine waits for the grid
-     - from ``t + 46`` to the first cycle ``Y`` with grid phase 0
+     - from ``t + 47`` to the first cycle ``Y`` with grid phase 0
    * - schedule time 0 (first multiply slot)
      - ``Y + 1``
    * - record words leave the engine
-     - schedule times 923 to 936
+     - schedule times 963 to 976
    * - PRB counted in ``ldl_ready_count``
-     - 5 cycles after word 13 left the engine, 6 if a factor read holds the
+     - 6 cycles after word 13 left the engine, 7 if a factor read holds the
        array
 
 The grid is a free-running count of cycles modulo 24, cleared by reset and
-``reg_dp_clear``. The factor of a PRB is therefore counted 988 to 1,012
-cycles after its first Gram word (``Y - t - 46`` is 0 to 23). The unit test
-(``make test TESTS=^ldl``) measured 988 to 1,011 cycles, against the
+``reg_dp_clear``. The factor of a PRB is therefore counted 1,030 to 1,054
+cycles after its first Gram word (``Y - t - 47`` is 0 to 23). The unit test
+(``make test TESTS=^ldl``) measured 1,030 to 1,053 cycles, against the
 specification's factor readiness budget of 2,500 cycles from the last pilot
 leaving the FFT.
 
@@ -349,28 +358,54 @@ accumulation (the single slot of column 0 multiplies by zero):
 
 A slot is registered with its RAM addresses before the RAMs are read, and the
 multiplier operands are registered again after the RAM reads and the operand
-selects. The product is rounded in two stages (a shift by one bit less than the rounding
-shift, then an increment and a halving, which gives exactly ``round_shift``),
-and the matrix entry is folded into the first term of an accumulation one
-stage before the accumulator. An accumulation therefore ends 10 cycles after
-its last slot was issued, and its W entry is written in that cycle.
+selects. The multiplier (``esm_ldl_cmul``) takes four stages. It forms each
+real product as six parts, the low and the high 13 bits of the W operand
+times the two low bytes and the high nine bits of the L operand. It reduces
+the twelve parts of a component and a correction row to two rows with full
+adders (a subtracted product enters inverted, and the correction row adds
+its ones), then adds the low 26 bits of the two rows, then the high 26 bits
+with the carry. The product is rounded in two stages (a shift by one bit less
+than the rounding shift, then an increment and a halving, which gives
+exactly ``round_shift``). The accumulator keeps its sum as two rows, to which
+each slot adds the matrix entry (non-zero in the first slot only) and the
+inverted term with its one, so no carry runs through the accumulation. Two
+more stages add the rows, the low 16 bits first. An accumulation therefore
+ends 12 cycles after its last slot was issued, and its W entry is written in
+that cycle.
 
 With the last pivot slot of column ``j`` at schedule time ``P`` and the last W
-slot at ``X``, the pivot leaves the floor stage at ``P + 11``. The reciprocal
-request is made at the first cycle ``R >= P + 12`` whose grid phase equals
-``RES[j]``, with ``RES = 13, 8, 3, 22, 4, 16, 11, 10, 12, 15, 17, 18, 14, 21,
-23, 19`` for ``j = 0`` to 15. Each entry is the first phase at or after the
-column's earliest request that no earlier column takes. The engine registers the request before it leaves
-for the reciprocal unit, which answers at ``R + 14``. The L products start at
-``max(R + 16, X + 2 + K_j)``, with ``K_j = max(0, j - 6)`` for ``j < 15`` and
-``K_15 = 0``. ``K_j`` is the shortest wait for which the W entry of row 15,
-written at ``X + 10``, is read no earlier than the next cycle (its L product is
-issued ``14 - j`` cycles after the first one and reads W one cycle after
-issue). The next column starts in the cycle after the last L product of this
-one. After column 15 the engine sends its 14 record words on consecutive
-cycles from ``R + 17``. The phases are distinct and every engine starts on the
-grid, so no two engines ever request in the same cycle, and the schedule is
-937 cycles long whatever the data.
+slot at ``X``, the pivot leaves the floor stage at ``P + 13``. The reciprocal
+request is made at the first cycle ``R >= P + 14`` whose grid phase equals
+``RES[j]``, with ``RES = 15, 14, 13, 12, 17, 6, 2, 3, 7, 16, 18, 19, 20, 4,
+8, 9`` for ``j = 0`` to 15. Each entry is the first phase at or after the
+column's earliest request that no earlier column takes. The engine registers
+the request, its group registers it again (see Engine array), and the
+reciprocal unit answers through the group's response register at
+``R + 16``. The L products start at ``max(R + 18, X + 2 + K_j)``, with
+``K_j = max(0, j - 4)`` for ``j < 15`` and ``K_15 = 0``. ``K_j`` is the
+shortest wait for which the W entry of row 15, written at ``X + 12``, is read
+no earlier than the next cycle (its L product is issued ``14 - j`` cycles
+after the first one and reads W one cycle after issue). The next column
+starts in the cycle after the last L product of this one. After column 15
+the engine sends its 14 record words on consecutive cycles from ``R + 19``.
+The phases are distinct and every engine starts on the grid, so no two
+engines ever request in the same cycle, and the schedule is 977 cycles long
+whatever the data.
+
+Engine array
+~~~~~~~~~~~~
+
+The engines sit in seven groups of six. Each group has its own registers for
+the load word and address, the start fields and the reciprocal response, and
+loads them only for a PRB or a response of one of its engines, so that no two
+groups hold equal registers for synthesis to merge. The load, start and
+response strobes are registered for each engine. The group ORs the request
+and record buses of its engines, which are zero while idle, into registers,
+and ``esm_ldl`` ORs the seven groups into the reciprocal unit and the record
+bus registers. The grid counter stays in ``esm_ldl``: a started PRB waits in
+one register for phase 0 (a new PRB arrives only after the wait), and its
+engine's go strobe is registered in the cycle before. Each engine then counts
+the grid phase itself from its go strobe, for its request slots.
 
 Reciprocal unit
 ~~~~~~~~~~~~~~~

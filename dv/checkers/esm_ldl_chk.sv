@@ -17,6 +17,8 @@ module esm_ldl_chk #(
     input logic [9:0] ldl_ready_count,
     input logic occasion_start,
     input logic [ENGINES-1:0] engine_busy,
+    input logic [ENGINES-1:0] engine_go,
+    input logic [4:0] grid_phase,
     input logic [ENGINES-1:0] engine_req_valid,
     input logic [ENGINES-1:0] engine_out_valid,
     input logic start_valid,
@@ -69,6 +71,19 @@ module esm_ldl_chk #(
   assert property ($onehot0(engine_out_valid))
   else $error("esm_ldl_chk: two engines drive the record bus");
 
+  // Engines start on the grid, one at a time
+  assert_go_grid :
+  assert property (|engine_go |-> grid_phase == 5'd0)
+  else $error("esm_ldl_chk: engine started off the grid");
+
+  assert_one_go :
+  assert property ($onehot0(engine_go))
+  else $error("esm_ldl_chk: two engines started in one cycle");
+
+  assert_go_pending :
+  assert property (|(engine_go & ~engine_busy) == 1'b0)
+  else $error("esm_ldl_chk: engine started without a PRB");
+
   assert_start_idle :
   assert property (start_valid |-> !engine_busy[start_engine])
   else $error("esm_ldl_chk: PRB handed to a busy engine");
@@ -119,6 +134,8 @@ bind esm_ldl esm_ldl_chk #(
     .ldl_ready_count(ldl_ready_count),
     .occasion_start(occasion_start),
     .engine_busy(engine_busy),
+    .engine_go(engine_go_q),
+    .grid_phase(grid_q),
     .engine_req_valid(engine_req_valid),
     .engine_out_valid(engine_out_valid),
     .start_valid(start_valid),
@@ -247,7 +264,7 @@ module esm_ldl_engine_chk (
     input logic clk,
     input logic rst_n,
     input logic reg_dp_clear,
-    input logic [4:0] grid_phase,
+    input logic go,
     input logic running,
     input logic [15:0] floored
 );
@@ -257,9 +274,9 @@ module esm_ldl_engine_chk (
   default disable iff (!rst_n || reg_dp_clear);
 
   // An engine starts on grid phase 0 and with no floor flag left from its last PRB
-  assert_start_phase :
-  assert property ($rose(running) |-> $past(grid_phase) == 5'd0)
-  else $error("esm_ldl_engine_chk: engine started off the grid");
+  assert_start_go :
+  assert property ($rose(running) |-> $past(go))
+  else $error("esm_ldl_engine_chk: engine started without its go strobe");
 
   assert_start_floored :
   assert property ($rose(running) |-> floored == 16'd0)
@@ -271,7 +288,7 @@ bind esm_ldl_engine esm_ldl_engine_chk u_esm_ldl_engine_chk (
     .clk(clk),
     .rst_n(rst_n),
     .reg_dp_clear(reg_dp_clear),
-    .grid_phase(grid_phase),
+    .go(go),
     .running(running_q),
     .floored(floored_q)
 );

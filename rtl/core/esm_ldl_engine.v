@@ -1,13 +1,10 @@
 // LDL^H factoring engine
 
-module esm_ldl_engine #(
-    parameter ENGINE_INDEX = 0,
-    parameter ENGINE_W = 6
-) (
+module esm_ldl_engine (
     input clk,
     input rst_n,
     input reg_dp_clear,
-    input [4:0] grid_phase,
+    input go,
     input load_wen,
     input [4:0] load_addr,
     input [415:0] load_data,
@@ -22,7 +19,6 @@ module esm_ldl_engine #(
     output req_valid,
     output [24:0] req_pivot,
     input resp_valid,
-    input [ENGINE_W-1:0] resp_engine,
     input [23:0] resp_recip,
     input [4:0] resp_bitlen,
     output out_valid,
@@ -42,7 +38,7 @@ module esm_ldl_engine #(
   localparam [1:0] PH_WAIT = 2'd1;
   localparam [1:0] PH_LMUL = 2'd2;
   localparam [1:0] PH_OUT = 2'd3;
-  localparam [ENGINE_W-1:0] ENGINE_ID = ENGINE_INDEX;
+  localparam [4:0] GRID_LAST = 5'd23;
   localparam integer ENTRY_W = 48;
   localparam integer W_ENTRY_W = 52;
   localparam signed [31:0] W_MAX = 32'sd33554431;
@@ -102,22 +98,22 @@ module esm_ldl_engine #(
     input [3:0] column;
     begin
       case (column)
-        4'd0: request_slot = 5'd13;
-        4'd1: request_slot = 5'd8;
-        4'd2: request_slot = 5'd3;
-        4'd3: request_slot = 5'd22;
-        4'd4: request_slot = 5'd4;
-        4'd5: request_slot = 5'd16;
-        4'd6: request_slot = 5'd11;
-        4'd7: request_slot = 5'd10;
-        4'd8: request_slot = 5'd12;
-        4'd9: request_slot = 5'd15;
-        4'd10: request_slot = 5'd17;
-        4'd11: request_slot = 5'd18;
-        4'd12: request_slot = 5'd14;
-        4'd13: request_slot = 5'd21;
-        4'd14: request_slot = 5'd23;
-        default: request_slot = 5'd19;
+        4'd0: request_slot = 5'd15;
+        4'd1: request_slot = 5'd14;
+        4'd2: request_slot = 5'd13;
+        4'd3: request_slot = 5'd12;
+        4'd4: request_slot = 5'd17;
+        4'd5: request_slot = 5'd6;
+        4'd6: request_slot = 5'd2;
+        4'd7: request_slot = 5'd3;
+        4'd8: request_slot = 5'd7;
+        4'd9: request_slot = 5'd16;
+        4'd10: request_slot = 5'd18;
+        4'd11: request_slot = 5'd19;
+        4'd12: request_slot = 5'd20;
+        4'd13: request_slot = 5'd4;
+        4'd14: request_slot = 5'd8;
+        default: request_slot = 5'd9;
       endcase
     end
   endfunction
@@ -126,8 +122,30 @@ module esm_ldl_engine #(
   function [3:0] drain_cycles;
     input [3:0] column;
     begin
-      if (column >= 4'd7 && column <= 4'd14) drain_cycles = column - 4'd6;
+      if (column >= 4'd5 && column <= 4'd14) drain_cycles = column - 4'd4;
       else drain_cycles = 4'd0;
+    end
+  endfunction
+
+  // Word and slot of an L entry index below 120, ten entries to a word
+  function [7:0] word_and_slot;
+    input [6:0] index;
+    reg [6:0] threshold;
+    reg [3:0] word;
+    reg [3:0] word_start;
+    integer step;
+    begin
+      threshold = 7'd0;
+      word = 4'd0;
+      word_start = 4'd0;
+      for (step = 1; step < 12; step = step + 1) begin
+        threshold = threshold + 7'd10;
+        if (index >= threshold) begin
+          word = step[3:0];
+          word_start = threshold[3:0];
+        end
+      end
+      word_and_slot = {word, index[3:0] - word_start};
     end
   endfunction
 
@@ -139,6 +157,7 @@ module esm_ldl_engine #(
   reg [3:0] row_q;
   reg [3:0] inner_q;
   reg [3:0] drain_q;
+  reg [4:0] grid_phase_q;
   reg recip_have_q;
   reg request_pending_q;
   reg [24:0] request_pivot_q;
@@ -189,13 +208,9 @@ module esm_ldl_engine #(
   wire [3:0] w_column = issue_lmul ? column_q : inner_q;
   wire [6:0] w_raddr = lower_base(w_column) + {3'd0, row_q} - {3'd0, w_column} - 7'd1;
   wire [6:0] l_index = lower_base(inner_q) + {3'd0, column_q} - {3'd0, inner_q} - 7'd1;
-  // Divide by ten as a multiply by 205 / 2048, exact below 1029
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [14:0] l_index_scaled = {8'd0, l_index} * 15'd205;
-  wire [3:0] l_word = l_index_scaled[14:11];
-  wire [6:0] l_word_times_ten = {l_word, 3'd0} + {2'd0, l_word, 1'b0};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [3:0] l_slot = l_index[3:0] - l_word_times_ten[3:0];
+  wire [7:0] l_position = word_and_slot(l_index);
+  wire [3:0] l_word = l_position[7:4];
+  wire [3:0] l_slot = l_position[3:0];
   wire [7:0] g_index = upper_base(column_q) + {4'd0, row_q} - {4'd0, column_q};
 
   // RAM ports
@@ -271,7 +286,7 @@ module esm_ldl_engine #(
       if (start) pending_q <= 1'b1;
       if (drain_q != 4'd0) drain_q <= drain_q - 4'd1;
 
-      if (pending_q && !running_q && grid_phase == 5'd0) begin
+      if (go) begin
         pending_q <= 1'b0;
         running_q <= 1'b1;
         phase_q   <= PH_DOT;
@@ -326,6 +341,21 @@ module esm_ldl_engine #(
     end
   end
 
+  // Follow the grid phase, which is 0 in the cycle of go
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_phase_q <= 5'd0;
+    end else if (reg_dp_clear) begin
+      grid_phase_q <= 5'd0;
+    end else if (go) begin
+      grid_phase_q <= 5'd1;
+    end else if (grid_phase_q == GRID_LAST) begin
+      grid_phase_q <= 5'd0;
+    end else begin
+      grid_phase_q <= grid_phase_q + 5'd1;
+    end
+  end
+
   // Latch the PRB parameters
   always @(posedge clk) begin
     if (start) begin
@@ -367,9 +397,9 @@ module esm_ldl_engine #(
   end
 
   // Multiply and accumulate
-  wire lmul_s7;
-  wire signed [23:0] lval_re_s7;
-  wire signed [23:0] lval_im_s7;
+  wire lmul_s8;
+  wire signed [23:0] lval_re_s8;
+  wire signed [23:0] lval_im_s8;
   wire acc_done_q;
   wire acc_pivot_q;
   wire [3:0] acc_row_q;
@@ -406,9 +436,9 @@ module esm_ldl_engine #(
       .recip_q         (recip_q),
       .bitlens         (bitlens),
       .column_q        (column_q),
-      .lmul_s7         (lmul_s7),
-      .lval_re_s7      (lval_re_s7),
-      .lval_im_s7      (lval_im_s7),
+      .lmul_s8         (lmul_s8),
+      .lval_re_s8      (lval_re_s8),
+      .lval_im_s8      (lval_im_s8),
       .acc_done_q      (acc_done_q),
       .acc_pivot_q     (acc_pivot_q),
       .acc_row_q       (acc_row_q),
@@ -446,8 +476,7 @@ module esm_ldl_engine #(
   );
 
   // Request the reciprocal in the column's own slot
-  wire request_now = request_pending_q && (grid_phase == request_slot(column_q));
-  wire response_mine = resp_valid && (resp_engine == ENGINE_ID);
+  wire request_now = request_pending_q && (grid_phase_q == request_slot(column_q));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -460,7 +489,7 @@ module esm_ldl_engine #(
       if (floor_valid) request_pending_q <= 1'b1;
       else if (request_now) request_pending_q <= 1'b0;
 
-      if (response_mine) recip_have_q <= 1'b1;
+      if (resp_valid) recip_have_q <= 1'b1;
       else if (phase_q == PH_WAIT && recip_have_q && drain_q == 4'd0) recip_have_q <= 1'b0;
     end
   end
@@ -489,7 +518,7 @@ module esm_ldl_engine #(
       (dinv_exp_full < -10'sd128) ? 8'd128 : dinv_exp_full[7:0];
 
   always @(posedge clk) begin
-    if (response_mine) begin
+    if (resp_valid) begin
       recip_q <= resp_recip;
       bitlen_q[column_q] <= resp_bitlen;
       dinv_word_q[column_q*FAC_DINV_ENTRY_W+:FAC_DINV_ENTRY_W] <=
@@ -498,7 +527,7 @@ module esm_ldl_engine #(
   end
 
   always @(posedge clk) begin
-    if (pending_q && !running_q && grid_phase == 5'd0) begin
+    if (go) begin
       floored_q <= 16'd0;
     end else if (floor_valid && floor_flag) begin
       floored_q[column_q] <= 1'b1;
@@ -511,30 +540,30 @@ module esm_ldl_engine #(
       part_count_q <= 4'd0;
       part_word_q  <= 4'd0;
       part_write_q <= 1'b0;
-    end else if (reg_dp_clear || (pending_q && !running_q && grid_phase == 5'd0)) begin
+    end else if (reg_dp_clear || go) begin
       part_count_q <= 4'd0;
       part_word_q  <= 4'd0;
       part_write_q <= 1'b0;
     end else begin
-      part_write_q <= lmul_s7 && (part_count_q == 4'd9);
+      part_write_q <= lmul_s8 && (part_count_q == 4'd9);
       if (part_write_q) part_word_q <= part_word_q + 4'd1;
-      if (lmul_s7) part_count_q <= (part_count_q == 4'd9) ? 4'd0 : part_count_q + 4'd1;
+      if (lmul_s8) part_count_q <= (part_count_q == 4'd9) ? 4'd0 : part_count_q + 4'd1;
     end
   end
 
   always @(posedge clk) begin
-    if (lmul_s7) begin
+    if (lmul_s8) begin
       case (part_count_q)
-        4'd0: part_word_data_q[0+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
-        4'd1: part_word_data_q[48+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
-        4'd2: part_word_data_q[96+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
-        4'd3: part_word_data_q[144+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
-        4'd4: part_word_data_q[192+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
-        4'd5: part_word_data_q[240+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
-        4'd6: part_word_data_q[288+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
-        4'd7: part_word_data_q[336+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
-        4'd8: part_word_data_q[384+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
-        default: part_word_data_q[432+:ENTRY_W] <= {lval_im_s7, lval_re_s7};
+        4'd0: part_word_data_q[0+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
+        4'd1: part_word_data_q[48+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
+        4'd2: part_word_data_q[96+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
+        4'd3: part_word_data_q[144+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
+        4'd4: part_word_data_q[192+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
+        4'd5: part_word_data_q[240+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
+        4'd6: part_word_data_q[288+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
+        4'd7: part_word_data_q[336+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
+        4'd8: part_word_data_q[384+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
+        default: part_word_data_q[432+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
       endcase
     end
   end

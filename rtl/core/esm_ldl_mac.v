@@ -22,9 +22,9 @@ module esm_ldl_mac (
     input [23:0] recip_q,
     input [79:0] bitlens,
     input [3:0] column_q,
-    output lmul_s7,
-    output reg signed [23:0] lval_re_s7,
-    output reg signed [23:0] lval_im_s7,
+    output lmul_s8,
+    output reg signed [23:0] lval_re_s8,
+    output reg signed [23:0] lval_im_s8,
     output reg acc_done_q,
     output reg acc_pivot_q,
     output reg [3:0] acc_row_q,
@@ -41,6 +41,8 @@ module esm_ldl_mac (
   localparam signed [HALF_W-1:0] L_MIN = -43'sd8388608;
   localparam signed [HALF_W-1:0] TERM_MAX_WIDE = 43'sd134217727;
   localparam signed [HALF_W-1:0] TERM_MIN_WIDE = -43'sd134217728;
+  localparam integer ACC_W = 32;
+  localparam integer ACC_HALF_W = 16;
 
   // Entry of a record word, slots 0 to 9
   function [47:0] word_entry;
@@ -66,10 +68,10 @@ module esm_ldl_mac (
   reg [7:0] slot_valid_q;
   reg [7:0] slot_lmul_q;
   reg [7:0] slot_first_q;
-  reg [5:0] slot_zero_q;
+  reg [6:0] slot_zero_q;
   reg [7:0] slot_last_q;
-  reg [3:0] slot_row_q[1:8];
-  reg [3:0] slot_inner_q[1:4];
+  reg [3:0] slot_row_q[1:10];
+  reg [3:0] slot_inner_q[1:5];
   reg bypass_s1;
   reg [ENTRY_W-1:0] bypass_entry_s1;
   reg [3:0] entry_slot_s1;
@@ -85,13 +87,20 @@ module esm_ldl_mac (
   reg [W_ENTRY_W-1:0] matrix_s5;
   reg [W_ENTRY_W-1:0] matrix_s6;
   reg [W_ENTRY_W-1:0] matrix_s7;
-  reg [4:0] product_shift_s5;
-  reg signed [HALF_W-1:0] half_re_s6;
-  reg signed [HALF_W-1:0] half_im_s6;
-  reg signed [27:0] term_re_s7;
-  reg signed [27:0] term_im_s7;
-  reg signed [31:0] addend_re_s8;
-  reg signed [31:0] addend_im_s8;
+  reg [W_ENTRY_W-1:0] matrix_s8;
+  reg [4:0] product_shift_s6;
+  reg signed [HALF_W-1:0] half_re_s7;
+  reg signed [HALF_W-1:0] half_im_s7;
+  reg signed [27:0] term_re_s8;
+  reg signed [27:0] term_im_s8;
+  reg [2*ACC_W-1:0] pair_re_s9;
+  reg [2*ACC_W-1:0] pair_im_s9;
+  reg [ACC_HALF_W:0] low_re_s10;
+  reg [ACC_HALF_W:0] low_im_s10;
+  reg [2*ACC_HALF_W-1:0] high_re_s10;
+  reg [2*ACC_HALF_W-1:0] high_im_s10;
+  reg done_s9;
+  reg done_s10;
 
   // Move the slot tags down the pipeline
   integer stage;
@@ -109,14 +118,14 @@ module esm_ldl_mac (
   always @(posedge clk) begin
     slot_lmul_q <= {slot_lmul_q[6:0], read_lmul_a};
     slot_first_q <= {slot_first_q[6:0], read_first_a};
-    slot_zero_q <= {slot_zero_q[4:0], read_zero_a};
+    slot_zero_q <= {slot_zero_q[5:0], read_zero_a};
     slot_last_q <= {slot_last_q[6:0], read_last_a};
     slot_row_q[1] <= read_row_a;
     slot_inner_q[1] <= read_inner_a;
-    for (stage = 2; stage <= 8; stage = stage + 1) begin
+    for (stage = 2; stage <= 10; stage = stage + 1) begin
       slot_row_q[stage] <= slot_row_q[stage-1];
     end
-    for (stage = 2; stage <= 4; stage = stage + 1) begin
+    for (stage = 2; stage <= 5; stage = stage + 1) begin
       slot_inner_q[stage] <= slot_inner_q[stage-1];
     end
   end
@@ -146,32 +155,22 @@ module esm_ldl_mac (
     conj_s2 <= !slot_lmul_q[0];
   end
 
-  // The slot tags carry the valid
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire product_valid_s5;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [51:0] product_re_s5;
-  wire signed [51:0] product_im_s5;
+  wire signed [51:0] product_re_s6;
+  wire signed [51:0] product_im_s6;
 
-  esm_cmul3 #(
-      .A_WIDTH(26),
-      .B_WIDTH(25)
-  ) u_cmul (
+  esm_ldl_cmul u_cmul (
       .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(slot_valid_q[1]),
       .in_conj(conj_s2),
       .in_a_re(a_re_s2),
       .in_a_im(a_im_s2),
       .in_b_re(b_re_s2),
       .in_b_im(b_im_s2),
-      .out_valid(product_valid_s5),
-      .out_re(product_re_s5),
-      .out_im(product_im_s5)
+      .out_re(product_re_s6),
+      .out_im(product_im_s6)
   );
 
   // Carry the matrix entry to the accumulator
-  // The entry is zeroed here, a stage before the subtract, to keep the
+  // The entry is zeroed here, a stage before the accumulator, to keep the
   // first-slot select off the add-in path.
   always @(posedge clk) begin
     matrix_s2 <= matrix_rdata[lane_s1*W_ENTRY_W+:W_ENTRY_W];
@@ -179,84 +178,119 @@ module esm_ldl_mac (
     matrix_s4 <= matrix_s3;
     matrix_s5 <= matrix_s4;
     matrix_s6 <= matrix_s5;
-    matrix_s7 <= slot_first_q[5] ? matrix_s6 : {W_ENTRY_W{1'b0}};
+    matrix_s7 <= matrix_s6;
+    matrix_s8 <= slot_first_q[6] ? matrix_s7 : {W_ENTRY_W{1'b0}};
   end
 
   // Pick the rounding shift of the product a cycle ahead
   // Only floor(p / 2) is needed for a term
-  wire [4:0] shift_bitlen = bitlens[slot_inner_q[4]*5+:5];
+  wire [4:0] shift_bitlen = bitlens[slot_inner_q[5]*5+:5];
   wire [4:0] term_shift = 5'd10 + {1'b0, shift_bitlen[4:1]};
   wire [4:0] lmul_shift = 5'd13 + {1'b0, shift_bitlen[4:1]} + {4'd0, shift_bitlen[0]};
 
   always @(posedge clk) begin
-    product_shift_s5 <= slot_lmul_q[3] ? lmul_shift : term_shift;
+    product_shift_s6 <= slot_lmul_q[4] ? lmul_shift : term_shift;
   end
 
   // Round in two steps: shift by one bit less, then add one and halve.
   // The shift is at least 10, so the halved product fits HALF_W bits.
-  wire [4:0] half_shift_s5 = product_shift_s5 - 5'd1;
+  wire [4:0] half_shift_s6 = product_shift_s6 - 5'd1;
   // Bits below the shift are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [51:0] half_re_full = product_re_s5 >>> half_shift_s5;
-  wire signed [51:0] half_im_full = product_im_s5 >>> half_shift_s5;
+  wire signed [51:0] half_re_full = product_re_s6 >>> half_shift_s6;
+  wire signed [51:0] half_im_full = product_im_s6 >>> half_shift_s6;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    half_re_s6 <= half_re_full[HALF_W-1:0];
-    half_im_s6 <= half_im_full[HALF_W-1:0];
+    half_re_s7 <= half_re_full[HALF_W-1:0];
+    half_im_s7 <= half_im_full[HALF_W-1:0];
   end
 
   // Only the halved sum is kept
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [  HALF_W:0] sum_re_s6 = {half_re_s6[HALF_W-1], half_re_s6} + {{HALF_W{1'b0}}, 1'b1};
-  wire signed [  HALF_W:0] sum_im_s6 = {half_im_s6[HALF_W-1], half_im_s6} + {{HALF_W{1'b0}}, 1'b1};
+  wire signed [  HALF_W:0] sum_re_s7 = {half_re_s7[HALF_W-1], half_re_s7} + {{HALF_W{1'b0}}, 1'b1};
+  wire signed [  HALF_W:0] sum_im_s7 = {half_im_s7[HALF_W-1], half_im_s7} + {{HALF_W{1'b0}}, 1'b1};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [HALF_W-1:0] rounded_re_n = sum_re_s6[HALF_W:1];
-  wire signed [HALF_W-1:0] rounded_im_n = sum_im_s6[HALF_W:1];
+  wire signed [HALF_W-1:0] rounded_re_n = sum_re_s7[HALF_W:1];
+  wire signed [HALF_W-1:0] rounded_im_n = sum_im_s7[HALF_W:1];
 
   always @(posedge clk) begin
-    term_re_s7 <= slot_zero_q[5] ? 28'sd0 : (rounded_re_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
+    term_re_s8 <= slot_zero_q[6] ? 28'sd0 : (rounded_re_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
         (rounded_re_n < TERM_MIN_WIDE) ? TERM_MIN[27:0] : rounded_re_n[27:0];
-    term_im_s7 <= slot_zero_q[5] ? 28'sd0 : (rounded_im_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
+    term_im_s8 <= slot_zero_q[6] ? 28'sd0 : (rounded_im_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
         (rounded_im_n < TERM_MIN_WIDE) ? TERM_MIN[27:0] : rounded_im_n[27:0];
-    lval_re_s7 <= (rounded_re_n > L_MAX) ? L_MAX[23:0] :
+    lval_re_s8 <= (rounded_re_n > L_MAX) ? L_MAX[23:0] :
         (rounded_re_n < L_MIN) ? L_MIN[23:0] : rounded_re_n[23:0];
-    lval_im_s7 <= (rounded_im_n > L_MAX) ? L_MAX[23:0] :
+    lval_im_s8 <= (rounded_im_n > L_MAX) ? L_MAX[23:0] :
         (rounded_im_n < L_MIN) ? L_MIN[23:0] : rounded_im_n[23:0];
   end
 
-  // Fold the matrix entry into the first term of an accumulation
-  wire signed [31:0] matrix_re_s7 = {{6{matrix_s7[25]}}, matrix_s7[25:0]};
-  wire signed [31:0] matrix_im_s7 = {{6{matrix_s7[51]}}, matrix_s7[51:26]};
-  wire signed [31:0] term_re_wide = {{4{term_re_s7[27]}}, term_re_s7};
-  wire signed [31:0] term_im_wide = {{4{term_im_s7[27]}}, term_im_s7};
-
-  always @(posedge clk) begin
-    addend_re_s8 <= matrix_re_s7 - term_re_wide;
-    addend_im_s8 <= matrix_im_s7 - term_im_wide;
-  end
-
-  // Accumulate
-  wire dot_s8 = slot_valid_q[7] && !slot_lmul_q[7];
-  assign lmul_s7 = slot_valid_q[6] && slot_lmul_q[6];
-  wire signed [31:0] acc_re_kept = slot_first_q[7] ? 32'sd0 : acc_re_q;
-  wire signed [31:0] acc_im_kept = slot_first_q[7] ? 32'sd0 : acc_im_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_done_q <= 1'b0;
-    end else begin
-      acc_done_q <= dot_s8 && slot_last_q[7] && !reg_dp_clear;
+  // Reduce three rows to two with full adders, modulo 2^ACC_W
+  function [2*ACC_W-1:0] compress;
+    input [ACC_W-1:0] x;
+    input [ACC_W-1:0] y;
+    input [ACC_W-1:0] z;
+    begin
+      compress = {((x & y) | (x & z) | (y & z)) << 1, x ^ y ^ z};
     end
-  end
+  endfunction
+
+  // Accumulate as a sum and a carry row: the kept pair plus the matrix entry
+  // minus the term, the term inverted and its one put in the free carry bit
+  wire dot_s8 = slot_valid_q[7] && !slot_lmul_q[7];
+  assign lmul_s8 = slot_valid_q[7] && slot_lmul_q[7];
+  wire [2*ACC_W-1:0] kept_re = slot_first_q[7] ? {(2 * ACC_W) {1'b0}} : pair_re_s9;
+  wire [2*ACC_W-1:0] kept_im = slot_first_q[7] ? {(2 * ACC_W) {1'b0}} : pair_im_s9;
+  wire [ACC_W-1:0] matrix_re_s8 = {{(ACC_W - 26) {matrix_s8[25]}}, matrix_s8[25:0]};
+  wire [ACC_W-1:0] matrix_im_s8 = {{(ACC_W - 26) {matrix_s8[51]}}, matrix_s8[51:26]};
+  wire [ACC_W-1:0] term_re_inverted = ~{{(ACC_W - 28) {term_re_s8[27]}}, term_re_s8};
+  wire [ACC_W-1:0] term_im_inverted = ~{{(ACC_W - 28) {term_im_s8[27]}}, term_im_s8};
+  wire [2*ACC_W-1:0] add_re = compress(kept_re[0+:ACC_W], kept_re[ACC_W+:ACC_W], matrix_re_s8);
+  wire [2*ACC_W-1:0] add_im = compress(kept_im[0+:ACC_W], kept_im[ACC_W+:ACC_W], matrix_im_s8);
+  wire [2*ACC_W-1:0] next_re = compress(add_re[0+:ACC_W], add_re[ACC_W+:ACC_W], term_re_inverted);
+  wire [2*ACC_W-1:0] next_im = compress(add_im[0+:ACC_W], add_im[ACC_W+:ACC_W], term_im_inverted);
 
   always @(posedge clk) begin
     if (dot_s8) begin
-      acc_re_q <= acc_re_kept + addend_re_s8;
-      acc_im_q <= acc_im_kept + addend_im_s8;
+      pair_re_s9 <= next_re | {{(ACC_W - 1) {1'b0}}, 1'b1, {ACC_W{1'b0}}};
+      pair_im_s9 <= next_im | {{(ACC_W - 1) {1'b0}}, 1'b1, {ACC_W{1'b0}}};
     end
-    acc_pivot_q <= (slot_row_q[8] == column_q);
-    acc_row_q   <= slot_row_q[8];
+  end
+
+  // Add the two rows, the low half first
+  always @(posedge clk) begin
+    low_re_s10 <= {1'b0, pair_re_s9[0+:ACC_HALF_W]} + {1'b0, pair_re_s9[ACC_W+:ACC_HALF_W]};
+    low_im_s10 <= {1'b0, pair_im_s9[0+:ACC_HALF_W]} + {1'b0, pair_im_s9[ACC_W+:ACC_HALF_W]};
+    high_re_s10 <= {pair_re_s9[ACC_W+ACC_HALF_W+:ACC_HALF_W], pair_re_s9[ACC_HALF_W+:ACC_HALF_W]};
+    high_im_s10 <= {pair_im_s9[ACC_W+ACC_HALF_W+:ACC_HALF_W], pair_im_s9[ACC_HALF_W+:ACC_HALF_W]};
+    acc_re_q <= {
+      high_re_s10[0+:ACC_HALF_W] + high_re_s10[ACC_HALF_W+:ACC_HALF_W] +
+          {{(ACC_HALF_W - 1) {1'b0}}, low_re_s10[ACC_HALF_W]},
+      low_re_s10[ACC_HALF_W-1:0]
+    };
+    acc_im_q <= {
+      high_im_s10[0+:ACC_HALF_W] + high_im_s10[ACC_HALF_W+:ACC_HALF_W] +
+          {{(ACC_HALF_W - 1) {1'b0}}, low_im_s10[ACC_HALF_W]},
+      low_im_s10[ACC_HALF_W-1:0]
+    };
+    acc_pivot_q <= (slot_row_q[10] == column_q);
+    acc_row_q <= slot_row_q[10];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_s9    <= 1'b0;
+      done_s10   <= 1'b0;
+      acc_done_q <= 1'b0;
+    end else if (reg_dp_clear) begin
+      done_s9    <= 1'b0;
+      done_s10   <= 1'b0;
+      acc_done_q <= 1'b0;
+    end else begin
+      done_s9    <= dot_s8 && slot_last_q[7];
+      done_s10   <= done_s9;
+      acc_done_q <= done_s10;
+    end
   end
 
 endmodule

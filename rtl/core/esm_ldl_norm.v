@@ -18,6 +18,7 @@ module esm_ldl_norm #(
     input [6:0] in_noise_cnt,
     input [8:0] in_prb,
     input in_hbank,
+    input in_desc_valid,
     input in_ovr_en,
     input [15:0] in_scale,
     input [15:0] in_ovr_mant,
@@ -119,15 +120,21 @@ module esm_ldl_norm #(
       noise_mant_q <= in_noise_mant;
       noise_exp_q  <= in_noise_exp;
       noise_cnt_q  <= in_noise_cnt;
-      ovr_en_q     <= in_ovr_en;
-      scale_q      <= in_scale;
-      ovr_mant_q   <= in_ovr_mant;
-      ovr_exp_q    <= in_ovr_exp;
-      floor_q      <= in_floor;
-      occasion_q   <= in_occasion;
       incomplete_q <= in_incomplete;
     end else if (in_valid) begin
       incomplete_q <= incomplete_q || in_incomplete;
+    end
+  end
+
+  // Copy the descriptor fields, read in the cycle after part 0
+  always @(posedge clk) begin
+    if (in_desc_valid) begin
+      ovr_en_q   <= in_ovr_en;
+      scale_q    <= in_scale;
+      ovr_mant_q <= in_ovr_mant;
+      ovr_exp_q  <= in_ovr_exp;
+      floor_q    <= in_floor;
+      occasion_q <= in_occasion;
     end
   end
 

@@ -14,16 +14,16 @@ PARTS = 17
 GRAM_BITS = 28  # combined lane, int28 I and Q
 LANE_BITS = 2 * GRAM_BITS
 FLOOR_CODE = 1 << 8  # pivot floor 2^-16 of the largest diagonal
-# Factor counted 46 + grid wait (0 to 23) + 937 + 5 cycles after part 0, plus one
+# Factor counted 47 + grid wait (0 to 23) + 977 + 6 cycles after part 0, plus one
 # cycle while a read holds the array (unit document, Input and timing)
-LATENCY_MIN = 988
-LATENCY_MAX = 1012
+LATENCY_MIN = 1030
+LATENCY_MAX = 1054
 LATENCY_BUDGET = 1500
 # Grid phase 0 falls on testbench cycles 23 mod 24 until a datapath clear, so a PRB
-# whose first Gram word is driven in cycle t waits (23 - t - 46) mod 24 cycles
+# whose first Gram word is driven in cycle t waits (23 - t - 47) mod 24 cycles
 GRID_PERIOD = 24
 GRID_ZERO_CYCLE = 23
-GRID_LOAD = 46
+GRID_LOAD = 47
 # Cycles a probe read may wait for a read in progress
 PROBE_SLACK = 40
 # Slot, symbol, descriptor symbol types and PRB count driven by the testbench

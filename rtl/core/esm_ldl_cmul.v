@@ -1,0 +1,183 @@
+// LDL^H engine complex multiplier
+
+module esm_ldl_cmul (
+    input clk,
+    input in_conj,
+    input signed [25:0] in_a_re,
+    input signed [25:0] in_a_im,
+    input signed [24:0] in_b_re,
+    input signed [24:0] in_b_im,
+    output signed [51:0] out_re,
+    output signed [51:0] out_im
+);
+
+  localparam integer OUT_W = 52;
+  localparam integer HALF_W = 26;
+  localparam integer A_LOW_W = 13;
+  localparam integer B_SLICE_W = 8;
+  localparam integer PART_W = 22;
+  localparam integer PARTS = 6;
+  localparam integer ROWS = 2 * PARTS + 1;
+  localparam [OUT_W-1:0] NEGATE_FIX = {{(OUT_W - 8) {1'b0}}, PARTS[7:0]};
+
+  // Product of an operand pair as six parts of at most 14 x 9 bits: the low
+  // and the high half of a times the two low bytes and the high nine bits of b
+  function [PARTS*PART_W-1:0] split_product;
+    input signed [25:0] a;
+    input signed [24:0] b;
+    reg signed [A_LOW_W:0] a_low;
+    reg signed [12:0] a_high;
+    reg signed [B_SLICE_W:0] b_low;
+    reg signed [B_SLICE_W:0] b_middle;
+    reg signed [8:0] b_high;
+    reg signed [PART_W-1:0] part[0:PARTS-1];
+    integer index;
+    begin
+      a_low = {1'b0, a[A_LOW_W-1:0]};
+      a_high = a[25:A_LOW_W];
+      b_low = {1'b0, b[B_SLICE_W-1:0]};
+      b_middle = {1'b0, b[2*B_SLICE_W-1:B_SLICE_W]};
+      b_high = b[24:2*B_SLICE_W];
+      part[0] = a_low * b_low;
+      part[1] = a_low * b_middle;
+      part[2] = a_low * b_high;
+      part[3] = a_high * b_low;
+      part[4] = a_high * b_middle;
+      part[5] = a_high * b_high;
+      for (index = 0; index < PARTS; index = index + 1) begin
+        split_product[index*PART_W+:PART_W] = part[index];
+      end
+    end
+  endfunction
+
+  // Weight of each part, the a half plus the b slice
+  function integer part_shift;
+    input integer index;
+    begin
+      part_shift = (index / 3) * A_LOW_W + (index % 3) * B_SLICE_W;
+    end
+  endfunction
+
+  // Place the parts of a product at their weights, inverted when it is subtracted
+  function [PARTS*OUT_W-1:0] part_rows;
+    input [PARTS*PART_W-1:0] parts;
+    input negate;
+    reg [OUT_W-1:0] row;
+    integer index;
+    begin
+      for (index = 0; index < PARTS; index = index + 1) begin
+        row = {{(OUT_W - PART_W) {parts[index*PART_W+PART_W-1]}}, parts[index*PART_W+:PART_W]};
+        part_rows[index*OUT_W+:OUT_W] = (row << part_shift(index)) ^ {OUT_W{negate}};
+      end
+    end
+  endfunction
+
+  // Reduce three rows to two with full adders, modulo 2^OUT_W
+  function [2*OUT_W-1:0] compress;
+    input [OUT_W-1:0] x;
+    input [OUT_W-1:0] y;
+    input [OUT_W-1:0] z;
+    begin
+      compress = {((x & y) | (x & z) | (y & z)) << 1, x ^ y ^ z};
+    end
+  endfunction
+
+  // Reduce the thirteen rows of one component to a sum and a carry row
+  function [2*OUT_W-1:0] reduce_rows;
+    input [ROWS*OUT_W-1:0] rows;
+    reg [9*OUT_W-1:0] level1;
+    reg [6*OUT_W-1:0] level2;
+    reg [4*OUT_W-1:0] level3;
+    reg [3*OUT_W-1:0] level4;
+    integer group;
+    begin
+      for (group = 0; group < 4; group = group + 1) begin
+        level1[2*group*OUT_W+:2*OUT_W] = compress(
+            rows[3*group*OUT_W+:OUT_W], rows[(3*group+1)*OUT_W+:OUT_W], rows[(3*group+2)*OUT_W+:OUT_W]
+        );
+      end
+      level1[8*OUT_W+:OUT_W] = rows[12*OUT_W+:OUT_W];
+      for (group = 0; group < 3; group = group + 1) begin
+        level2[2*group*OUT_W+:2*OUT_W] = compress(
+            level1[3*group*OUT_W+:OUT_W],
+            level1[(3*group+1)*OUT_W+:OUT_W],
+            level1[(3*group+2)*OUT_W+:OUT_W]
+        );
+      end
+      for (group = 0; group < 2; group = group + 1) begin
+        level3[2*group*OUT_W+:2*OUT_W] = compress(
+            level2[3*group*OUT_W+:OUT_W],
+            level2[(3*group+1)*OUT_W+:OUT_W],
+            level2[(3*group+2)*OUT_W+:OUT_W]
+        );
+      end
+      level4[0+:2*OUT_W] = compress(
+          level3[0+:OUT_W], level3[OUT_W+:OUT_W], level3[2*OUT_W+:OUT_W]
+      );
+      level4[2*OUT_W+:OUT_W] = level3[3*OUT_W+:OUT_W];
+      reduce_rows = compress(level4[0+:OUT_W], level4[OUT_W+:OUT_W], level4[2*OUT_W+:OUT_W]);
+    end
+  endfunction
+
+  // Form the product parts
+  reg [PARTS*PART_W-1:0] re_re_s1;
+  reg [PARTS*PART_W-1:0] im_im_s1;
+  reg [PARTS*PART_W-1:0] re_im_s1;
+  reg [PARTS*PART_W-1:0] im_re_s1;
+  reg conj_s1;
+
+  always @(posedge clk) begin
+    re_re_s1 <= split_product(in_a_re, in_b_re);
+    im_im_s1 <= split_product(in_a_im, in_b_im);
+    re_im_s1 <= split_product(in_a_re, in_b_im);
+    im_re_s1 <= split_product(in_a_im, in_b_re);
+    conj_s1  <= in_conj;
+  end
+
+  // Reduce each component to two rows
+  // The real part subtracts im x im unless conjugated, the imaginary part
+  // subtracts re x im when conjugated. An inverted row needs a one added.
+  wire [OUT_W-1:0] re_fix = conj_s1 ? {OUT_W{1'b0}} : NEGATE_FIX;
+  wire [OUT_W-1:0] im_fix = conj_s1 ? NEGATE_FIX : {OUT_W{1'b0}};
+  wire [ROWS*OUT_W-1:0] re_rows = {re_fix, part_rows(im_im_s1, !conj_s1), part_rows(re_re_s1, 1'b0)};
+  wire [ROWS*OUT_W-1:0] im_rows = {im_fix, part_rows(re_im_s1, conj_s1), part_rows(im_re_s1, 1'b0)};
+  reg [2*OUT_W-1:0] re_pair_s2;
+  reg [2*OUT_W-1:0] im_pair_s2;
+
+  always @(posedge clk) begin
+    re_pair_s2 <= reduce_rows(re_rows);
+    im_pair_s2 <= reduce_rows(im_rows);
+  end
+
+  // Add the low halves of the two rows
+  reg [HALF_W:0] re_low_s3;
+  reg [HALF_W:0] im_low_s3;
+  reg [2*HALF_W-1:0] re_high_s3;
+  reg [2*HALF_W-1:0] im_high_s3;
+
+  always @(posedge clk) begin
+    re_low_s3 <= {1'b0, re_pair_s2[0+:HALF_W]} + {1'b0, re_pair_s2[OUT_W+:HALF_W]};
+    im_low_s3 <= {1'b0, im_pair_s2[0+:HALF_W]} + {1'b0, im_pair_s2[OUT_W+:HALF_W]};
+    re_high_s3 <= {re_pair_s2[OUT_W+HALF_W+:HALF_W], re_pair_s2[HALF_W+:HALF_W]};
+    im_high_s3 <= {im_pair_s2[OUT_W+HALF_W+:HALF_W], im_pair_s2[HALF_W+:HALF_W]};
+  end
+
+  // Add the high halves with the carry of the low halves
+  reg [OUT_W-1:0] re_s4;
+  reg [OUT_W-1:0] im_s4;
+
+  always @(posedge clk) begin
+    re_s4 <= {
+      re_high_s3[0+:HALF_W] + re_high_s3[HALF_W+:HALF_W] + {{(HALF_W - 1) {1'b0}}, re_low_s3[HALF_W]},
+      re_low_s3[HALF_W-1:0]
+    };
+    im_s4 <= {
+      im_high_s3[0+:HALF_W] + im_high_s3[HALF_W+:HALF_W] + {{(HALF_W - 1) {1'b0}}, im_low_s3[HALF_W]},
+      im_low_s3[HALF_W-1:0]
+    };
+  end
+
+  assign out_re = re_s4;
+  assign out_im = im_s4;
+
+endmodule
