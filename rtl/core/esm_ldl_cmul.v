@@ -20,36 +20,6 @@ module esm_ldl_cmul (
   localparam integer ROWS = 2 * PARTS + 1;
   localparam [OUT_W-1:0] NEGATE_FIX = {{(OUT_W - 8) {1'b0}}, PARTS[7:0]};
 
-  // Product of an operand pair as six parts of at most 14 x 9 bits: the low
-  // and the high half of a times the two low bytes and the high nine bits of b
-  function [PARTS*PART_W-1:0] split_product;
-    input signed [25:0] a;
-    input signed [24:0] b;
-    reg signed [A_LOW_W:0] a_low;
-    reg signed [12:0] a_high;
-    reg signed [B_SLICE_W:0] b_low;
-    reg signed [B_SLICE_W:0] b_middle;
-    reg signed [8:0] b_high;
-    reg signed [PART_W-1:0] part[0:PARTS-1];
-    integer index;
-    begin
-      a_low = {1'b0, a[A_LOW_W-1:0]};
-      a_high = a[25:A_LOW_W];
-      b_low = {1'b0, b[B_SLICE_W-1:0]};
-      b_middle = {1'b0, b[2*B_SLICE_W-1:B_SLICE_W]};
-      b_high = b[24:2*B_SLICE_W];
-      part[0] = a_low * b_low;
-      part[1] = a_low * b_middle;
-      part[2] = a_low * b_high;
-      part[3] = a_high * b_low;
-      part[4] = a_high * b_middle;
-      part[5] = a_high * b_high;
-      for (index = 0; index < PARTS; index = index + 1) begin
-        split_product[index*PART_W+:PART_W] = part[index];
-      end
-    end
-  endfunction
-
   // Weight of each part, the a half plus the b slice
   function integer part_shift;
     input integer index;
@@ -119,65 +89,102 @@ module esm_ldl_cmul (
     end
   endfunction
 
-  // Form the product parts
-  reg [PARTS*PART_W-1:0] re_re_s1;
-  reg [PARTS*PART_W-1:0] im_im_s1;
-  reg [PARTS*PART_W-1:0] re_im_s1;
-  reg [PARTS*PART_W-1:0] im_re_s1;
+  // Register the operands, a copy for each part
+  // A real product is formed as six parts, the low and the high 13 bits of
+  // a times the two low bytes and the high nine bits of b. Each part has its
+  // own operand registers, kept apart from their equal copies, so that an
+  // operand bit drives one small multiplier.
   reg conj_s1;
+  (* keep *) reg conj_re_s2;
+  (* keep *) reg conj_im_s2;
+  wire [4*PARTS*PART_W-1:0] parts_s2;
+  genvar product;
+  genvar part;
 
   always @(posedge clk) begin
-    re_re_s1 <= split_product(in_a_re, in_b_re);
-    im_im_s1 <= split_product(in_a_im, in_b_im);
-    re_im_s1 <= split_product(in_a_re, in_b_im);
-    im_re_s1 <= split_product(in_a_im, in_b_re);
-    conj_s1  <= in_conj;
+    conj_s1 <= in_conj;
+    conj_re_s2 <= conj_s1;
+    conj_im_s2 <= conj_s1;
   end
+
+  generate
+    for (product = 0; product < 4; product = product + 1) begin : g_product
+      // Products: re x re, im x im, re x im, im x re
+      wire [25:0] a_word = (product == 0 || product == 2) ? in_a_re : in_a_im;
+      wire [24:0] b_word = (product == 0 || product == 3) ? in_b_re : in_b_im;
+
+      for (part = 0; part < PARTS; part = part + 1) begin : g_part
+        localparam integer A_HIGH = part / 3;
+        localparam integer B_SLICE = part % 3;
+        wire [A_LOW_W:0] a_half = (A_HIGH == 1) ? {a_word[25], a_word[25:A_LOW_W]} :
+            {1'b0, a_word[A_LOW_W-1:0]};
+        wire [B_SLICE_W:0] b_slice = (B_SLICE == 2) ? b_word[24:2*B_SLICE_W] :
+            {1'b0, b_word[B_SLICE*B_SLICE_W+:B_SLICE_W]};
+        (* keep *) reg signed [A_LOW_W:0] a_half_s1;
+        (* keep *) reg signed [B_SLICE_W:0] b_slice_s1;
+        reg signed [PART_W-1:0] part_s2;
+
+        // Multiply the part
+        always @(posedge clk) begin
+          a_half_s1  <= a_half;
+          b_slice_s1 <= b_slice;
+          part_s2    <= a_half_s1 * b_slice_s1;
+        end
+
+        assign parts_s2[(product*PARTS+part)*PART_W+:PART_W] = part_s2;
+      end
+    end
+  endgenerate
+
+  wire [PARTS*PART_W-1:0] re_re_s2 = parts_s2[0*PARTS*PART_W+:PARTS*PART_W];
+  wire [PARTS*PART_W-1:0] im_im_s2 = parts_s2[1*PARTS*PART_W+:PARTS*PART_W];
+  wire [PARTS*PART_W-1:0] re_im_s2 = parts_s2[2*PARTS*PART_W+:PARTS*PART_W];
+  wire [PARTS*PART_W-1:0] im_re_s2 = parts_s2[3*PARTS*PART_W+:PARTS*PART_W];
 
   // Reduce each component to two rows
   // The real part subtracts im x im unless conjugated, the imaginary part
   // subtracts re x im when conjugated. An inverted row needs a one added.
-  wire [OUT_W-1:0] re_fix = conj_s1 ? {OUT_W{1'b0}} : NEGATE_FIX;
-  wire [OUT_W-1:0] im_fix = conj_s1 ? NEGATE_FIX : {OUT_W{1'b0}};
-  wire [ROWS*OUT_W-1:0] re_rows = {re_fix, part_rows(im_im_s1, !conj_s1), part_rows(re_re_s1, 1'b0)};
-  wire [ROWS*OUT_W-1:0] im_rows = {im_fix, part_rows(re_im_s1, conj_s1), part_rows(im_re_s1, 1'b0)};
-  reg [2*OUT_W-1:0] re_pair_s2;
-  reg [2*OUT_W-1:0] im_pair_s2;
+  wire [OUT_W-1:0] re_fix = conj_re_s2 ? {OUT_W{1'b0}} : NEGATE_FIX;
+  wire [OUT_W-1:0] im_fix = conj_im_s2 ? NEGATE_FIX : {OUT_W{1'b0}};
+  wire [ROWS*OUT_W-1:0] re_rows = {re_fix, part_rows(im_im_s2, !conj_re_s2), part_rows(re_re_s2, 1'b0)};
+  wire [ROWS*OUT_W-1:0] im_rows = {im_fix, part_rows(re_im_s2, conj_im_s2), part_rows(im_re_s2, 1'b0)};
+  reg [2*OUT_W-1:0] re_pair_s3;
+  reg [2*OUT_W-1:0] im_pair_s3;
 
   always @(posedge clk) begin
-    re_pair_s2 <= reduce_rows(re_rows);
-    im_pair_s2 <= reduce_rows(im_rows);
+    re_pair_s3 <= reduce_rows(re_rows);
+    im_pair_s3 <= reduce_rows(im_rows);
   end
 
   // Add the low halves of the two rows
-  reg [HALF_W:0] re_low_s3;
-  reg [HALF_W:0] im_low_s3;
-  reg [2*HALF_W-1:0] re_high_s3;
-  reg [2*HALF_W-1:0] im_high_s3;
+  reg [HALF_W:0] re_low_s4;
+  reg [HALF_W:0] im_low_s4;
+  reg [2*HALF_W-1:0] re_high_s4;
+  reg [2*HALF_W-1:0] im_high_s4;
 
   always @(posedge clk) begin
-    re_low_s3 <= {1'b0, re_pair_s2[0+:HALF_W]} + {1'b0, re_pair_s2[OUT_W+:HALF_W]};
-    im_low_s3 <= {1'b0, im_pair_s2[0+:HALF_W]} + {1'b0, im_pair_s2[OUT_W+:HALF_W]};
-    re_high_s3 <= {re_pair_s2[OUT_W+HALF_W+:HALF_W], re_pair_s2[HALF_W+:HALF_W]};
-    im_high_s3 <= {im_pair_s2[OUT_W+HALF_W+:HALF_W], im_pair_s2[HALF_W+:HALF_W]};
+    re_low_s4 <= {1'b0, re_pair_s3[0+:HALF_W]} + {1'b0, re_pair_s3[OUT_W+:HALF_W]};
+    im_low_s4 <= {1'b0, im_pair_s3[0+:HALF_W]} + {1'b0, im_pair_s3[OUT_W+:HALF_W]};
+    re_high_s4 <= {re_pair_s3[OUT_W+HALF_W+:HALF_W], re_pair_s3[HALF_W+:HALF_W]};
+    im_high_s4 <= {im_pair_s3[OUT_W+HALF_W+:HALF_W], im_pair_s3[HALF_W+:HALF_W]};
   end
 
   // Add the high halves with the carry of the low halves
-  reg [OUT_W-1:0] re_s4;
-  reg [OUT_W-1:0] im_s4;
+  reg [OUT_W-1:0] re_s5;
+  reg [OUT_W-1:0] im_s5;
 
   always @(posedge clk) begin
-    re_s4 <= {
-      re_high_s3[0+:HALF_W] + re_high_s3[HALF_W+:HALF_W] + {{(HALF_W - 1) {1'b0}}, re_low_s3[HALF_W]},
-      re_low_s3[HALF_W-1:0]
+    re_s5 <= {
+      re_high_s4[0+:HALF_W] + re_high_s4[HALF_W+:HALF_W] + {{(HALF_W - 1) {1'b0}}, re_low_s4[HALF_W]},
+      re_low_s4[HALF_W-1:0]
     };
-    im_s4 <= {
-      im_high_s3[0+:HALF_W] + im_high_s3[HALF_W+:HALF_W] + {{(HALF_W - 1) {1'b0}}, im_low_s3[HALF_W]},
-      im_low_s3[HALF_W-1:0]
+    im_s5 <= {
+      im_high_s4[0+:HALF_W] + im_high_s4[HALF_W+:HALF_W] + {{(HALF_W - 1) {1'b0}}, im_low_s4[HALF_W]},
+      im_low_s4[HALF_W-1:0]
     };
   end
 
-  assign out_re = re_s4;
-  assign out_im = im_s4;
+  assign out_re = re_s5;
+  assign out_im = im_s5;
 
 endmodule

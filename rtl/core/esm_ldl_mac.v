@@ -41,6 +41,7 @@ module esm_ldl_mac (
   localparam signed [HALF_W-1:0] L_MIN = -43'sd8388608;
   localparam signed [HALF_W-1:0] TERM_MAX_WIDE = 43'sd134217727;
   localparam signed [HALF_W-1:0] TERM_MIN_WIDE = -43'sd134217728;
+  localparam integer HALF_SPLIT = 22;
   localparam integer ACC_W = 32;
   localparam integer ACC_HALF_W = 16;
 
@@ -76,11 +77,6 @@ module esm_ldl_mac (
   reg [ENTRY_W-1:0] bypass_entry_s1;
   reg [3:0] entry_slot_s1;
   reg [2:0] lane_s1;
-  reg signed [25:0] a_re_s2;
-  reg signed [25:0] a_im_s2;
-  reg signed [24:0] b_re_s2;
-  reg signed [24:0] b_im_s2;
-  reg conj_s2;
   reg [W_ENTRY_W-1:0] matrix_s2;
   reg [W_ENTRY_W-1:0] matrix_s3;
   reg [W_ENTRY_W-1:0] matrix_s4;
@@ -88,7 +84,10 @@ module esm_ldl_mac (
   reg [W_ENTRY_W-1:0] matrix_s6;
   reg [W_ENTRY_W-1:0] matrix_s7;
   reg [W_ENTRY_W-1:0] matrix_s8;
-  reg [4:0] product_shift_s6;
+  (* keep *) reg [4:0] shift_re_low_s6;
+  (* keep *) reg [4:0] shift_re_high_s6;
+  (* keep *) reg [4:0] shift_im_low_s6;
+  (* keep *) reg [4:0] shift_im_high_s6;
   reg signed [HALF_W-1:0] half_re_s7;
   reg signed [HALF_W-1:0] half_im_s7;
   reg signed [27:0] term_re_s8;
@@ -146,25 +145,17 @@ module esm_ldl_mac (
   wire signed [24:0] b_im_s1 = (slot_lmul_q[0] || column_zero_s1) ? 25'sd0 :
       {l_entry_s1[47], l_entry_s1[47:24]};
 
-  // Register the operands after the RAM reads and selects
-  always @(posedge clk) begin
-    a_re_s2 <= w_rdata[25:0];
-    a_im_s2 <= w_rdata[51:26];
-    b_re_s2 <= b_re_s1;
-    b_im_s2 <= b_im_s1;
-    conj_s2 <= !slot_lmul_q[0];
-  end
-
+  // The multiplier registers the operands after the RAM reads and selects
   wire signed [51:0] product_re_s6;
   wire signed [51:0] product_im_s6;
 
   esm_ldl_cmul u_cmul (
       .clk(clk),
-      .in_conj(conj_s2),
-      .in_a_re(a_re_s2),
-      .in_a_im(a_im_s2),
-      .in_b_re(b_re_s2),
-      .in_b_im(b_im_s2),
+      .in_conj(!slot_lmul_q[0]),
+      .in_a_re(w_rdata[25:0]),
+      .in_a_im(w_rdata[51:26]),
+      .in_b_re(b_re_s1),
+      .in_b_im(b_im_s1),
       .out_re(product_re_s6),
       .out_im(product_im_s6)
   );
@@ -188,22 +179,30 @@ module esm_ldl_mac (
   wire [4:0] term_shift = 5'd10 + {1'b0, shift_bitlen[4:1]};
   wire [4:0] lmul_shift = 5'd13 + {1'b0, shift_bitlen[4:1]} + {4'd0, shift_bitlen[0]};
 
-  always @(posedge clk) begin
-    product_shift_s6 <= slot_lmul_q[4] ? lmul_shift : term_shift;
-  end
-
   // Round in two steps: shift by one bit less, then add one and halve.
   // The shift is at least 10, so the halved product fits HALF_W bits.
-  wire [4:0] half_shift_s6 = product_shift_s6 - 5'd1;
+  // Each half of each component has its own copy of the shift, kept apart
+  // from the others, to keep the fan-out of the shift registers small.
+  wire [4:0] half_shift = (slot_lmul_q[4] ? lmul_shift : term_shift) - 5'd1;
+
+  always @(posedge clk) begin
+    shift_re_low_s6  <= half_shift;
+    shift_re_high_s6 <= half_shift;
+    shift_im_low_s6  <= half_shift;
+    shift_im_high_s6 <= half_shift;
+  end
+
   // Bits below the shift are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [51:0] half_re_full = product_re_s6 >>> half_shift_s6;
-  wire signed [51:0] half_im_full = product_im_s6 >>> half_shift_s6;
+  wire signed [51:0] half_re_low = product_re_s6 >>> shift_re_low_s6;
+  wire signed [51:0] half_re_high = product_re_s6 >>> shift_re_high_s6;
+  wire signed [51:0] half_im_low = product_im_s6 >>> shift_im_low_s6;
+  wire signed [51:0] half_im_high = product_im_s6 >>> shift_im_high_s6;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    half_re_s7 <= half_re_full[HALF_W-1:0];
-    half_im_s7 <= half_im_full[HALF_W-1:0];
+    half_re_s7 <= {half_re_high[HALF_W-1:HALF_SPLIT], half_re_low[HALF_SPLIT-1:0]};
+    half_im_s7 <= {half_im_high[HALF_W-1:HALF_SPLIT], half_im_low[HALF_SPLIT-1:0]};
   end
 
   // Only the halved sum is kept
