@@ -358,9 +358,12 @@ accumulation (the single slot of column 0 multiplies by zero):
 
 A slot is registered with its RAM addresses before the RAMs are read, and the
 multiplier operands are registered again after the RAM reads and the operand
-selects. The multiplier (``esm_ldl_cmul``) takes four stages. It forms each
-real product as six parts, the low and the high 13 bits of the W operand
-times the two low bytes and the high nine bits of the L operand. It reduces
+selects. The multiplier (``esm_ldl_cmul``) takes four stages after these
+registers. It forms each real product as six parts, the low and the high 13
+bits of the W operand times the two low bytes and the high nine bits of the L
+operand, and each part has operand registers of its own, so that an operand
+bit drives one small multiplier (synthesis is told to keep the copies). It
+reduces
 the twelve parts of a component and a correction row to two rows with full
 adders (a subtracted product enters inverted, and the correction row adds
 its ones), then adds the low 26 bits of the two rows, then the high 26 bits
@@ -406,6 +409,11 @@ bus registers. The grid counter stays in ``esm_ldl``: a started PRB waits in
 one register for phase 0 (a new PRB arrives only after the wait), and its
 engine's go strobe is registered in the cycle before. Each engine then counts
 the grid phase itself from its go strobe, for its request slots.
+
+The engine count is the parameter ``ENGINES`` (42, with ``ENGINE_W`` = 6),
+which exists for synthesis trials such as ``make synth UNIT=esm_ldl
+PARAMS=ENGINES=2,ENGINE_W=1``. The rate of one PRB per 24 cycles needs all
+42 engines, so every other count is for timing and area only.
 
 Reciprocal unit
 ~~~~~~~~~~~~~~~
