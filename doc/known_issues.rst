@@ -23,16 +23,14 @@ run.
        not firm. Synthesis merges the write counters of the 26 delay lines
        into one set, which then drives every delay-line macro over long
        wires.
-   * - Clock of esm_ldl
-     - missed target
-     - ``make synth UNIT=esm_ldl`` misses 2,034 ps by 65 ps, the best
-       figure of the attempts (-80 ps and -148 ps before the normalization
-       add was split and the SINR grant registered). The path report shows
-       -33 ps on the accumulator of ``esm_ldl_mac``. One engine alone
-       (``make synth UNIT=esm_ldl_engine``) meets the clock with 11 ps, so
-       the miss is wire length across the 42-engine array and its 991 SRAM
-       macros, which needs a floorplan or the engines' small RAMs in
-       registers.
+   * - Clock margin of esm_ldl
+     - weakness
+     - ``make synth UNIT=esm_ldl`` meets 2,034 ps with 29 ps of slack, on the
+       read data of the factor RAM, and 52 ps between registers. The engine
+       array met it only after every path of an engine had over 200 ps
+       alone, at a cost of 45% more registers in the unit (187,682 from
+       129,839) and 9% more area. Runs of nearly the same text differ by
+       tens of picoseconds, and the layout has not been run.
    * - Clock of esm_sinr
      - missed target
      - ``make synth UNIT=esm_sinr`` (34 engines) misses 2,034 ps by 242 ps
@@ -199,7 +197,8 @@ run.
        of the readback FIFO from 4,589 to 622, and those of the detection
        engine from 270,477 to 202,917 (``make synth UNIT=...`` of each
        unit, before and after, in the unit documents). The LDL^H engine
-       (129,839), the SINR unit (148,683) and the matched filter (21,051
+       (187,682, up from 129,839 when its engines were pipelined for the
+       clock), the SINR unit (148,683) and the matched filter (21,051
        per slice) were not reduced. The matched filter's H buffers, the
        estimator's pilot buffers and the detection engine's small
        coefficient RAMs stay in registers, because macros of the widths
