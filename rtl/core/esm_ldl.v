@@ -147,7 +147,7 @@ module esm_ldl #(
   wire [19:0] gram_occasion = {desc_prbs, earlier_pilot, gram_slot_q};
 
   // Count the grid
-  reg [4:0] grid_q;
+  reg  [ 4:0] grid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -480,7 +480,8 @@ module esm_ldl #(
     out_extra  = 52'd0;
     for (source = 0; source < GROUPS; source = source + 1) begin
       req_pivot = req_pivot | group_req_pivot[source*25+:25];
-      if (group_req_valid[source]) req_engine = req_engine | group_req_engine[source*ENGINE_W+:ENGINE_W];
+      if (group_req_valid[source])
+        req_engine = req_engine | group_req_engine[source*ENGINE_W+:ENGINE_W];
       out_idx   = out_idx | group_out_idx[source*4+:4];
       out_word  = out_word | group_out_word[source*512+:512];
       out_prb   = out_prb | group_out_prb[source*9+:9];

@@ -63,7 +63,9 @@ module esm_ldl_cmul (
     begin
       for (group = 0; group < 4; group = group + 1) begin
         level1[2*group*OUT_W+:2*OUT_W] = compress(
-            rows[3*group*OUT_W+:OUT_W], rows[(3*group+1)*OUT_W+:OUT_W], rows[(3*group+2)*OUT_W+:OUT_W]
+            rows[3*group*OUT_W+:OUT_W],
+            rows[(3*group+1)*OUT_W+:OUT_W],
+            rows[(3*group+2)*OUT_W+:OUT_W]
         );
       end
       level1[8*OUT_W+:OUT_W] = rows[12*OUT_W+:OUT_W];
@@ -81,9 +83,7 @@ module esm_ldl_cmul (
             level2[(3*group+2)*OUT_W+:OUT_W]
         );
       end
-      level4[0+:2*OUT_W] = compress(
-          level3[0+:OUT_W], level3[OUT_W+:OUT_W], level3[2*OUT_W+:OUT_W]
-      );
+      level4[0+:2*OUT_W] = compress(level3[0+:OUT_W], level3[OUT_W+:OUT_W], level3[2*OUT_W+:OUT_W]);
       level4[2*OUT_W+:OUT_W] = level3[3*OUT_W+:OUT_W];
       reduce_rows = compress(level4[0+:OUT_W], level4[OUT_W+:OUT_W], level4[2*OUT_W+:OUT_W]);
     end
@@ -116,19 +116,28 @@ module esm_ldl_cmul (
       for (part = 0; part < PARTS; part = part + 1) begin : g_part
         localparam integer A_HIGH = part / 3;
         localparam integer B_SLICE = part % 3;
-        wire [A_LOW_W:0] a_half = (A_HIGH == 1) ? {a_word[25], a_word[25:A_LOW_W]} :
-            {1'b0, a_word[A_LOW_W-1:0]};
-        wire [B_SLICE_W:0] b_slice = (B_SLICE == 2) ? b_word[24:2*B_SLICE_W] :
-            {1'b0, b_word[B_SLICE*B_SLICE_W+:B_SLICE_W]};
-        (* keep *) reg signed [A_LOW_W:0] a_half_s1;
-        (* keep *) reg signed [B_SLICE_W:0] b_slice_s1;
+        // The low half of a and the low bytes of b are unsigned, and take a
+        // zero sign bit after their registers
+        localparam integer B_REG_W = (B_SLICE == 2) ? B_SLICE_W + 1 : B_SLICE_W;
+        wire [A_LOW_W-1:0] a_half = (A_HIGH == 1) ? a_word[25:A_LOW_W] : a_word[A_LOW_W-1:0];
+        wire [B_REG_W-1:0] b_slice = b_word[B_SLICE*B_SLICE_W+:B_REG_W];
+        (* keep *) reg [A_LOW_W-1:0] a_half_s1;
+        (* keep *) reg [B_REG_W-1:0] b_slice_s1;
+        wire signed [A_LOW_W:0] a_operand = {(A_HIGH == 1) && a_half_s1[A_LOW_W-1], a_half_s1};
+        wire signed [B_SLICE_W:0] b_operand;
         reg signed [PART_W-1:0] part_s2;
+
+        if (B_SLICE == 2) begin : g_signed_slice
+          assign b_operand = b_slice_s1;
+        end else begin : g_unsigned_slice
+          assign b_operand = {1'b0, b_slice_s1};
+        end
 
         // Multiply the part
         always @(posedge clk) begin
           a_half_s1  <= a_half;
           b_slice_s1 <= b_slice;
-          part_s2    <= a_half_s1 * b_slice_s1;
+          part_s2    <= a_operand * b_operand;
         end
 
         assign parts_s2[(product*PARTS+part)*PART_W+:PART_W] = part_s2;
@@ -146,8 +155,12 @@ module esm_ldl_cmul (
   // subtracts re x im when conjugated. An inverted row needs a one added.
   wire [OUT_W-1:0] re_fix = conj_re_s2 ? {OUT_W{1'b0}} : NEGATE_FIX;
   wire [OUT_W-1:0] im_fix = conj_im_s2 ? NEGATE_FIX : {OUT_W{1'b0}};
-  wire [ROWS*OUT_W-1:0] re_rows = {re_fix, part_rows(im_im_s2, !conj_re_s2), part_rows(re_re_s2, 1'b0)};
-  wire [ROWS*OUT_W-1:0] im_rows = {im_fix, part_rows(re_im_s2, conj_im_s2), part_rows(im_re_s2, 1'b0)};
+  wire [ROWS*OUT_W-1:0] re_rows = {
+    re_fix, part_rows(im_im_s2, !conj_re_s2), part_rows(re_re_s2, 1'b0)
+  };
+  wire [ROWS*OUT_W-1:0] im_rows = {
+    im_fix, part_rows(re_im_s2, conj_im_s2), part_rows(im_re_s2, 1'b0)
+  };
   reg [2*OUT_W-1:0] re_pair_s3;
   reg [2*OUT_W-1:0] im_pair_s3;
 
@@ -163,8 +176,8 @@ module esm_ldl_cmul (
   reg [2*HALF_W-1:0] im_high_s4;
 
   always @(posedge clk) begin
-    re_low_s4 <= {1'b0, re_pair_s3[0+:HALF_W]} + {1'b0, re_pair_s3[OUT_W+:HALF_W]};
-    im_low_s4 <= {1'b0, im_pair_s3[0+:HALF_W]} + {1'b0, im_pair_s3[OUT_W+:HALF_W]};
+    re_low_s4  <= {1'b0, re_pair_s3[0+:HALF_W]} + {1'b0, re_pair_s3[OUT_W+:HALF_W]};
+    im_low_s4  <= {1'b0, im_pair_s3[0+:HALF_W]} + {1'b0, im_pair_s3[OUT_W+:HALF_W]};
     re_high_s4 <= {re_pair_s3[OUT_W+HALF_W+:HALF_W], re_pair_s3[HALF_W+:HALF_W]};
     im_high_s4 <= {im_pair_s3[OUT_W+HALF_W+:HALF_W], im_pair_s3[HALF_W+:HALF_W]};
   end

@@ -240,10 +240,10 @@ module esm_ldl_mac (
   assign lmul_s8 = slot_valid_q[7] && slot_lmul_q[7];
   wire [2*ACC_W-1:0] kept_re = slot_first_q[7] ? {(2 * ACC_W) {1'b0}} : pair_re_s9;
   wire [2*ACC_W-1:0] kept_im = slot_first_q[7] ? {(2 * ACC_W) {1'b0}} : pair_im_s9;
-  wire [ACC_W-1:0] matrix_re_s8 = {{(ACC_W - 26) {matrix_s8[25]}}, matrix_s8[25:0]};
-  wire [ACC_W-1:0] matrix_im_s8 = {{(ACC_W - 26) {matrix_s8[51]}}, matrix_s8[51:26]};
-  wire [ACC_W-1:0] term_re_inverted = ~{{(ACC_W - 28) {term_re_s8[27]}}, term_re_s8};
-  wire [ACC_W-1:0] term_im_inverted = ~{{(ACC_W - 28) {term_im_s8[27]}}, term_im_s8};
+  wire [  ACC_W-1:0] matrix_re_s8 = {{(ACC_W - 26) {matrix_s8[25]}}, matrix_s8[25:0]};
+  wire [  ACC_W-1:0] matrix_im_s8 = {{(ACC_W - 26) {matrix_s8[51]}}, matrix_s8[51:26]};
+  wire [  ACC_W-1:0] term_re_inverted = ~{{(ACC_W - 28) {term_re_s8[27]}}, term_re_s8};
+  wire [  ACC_W-1:0] term_im_inverted = ~{{(ACC_W - 28) {term_im_s8[27]}}, term_im_s8};
   wire [2*ACC_W-1:0] add_re = compress(kept_re[0+:ACC_W], kept_re[ACC_W+:ACC_W], matrix_re_s8);
   wire [2*ACC_W-1:0] add_im = compress(kept_im[0+:ACC_W], kept_im[ACC_W+:ACC_W], matrix_im_s8);
   wire [2*ACC_W-1:0] next_re = compress(add_re[0+:ACC_W], add_re[ACC_W+:ACC_W], term_re_inverted);
