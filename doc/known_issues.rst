@@ -25,11 +25,11 @@ run.
        wires.
    * - Clock margin of esm_ldl
      - weakness
-     - ``make synth UNIT=esm_ldl`` meets 2,034 ps with 29 ps of slack, on the
-       read data of the factor RAM, and 52 ps between registers. The engine
-       array met it only after every path of an engine had over 200 ps
-       alone, at a cost of 45% more registers in the unit (187,682 from
-       129,839) and 9% more area. Runs of nearly the same text differ by
+     - ``make synth UNIT=esm_ldl`` meets 2,034 ps with 25 ps of slack, on the
+       read data of the factor RAM, 42 ps between registers and 45 ps in an
+       engine. The engine array met it only after every path of an engine
+       had over 100 ps alone, at a cost of 43% more registers in the unit
+       (185,330 from 129,839) and 8% more area. Runs of nearly the same text differ by
        tens of picoseconds, and the layout has not been run.
    * - Clock of esm_sinr
      - missed target
@@ -197,7 +197,7 @@ run.
        of the readback FIFO from 4,589 to 622, and those of the detection
        engine from 270,477 to 202,917 (``make synth UNIT=...`` of each
        unit, before and after, in the unit documents). The LDL^H engine
-       (187,682, up from 129,839 when its engines were pipelined for the
+       (185,330, up from 129,839 when its engines were pipelined for the
        clock), the SINR unit (148,683) and the matched filter (21,051
        per slice) were not reduced. The matched filter's H buffers, the
        estimator's pilot buffers and the detection engine's small
