@@ -17,6 +17,8 @@ module esm_regs_chk (
     input logic [1:0] rresp,
     input logic [31:0] rdata,
     input logic slot_strobe,
+    input logic strobe_in,
+    input logic sch_slot_ready,
     input logic reg_swap,
     input logic reg_active_bank,
     input logic swap_now,
@@ -83,6 +85,11 @@ module esm_regs_chk (
   // Banks swap only at a slot strobe, from a committed shadow
   a_swap_at_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) swap_now |-> slot_strobe);
+
+  // The scheduler takes the same strobe when it is ready and intake is not stopped
+  a_accept_agrees_with_sched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_strobe == (strobe_in && sch_slot_ready && !reg_intake_stop));
 
   a_swap_committed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,7 +174,9 @@ bind esm_regs esm_regs_chk u_esm_regs_chk (
     .rready(s_axil_rready),
     .rresp(s_axil_rresp),
     .rdata(s_axil_rdata),
-    .slot_strobe(sch_slot_accept),
+    .slot_strobe(slot_accept),
+    .strobe_in(slot_strobe),
+    .sch_slot_ready(sch_slot_ready),
     .reg_swap(reg_swap),
     .reg_active_bank(reg_active_bank),
     .swap_now(swap_now),
@@ -372,7 +381,7 @@ bind esm_regs esm_regs_bank_chk #(
     .bvalid(s_axil_bvalid),
     .bready(s_axil_bready),
     .bresp(s_axil_bresp),
-    .slot_strobe(sch_slot_accept),
+    .slot_strobe(slot_accept),
     .reg_active_bank(reg_active_bank),
     .reg_swap(reg_swap),
     .sch_bank_release(sch_bank_release),

@@ -289,13 +289,23 @@ module esm_sched_strobe_chk (
     input logic reg_dp_clear,
     input logic reg_intake_stop,
     input logic slot_strobe,
+    input logic sch_slot_ready,
     input logic sch_slot_accept,
+    input logic tl_busy,
     input logic evt_strobe_err
 );
 
   a_accept_from_strobe :
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_slot_accept |-> slot_strobe && !reg_intake_stop);
+
+  a_ready_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_slot_ready == !tl_busy);
+
+  // The register file takes slot_strobe && sch_slot_ready && !reg_intake_stop as the accept
+  a_accept_agrees_with_regs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_slot_accept == (slot_strobe && sch_slot_ready && !reg_intake_stop));
 
   a_accept_not_counted :
   assert property (@(posedge clk) disable iff (!rst_n || reg_dp_clear)
@@ -313,6 +323,8 @@ bind esm_sched esm_sched_strobe_chk u_esm_sched_strobe_chk (
     .reg_dp_clear(reg_dp_clear),
     .reg_intake_stop(reg_intake_stop),
     .slot_strobe(slot_strobe),
-    .sch_slot_accept(sch_slot_accept),
+    .sch_slot_ready(sch_slot_ready),
+    .sch_slot_accept(slot_accept),
+    .tl_busy(tl_busy),
     .evt_strobe_err(evt_strobe_err)
 );

@@ -22,7 +22,8 @@ module esm_regs (
     s_axil_rresp,
     s_axil_rvalid,
     s_axil_rready,
-    sch_slot_accept,
+    slot_strobe,
+    sch_slot_ready,
     reg_desc0,
     reg_desc1,
     reg_active_bank,
@@ -133,7 +134,8 @@ module esm_regs (
   output [1:0] s_axil_rresp;
   output s_axil_rvalid;
   input s_axil_rready;
-  input sch_slot_accept;
+  input slot_strobe;
+  input sch_slot_ready;
   output [DESC_W-1:0] reg_desc0;
   output [DESC_W-1:0] reg_desc1;
   output reg_active_bank;
@@ -263,8 +265,8 @@ module esm_regs (
   wire commit_point = (wr_state_q == WR_CHECK) && (check_count_q == 4'd0);
   wire commit_pass = commit_point && (check_fails == {REG_COMMIT_FAILS_W{1'b0}});
   wire dp_idle = (dp_state_q == DP_IDLE);
-  wire swap_now = sch_slot_accept && dp_idle &&
-      ((shadow_state_q == REG_BANK_COMMITTED) || commit_pass);
+  wire slot_accept = slot_strobe && sch_slot_ready && dp_idle;
+  wire swap_now = slot_accept && ((shadow_state_q == REG_BANK_COMMITTED) || commit_pass);
   wire shadow_writable = (shadow_state_q == REG_BANK_WRITABLE) && !swap_now;
   wire uncommit_ok = uncommit_cmd && (shadow_state_q == REG_BANK_COMMITTED) && !swap_now;
   wire dp_finish = (dp_state_q == DP_CLEAR) && (dp_count_q == 4'd0);

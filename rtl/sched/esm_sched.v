@@ -46,7 +46,7 @@ module esm_sched (
     det_bl_credit,
     reg_intake_stop,
     evt_strobe_err,
-    sch_slot_accept,
+    sch_slot_ready,
     evt_backlog_discard
 );
 
@@ -112,8 +112,9 @@ module esm_sched (
   input reg_intake_stop;
 
   output evt_strobe_err;
-  // Not registered: the register file swaps the banks in the strobe cycle
-  output sch_slot_accept;
+  // Registered: the register file swaps the banks on slot_strobe && sch_slot_ready in the
+  // strobe cycle, so no path runs from an input of this unit to an output
+  output sch_slot_ready;
   output evt_backlog_discard;
 
   localparam integer TIME_W = 20;
@@ -143,6 +144,10 @@ module esm_sched (
   wire [DESC_PAGE_W-1:0] rec_page;
   wire tl_busy;
   wire tl_dbank;
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire slot_accept;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   esm_sched_timeline #(
       .TIME_W(TIME_W)
@@ -179,7 +184,8 @@ module esm_sched (
       .rec_comb4(rec_comb4),
       .rec_page(rec_page),
       .tl_busy(tl_busy),
-      .tl_accept(sch_slot_accept),
+      .tl_accept(slot_accept),
+      .tl_ready(sch_slot_ready),
       .tl_dbank(tl_dbank)
   );
 

@@ -36,6 +36,7 @@ module esm_sched_timeline #(
     rec_page,
     tl_busy,
     tl_accept,
+    tl_ready,
     tl_dbank
 );
 
@@ -84,6 +85,7 @@ module esm_sched_timeline #(
 
   output tl_busy;
   output tl_accept;
+  output tl_ready;
   output tl_dbank;
 
   localparam integer LEN_W = 17;
@@ -96,6 +98,7 @@ module esm_sched_timeline #(
 
   // Timeline state
   reg running_q;
+  reg ready_q;
   reg tail_q;
   reg capture_q;
   reg [LEN_W-1:0] count_q;
@@ -132,12 +135,15 @@ module esm_sched_timeline #(
   reg [TIME_W-1:0] rel_q;
 
   wire [DESC_W-1:0] desc_sel = reg_active_bank ? reg_desc1 : reg_desc0;
-  wire accept = slot_strobe && !running_q && !reg_intake_stop;
+  // Keep the strobe one gate from the registers: ready_q is the complement of running_q,
+  // and the register file forms the same accept from the strobe and ready_q
+  wire accept = slot_strobe && ready_q && !reg_intake_stop;
   wire fire = running_q && !tail_q && (count_q == {LEN_W{1'b0}});
   wire tail_done = running_q && tail_q && (count_q == {LEN_W{1'b0}});
 
   assign tl_busy   = running_q;
   assign tl_accept = accept;
+  assign tl_ready  = ready_q;
   assign tl_dbank  = dbank_q;
 
   // Select the size constants
@@ -194,6 +200,7 @@ module esm_sched_timeline #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= 1'b0;
+      ready_q <= 1'b1;
       tail_q <= 1'b0;
       capture_q <= 1'b0;
       count_q <= {LEN_W{1'b0}};
@@ -202,6 +209,7 @@ module esm_sched_timeline #(
       evt_strobe_err <= 1'b0;
     end else if (reg_dp_clear) begin
       running_q <= 1'b0;
+      ready_q <= 1'b1;
       tail_q <= 1'b0;
       capture_q <= 1'b0;
       count_q <= {LEN_W{1'b0}};
@@ -213,6 +221,7 @@ module esm_sched_timeline #(
       capture_q <= accept;
       if (accept) begin
         running_q <= 1'b1;
+        ready_q <= 1'b0;
         tail_q <= 1'b0;
         count_q <= START_LOAD;
         sym_q <= {SYM_W{1'b0}};
@@ -226,6 +235,7 @@ module esm_sched_timeline #(
         end
       end else if (tail_done) begin
         running_q <= 1'b0;
+        ready_q <= 1'b1;
         tail_q <= 1'b0;
       end else if (running_q) begin
         count_q <= count_q - 1'b1;

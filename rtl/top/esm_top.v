@@ -270,7 +270,7 @@ module esm_top (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Scheduler outputs
-  wire sch_slot_accept;
+  wire sch_slot_ready;
   wire sch_bank_release;
   wire sch_release_bank;
 
@@ -517,7 +517,8 @@ module esm_top (
       .s_axil_rresp       (s_axil_rresp),
       .s_axil_rvalid      (s_axil_rvalid),
       .s_axil_rready      (s_axil_rready),
-      .sch_slot_accept    (sch_slot_accept),
+      .slot_strobe        (slot_strobe),
+      .sch_slot_ready     (sch_slot_ready),
       .reg_desc0          (reg_desc0),
       .reg_desc1          (reg_desc1),
       .reg_active_bank    (reg_active_bank),
@@ -617,7 +618,7 @@ module esm_top (
       .ldl_ready_bank     (ldl_ready_bank),
       .ldl_ready_count    (ldl_ready_count),
       .det_bl_credit      (det_bl_credit),
-      .sch_slot_accept    (sch_slot_accept),
+      .sch_slot_ready     (sch_slot_ready),
       .evt_strobe_err     (evt_strobe_err),
       .evt_backlog_discard(evt_backlog_discard)
   );

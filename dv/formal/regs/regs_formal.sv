@@ -12,7 +12,8 @@ module regs_formal (
     input logic [19:0] s_axil_araddr,
     input logic s_axil_arvalid,
     input logic s_axil_rready,
-    input logic sch_slot_accept,
+    input logic slot_strobe,
+    input logic sch_slot_ready,
     input logic sch_bank_release,
     input logic sch_release_bank,
     input logic sch_prb_rd_en,
@@ -82,7 +83,8 @@ module regs_formal (
       .s_axil_rresp(s_axil_rresp),
       .s_axil_rvalid(s_axil_rvalid),
       .s_axil_rready(s_axil_rready),
-      .sch_slot_accept(sch_slot_accept),
+      .slot_strobe(slot_strobe),
+      .sch_slot_ready(sch_slot_ready),
       .reg_desc0(reg_desc0),
       .reg_desc1(reg_desc1),
       .reg_active_bank(reg_active_bank),
@@ -193,6 +195,8 @@ module regs_formal (
   logic swap_in_commit_q;
   logic swap_in_uncommit_q;
   logic [4:0] clear_run_q;
+  // Strobe as both units take it
+  wire slot_accept = slot_strobe && sch_slot_ready;
   wire swapped = !first_q && reg_active_bank != prev_active_q;
   wire release_now = (sch_bank_release && sch_release_bank == !reg_active_bank)
       || (reg_dp_clear && clear_run_q == 5'd15);
@@ -208,8 +212,8 @@ module regs_formal (
       clear_run_q <= '0;
     end else begin
       prev_active_q <= reg_active_bank;
-      prev_strobe_q <= sch_slot_accept;
-      prev_due_q <= sch_slot_accept && state_q == COMMITTED && u_dut.dp_idle && !uncommit_open &&
+      prev_strobe_q <= slot_accept;
+      prev_due_q <= slot_accept && state_q == COMMITTED && u_dut.dp_idle && !uncommit_open &&
           !swapped;
       clear_run_q   <= reg_dp_clear ? clear_run_q + 1'b1 : '0;
       if (swapped) begin

@@ -41,8 +41,9 @@ module tb_esm_regs;
   logic [1:0] rresp;
   logic rvalid;
   logic rready = 1'b0;
-  // Strobes that the scheduler accepts
+  // Slot strobes, with the scheduler ready for each
   logic slot_strobe = 1'b0;
+  logic sch_slot_ready = 1'b1;
   logic [DESC_W-1:0] reg_desc0;
   logic [DESC_W-1:0] reg_desc1;
   logic reg_active_bank;
@@ -104,7 +105,8 @@ module tb_esm_regs;
       .s_axil_rresp(rresp),
       .s_axil_rvalid(rvalid),
       .s_axil_rready(rready),
-      .sch_slot_accept(slot_strobe),
+      .slot_strobe(slot_strobe),
+      .sch_slot_ready(sch_slot_ready),
       .reg_desc0(reg_desc0),
       .reg_desc1(reg_desc1),
       .reg_active_bank(reg_active_bank),

@@ -61,7 +61,9 @@ module tb_esm_sched;
   wire [LINK_PART_W-1:0] sch_cmb_part;
   wire [NUM_LAYERS-1:0] sch_cmb_mask;
   wire evt_strobe_err;
-  wire sch_slot_accept;
+  wire sch_slot_ready;
+  // Form the accept from the ports as the register file does
+  wire sch_slot_accept = slot_strobe && sch_slot_ready && !reg_intake_stop;
   wire evt_backlog_discard;
 
   esm_sched dut (
@@ -110,7 +112,7 @@ module tb_esm_sched;
       .det_bl_credit(det_bl_credit),
       .reg_intake_stop(reg_intake_stop),
       .evt_strobe_err(evt_strobe_err),
-      .sch_slot_accept(sch_slot_accept),
+      .sch_slot_ready(sch_slot_ready),
       .evt_backlog_discard(evt_backlog_discard)
   );
 

@@ -38,7 +38,15 @@ module tb_esm_sched_regs;
   // Between the two units
   logic slot_strobe = 1'b0;
   logic [SLOT_W-1:0] slot_number = '0;
-  wire sch_slot_accept;
+  wire sch_slot_ready;
+
+  // Both units form the accept of a strobe, and the two views must agree
+  wire sch_slot_accept = u_sched.slot_accept;
+  wire reg_slot_accept = u_regs.slot_accept;
+
+  a_accept_views_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_slot_accept == reg_slot_accept)
+  else $error("scheduler accept %0b, register file accept %0b", sch_slot_accept, reg_slot_accept);
   wire [DESC_W-1:0] reg_desc0;
   wire [DESC_W-1:0] reg_desc1;
   wire reg_active_bank;
@@ -106,7 +114,8 @@ module tb_esm_sched_regs;
       .s_axil_rresp(rresp),
       .s_axil_rvalid(rvalid),
       .s_axil_rready(rready),
-      .sch_slot_accept(sch_slot_accept),
+      .slot_strobe(slot_strobe),
+      .sch_slot_ready(sch_slot_ready),
       .reg_desc0(reg_desc0),
       .reg_desc1(reg_desc1),
       .reg_active_bank(reg_active_bank),
@@ -196,7 +205,7 @@ module tb_esm_sched_regs;
       .det_bl_credit(1'b0),
       .reg_intake_stop(reg_intake_stop),
       .evt_strobe_err(evt_strobe_err),
-      .sch_slot_accept(sch_slot_accept),
+      .sch_slot_ready(sch_slot_ready),
       .evt_backlog_discard(evt_backlog_discard)
   );
 
