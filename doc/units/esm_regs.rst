@@ -67,6 +67,11 @@ Ports
      - in
      - 1
      - slot strobe from the radio timing
+   * - ``sch_slot_ready``
+     - in
+     - 1
+     - registered in the scheduler: no slot timeline runs, so a strobe
+       outside intake stop starts one
    * - ``reg_desc0``, ``reg_desc1``
      - out
      - ``DESC_W`` each
@@ -208,21 +213,24 @@ the bank that is not active, and the active window the active one. The bank
 state machine has one bit for the active bank and a two-bit state for the
 other bank (writable, committed, retiring).
 
-In a cycle with ``slot_strobe`` high, the shadow bank swaps in when it is
-committed, or when a commit reaches its commit point in that cycle, and no
-datapath reset is running (``reg_intake_stop`` low). The bank state changes
-at the end of the strobe cycle: the old active bank becomes retiring and the
+A strobe is accepted when ``slot_strobe`` and ``sch_slot_ready`` are both
+high and no datapath reset is running (``reg_intake_stop`` low). The
+scheduler starts its slot timeline on the same three terms, so both units
+see the same accepted strobes. At an accepted strobe the shadow bank swaps in
+when it is committed, or when a commit reaches its commit point in that
+cycle. The bank state changes at the end of the strobe cycle: the old active bank becomes retiring and the
 next request is judged against the new state. ``reg_swap`` pulses and
 ``reg_active_bank`` shows the new bank in the cycle after the strobe, so that
 no combinational path runs from ``slot_strobe`` to an output. ``sch_bank_release`` with ``sch_release_bank``
 naming the retiring bank returns it to writable. A release that names any
 other bank, or that comes while no bank is retiring, is ignored.
 
-The register file does not know whether the scheduler accepts a strobe. A
-strobe that the scheduler ignores as early still swaps a committed bank. The
-running slot keeps the bank it captured, the new active bank is taken by the
-next slot that starts, and the old bank stays retiring until the scheduler
-releases it after its last symbol.
+A strobe that the scheduler ignores as early (``sch_slot_ready`` low) swaps
+nothing, so a committed shadow stays committed for the next accepted strobe.
+The running slot keeps the bank it captured, and after a swap the old bank
+stays retiring until the scheduler releases it after its last symbol.
+Because ``sch_slot_ready`` comes from a register in the scheduler, the
+accept needs no logic of the scheduler in the strobe cycle.
 
 After the hard reset bank 0 is active and bank 1 is writable. Both hold the
 reset values of the descriptor registers (zero, except the antenna gains at

@@ -133,20 +133,32 @@ Every port of ``ports.md`` is present with the widths of the include files.
      - out
      - 1
      - event pulses
-   * - ``sch_slot_accept``
+   * - ``sch_slot_ready``
      - out
      - 1
-     - high in the cycle of a ``slot_strobe`` that starts a timeline
+     - high while no slot timeline runs, so that a ``slot_strobe`` outside
+       intake stop would start one
 
-Every output except ``sch_slot_accept`` is driven from a register. Nothing is
-reset to a value other than idle, so all outputs are low or zero while
-``rst_n`` is asserted and while ``reg_dp_clear`` is high.
+Every output is driven from a register, and no input reaches an output
+through logic. Nothing is reset to a value other than idle, so all outputs
+but ``sch_slot_ready`` are low or zero while ``rst_n`` is asserted and while
+``reg_dp_clear`` is high. ``sch_slot_ready`` is high in both cases, because
+no timeline runs.
 
-``sch_slot_accept`` is ``slot_strobe`` gated by the timeline state, without a
-register, because the register file swaps the descriptor banks at that edge
-and the scheduler reads ``reg_active_bank`` one cycle later. An early strobe
-and a strobe during intake stop leave it low, so the banks swap only at the
-strobes that start a slot.
+The register file swaps the descriptor banks in the cycle of the strobe that
+starts a slot, and the scheduler reads ``reg_active_bank`` one cycle later.
+Both units form the accept from the same three terms:
+
+.. code-block:: verilog
+
+   slot_strobe && sch_slot_ready && !reg_intake_stop
+
+The register file takes ``slot_strobe`` from the block input, not from the
+scheduler, so an early strobe and a strobe during intake stop leave the banks
+alone. ``sch_slot_ready`` is a register of its own, kept as the complement of
+the timeline's running state, so ``slot_strobe`` passes through a single gate
+before the timeline registers. ``reg_intake_stop`` arrives from a decode of
+the register file's datapath reset state.
 
 Timeline
 --------
@@ -480,8 +492,11 @@ within ``PRB_PERIOD + LAT_PREFETCH`` cycles before one or within
 ``BACKLOG_GUARD`` cycles after a ``PILOT_LAST`` or ``CAL`` window, that the
 table RAMs are read at most one cycle in two, that the credit counter stays
 in range and that no internal queue overflows. It also asserts that
-``sch_slot_accept`` comes only with a strobe outside intake stop, and that
-every such strobe either is accepted or pulses ``evt_strobe_err``.
+the timeline accepts a strobe only outside intake stop, that every such
+strobe either is accepted or pulses ``evt_strobe_err``, that
+``sch_slot_ready`` is high exactly while no timeline runs, and that the
+timeline's accept equals ``slot_strobe && sch_slot_ready && !reg_intake_stop``,
+the accept of the register file.
 
 The checker ``dv/checkers/esm_dbank_chk.sv`` asserts that only the retiring
 bank is released, never while a busy bit of it was high, and that after a
@@ -523,8 +538,9 @@ swap it checks that the retiring bank is released exactly two cycles after
 the last busy bit that the testbench drives for it drops, or 12 cycles after
 the last link word of the bank, whichever is later, and never while the
 testbench holds it, and that a bank released by a datapath reset is not
-released again. It also compares the cycles of ``sch_slot_accept`` with the strobes that the script
-accepts.
+released again. It also compares the cycles of the accepts, formed from
+``slot_strobe``, ``sch_slot_ready`` and ``reg_intake_stop`` as the register
+file forms them, with the strobes that the script accepts.
 
 .. list-table::
    :header-rows: 1
@@ -555,12 +571,15 @@ accepts.
        retiring bank is held
 
 The test ``sched_regs_early_strobe`` connects the scheduler to the register
-file through ``sch_slot_accept`` and programs both banks from the register
-list of ``top_one_symbol`` over AXI4-Lite. It commits the second bank while
+file through ``sch_slot_ready`` and the shared ``slot_strobe``, and
+programs both banks from the register list of ``top_one_symbol`` over
+AXI4-Lite. It commits the second bank while
 the first slot runs, gives an early strobe in mid-slot and then the
 back-to-back strobe. It expects the early strobe to be refused and counted
 with the committed shadow kept, the back-to-back strobe to swap, and every
-symbol window to carry the bank that BANK_STATUS reports active.
+symbol window to carry the bank that BANK_STATUS reports active. An
+assertion in its testbench checks in every cycle that the accept inside the
+scheduler and the accept inside the register file agree.
 
 For a datapath clear in input cycle ``C`` the script expects every output
 of the cut slot up to and including cycle ``C`` and none after it, the next
