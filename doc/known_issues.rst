@@ -14,14 +14,6 @@ run.
    * - Item
      - Kind
      - Reason
-   * - Clock margin of esm_regs
-     - weakness
-     - ``make synth UNIT=esm_regs`` meets 2,034 ps with 3 ps of slack (15 ps
-       before the PRB table comparison was added). The worst path runs from
-       the page register of the pilot RAMs through the page and bank
-       multiplexers to ``reg_pilot_rd_data`` and does not pass through the
-       logic that the comparison added. Why the figure dropped was not
-       investigated.
    * - Clock margin of esm_ldl
      - weakness
      - ``make synth UNIT=esm_ldl`` meets 2,034 ps with 25 ps of slack, on the
@@ -45,15 +37,6 @@ run.
        alone: ``esm_rbmux`` +35 ps, ``esm_ldl_fram`` +4 ps, ``esm_ldl_norm``
        +1 ps, ``esm_cal`` +109 ps, ``esm_export`` +4 ps, ``esm_calacc``
        +1 ps and ``esm_rbslice`` +53 ps.
-   * - Clock of esm_sched
-     - missed target
-     - ``make synth UNIT=esm_sched`` misses 2,034 ps by 53 ps on a path
-       between two ports, from ``reg_intake_stop`` through logic to
-       ``sch_slot_accept``, which the half-cycle split of the unit
-       constraints leaves no time for. Inside ``esm_top`` the path runs from
-       a register of ``esm_regs`` through the scheduler back into
-       ``esm_regs``, and the bottom-up synthesis of the block times it
-       there.
    * - Clock of esm_top
      - missed target
      - ``make synth`` and ``make synth BUILD=base`` synthesize ``esm_top``
@@ -91,7 +74,8 @@ run.
      - The block has no layout of its own. ``make pnr`` lays it out unit by unit. In
        this run ``esm_ingest``, ``esm_rbslice``, ``esm_rbmux``,
        ``esm_demap``, ``esm_calacc`` and ``esm_ldl_engine`` passed every
-       check, ``esm_sched`` and ``esm_regs`` missed timing, and
+       check, and so did ``esm_sched`` in its second layout, ``esm_regs``
+       missed timing, and
        ``esm_sinr_engine`` and ``esm_sinr`` with four engines missed the
        router DRC check (rows below). The other 21 entries of ``PNR_UNITS`` have not been laid
        out, because the layouts queued behind other jobs on the machine.
@@ -100,15 +84,6 @@ run.
        passed ``top_one_symbol`` in place of their RTL (``make gls``), and
        those of 14 units left reset from X with every control output known
        (see the synthesis README, Layout).
-   * - Layout of esm_sched
-     - missed target
-     - ``make pnr UNIT=esm_sched`` misses setup at WC by 206 ps and hold at
-       BC by 80 ps, on the one combinational path from the input ports
-       ``slot_strobe`` and ``reg_intake_stop`` to the output port
-       ``sch_slot_accept``, which the half-period split of the unit
-       constraints leaves no time for. Every register path meets both.
-       Registering the accept moves the bank swap by a cycle and has not
-       been tried (one layout attempt).
    * - Layout of esm_regs
      - missed target
      - ``make pnr UNIT=esm_regs`` misses setup at WC by 178 ps on the pilot
