@@ -6,6 +6,8 @@ module tb_top;
   import esm_regs_pkg::*;
 
   `include "esm_build.vh"
+  `include "esm_tag.vh"
+  `include "esm_link.vh"
 
   // Clock at 491.52 MHz
   logic clk = 1'b0;
@@ -141,6 +143,17 @@ module tb_top;
   longint bank_poll = 64;
   bit bank_probe;
   bit recommit;
+
+  // Tag fault on one slice's link into the combining network
+  bit fault_on;
+  int fault_slice;
+  int fault_symbol;
+  int fault_re;
+  int fault_count = 1;
+  logic [TAG_W-1:0] fault_tag;
+  bit fault_forcing;
+  longint fault_cycles;
+  longint fault_issues;
 
   esm_case cfg;
   esm_cover cover_hits;
@@ -657,6 +670,96 @@ module tb_top;
     $display("tb_top: STATUS %04h, BANK_STATUS %08h", status[15:0], bank);
   endtask
 
+  // Tag of a faulted RE of the first slot, live or backlog
+  function automatic bit fault_target(logic [TAG_W-1:0] tag);
+    int re = SC_PER_PRB * int'(tag[TAG_PRB_LSB+:PRB_W]) + int'(tag[TAG_SC_LSB+:SC_IN_PRB_W]);
+    if (!(tag[TAG_KIND_LSB+:KIND_W] inside {KIND_LIVE, KIND_BACKLOG})) return 0;
+    if (int'(tag[TAG_SLOT_LSB+:SLOT_W]) != cfg.slot_number[0]) return 0;
+    if (int'(tag[TAG_SYM_LSB+:SYM_W]) != fault_symbol) return 0;
+    return re >= fault_re && re < fault_re + fault_count;
+  endfunction
+
+  // Force the chosen slice's tag while the scheduler expects a faulted RE. The force is
+  // placed and lifted at the falling edge, so the combining network samples it in the
+  // cycles of the faulted link words only.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_tag_fault
+    always @(negedge clk) begin
+      if (fault_on && fault_slice == slice && sys.rst_n === 1'b1) begin
+        if (dut.sch_cmb_valid === 1'b1 && fault_target(dut.sch_cmb_tag)) begin
+          fault_tag = ~dut.sch_cmb_tag;
+          fault_cycles++;
+          if (dut.sch_cmb_part == '0) fault_issues++;
+          force dut.mf_link_all[slice*LINK_W+LINK_TAG_LSB+:TAG_W] = fault_tag;
+          fault_forcing = 1'b1;
+        end else if (fault_forcing) begin
+          release dut.mf_link_all[slice*LINK_W+LINK_TAG_LSB+:TAG_W];
+          fault_forcing = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Expect the incomplete flag on the faulted REs, data as in the model
+  function automatic void fault_expect();
+    int changed = 0;
+    foreach (board.exp_tuser[i]) begin
+      logic [LAYER_TUSER_W-1:0] tuser = board.exp_tuser[i];
+      int re = SC_PER_PRB * int'(tuser[LTU_PRB_LSB+:PRB_W]) + int'(tuser[LTU_SC_LSB+:SC_IN_PRB_W]);
+      if (board.exp_tkeep[i] === '0) continue;
+      if (int'(tuser[LTU_SLOT_LSB+:SLOT_W]) != cfg.slot_number[0]) continue;
+      if (int'(tuser[LTU_SYM_LSB+:SYM_W]) != fault_symbol) continue;
+      if (re < fault_re || re >= fault_re + fault_count) continue;
+      if (tuser[LTU_INCOMPLETE_BIT] !== 1'b0) fail($sformatf("model RE %0d already incomplete", re));
+      board.exp_tuser[i][LTU_INCOMPLETE_BIT] = 1'b1;
+      changed++;
+    end
+    $display("tb_top: tag fault on slice %0d, slot %0d symbol %0d, REs %0d to %0d, %0d beats flagged",
+             fault_slice, cfg.slot_number[0], fault_symbol, fault_re, fault_re + fault_count - 1,
+             changed);
+    if (changed != fault_count) begin
+      fail($sformatf("%0d expected beats carry the faulted REs, expected %0d", changed,
+                     fault_count));
+    end
+    board.own_counter["TAG_ERR"] = 1;
+  endfunction
+
+  // TAG_ERR counts each faulted link cycle, and its status bit drives irq through its mask
+  task automatic fault_check();
+    logic [31:0] status;
+    logic [31:0] count;
+    longint wanted = 2 * longint'(fault_count);
+    host.read_ok(REG_CNT_TAG_ERR, count);
+    $display("tb_top: tag fault forced in %0d cycles on %0d RE issues, TAG_ERR %0d", fault_cycles,
+             fault_issues, count);
+    if (fault_issues != fault_count || fault_cycles != wanted) begin
+      fail($sformatf("fault placed on %0d RE issues in %0d cycles, expected %0d in %0d",
+                     fault_issues, fault_cycles, fault_count, wanted));
+    end
+    if (longint'(count) != wanted) begin
+      fail($sformatf("TAG_ERR reads %0d, expected %0d", count, wanted));
+    end
+
+    // Status bit and irq under the mask
+    host.read_ok(REG_STATUS, status);
+    if (status[REG_STATUS_TAG_ERR_BIT] !== 1'b1) fail($sformatf("STATUS %08h without TAG_ERR", status));
+    host.write_ok(REG_IRQ_MASK, 32'(1) << REG_STATUS_TAG_ERR_BIT);
+    wait_cycles(6);
+    if (irq !== 1'b1) fail("irq low with the TAG_ERR status bit unmasked");
+    host.write_ok(REG_IRQ_MASK, 32'h0000_FFFF & ~(32'(1) << REG_STATUS_TAG_ERR_BIT));
+    wait_cycles(6);
+    if (irq !== ((status[15:0] & ~(16'(1) << REG_STATUS_TAG_ERR_BIT)) != 0)) begin
+      fail($sformatf("irq %b with STATUS %04h and TAG_ERR masked", irq, status[15:0]));
+    end
+
+    // Clear the bit, it stays clear and irq drops
+    host.write_ok(REG_STATUS, 32'(1) << REG_STATUS_TAG_ERR_BIT);
+    host.write_ok(REG_IRQ_MASK, 32'(1) << REG_STATUS_TAG_ERR_BIT);
+    wait_cycles(6);
+    read_expect(REG_STATUS, 32'(1) << REG_STATUS_TAG_ERR_BIT, 32'h0, "TAG_ERR status after clear");
+    if (irq !== 1'b0) fail("irq high after the TAG_ERR status bit was cleared");
+    host.write_ok(REG_IRQ_MASK, 32'h0);
+  endtask
+
   // Flags of the accepted layer beats
   always @(posedge clk) begin
     if (cover_hits != null && sys.rst_n === 1'b1 && layer.tvalid === 1'b1 && layer.tready === 1'b1) begin
@@ -727,6 +830,19 @@ module tb_top;
     if ($value$plusargs("reset_slot=%d", value)) reset_slot = value;
     if ($value$plusargs("reset_offset=%d", value)) reset_offset = value;
     bank_probe = $test$plusargs("bank_probe");
+    if ($value$plusargs("tag_fault_slice=%d", value)) begin
+      fault_on = 1;
+      fault_slice = int'(value);
+      if (!$value$plusargs("tag_fault_symbol=%d", value))
+        $fatal(1, "tb_top: +tag_fault_slice needs +tag_fault_symbol");
+      fault_symbol = int'(value);
+      if (!$value$plusargs("tag_fault_re=%d", value))
+        $fatal(1, "tb_top: +tag_fault_slice needs +tag_fault_re");
+      fault_re = int'(value);
+      if ($value$plusargs("tag_fault_count=%d", value)) fault_count = int'(value);
+      if (fault_slice < 0 || fault_slice >= NUM_SLICES || fault_count < 1)
+        $fatal(1, "tb_top: bad tag fault settings");
+    end
     recommit = $test$plusargs("recommit");
     if (!(test inside {"normal", "soft_reset", "hard_reset"}))
       $fatal(1, "tb_top: unknown +test=%s", test);
@@ -752,6 +868,7 @@ module tb_top;
     layer_beats = new();
     board = new(cfg, sys, layer_beats);
     if (!board.load()) $fatal(1, "tb_top: FAIL, the expected beats cannot be read");
+    if (fault_on) fault_expect();
     sink = new(layer, sys, rng, layer_beats);
     if (!sink.configure(backpressure)) $fatal(1, "tb_top: unknown +backpressure=%s", backpressure);
     option_env = new(sys, axi, sinr, OPT_SINR != 0, OPT_CAL != 0, OPT_EXPORT != 0);
@@ -819,6 +936,7 @@ module tb_top;
     board.check_counters(host, test == "normal");
     option_env.finish(keep_slot);
     check_status();
+    if (fault_on) fault_check();
     option_env.base_checks();
     count_cover();
     errors += board.errors + host.errors + option_env.error_count();
