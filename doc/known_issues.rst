@@ -149,14 +149,20 @@ run.
        tests and ``top_one_symbol_vl``, and measured 97.3% of lines and
        95.6% of branches against 90%. No second top-level test runs under
        Verilator. The test plan's 61 cover points are counted by the top
-       testbench, and ``make coverage`` fails while any is not hit. No
-       top-level test hits ``tag_error``, because a tag error needs a fault
-       inside the design. ``commit_code_19`` is hit only by
+       testbench, and ``make coverage`` fails while any is not hit.
+       ``tag_error`` is hit only by ``top_tag_error``, which forces the tag
+       of a slice whose antennas are all masked, so a tag error on a slice
+       that carries data is not run at the top level. It runs in the
+       simulator only. Its force was checked under Verilator by a lint-only
+       build of ``tb_top``, not by a run. ``commit_code_19`` is hit only by
        ``top_mask_rule`` and ``top_random_v3_c4_s1``, which fail on this
        branch's RTL. Over the 20 passing top-level tests that were run on
-       this branch, not the whole list,
+       this branch before ``top_tag_error`` was added, not the whole list,
        ``python3 dv/coverage/run_coverage.py --points-only`` counted 59 of
-       the 61 points, all but those two.
+       the 61 points, all but ``tag_error`` and ``commit_code_19``. With
+       ``top_tag_error`` passing beside ``top_one_symbol``,
+       ``top_dead_port`` and ``top_masked_antenna``, the same merge counted
+       ``tag_error`` as hit. The whole list was not run again.
    * - Verilator top-level build time
      - weakness
      - Verilator refuses to build ``esm_slice`` as a hierarchical block,

@@ -184,7 +184,7 @@ hit by every test that plays such a slot, and the table gives one of them.
      - ``top_identical_users``
    * - ``tag_error``
      - ``TAG_ERR`` is not zero at the end
-     - none (see the known-issues list)
+     - ``top_tag_error``
    * - ``incomplete_re``
      - a layer beat with the incomplete flag
      - ``top_dead_port``
@@ -628,6 +628,33 @@ the later slots must match the model in full. Counters are bounded
 by the model's values, except ``MISALIGN`` and ``RESET_DISCARD``, which the
 reset changes.
 
+A tag error needs a fault inside the design, so ``top_tag_error`` forces
+one from the testbench. With ``+tag_fault_slice=N``, ``+tag_fault_symbol=S``,
+``+tag_fault_re=K`` and ``+tag_fault_count=C`` the testbench watches the
+scheduler's expected word at the combining network (``sch_cmb_valid``,
+``sch_cmb_tag``) and, in every cycle that carries RE ``K`` to ``K + C - 1``
+(``12 * PRB + subcarrier``) of symbol ``S`` of the first slot, live or
+backlog, forces slice ``N``'s link tag to the complement of the expected tag.
+The force is placed and released at the falling edge. Without these
+plusargs the testbench forces nothing.
+
+The case masks every antenna of slice 3 (antennas 12 to 15), so the slice
+contributes zero and zeroing it changes no data. The test then expects:
+
+* every layer beat bit-exact against the model, except that the faulted REs
+  carry the incomplete flag (the testbench sets it in their expected TUSER
+  and fails unless exactly ``C`` beats are concerned);
+* the force placed on ``C`` RE issues in ``2C`` cycles, because an RE
+  crosses the link in two parts;
+* ``TAG_ERR`` equal to ``2C``, one per faulted cycle as the specification
+  counts it, and every other counter as in the model;
+* the ``TAG_ERR`` status bit set, ``irq`` high with only that bit unmasked
+  and following the other bits with that bit masked, and the bit clear and
+  ``irq`` low after software writes 1 to it.
+
+The test runs with slice 3, symbol 5, ``K = 17`` and ``C = 3``, so
+``TAG_ERR`` must read 6.
+
 Top-level checker
 ~~~~~~~~~~~~~~~~~
 
@@ -682,6 +709,9 @@ Tests
    * - ``top_dead_port``
      - ``top_dead_port``
      - port 5 without samples
+   * - ``top_tag_error``
+     - ``top_tag_error``
+     - antennas 12 to 15 masked, tag of slice 3 forced on three REs
    * - ``top_drop_data_symbol``
      - ``top_drop_data_symbol``
      - port 9 stops at symbol 6
