@@ -64,8 +64,9 @@ Ports
    * - ``cal_dbank_busy``
      - out
      - 2
-     - descriptor bank of a calibration RE in this cycle, whose calibration
-       fields are read (one bit per bank)
+     - descriptor bank of the calibration RE issued in the previous cycle,
+       whose calibration fields were read then (one bit per bank, from a
+       register; the scheduler's own busy bit covers the cycle of issue)
    * - ``cal_run_active``, ``cal_run_step``, ``cal_run_buf``
      - out
      - 1, ``CAL_STEP_W``, 1

@@ -155,10 +155,22 @@ module esm_cal (
   wire [COR_W-1:0] host_rd_data;
 
   // Report the bank read by a calibration RE
-  // The run copies the descriptor fields of every calibration RE in the cycle it is issued.
+  // The run copies the descriptor fields of every calibration RE in the cycle it is issued, and
+  // the scheduler holds the bank busy in that cycle. The bit is registered, so no input of the
+  // unit reaches an output through logic.
   wire cal_re = sch_re_valid && (sch_re_tag[TAG_KIND_LSB+:KIND_W] == KIND_CAL);
-  assign cal_dbank_busy[0] = cal_re && !sch_re_tag[TAG_DBANK_BIT];
-  assign cal_dbank_busy[1] = cal_re && sch_re_tag[TAG_DBANK_BIT];
+  reg [1:0] dbank_busy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dbank_busy_q <= 2'b00;
+    end else begin
+      dbank_busy_q[0] <= cal_re && !sch_re_tag[TAG_DBANK_BIT];
+      dbank_busy_q[1] <= cal_re && sch_re_tag[TAG_DBANK_BIT];
+    end
+  end
+
+  assign cal_dbank_busy = dbank_busy_q;
 
   // Start a finished run's solve once the previous solve has written its corrections
   reg  pending_q;
