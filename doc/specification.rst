@@ -744,7 +744,20 @@ steps, with ``b_R = 1`` held throughout.
       b_i = sum_j b_j h(i->j) conj(h(j->i)) / sum_j |h(j->i)|^2
 
    ``D_CAL.SWEEPS`` of 0 selects the default of 8 sweeps, and 1 to 15 give
-   that number.
+   that number. Every sweep is followed by a common-mode correction, which
+   scales the corrections of all rows ``E`` (the eligible antennas with a
+   valid pair) by one complex factor per subband. With
+   ``Q_ij = h(i->j) conj(h(j->i)) / sum_j |h(j->i)|^2`` and ``u_i`` the ``b_i``
+   after the sweep::
+
+      (A u)_i = u_i - sum_{j != R} Q_ij u_j            for i in E
+      alpha   = sum_{i in E} conj(u_i) Q_iR / sum_{i in E} conj(u_i) (A u)_i
+      b_i     = alpha u_i                              for i in E
+
+   When the denominator of ``alpha`` is zero, ``alpha`` is 1. The sweeps
+   alone shrink an error common to all non-reference corrections by only
+   about the reference's share of each row (about 1/60) per sweep, and the
+   correction removes that common error at once.
 
 The numerics are those of the calibration unit's document. After the default
 sweeps, every correction must be within 0.5 degrees and 0.05 dB of the

@@ -8,7 +8,7 @@ last symbol it reads the sixteen slices' responses over the readback bus into
 its response RAM. At the end of the run it solves, per subband, for one
 complex correction per antenna: it starts every antenna from its pair with
 the reference antenna (or through those antennas), runs the configured number
-of Gauss-Seidel sweeps and writes the corrections into the buffer of the correction RAM that
+of Gauss-Seidel sweeps, each followed by a common-mode correction, and writes the corrections into the buffer of the correction RAM that
 is not current. The export reads the current corrections, and the host reads
 them, the valid bits and the status through the calibration window.
 
@@ -221,6 +221,18 @@ hands each subband's 64 corrections to the writer of the correction RAM.
      - 64 rows of eight cycles (eight terms per cycle) and a wait of 11
        cycles before each group's first row, two start passes and then
        ``W`` sweeps
+   * - Common-mode pass, per subband and sweep
+     - about 535
+     - a wait of 11 cycles for the sweep's last write-back, then 64 rows of
+       eight cycles without write-back and without the wait between groups,
+       and the pipeline drain
+   * - Common-mode factor, per subband and sweep
+     - about 25
+     - normalization, the 13-stage reciprocal unit and the products of
+       ``alpha``
+   * - Scaling, per subband and sweep
+     - about 65
+     - one row per cycle, ``b_i`` times ``alpha``
    * - Corrections, per subband
      - about 130
      - 64 entries at two cycles each, four for a flagged antenna
@@ -229,15 +241,18 @@ hands each subband's 64 corrections to the writer of the correction RAM.
      - ``COR_UNITY`` for subbands ``S`` to 7
 
 A solve of ``S`` subbands with ``W`` sweeps therefore takes about
-``1,793 S + (689 (W + 2) + 130) S + 128 (8 - S)`` cycles from the last
-response word to ``evt_cal_done``: 18,394 cycles for ``S = 2`` and the
-default ``W = 8``, measured by ``make test TESTS=cal_basic_s1``, about 70,500
-for ``S = 8`` with the default and about 109,100 for the largest case
-(``S = 8``, ``W = 15``). The response RAM is read only during the first
-``1,793 S`` cycles (at most 14,344). The next run's first readback comes at
-least four calibration symbols after the solve started, which is at least
-17,424 cycles (1024 points, cadence 1, the shortest legal CP), so the
-precompute never meets a new run's readback.
+``1,793 S + (689 (W + 2) + 625 W + 130) S + 128 (8 - S)`` cycles from the
+last response word to ``evt_cal_done``: about 28,400 cycles for ``S = 2``
+and the default ``W = 8``, about 110,500 for ``S = 8`` with the default and
+about 184,100 for the largest case (``S = 8``, ``W = 15``). These figures are
+estimates from the schedule above and were not yet measured. The response
+RAM is read only during the first ``1,793 S`` cycles (at most 14,344), which
+the common-mode correction does not change. The next run's first readback
+comes at least four calibration symbols after the solve started, which is at
+least 17,424 cycles (1024 points, cadence 1, the shortest legal CP), so the
+precompute never meets a new run's readback. A run of 16 groups takes at
+least 64 symbols (278,784 cycles), longer than the largest solve, so only
+runs of fewer groups can find the previous solve still running.
 
 The wait before a group's first row lets the previous group's results reach
 the ``b`` registers, because the group's first row reads them in its last
@@ -446,6 +461,50 @@ Each ``b_i`` is written before the next row uses it (Gauss-Seidel). Because
 depend on each other, which the hardware uses to overlap them. The number of
 sweeps is ``D_CAL.SWEEPS``, and 0 selects 8.
 
+Common-mode correction
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every sweep, the last one included, is followed by a correction of the
+common mode. It uses the rows ``E``: every ``i`` that is not ``ref`` and whose
+row is not empty (``D_i > 0``), the rows that the sweeps write. ``u_i`` is
+``b_i`` as the sweep left it, and the pass writes no ``b`` until the factor
+is known, so every row reads the same ``u``. For every ``i`` in ``E``::
+
+   y_i = sum over j != ref of Q_ij u_j                 (exact complex sum)
+   v_i = sat(round_shift(y_i, 18), 25)                 (per component)
+   a_i = u_i - v_i                                     (exact, int26)
+
+The numerator and denominator are exact complex sums over ``E`` with 36
+fraction bits (each below ``2^57`` per component)::
+
+   num = sum over i in E of conj(u_i) Q_i,ref
+   den = sum over i in E of conj(u_i) a_i
+
+The factor ``alpha`` is int24 I and Q with 18 fraction bits. When ``den`` is
+zero, ``alpha = 2^18`` (1.0). Otherwise, with ``bitlen`` of a magnitude:
+
+#. ``Ld = bitlen(max(|denI|, |denQ|))``, ``sd = max(Ld - 24, 0)`` and
+   ``dn = floor_shift(den, sd)`` per component (int25);
+#. ``Ln = bitlen(max(|numI|, |numQ|))``, ``sn = max(Ln - 24, 0)`` and
+   ``nn = floor_shift(num, sn)`` per component (int25);
+#. ``M = dnI^2 + dnQ^2`` (exact, below ``2^49``), ``pM = bitlen(M)`` and
+   ``rM`` the reciprocal unit's result for
+   ``floor_shift(M, max(pM - 25, 0))``, as for ``D_i``;
+#. ``g = nn * conj(dn)``, the exact complex product (int51 per component);
+#. ``s = 5 + pM + sd - sn``, clamped to ``[-25, 75]``;
+#. ``alpha = sat(round_shift(g rM, s), 24)`` per component, where
+   ``g rM`` is exact and a negative ``s`` is a left shift.
+
+Then every ``b_i`` with ``i`` in ``E`` becomes::
+
+   b_i = sat(round_shift(alpha * u_i, 18), 24)         (per component)
+
+where ``alpha * u_i`` is the exact complex product. A saturation in this
+step marks the correction as saturated, as one in a sweep does. The
+saturations of ``v_i`` and ``alpha`` do not. The reference antenna, the
+flagged antennas and the empty rows keep their ``b``. With ``alpha = 2^18``
+the step leaves every ``b_i`` unchanged.
+
 Corrections
 ~~~~~~~~~~~
 
@@ -461,7 +520,7 @@ antenna's ``b`` stays ``2^18``, so its correction is ``COR_UNITY`` unless it
 is flagged.
 
 A correction is saturated when a saturation above acted on its ``b_i`` in a
-start pass or a sweep, or when either component saturates in the conversion
+start pass, a sweep or a common-mode scaling, or when either component saturates in the conversion
 to 20 bits. An unflagged saturated correction pulses ``evt_cal_sat`` when it
 is written and sets its antenna's bit in ``CAL_SATURATED0`` or
 ``CAL_SATURATED1`` of the solve.
@@ -480,19 +539,22 @@ about 1/16 (24 dB below the reference). A phase-2 row whose pairs with ``P``
 are much weaker than its other pairs gets a coarse start, which the sweeps
 then correct.
 
-The numerics follow float64 closely: the calibration unit tests measured at
-most 0.0121 degrees and 0.0014 dB between the corrections and a float64
-solve with the same start and sweeps. The distance from the converged
-solution is a property of the sweeps, not of the numerics. The fixed point
-of the sweep formula lies below the true chain ratios by a magnitude offset
-common to all antennas, because the noise in the denominators pulls every
-row down and only the reference's share of each row (about 1/60) pulls it
-back. The start does not carry that offset, and each sweep removes only about
-2% of it. ``make test TESTS=cal_model_scan`` runs the model after the default
-sweeps against the converged float64 solution on 12 random settings from 10
-to 35 dB SNR and measured up to 0.9965 degrees and 1.7101 dB, which misses
-the target below about 27 dB (see the known-issues list). ``b`` before the
-final rounding showed the same figures, so the rounding is not the cause.
+The numerics follow float64 closely: before the common-mode correction, the
+calibration unit tests measured at most 0.0121 degrees and 0.0014 dB between
+the corrections and a float64 solve with the same start and sweeps. The
+distance from the converged solution is a property of the sweeps, not of the
+numerics. The fixed point of the sweep formula lies below the true chain
+ratios by a magnitude offset common to all antennas, because the noise in the
+denominators pulls every row down and only the reference's share of each row
+(about 1/60) pulls it back. The start does not carry that offset, and a
+sweep alone removes only about 2% of it. The common-mode correction is the
+Galerkin projection of the remaining error onto the current ``b`` of the rows
+``E``, which removes that offset after each sweep. With it,
+``make test TESTS=cal_model_scan`` (the model alone, 12 random settings from
+10 to 35 dB SNR) measured up to 0.0263 degrees and 0.0033 dB against the
+converged float64 solution after the default sweeps. Without it, the same
+test measured up to 0.9965 degrees and 1.7101 dB, which missed the target
+below about 27 dB.
 
 ``X`` takes the largest exponent over every direction with its ok flag set,
 also one whose reverse direction turns out invalid or whose transmitting
