@@ -53,6 +53,7 @@ rtl/core/esm_ldl_norm.v
 rtl/core/esm_ldl_fram.v
 rtl/core/esm_ldl.v
 rtl/core/esm_cal_run.v
+rtl/core/esm_cal_common.v
 rtl/core/esm_cal_qword.v
 rtl/core/esm_cal_pre.v
 rtl/core/esm_cal_sweep.v

@@ -251,3 +251,49 @@ bind esm_cal_cor esm_cal_cor_chk u_esm_cal_cor_chk (
     .exp_cor_rd_en(exp_cor_rd_en),
     .exp_cor_rd_buf(exp_cor_rd_buf)
 );
+
+// Common-mode correction of the sweeps
+module esm_cal_sweep_chk #(
+    parameter integer PIPE_STAGES = 11,
+    parameter integer FACTOR_LIMIT = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic [PIPE_STAGES-1:0] pipe_valid,
+    input logic cm_factor_wait,
+    input logic cm_scaling,
+    input logic cm_alpha_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || reg_dp_clear);
+
+  // No row is in flight while the rows are scaled, so no write-back is lost
+  assert_scale_alone :
+  assert property (cm_scaling |-> (pipe_valid == '0))
+  else $error("esm_cal_sweep_chk: row in flight during the common-mode scaling");
+
+  // The factor comes only while it is awaited, and within the bound
+  assert_factor_expected :
+  assert property (cm_alpha_valid |-> cm_factor_wait)
+  else $error("esm_cal_sweep_chk: common-mode factor outside its wait");
+
+  assert_factor_bound :
+  assert property ($rose(cm_factor_wait) |-> ##[1:FACTOR_LIMIT] cm_alpha_valid)
+  else $error("esm_cal_sweep_chk: common-mode factor late");
+
+endmodule
+
+bind esm_cal_sweep esm_cal_sweep_chk #(
+    .PIPE_STAGES(PIPE_STAGES)
+) u_esm_cal_sweep_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .pipe_valid(pipe_valid_q),
+    .cm_factor_wait(cm_factor_wait),
+    .cm_scaling(cm_scaling),
+    .cm_alpha_valid(cm_alpha_valid)
+);

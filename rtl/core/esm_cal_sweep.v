@@ -55,10 +55,17 @@ module esm_cal_sweep (
   localparam integer DEFAULT_SWEEPS = 8;
   localparam [B_W-1:0] B_ONE = 24'd262144;
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_ROWS = 2'd1;
-  localparam [1:0] ST_DRAIN = 2'd2;
-  localparam [1:0] ST_STREAM = 2'd3;
+  localparam integer ST_W = 3;
+  localparam [ST_W-1:0] ST_IDLE = 3'd0;
+  localparam [ST_W-1:0] ST_ROWS = 3'd1;
+  localparam [ST_W-1:0] ST_CM_WAIT = 3'd2;
+  localparam [ST_W-1:0] ST_CM_ROWS = 3'd3;
+  localparam [ST_W-1:0] ST_CM_FACTOR = 3'd4;
+  localparam [ST_W-1:0] ST_CM_SCALE = 3'd5;
+  localparam [ST_W-1:0] ST_STREAM = 3'd6;
+  localparam integer SCALE_COUNT_W = 7;
+  localparam integer SCALE_LATENCY = 3;
+  localparam integer SCALE_END = NUM_ANT + SCALE_LATENCY - 1;
 
   input clk;
   input rst_n;
@@ -81,7 +88,7 @@ module esm_cal_sweep (
   output sw_busy;
   output sw_done;
 
-  reg [1:0] state_q;
+  reg [ST_W-1:0] state_q;
   reg [CAL_SB_W-1:0] band_q;
   reg [ANT_W-1:0] ref_q;
   reg [PASS_W-1:0] last_pass_q;
@@ -89,6 +96,8 @@ module esm_cal_sweep (
   reg [ANT_W-1:0] row_q;
   reg [2:0] phase_q;
   reg [ANT_W:0] stream_q;
+  reg [SCALE_COUNT_W-1:0] scale_count_q;
+  reg final_pass_q;
   reg done_q;
   reg cor_valid_q;
   reg [ANT_W-1:0] cor_ant_q;
@@ -103,6 +112,7 @@ module esm_cal_sweep (
   reg [PIPE_STAGES-1:0] pipe_first_q;
   reg [PIPE_STAGES-1:0] pipe_start_a_q;
   reg [PIPE_STAGES-1:0] pipe_start_b_q;
+  reg [PIPE_STAGES-1:0] pipe_common_q;
   reg [ANT_W-1:0] pipe_row_q[0:PIPE_STAGES-1];
 
   integer ant;
@@ -111,7 +121,13 @@ module esm_cal_sweep (
   // Hold a group's first row until every earlier row is written back
   wire pipe_busy = |pipe_valid_q;
   wire group_start = (row_q[1:0] == 2'b00) && (phase_q == 3'd0);
-  wire issue = (state_q == ST_ROWS) && !(group_start && pipe_busy);
+  wire common_pass = (state_q == ST_CM_ROWS);
+  // The bound checker watches the factor wait
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cm_factor_wait = (state_q == ST_CM_FACTOR);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire cm_scaling = (state_q == ST_CM_SCALE);
+  wire issue = ((state_q == ST_ROWS) && !(group_start && pipe_busy)) || common_pass;
   wire [2:0] pair_index = row_q[5:3] + 3'd1 + phase_q;
   wire last_phase = (phase_q == 3'd7);
   wire last_row = (row_q == {ANT_W{1'b1}});
@@ -119,6 +135,9 @@ module esm_cal_sweep (
   wire start_a = (pass_q == {PASS_W{1'b0}});
   wire start_b = (pass_q == {{(PASS_W - 1) {1'b0}}, 1'b1});
   wire start_pass = start_a || start_b;
+  wire cm_alpha_valid;
+  wire [B_W-1:0] cm_alpha_re;
+  wire [B_W-1:0] cm_alpha_im;
 
   // Two start passes, then the sweeps, 0 selecting the default
   wire [PASS_W-1:0] sweeps_used = (sw_sweeps == {DESC_SWEEPS_W{1'b0}}) ?
@@ -138,6 +157,8 @@ module esm_cal_sweep (
       row_q <= {ANT_W{1'b0}};
       phase_q <= 3'd0;
       stream_q <= {(ANT_W + 1) {1'b0}};
+      scale_count_q <= {SCALE_COUNT_W{1'b0}};
+      final_pass_q <= 1'b0;
       done_q <= 1'b0;
     end else if (reg_dp_clear) begin
       state_q <= ST_IDLE;
@@ -145,6 +166,8 @@ module esm_cal_sweep (
       row_q <= {ANT_W{1'b0}};
       phase_q <= 3'd0;
       stream_q <= {(ANT_W + 1) {1'b0}};
+      scale_count_q <= {SCALE_COUNT_W{1'b0}};
+      final_pass_q <= 1'b0;
       done_q <= 1'b0;
     end else begin
       done_q <= 1'b0;
@@ -168,13 +191,31 @@ module esm_cal_sweep (
               row_q <= row_q + 1'b1;
               if (last_row) begin
                 pass_q <= pass_q + 1'b1;
-                if (last_pass) state_q <= ST_DRAIN;
+                final_pass_q <= last_pass;
+                if (!start_pass) state_q <= ST_CM_WAIT;
               end
             end
           end
         end
-        ST_DRAIN: begin
-          if (!pipe_busy) state_q <= ST_STREAM;
+        ST_CM_WAIT: begin
+          if (!pipe_busy) state_q <= ST_CM_ROWS;
+        end
+        ST_CM_ROWS: begin
+          phase_q <= phase_q + 1'b1;
+          if (last_phase) begin
+            row_q <= row_q + 1'b1;
+            if (last_row) state_q <= ST_CM_FACTOR;
+          end
+        end
+        ST_CM_FACTOR: begin
+          scale_count_q <= {SCALE_COUNT_W{1'b0}};
+          if (cm_alpha_valid) state_q <= ST_CM_SCALE;
+        end
+        ST_CM_SCALE: begin
+          scale_count_q <= scale_count_q + 1'b1;
+          if (scale_count_q == SCALE_END[SCALE_COUNT_W-1:0]) begin
+            state_q <= final_pass_q ? ST_STREAM : ST_ROWS;
+          end
         end
         ST_STREAM: begin
           if (stream_take) stream_q <= stream_q + 1'b1;
@@ -207,6 +248,7 @@ module esm_cal_sweep (
     pipe_first_q <= {pipe_first_q[PIPE_STAGES-2:0], phase_q == 3'd0};
     pipe_start_a_q <= {pipe_start_a_q[PIPE_STAGES-2:0], start_a};
     pipe_start_b_q <= {pipe_start_b_q[PIPE_STAGES-2:0], start_b};
+    pipe_common_q <= {pipe_common_q[PIPE_STAGES-2:0], common_pass};
     pipe_row_q[0] <= row_q;
     for (stage = 1; stage < PIPE_STAGES; stage = stage + 1) begin
       pipe_row_q[stage] <= pipe_row_q[stage-1];
@@ -215,7 +257,8 @@ module esm_cal_sweep (
 
   // Multiply eight terms per cycle
   // The row's own group is zero in the sweeps. In a start pass its entry 0 is the start value,
-  // taken times 1.0, and pass B keeps only the columns of the phase-1 antennas.
+  // taken times 1.0, and pass B keeps only the columns of the phase-1 antennas. The common-mode
+  // pass drops the reference column.
   reg [TERMS*B_W-1:0] b_re_sel_q;
   reg [TERMS*B_W-1:0] b_im_sel_q;
   reg [TERMS-1:0] zero_q;
@@ -237,6 +280,7 @@ module esm_cal_sweep (
       wire [ANT_W-1:0] column = {pair_index, BANK[0], ENTRY[1:0]};
       wire own = (column[5:2] == row_q[5:2]);
       wire start_value = own && start_pass && (ENTRY == 0);
+      wire common_ref = common_pass && (column == ref_q);
       // The multiplier's valid is replaced by the pipeline's own
       /* verilator lint_off UNUSEDSIGNAL */
       wire product_valid;
@@ -247,7 +291,7 @@ module esm_cal_sweep (
         b_im_sel_q[term*B_W+:B_W] <= start_value ? {B_W{1'b0}} : b_im_q[column];
         own_q[term] <= own;
         if (own) zero_q[term] <= !start_value;
-        else zero_q[term] <= start_a || (start_b && !sw_phase1[column]);
+        else zero_q[term] <= start_a || (start_b && !sw_phase1[column]) || common_ref;
       end
 
       esm_cmul3 #(
@@ -416,7 +460,122 @@ module esm_cal_sweep (
   wire wb_pass_ok = pipe_start_a_q[WB_STAGE] ? sw_phase1[wb_row] :
       (pipe_start_b_q[WB_STAGE] ? !sw_phase1[wb_row] : 1'b1);
   wire wb_write = pipe_valid_q[WB_STAGE] && pipe_last_q[WB_STAGE] && (wb_row != ref_q) &&
-      sw_nonzero[wb_row] && wb_pass_ok;
+      sw_nonzero[wb_row] && wb_pass_ok && !pipe_common_q[WB_STAGE];
+
+  // Capture the reference column entry of each row
+  localparam integer CM_STAGE = 8;
+  reg ref_hit_q;
+  reg [2*Q_W-1:0] ref_entry_q[1:CM_STAGE];
+  wire [Q_WORD_W-1:0] ref_word = ref_q[2] ? q_rd_data1 : q_rd_data0;
+  wire [2*Q_W-1:0] ref_entry = ref_hit_q ? ref_word[ref_q[1:0]*2*Q_W+:2*Q_W] : {(2 * Q_W) {1'b0}};
+  integer cm_stage;
+
+  always @(posedge clk) begin
+    ref_hit_q <= (pair_index == ref_q[5:3]) && (row_q[5:2] != ref_q[5:2]);
+    ref_entry_q[1] <= pipe_first_q[0] ? ref_entry : (ref_entry_q[1] | ref_entry);
+    for (cm_stage = 2; cm_stage <= CM_STAGE; cm_stage = cm_stage + 1) begin
+      ref_entry_q[cm_stage] <= ref_entry_q[cm_stage-1];
+    end
+  end
+
+  // Sum the common-mode factor over the rows
+  wire [ANT_W-1:0] cm_row = pipe_row_q[CM_STAGE];
+
+  esm_cal_common u_common (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_dp_clear(reg_dp_clear),
+      .cm_row_valid(pipe_valid_q[CM_STAGE] && pipe_last_q[CM_STAGE] && pipe_common_q[CM_STAGE]),
+      .cm_row_used((cm_row != ref_q) && sw_nonzero[cm_row]),
+      .cm_row_first(cm_row == {ANT_W{1'b0}}),
+      .cm_row_last(cm_row == {ANT_W{1'b1}}),
+      .cm_u_re(b_re_q[cm_row]),
+      .cm_u_im(b_im_q[cm_row]),
+      .cm_v_re(v_re_q),
+      .cm_v_im(v_im_q),
+      .cm_q_re(ref_entry_q[CM_STAGE][Q_W-1:0]),
+      .cm_q_im(ref_entry_q[CM_STAGE][2*Q_W-1:Q_W]),
+      .cm_alpha_valid(cm_alpha_valid),
+      .cm_alpha_re(cm_alpha_re),
+      .cm_alpha_im(cm_alpha_im)
+  );
+
+  // Scale every row by alpha, one row per cycle
+  reg signed [B_W-1:0] alpha_re_q;
+  reg signed [B_W-1:0] alpha_im_q;
+  reg [SCALE_LATENCY-1:0] scale_valid_q;
+  reg [ANT_W-1:0] scale_row_q[0:SCALE_LATENCY-1];
+  wire [ANT_W-1:0] scale_row = scale_count_q[ANT_W-1:0];
+  wire scale_issue = cm_scaling && !scale_count_q[ANT_W] && (scale_row != ref_q) &&
+      sw_nonzero[scale_row];
+  wire [ANT_W-1:0] scaled_row = scale_row_q[SCALE_LATENCY-1];
+  wire scaled_valid = scale_valid_q[SCALE_LATENCY-1];
+  wire signed [2*B_W:0] scaled_product_re;
+  wire signed [2*B_W:0] scaled_product_im;
+  integer scale_stage_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_valid_q <= {SCALE_LATENCY{1'b0}};
+    end else if (reg_dp_clear) begin
+      scale_valid_q <= {SCALE_LATENCY{1'b0}};
+    end else begin
+      scale_valid_q <= {scale_valid_q[SCALE_LATENCY-2:0], scale_issue};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cm_alpha_valid) begin
+      alpha_re_q <= cm_alpha_re;
+      alpha_im_q <= cm_alpha_im;
+    end
+    scale_row_q[0] <= scale_row;
+    for (
+        scale_stage_index = 1;
+        scale_stage_index < SCALE_LATENCY;
+        scale_stage_index = scale_stage_index + 1
+    ) begin
+      scale_row_q[scale_stage_index] <= scale_row_q[scale_stage_index-1];
+    end
+  end
+
+  // The multiplier's valid is replaced by the scaling pipeline's own, which a datapath reset clears
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire scale_product_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  esm_cmul3 #(
+      .A_WIDTH(B_W),
+      .B_WIDTH(B_W)
+  ) u_scale_mul (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(scale_issue),
+      .in_conj(1'b0),
+      .in_a_re(alpha_re_q),
+      .in_a_im(alpha_im_q),
+      .in_b_re(b_re_q[scale_row]),
+      .in_b_im(b_im_q[scale_row]),
+      .out_valid(scale_product_valid),
+      .out_re(scaled_product_re),
+      .out_im(scaled_product_im)
+  );
+
+  localparam integer SCALE_SUM_W = 2 * B_W + 1;
+  localparam signed [SCALE_SUM_W-1:0] SCALE_HALF = 49'sd131072;
+  localparam signed [SCALE_SUM_W-1:0] SCALE_MAX = 49'sd8388607;
+  localparam signed [SCALE_SUM_W-1:0] SCALE_MIN = -49'sd8388608;
+  wire signed [SCALE_SUM_W-1:0] scaled_re = (scaled_product_re + SCALE_HALF) >>> B_FRAC;
+  wire signed [SCALE_SUM_W-1:0] scaled_im = (scaled_product_im + SCALE_HALF) >>> B_FRAC;
+  wire scaled_re_high = (scaled_re > SCALE_MAX);
+  wire scaled_re_low = (scaled_re < SCALE_MIN);
+  wire scaled_im_high = (scaled_im > SCALE_MAX);
+  wire scaled_im_low = (scaled_im < SCALE_MIN);
+  wire [B_W-1:0] scaled_new_re = scaled_re_high ? SCALE_MAX[B_W-1:0] :
+      (scaled_re_low ? SCALE_MIN[B_W-1:0] : scaled_re[B_W-1:0]);
+  wire [B_W-1:0] scaled_new_im = scaled_im_high ? SCALE_MAX[B_W-1:0] :
+      (scaled_im_low ? SCALE_MIN[B_W-1:0] : scaled_im[B_W-1:0]);
+  wire scaled_sat = scaled_re_high || scaled_re_low || scaled_im_high || scaled_im_low;
 
   always @(posedge clk) begin
     if ((state_q == ST_IDLE) && sw_start) begin
@@ -427,6 +586,9 @@ module esm_cal_sweep (
     end else if (wb_write) begin
       b_re_q[wb_row] <= new_re;
       b_im_q[wb_row] <= new_im;
+    end else if (scaled_valid) begin
+      b_re_q[scaled_row] <= scaled_new_re;
+      b_im_q[scaled_row] <= scaled_new_im;
     end
   end
 
@@ -437,6 +599,8 @@ module esm_cal_sweep (
       b_sat_q <= {NUM_ANT{1'b0}};
     end else if (wb_write && new_sat) begin
       b_sat_q[wb_row] <= 1'b1;
+    end else if (scaled_valid && scaled_sat) begin
+      b_sat_q[scaled_row] <= 1'b1;
     end
   end
 

@@ -26,6 +26,11 @@ U_SHIFT = 23
 S_MIN = -25
 S_MAX = 51
 SEED_ENTRIES = 128
+ALPHA_W = 24
+ALPHA_PIVOT_BITS = 24
+ALPHA_SHIFT_BIAS = 5
+ALPHA_S_MIN = -25
+ALPHA_S_MAX = 75
 
 
 def floor_shift(x, s):
@@ -180,6 +185,28 @@ def precompute(resp, mask, band, xmax, ref):
     return {"denom": denom, "qre": qre, "qim": qim, "start": start, "phase1": phase1}
 
 
+def magnitude_bits(re, im):
+    return max(bitlen(abs(re)), bitlen(abs(im)))
+
+
+def common_factor(num, den):
+    """Common-mode factor alpha (int24, 18 fraction bits) from the exact sums."""
+    (nre, nim), (dre, dim) = num, den
+    if dre == 0 and dim == 0:
+        return 1 << B_FRAC, 0
+    sd = max(magnitude_bits(dre, dim) - ALPHA_PIVOT_BITS, 0)
+    sn = max(magnitude_bits(nre, nim) - ALPHA_PIVOT_BITS, 0)
+    dnre, dnim = floor_shift(dre, sd), floor_shift(dim, sd)
+    nnre, nnim = floor_shift(nre, sn), floor_shift(nim, sn)
+    m = dnre * dnre + dnim * dnim
+    pm = bitlen(m)
+    rm = recip(floor_shift(m, max(pm - D_PRE_BITS, 0)))
+    gre = nnre * dnre + nnim * dnim
+    gim = nnim * dnre - nnre * dnim
+    shift = max(ALPHA_S_MIN, min(ALPHA_S_MAX, ALPHA_SHIFT_BIAS + pm + sd - sn))
+    return sat(round_shift(gre * rm, shift), ALPHA_W), sat(round_shift(gim * rm, shift), ALPHA_W)
+
+
 def sweep_count(count):
     return DEFAULT_SWEEPS if count == 0 else count
 
@@ -227,6 +254,30 @@ def solve_band(pre, ref, count):
                 nre += qre[i, j] * bre[j] - qim[i, j] * bim[j]
                 nim += qre[i, j] * bim[j] + qim[i, j] * bre[j]
             write(i, nre, nim, (RM_ONE, T_ONE))
+        rows = [i for i in range(NUM_ANT) if i != ref and denom[i] != 0]
+        num = [0, 0]
+        den = [0, 0]
+        for i in rows:
+            yre = 0
+            yim = 0
+            for j in range(NUM_ANT):
+                if j == ref:
+                    continue
+                yre += qre[i, j] * bre[j] - qim[i, j] * bim[j]
+                yim += qre[i, j] * bim[j] + qim[i, j] * bre[j]
+            are = bre[i] - sat(round_shift(yre, Q_FRAC), V_W)
+            aim = bim[i] - sat(round_shift(yim, Q_FRAC), V_W)
+            num[0] += bre[i] * qre[i, ref] + bim[i] * qim[i, ref]
+            num[1] += bre[i] * qim[i, ref] - bim[i] * qre[i, ref]
+            den[0] += bre[i] * are + bim[i] * aim
+            den[1] += bre[i] * aim - bim[i] * are
+        alpha_re, alpha_im = common_factor(num, den)
+        for i in rows:
+            ore = round_shift(alpha_re * bre[i] - alpha_im * bim[i], B_FRAC)
+            oim = round_shift(alpha_re * bim[i] + alpha_im * bre[i], B_FRAC)
+            hit = any(not (-(1 << (B_W - 1)) <= v < (1 << (B_W - 1))) for v in (ore, oim))
+            bre[i], bim[i] = sat(ore, B_W), sat(oim, B_W)
+            bsat[i] = bsat[i] or hit
     return bre, bim, bsat, start_values
 
 
@@ -288,6 +339,22 @@ def solve(resp, mask, ref, count, previous):
     return out, flags, excluded_pairs(resp, mask), bvals, saturated
 
 
+def common_correction(num, den, valid, rows, ref, b):
+    """Float64 common-mode correction of the rows after a sweep."""
+    q = np.zeros((NUM_ANT, NUM_ANT), dtype=complex)
+    for i in rows:
+        q[i] = num[i] / den[i].sum()
+    u = b[rows]
+    others = [j for j in range(NUM_ANT) if j != ref]
+    au = u - q[np.ix_(rows, others)] @ b[others]
+    top = np.vdot(u, q[rows, ref])
+    bottom = np.vdot(u, au)
+    alpha = 1.0 if bottom == 0 else top / bottom
+    out = b.copy()
+    out[rows] = alpha * u
+    return out
+
+
 def float_solve(resp, mask, ref, count=None):
     """Float64 solve of the same responses per subband: the start of the specification, then
     Gauss-Seidel sweeps, until they converge when count is None."""
@@ -326,5 +393,7 @@ def float_solve(resp, mask, ref, count=None):
                 b[i] = new
             if count is None and change < FLOAT_TOLERANCE * max(1.0, np.abs(b).max()):
                 break
+            if count is not None:
+                b = common_correction(num, den, valid, rows, ref, b)
         result.append(b)
     return result, starts
