@@ -94,24 +94,17 @@ run.
      - ``esm_top.v`` is about 1,000 lines of instances, wires and tie-offs
        with no logic of its own, and is not split. Every other RTL file
        holds fewer than 600 lines of code.
-   * - ``cal_model_scan``
-     - missed target
-     - The start of the specification is built, and the bit-true solve
-       follows float64 with the same start and sweeps to within 0.0121
-       degrees and 0.0014 dB in the calibration unit tests. Against the
-       converged float64 solution, the default 8 sweeps miss the 0.5 degree
-       and 0.05 dB target: ``cal_model_scan`` measured up to 0.9965 degrees
-       and 1.7101 dB over 12 settings from 11 to 35 dB SNR (the unit
-       generator's Rayleigh coupling without accumulation gain), and met it
-       only at 27 dB and above. Nearly all of the error is one magnitude
-       offset shared by every antenna. The fixed point of the sweep formula
-       is biased low by the noise in the denominators (0.18 dB below the
-       true chain ratios at 25 dB and 0.85 dB at 16 dB in two of these
-       settings), while the start from the pairs with the reference is not,
-       and the sweeps approach the fixed point by only about 2% of the
-       offset per sweep, the reference's share of a row. The figure for the
-       top-level channel, whose responses gain about 20 dB from subband
-       accumulation, waits for the float64 study of the model.
+   * - Common-mode correction at the top level
+     - failing tests
+     - The calibration unit follows every sweep with a common-mode
+       correction, which makes a solve about ``620 W S`` cycles longer. The
+       top-level model's calibration solve does not include the correction
+       yet, neither in its corrections nor in its bound on the solve time,
+       which the top-level tests use to place their reads. Against this RTL,
+       ``top_cal_run``, ``top_cal_dead_antenna``, ``top_cal_missed_symbol``,
+       ``top_cal_export``, ``top_cal_export_overlap``,
+       ``top_cal_eight_subbands`` and ``top_random_v2_cal_s51`` fail until
+       the model follows the calibration unit's document.
    * - Calibration convergence
      - weakness
      - Each antenna now starts from its own pair with the reference, or

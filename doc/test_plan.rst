@@ -104,7 +104,11 @@ The cases of the calibration change map to these tests:
   solution: ``cal_model_scan`` and ``cal_basic_s1``;
 * the correction range and its saturation flag: ``cal_saturate_s7`` and the
   export unit tests with random int20 corrections;
-* a run requested while a solve waits, both orders: ``cal_back_to_back_s5``.
+* a run requested while a solve waits, both orders: ``cal_back_to_back_s5``;
+* the common-mode correction after every sweep: every calibration unit test
+  compares the window and the export reads with the bit-true model, and
+  ``cal_model_scan`` measures the model against the converged float64
+  solution.
 
 Cover points
 ------------

@@ -222,17 +222,16 @@ hands each subband's 64 corrections to the writer of the correction RAM.
        cycles before each group's first row, two start passes and then
        ``W`` sweeps
    * - Common-mode pass, per subband and sweep
-     - about 535
+     - 523
      - a wait of 11 cycles for the sweep's last write-back, then 64 rows of
-       eight cycles without write-back and without the wait between groups,
-       and the pipeline drain
+       eight cycles without write-back and without the wait between groups
    * - Common-mode factor, per subband and sweep
-     - about 25
-     - normalization, the 13-stage reciprocal unit and the products of
-       ``alpha``
+     - about 30
+     - the rest of the row pipeline, the accumulation, the normalization,
+       the 13-stage reciprocal unit and the products of ``alpha``
    * - Scaling, per subband and sweep
-     - about 65
-     - one row per cycle, ``b_i`` times ``alpha``
+     - 66
+     - one row per cycle through a two-stage complex multiplier
    * - Corrections, per subband
      - about 130
      - 64 entries at two cycles each, four for a flagged antenna
@@ -241,11 +240,11 @@ hands each subband's 64 corrections to the writer of the correction RAM.
      - ``COR_UNITY`` for subbands ``S`` to 7
 
 A solve of ``S`` subbands with ``W`` sweeps therefore takes about
-``1,793 S + (689 (W + 2) + 625 W + 130) S + 128 (8 - S)`` cycles from the
-last response word to ``evt_cal_done``: about 28,400 cycles for ``S = 2``
-and the default ``W = 8``, about 110,500 for ``S = 8`` with the default and
-about 184,100 for the largest case (``S = 8``, ``W = 15``). These figures are
-estimates from the schedule above and were not yet measured. The response
+``1,793 S + (689 (W + 2) + 620 W + 130) S + 128 (8 - S)`` cycles from the
+last response word to ``evt_cal_done``: 28,316 cycles for ``S = 2`` and the
+default ``W = 8``, measured by ``make test TESTS=cal_basic_s1`` (18,394
+without the common-mode correction), about 110,200 for ``S = 8`` with the
+default and about 183,500 for the largest case (``S = 8``, ``W = 15``). The response
 RAM is read only during the first ``1,793 S`` cycles (at most 14,344), which
 the common-mode correction does not change. The next run's first readback
 comes at least four calibration symbols after the solve started, which is at
@@ -539,9 +538,11 @@ about 1/16 (24 dB below the reference). A phase-2 row whose pairs with ``P``
 are much weaker than its other pairs gets a coarse start, which the sweeps
 then correct.
 
-The numerics follow float64 closely: before the common-mode correction, the
-calibration unit tests measured at most 0.0121 degrees and 0.0014 dB between
-the corrections and a float64 solve with the same start and sweeps. The
+The numerics follow float64 closely: the calibration unit tests measured at
+most 0.0643 degrees and 0.0110 dB between the corrections and a float64
+solve with the same start, sweeps and common-mode corrections
+(``make test TESTS='^cal_'``, without ``cal_saturate_s7``, whose saturated
+corrections are only reported). The
 distance from the converged solution is a property of the sweeps, not of the
 numerics. The fixed point of the sweep formula lies below the true chain
 ratios by a magnitude offset common to all antennas, because the noise in the
@@ -594,6 +595,9 @@ symbol is reported only with ``reg_cal_enable`` set and no run armed, and
 that a saturated correction is reported only while a solve runs. ``esm_cal_run_chk`` checks that the broadcast does not change while
 a calibration symbol is in flight. ``esm_cal_cor_chk`` checks that the writer
 never writes the current buffer or a buffer that the export holds or reads.
+``esm_cal_sweep_chk`` checks that no row is in the pipeline while the rows
+are scaled by ``alpha``, that ``alpha`` arrives only while the sweep waits for
+it, and that it arrives within 64 cycles of that wait's start.
 
 Tests
 -----
@@ -615,9 +619,9 @@ flag clear, and random data in the transmitting group's own words and in
 failed buffers. ``check_cal.py`` compares every window word, every export
 read and the numbers of skip and saturation events with ``cal_model.py``, the
 bit-true model written from this document. It checks the corrections of every
-unflagged antenna against a float64 solve with the same start and the same
-sweeps, which tests the numerics, and it reports their distance from the
-converged float64 solution.
+unflagged antenna against a float64 solve with the same start, the same
+sweeps and the same common-mode corrections, which tests the numerics, and
+it reports their distance from the converged float64 solution.
 
 .. list-table::
    :header-rows: 1

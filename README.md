@@ -127,7 +127,7 @@ compares every output beat and counter with the model.
 | Detection accuracy, condition number 1,000, 35 dB SNR, worst layer, bit-true model against float64 | at least 40 dB below signal | 64.3 dB | `make test TESTS=model_accuracy_cond1000_35` |
 | Detection accuracy, i.i.d. and correlated channels, 10 to 35 dB SNR | at least 40 dB | 74.9 dB or better | `make test TESTS=model_accuracy` |
 | Reported SINR against float64, i.i.d., correlated and condition 1,000, 10 to 35 dB, worst layer | within 0.5 dB | 0.0059 dB | `make test TESTS=model_sinr_accuracy` |
-| Calibration corrections after the default sweeps against the converged float64 solution, 10 to 35 dB | within 0.5 degrees and 0.05 dB | missed on the calibration unit's generator: up to 0.9965 degrees and 1.7101 dB (see the known-issues list); the top-level channel is not measured yet | `make test TESTS=cal_model_scan` |
+| Calibration corrections after the default sweeps against the converged float64 solution, 10 to 35 dB | within 0.5 degrees and 0.05 dB | met on the calibration unit's generator with the common-mode correction: up to 0.0263 degrees and 0.0033 dB over 12 settings; the top-level channel is not measured yet | `make test TESTS=cal_model_scan` |
 | SINR unit rate, 16 layers | one PRB per 24 cycles | 22.97 cycles per PRB | `make test TESTS=sinr_rate_s4` |
 | Clock, 491.52 MHz, slow corner, units synthesized alone | no negative slack | met except esm_ldl (-65 ps), esm_sinr (-242 ps with 34 engines) and esm_slice (-0.4 ps) (see `syn/README.rst`) | `make synth UNIT=...` |
 | Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl` | at least 90% | 97.3% of lines, 95.6% of branches | `make coverage` |
