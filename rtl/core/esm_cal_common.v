@@ -62,32 +62,32 @@ module esm_cal_common (
   output [B_W-1:0] cm_alpha_im;
 
   // Track rows and the factor through their stages
-  reg [4:0] row_valid_q;
-  reg [3:0] row_first_q;
-  reg [4:0] row_last_q;
+  reg [5:0] row_valid_q;
+  reg [4:0] row_first_q;
+  reg [5:0] row_last_q;
   reg [FACTOR_STAGES-1:0] factor_valid_q;
   reg [RESULT_STAGES-1:0] result_valid_q;
   wire recip_resp_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_valid_q <= 5'd0;
+      row_valid_q <= 6'd0;
       factor_valid_q <= {FACTOR_STAGES{1'b0}};
       result_valid_q <= {RESULT_STAGES{1'b0}};
     end else if (reg_dp_clear) begin
-      row_valid_q <= 5'd0;
+      row_valid_q <= 6'd0;
       factor_valid_q <= {FACTOR_STAGES{1'b0}};
       result_valid_q <= {RESULT_STAGES{1'b0}};
     end else begin
-      row_valid_q <= {row_valid_q[3:0], cm_row_valid};
-      factor_valid_q <= {factor_valid_q[FACTOR_STAGES-2:0], row_valid_q[4] && row_last_q[4]};
+      row_valid_q <= {row_valid_q[4:0], cm_row_valid};
+      factor_valid_q <= {factor_valid_q[FACTOR_STAGES-2:0], row_valid_q[5] && row_last_q[5]};
       result_valid_q <= {result_valid_q[RESULT_STAGES-2:0], recip_resp_valid};
     end
   end
 
   always @(posedge clk) begin
-    row_first_q <= {row_first_q[2:0], cm_row_first};
-    row_last_q  <= {row_last_q[3:0], cm_row_last};
+    row_first_q <= {row_first_q[3:0], cm_row_first};
+    row_last_q  <= {row_last_q[4:0], cm_row_last};
   end
 
   // Register the row operands, zero for an unused row
@@ -133,68 +133,68 @@ module esm_cal_common (
   end
 
   // Multiply by conj(u)
-  reg signed [NUM_TERM_W-1:0] num_rr_q3;
-  reg signed [NUM_TERM_W-1:0] num_ii_q3;
-  reg signed [NUM_TERM_W-1:0] num_ri_q3;
-  reg signed [NUM_TERM_W-1:0] num_ir_q3;
-  reg signed [DEN_TERM_W-1:0] den_rr_q3;
-  reg signed [DEN_TERM_W-1:0] den_ii_q3;
-  reg signed [DEN_TERM_W-1:0] den_ri_q3;
-  reg signed [DEN_TERM_W-1:0] den_ir_q3;
+  // The multipliers' valids are replaced by the row pipeline's own
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire num_valid;
+  wire den_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [NUM_TERM_W:0] num_term_re;
+  wire signed [NUM_TERM_W:0] num_term_im;
+  wire signed [DEN_TERM_W:0] den_term_re;
+  wire signed [DEN_TERM_W:0] den_term_im;
 
-  always @(posedge clk) begin
-    num_rr_q3 <= u_re_q2 * q_re_q2;
-    num_ii_q3 <= u_im_q2 * q_im_q2;
-    num_ri_q3 <= u_re_q2 * q_im_q2;
-    num_ir_q3 <= u_im_q2 * q_re_q2;
-    den_rr_q3 <= u_re_q2 * a_re_q2;
-    den_ii_q3 <= u_im_q2 * a_im_q2;
-    den_ri_q3 <= u_re_q2 * a_im_q2;
-    den_ir_q3 <= u_im_q2 * a_re_q2;
-  end
+  esm_cmul3 #(
+      .A_WIDTH(Q_W),
+      .B_WIDTH(B_W)
+  ) u_num (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(row_valid_q[1]),
+      .in_conj(1'b1),
+      .in_a_re(q_re_q2),
+      .in_a_im(q_im_q2),
+      .in_b_re(u_re_q2),
+      .in_b_im(u_im_q2),
+      .out_valid(num_valid),
+      .out_re(num_term_re),
+      .out_im(num_term_im)
+  );
+
+  esm_cmul3 #(
+      .A_WIDTH(A_W),
+      .B_WIDTH(B_W)
+  ) u_den (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(row_valid_q[1]),
+      .in_conj(1'b1),
+      .in_a_re(a_re_q2),
+      .in_a_im(a_im_q2),
+      .in_b_re(u_re_q2),
+      .in_b_im(u_im_q2),
+      .out_valid(den_valid),
+      .out_re(den_term_re),
+      .out_im(den_term_im)
+  );
 
   // Accumulate the numerator and the denominator over the rows
-  localparam integer NUM_EXT_W = ACC_W - NUM_TERM_W;
-  localparam integer DEN_EXT_W = ACC_W - DEN_TERM_W;
-  wire signed [ACC_W-1:0] num_term_sum_re = $signed(
-      {{NUM_EXT_W{num_rr_q3[NUM_TERM_W-1]}}, num_rr_q3}
-  ) + $signed(
-      {{NUM_EXT_W{num_ii_q3[NUM_TERM_W-1]}}, num_ii_q3}
-  );
-  wire signed [ACC_W-1:0] num_term_sum_im = $signed(
-      {{NUM_EXT_W{num_ri_q3[NUM_TERM_W-1]}}, num_ri_q3}
-  ) - $signed(
-      {{NUM_EXT_W{num_ir_q3[NUM_TERM_W-1]}}, num_ir_q3}
-  );
-  wire signed [ACC_W-1:0] den_term_sum_re = $signed(
-      {{DEN_EXT_W{den_rr_q3[DEN_TERM_W-1]}}, den_rr_q3}
-  ) + $signed(
-      {{DEN_EXT_W{den_ii_q3[DEN_TERM_W-1]}}, den_ii_q3}
-  );
-  wire signed [ACC_W-1:0] den_term_sum_im = $signed(
-      {{DEN_EXT_W{den_ri_q3[DEN_TERM_W-1]}}, den_ri_q3}
-  ) - $signed(
-      {{DEN_EXT_W{den_ir_q3[DEN_TERM_W-1]}}, den_ir_q3}
-  );
-  reg signed [ACC_W-1:0] num_term_re_q4;
-  reg signed [ACC_W-1:0] num_term_im_q4;
-  reg signed [ACC_W-1:0] den_term_re_q4;
-  reg signed [ACC_W-1:0] den_term_im_q4;
-  reg signed [ACC_W-1:0] num_re_q;
-  reg signed [ACC_W-1:0] num_im_q;
-  reg signed [ACC_W-1:0] den_re_q;
-  reg signed [ACC_W-1:0] den_im_q;
+  localparam integer NUM_EXT_W = ACC_W - NUM_TERM_W - 1;
+  localparam integer DEN_EXT_W = ACC_W - DEN_TERM_W - 1;
+  wire signed [ACC_W-1:0] num_term_wide_re = {{NUM_EXT_W{num_term_re[NUM_TERM_W]}}, num_term_re};
+  wire signed [ACC_W-1:0] num_term_wide_im = {{NUM_EXT_W{num_term_im[NUM_TERM_W]}}, num_term_im};
+  wire signed [ACC_W-1:0] den_term_wide_re = {{DEN_EXT_W{den_term_re[DEN_TERM_W]}}, den_term_re};
+  wire signed [ACC_W-1:0] den_term_wide_im = {{DEN_EXT_W{den_term_im[DEN_TERM_W]}}, den_term_im};
+  reg signed  [ACC_W-1:0] num_re_q;
+  reg signed  [ACC_W-1:0] num_im_q;
+  reg signed  [ACC_W-1:0] den_re_q;
+  reg signed  [ACC_W-1:0] den_im_q;
 
   always @(posedge clk) begin
-    num_term_re_q4 <= num_term_sum_re;
-    num_term_im_q4 <= num_term_sum_im;
-    den_term_re_q4 <= den_term_sum_re;
-    den_term_im_q4 <= den_term_sum_im;
-    if (row_valid_q[3]) begin
-      num_re_q <= row_first_q[3] ? num_term_re_q4 : num_re_q + num_term_re_q4;
-      num_im_q <= row_first_q[3] ? num_term_im_q4 : num_im_q + num_term_im_q4;
-      den_re_q <= row_first_q[3] ? den_term_re_q4 : den_re_q + den_term_re_q4;
-      den_im_q <= row_first_q[3] ? den_term_im_q4 : den_im_q + den_term_im_q4;
+    if (row_valid_q[4]) begin
+      num_re_q <= row_first_q[4] ? num_term_wide_re : num_re_q + num_term_wide_re;
+      num_im_q <= row_first_q[4] ? num_term_wide_im : num_im_q + num_term_wide_im;
+      den_re_q <= row_first_q[4] ? den_term_wide_re : den_re_q + den_term_wide_re;
+      den_im_q <= row_first_q[4] ? den_term_wide_im : den_im_q + den_term_wide_im;
     end
   end
 
