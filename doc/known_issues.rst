@@ -97,7 +97,7 @@ run.
    * - Common-mode correction at the top level
      - failing tests
      - The calibration unit follows every sweep with a common-mode
-       correction, which makes a solve about ``620 W S`` cycles longer. The
+       correction, which makes a solve about ``621 W S`` cycles longer. The
        top-level model's calibration solve does not include the correction
        yet, neither in its corrections nor in its bound on the solve time,
        which the top-level tests use to place their reads. Against this RTL,
@@ -136,15 +136,18 @@ run.
        ``CAL_STATUS.SKIPPED`` (``cal_back_to_back_s5``), so they are lost
        with a trace. Accumulating the next run during the old solve is not
        built.
-   * - Clock of esm_cal with the start passes
-     - weakness
-     - The whole unit has not been synthesized since the start passes, the
-       start denominators and pass 3 were added: ``make synth UNIT=esm_cal``
-       waited for a shared synthesis slot and did not run. The row
-       datapath alone, ``make synth UNIT=esm_cal_sweep``, meets the clock
-       with 25 ps, and its new stages have more than 150 ps. The precompute
-       with its new scale pipeline (``esm_cal_pre``) has not been
-       synthesized either.
+   * - Clock of esm_cal
+     - missed target
+     - ``make synth UNIT=esm_cal`` misses 2,034 ps by 75 ps by the estimate
+       of the layout, with the common-mode correction (261,336 cells, 40,338
+       registers, 179,953 um2). The worst paths are the input-to-output path
+       from ``sch_re_tag`` to ``cal_dbank_busy`` (-75 ps), the denominator
+       sums of the precompute (-67 ps) and ``reg_dp_clear`` to
+       ``evt_cal_skip`` (-63 ps). The same run without the common-mode
+       correction missed by 81 ps on the same input-to-output path. No path
+       of the common-mode pass, factor or scaling is among the 15 worst by
+       the estimate, but its numerator multiplier heads the list without
+       wire delay.
    * - Top-level calibration tests on this change
      - missed target
      - The RTL moved the calibration window, widened the corrections and

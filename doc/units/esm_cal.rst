@@ -226,7 +226,7 @@ hands each subband's 64 corrections to the writer of the correction RAM.
      - a wait of 11 cycles for the sweep's last write-back, then 64 rows of
        eight cycles without write-back and without the wait between groups
    * - Common-mode factor, per subband and sweep
-     - about 30
+     - about 31
      - the rest of the row pipeline, the accumulation, the normalization,
        the 13-stage reciprocal unit and the products of ``alpha``
    * - Scaling, per subband and sweep
@@ -240,13 +240,13 @@ hands each subband's 64 corrections to the writer of the correction RAM.
      - ``COR_UNITY`` for subbands ``S`` to 7
 
 A solve of ``S`` subbands with ``W`` sweeps therefore takes about
-``1,793 S + (689 (W + 2) + 620 W + 130) S + 128 (8 - S)`` cycles from the
-last response word to ``evt_cal_done``: 28,316 cycles for ``S = 2`` and the
+``1,793 S + (689 (W + 2) + 621 W + 130) S + 128 (8 - S)`` cycles from the
+last response word to ``evt_cal_done``: 28,332 cycles for ``S = 2`` and the
 default ``W = 8``, measured by ``make test TESTS=cal_basic_s1`` (18,394
 without the common-mode correction), about 110,200 for ``S = 8`` with the
-default and about 183,500 for the largest case (``S = 8``, ``W = 15``). The response
-RAM is read only during the first ``1,793 S`` cycles (at most 14,344), which
-the common-mode correction does not change. The next run's first readback
+default and about 183,600 for the largest case (``S = 8``, ``W = 15``). The
+response RAM is read only during the first ``1,793 S`` cycles (at most
+14,344), which the common-mode correction does not change. The next run's first readback
 comes at least four calibration symbols after the solve started, which is at
 least 17,424 cycles (1024 points, cadence 1, the shortest legal CP), so the
 precompute never meets a new run's readback. A run of 16 groups takes at
@@ -577,6 +577,11 @@ With the start passes, ``make synth UNIT=esm_cal_sweep`` meets the clock by
 the estimate of the layout with 25 ps of slack, with 63,629 cells and 8,956
 registers. Its worst path is inside a complex multiplier of the row, and the
 new scale and write-back stages have more than 150 ps of slack.
+
+With the common-mode correction, ``make synth UNIT=esm_cal`` misses the
+clock by 75 ps by the estimate of the layout, with 261,336 cells, 40,338
+registers and 179,953 um2 (see the known-issues list). The correction's
+paths are not among the 15 worst.
 
 Checkers
 --------
