@@ -105,6 +105,13 @@ run.
        ``top_cal_export``, ``top_cal_export_overlap``,
        ``top_cal_eight_subbands`` and ``top_random_v2_cal_s51`` fail until
        the model follows the calibration unit's document.
+   * - Common-mode corner cases
+     - weakness
+     - No calibration unit test reaches the zero denominator of the
+       common-mode factor (``alpha`` of 1), a saturated ``alpha``, a
+       saturated ``v_i`` in the common-mode pass or a clamped shift of
+       ``alpha``. A fault in these branches would survive the unit tests.
+       The bit-true model holds them, but no test data reaches them.
    * - Calibration convergence
      - weakness
      - Each antenna now starts from its own pair with the reference, or
