@@ -153,28 +153,13 @@ run.
      - ``esm_top.v`` is about 1,000 lines of instances, wires and tie-offs
        with no logic of its own, and is not split. Every other RTL file
        holds fewer than 600 lines of code.
-   * - ``cal_model_scan``
-     - missed target
-     - The start of the specification is built, and the bit-true solve
-       follows float64 with the same start and sweeps to within 0.0121
-       degrees and 0.0014 dB in the calibration unit tests
-       (``make test TESTS='^cal_'``, apart from ``cal_saturate_s7``, which
-       saturates a correction on purpose). Against the
-       converged float64 solution, the default 8 sweeps miss the 0.5 degree
-       and 0.05 dB target: ``cal_model_scan`` measured up to 0.9965 degrees
-       and 1.7101 dB over 12 settings from 11 to 35 dB SNR (the unit
-       generator's Rayleigh coupling without accumulation gain). It met the
-       target in 6 settings and missed it in the other 6 (11, 14, 16, 25,
-       25 and 26 dB). Nearly all of the error is one magnitude
-       offset shared by every antenna. A probe with the unit's generator and
-       model, outside the test list, showed why: the fixed point of the
-       sweep formula lies below the true chain ratios by that offset,
-       because the noise in the denominators pulls every row down, while
-       the start from the pairs with the reference carries no such offset,
-       and each sweep removes only a few percent of it, of the order of the
-       reference's share of a row. The figure for the
-       top-level channel, whose responses gain from the accumulation over
-       each subband's subcarriers, waits for the float64 study of the model.
+   * - Common-mode corner cases
+     - weakness
+     - No calibration unit test reaches the zero denominator of the
+       common-mode factor (``alpha`` of 1), a saturated ``alpha``, a
+       saturated ``v_i`` in the common-mode pass or a clamped shift of
+       ``alpha``. A fault in these branches would survive the unit tests.
+       The bit-true model holds them, but no test data reaches them.
    * - Calibration convergence
      - missed target
      - The sweeps start from each antenna's pair with the reference (or
@@ -232,20 +217,16 @@ run.
        therefore still lose symbols, though never without a trace.
    * - Clock of esm_cal
      - missed target
-     - ``make synth UNIT=esm_cal`` misses 2,034 ps by 80 ps, with 212,442
-       cells, 35,470 registers and 400 SRAM macros. The worst path runs
-       from the RE tag input to the ``cal_dbank_busy`` output through no
-       register, logic that this change left alone: the same command on
-       the tree before the change missed by 58 ps on the same path, with
-       172,899 cells, so the figure of 109 ps in the synthesis table was
-       out of date. The worst register-to-register paths are a complex
-       multiplier of the sweep (-14.8 ps, +12.8 ps before the change) and a
-       product of the precompute (-12.4 ps), both unchanged logic that the
-       larger unit's wire estimate slows. The start denominators, the start
-       reciprocals and the longer row pipeline add about 7,650 registers.
-       ``make synth UNIT=esm_cal_pre`` alone (126,304 cells) misses by 88
-       ps, on paths that cross its ports and on the denominator update,
-       which do not show in the whole unit.
+     - ``make synth UNIT=esm_cal`` misses 2,034 ps by 75 ps by the estimate
+       of the layout, with the common-mode correction (261,336 cells, 40,338
+       registers, 179,953 um2). The worst paths are the input-to-output path
+       from ``sch_re_tag`` to ``cal_dbank_busy`` (-75 ps), the denominator
+       sums of the precompute (-67 ps) and ``reg_dp_clear`` to
+       ``evt_cal_skip`` (-63 ps). The same run without the common-mode
+       correction missed by 81 ps on the same input-to-output path. No path
+       of the common-mode pass, factor or scaling is among the 15 worst by
+       the estimate, but its numerator multiplier heads the list without
+       wire delay.
    * - Solve timing in the model
      - weakness
      - The model knows the length of a solve only to a tenth, because the
