@@ -69,6 +69,7 @@ def cal_float(case, pilots, re, im, valid, stepping=True):
 # Float sweeps, their start and their fixed point
 CONVERGED_TOLERANCE = 1e-12
 CONVERGED_CAP = 20000
+FIXED_POINT_LIMIT = 1e-8
 
 
 def subband_rows(response, partners, b):
@@ -109,22 +110,46 @@ def start_float(cross, power, partners, flagged, ref):
     return x, first
 
 
-def sweep_float(x, rows, active, ref):
-    """One Gauss-Seidel sweep in ascending antenna order, in place. Returns the largest relative change."""
-    change = 0.0
+def sweep_float(x, rows, active, ref, corrected=True):
+    """One Gauss-Seidel sweep in ascending antenna order, in place, followed by the common-mode
+    correction unless corrected is False. Returns the largest relative change."""
+    before = x.copy()
     for i in active:
         if i == ref:
             continue
-        value = rows[i] @ x
-        change = max(change, abs(value - x[i]) / max(abs(value), 1e-300))
-        x[i] = value
-    return change
+        x[i] = rows[i] @ x
+    if corrected:
+        common_mode(x, rows, active, ref)
+    solved = [i for i in active if i != ref]
+    if not solved:
+        return 0.0
+    return float(np.max(np.abs(x[solved] - before[solved]) / np.maximum(np.abs(x[solved]), 1e-300)))
 
 
-def solve_float(response, valid, masked, ref, sweeps, n_subbands, start=True):
+def common_mode(x, rows, active, ref):
+    """Scale every solved b by alpha = <u, Q_R> / <u, A u>, in place, and return alpha.
+
+    A u is u minus the rows applied to every b but the reference's, so alpha is 1 at the fixed point.
+    A zero denominator leaves b unchanged.
+    """
+    solved = [i for i in active if i != ref]
+    if not solved:
+        return 1.0
+    others = x.copy()
+    others[ref] = 0
+    applied = x[solved] - rows[solved] @ others
+    numerator = np.sum(np.conj(x[solved]) * rows[solved, ref])
+    denominator = np.sum(np.conj(x[solved]) * applied)
+    alpha = numerator / denominator if denominator != 0 else 1.0
+    x[solved] *= alpha
+    return alpha
+
+
+def solve_float(response, valid, masked, ref, sweeps, n_subbands, start=True, corrected=True):
     """Float sweeps on complex responses h[i][j][b] (None where unread).
 
-    Starts from the two-phase start (or from 1 with start False) and runs the given sweeps.
+    Starts from the two-phase start (or from 1 with start False) and runs the given sweeps, each
+    with the common-mode correction unless corrected is False.
     Returns b [64, S] (NaN for a flagged antenna) and the flagged antennas.
     """
     partners, flagged = pairs(valid, masked)
@@ -134,17 +159,19 @@ def solve_float(response, valid, masked, ref, sweeps, n_subbands, start=True):
         rows, cross, power = subband_rows(response, partners, b)
         x = start_float(cross, power, partners, flagged, ref)[0] if start else np.ones(P.NUM_ANT, complex)
         for _ in range(sweeps):
-            sweep_float(x, rows, active, ref)
+            sweep_float(x, rows, active, ref, corrected)
         for i in range(P.NUM_ANT):
             if not flagged[i]:
                 result[i, b] = x[i]
     return result, flagged
 
 
-def solve_converged(response, valid, masked, ref, n_subbands):
+def solve_converged(response, valid, masked, ref, n_subbands, corrected=False):
     """Fixed point of the sweep formula: float sweeps until no b moves by more than
     CONVERGED_TOLERANCE (relative) in a sweep. Missing that within CONVERGED_CAP sweeps is an error.
 
+    The plain sweeps define the target. With corrected set, each sweep carries the common-mode
+    correction, which must reach the same fixed point.
     Returns b [64, S], the flagged antennas and the sweeps taken per subband.
     """
     partners, flagged = pairs(valid, masked)
@@ -155,7 +182,7 @@ def solve_converged(response, valid, masked, ref, n_subbands):
         rows, cross, power = subband_rows(response, partners, b)
         x = start_float(cross, power, partners, flagged, ref)[0]
         for count in range(1, CONVERGED_CAP + 1):
-            if sweep_float(x, rows, active, ref) <= CONVERGED_TOLERANCE:
+            if sweep_float(x, rows, active, ref, corrected) <= CONVERGED_TOLERANCE:
                 break
         else:
             raise RuntimeError(f"float sweeps of subband {b} did not converge to {CONVERGED_TOLERANCE} "
@@ -168,7 +195,7 @@ def solve_converged(response, valid, masked, ref, n_subbands):
 
 
 def sweeps_to_target(response, valid, masked, ref, n_subbands, converged, phase_limit, db_limit,
-                     start=True, cap=CONVERGED_CAP):
+                     start=True, corrected=True, cap=CONVERGED_CAP):
     """Fewest float sweeps after which every solved b is within the limits of the converged b."""
     partners, flagged = pairs(valid, masked)
     active = [i for i in range(P.NUM_ANT) if partners[i]]
@@ -179,7 +206,7 @@ def sweeps_to_target(response, valid, masked, ref, n_subbands, converged, phase_
         x = start_float(cross, power, partners, flagged, ref)[0] if start else np.ones(P.NUM_ANT, complex)
         for count in range(cap + 1):
             if count:
-                sweep_float(x, rows, active, ref)
+                sweep_float(x, rows, active, ref, corrected)
             ratio = x[solved] / converged[solved, b]
             if np.all(np.abs(np.degrees(np.angle(ratio))) <= phase_limit) and \
                     np.all(np.abs(20 * np.log10(np.abs(ratio))) <= db_limit):
@@ -319,8 +346,19 @@ def study_case(base, snr_db, ref, seed, rng):
     return channel.Case(config)
 
 
+def fixed_point_distance(run, masked, ref, n_subbands):
+    """Largest relative distance between the fixed points of the corrected and the plain sweeps,
+    and the corrected sweeps that reached it."""
+    corrected, flagged, passes = solve_converged(run["response"], run["valid"], masked, ref, n_subbands,
+                                                 corrected=True)
+    solved = [i for i in range(P.NUM_ANT) if not flagged[i] and i != ref]
+    plain = run["converged"][solved]
+    return float(np.max(np.abs(corrected[solved] - plain) / np.abs(plain))), max(passes)
+
+
 def sweep_study(base, seeds, phase_limit=0.5, db_limit=0.05, log=print):
-    """Float sweeps that reach the limits of the converged solution, from the start and from 1."""
+    """Float sweeps that reach the limits of the converged solution from the start, with and without
+    the common-mode correction, and from 1 with it."""
     import channel
     rng = np.random.default_rng(seeds[0])
     rows = []
@@ -329,18 +367,22 @@ def sweep_study(base, seeds, phase_limit=0.5, db_limit=0.05, log=print):
             for seed in seeds:
                 case = study_case(base, snr_db, ref, seed, rng)
                 stimulus = channel.Stimulus(case)
+                masked = [bool(m) for m in case.ant_mask]
                 for run in cal_float(case, stimulus.pilots, stimulus.re, stimulus.im, stimulus.valid):
-                    arguments = (run["response"], run["valid"], [bool(m) for m in case.ant_mask], ref,
-                                 case.cal_subband, run["converged"], phase_limit, db_limit)
+                    arguments = (run["response"], run["valid"], masked, ref, case.cal_subband,
+                                 run["converged"], phase_limit, db_limit)
                     started = sweeps_to_target(*arguments)
+                    plain = sweeps_to_target(*arguments, corrected=False)
                     from_one = sweeps_to_target(*arguments, start=False)
-                    row = {"snr_db": snr_db, "ref": ref, "seed": seed,
-                           "masked": case.config["masked_antennas"][0],
-                           "converged_passes": max(run["passes"]), "from_start": started,
-                           "from_one": from_one}
-                    log(f"float_options: {snr_db} dB, reference {ref}, seed {seed}, antenna "
-                        f"{row['masked']} masked: {started} sweeps from the start, {from_one} from 1, "
-                        f"{row['converged_passes']} to converge", flush=True)
+                    distance, corrected_passes = fixed_point_distance(run, masked, ref, case.cal_subband)
+                    row = {"snr_db": snr_db, "ref": ref, "seed": seed, "masked": case.config["masked_antennas"][0],
+                           "converged_passes": max(run["passes"]), "corrected_passes": corrected_passes,
+                           "fixed_point_distance": distance, "from_start": started,
+                           "from_start_plain": plain, "from_one": from_one}
+                    log(f"float_options: {snr_db} dB, reference {ref}, seed {seed}, antenna {row['masked']} "
+                        f"masked: {started} corrected sweeps from the start ({plain} without the correction, "
+                        f"{from_one} from 1), fixed points {distance:.1e} apart after {corrected_passes} "
+                        f"corrected and {row['converged_passes']} plain sweeps", flush=True)
                     rows.append(row)
     return rows
 
@@ -359,12 +401,17 @@ def main():
     base = json.loads(Path(arguments.base).read_text())
     rows = sweep_study(base, arguments.seeds)
     worst = max(row["from_start"] for row in rows)
-    print(f"float_options: {len(rows)} runs, at most {worst} float sweeps from the start reach 0.5 deg "
-          f"and 0.05 dB of the converged solution (at most {max(r['from_one'] for r in rows)} from 1, "
-          f"convergence to {CONVERGED_TOLERANCE} in at most {max(r['converged_passes'] for r in rows)})")
+    distance = max(row["fixed_point_distance"] for row in rows)
+    print(f"float_options: {len(rows)} runs, at most {worst} corrected float sweeps from the start reach "
+          f"0.5 deg and 0.05 dB of the converged solution (at most {max(r['from_one'] for r in rows)} from 1, "
+          f"{max(r['from_start_plain'] for r in rows)} without the correction)")
+    print(f"float_options: plain sweeps converge to {CONVERGED_TOLERANCE} in at most "
+          f"{max(r['converged_passes'] for r in rows)} sweeps, corrected sweeps in at most "
+          f"{max(r['corrected_passes'] for r in rows)}, and their fixed points are at most {distance:.1e} "
+          f"apart (relative), limit {FIXED_POINT_LIMIT:.0e}")
     if arguments.out:
         Path(arguments.out).write_text(json.dumps(rows, indent=1) + "\n")
-    passed = worst <= arguments.sweeps
+    passed = worst <= arguments.sweeps and distance <= FIXED_POINT_LIMIT
     print(f"float_options: {'PASS' if passed else 'FAIL'}: {worst} sweeps needed, {arguments.sweeps} "
           f"configured by default")
     return 0 if passed else 1
