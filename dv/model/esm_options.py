@@ -784,12 +784,75 @@ def cal_start(mant, expo, row_exp, partners, flagged, ref, b, q, denominators):
     return x_re, x_im, first, saturated
 
 
+def _largest_bits(value):
+    """Bit length of the larger magnitude of a complex integer's components."""
+    return _bitlen(max(abs(value[0]), abs(value[1])))
+
+
+def common_mode_factor(num, den):
+    """alpha = num / den, int24 I and Q with 18 fraction bits, from sums with 36 fraction bits.
+
+    A zero den gives 1.0.
+    """
+    if den == (0, 0):
+        return 1 << 18, 0
+    den_shift = max(_largest_bits(den) - 24, 0)
+    num_shift = max(_largest_bits(num) - 24, 0)
+    d_re, d_im = _floor_shift(den[0], den_shift), _floor_shift(den[1], den_shift)
+    n_re, n_im = _floor_shift(num[0], num_shift), _floor_shift(num[1], num_shift)
+    r_m, p_m = _reciprocal(d_re * d_re + d_im * d_im)
+    g_re = n_re * d_re + n_im * d_im
+    g_im = n_im * d_re - n_re * d_im
+    s = _clamp(5 + p_m + den_shift - num_shift, -25, 75)
+    return _sat(_round_shift(g_re * r_m, s), 24), _sat(_round_shift(g_im * r_m, s), 24)
+
+
+def cal_common_mode(x_re, x_im, q, rows, ref):
+    """Common-mode correction after a sweep, in place on b: every row of rows reads the same u.
+
+    Returns alpha and the rows whose scaled b saturated.
+    """
+    num_re, num_im, den_re, den_im = 0, 0, 0, 0
+    for i in rows:
+        u_re, u_im = x_re[i], x_im[i]
+
+        # Row sum without the reference, rounded to v
+        y_re, y_im = 0, 0
+        for j, (q_re, q_im) in q[i].items():
+            if j == ref:
+                continue
+            y_re += q_re * x_re[j] - q_im * x_im[j]
+            y_im += q_re * x_im[j] + q_im * x_re[j]
+        a_re = u_re - _sat(_round_shift(y_re, 18), 25)
+        a_im = u_im - _sat(_round_shift(y_im, 18), 25)
+
+        # Accumulate conj(u) Q_i,ref and conj(u) a
+        q_re, q_im = q[i].get(ref, (0, 0))
+        num_re += u_re * q_re + u_im * q_im
+        num_im += u_re * q_im - u_im * q_re
+        den_re += u_re * a_re + u_im * a_im
+        den_im += u_re * a_im - u_im * a_re
+
+    alpha_re, alpha_im = common_mode_factor((num_re, num_im), (den_re, den_im))
+
+    # Scale every row by alpha
+    saturated = set()
+    for i in rows:
+        u_re, u_im = x_re[i], x_im[i]
+        x_re[i], re_sat = _sat_flag(_round_shift(alpha_re * u_re - alpha_im * u_im, 18), 24)
+        x_im[i], im_sat = _sat_flag(_round_shift(alpha_re * u_im + alpha_im * u_re, 18), 24)
+        if re_sat or im_sat:
+            saturated.add(i)
+    return (alpha_re, alpha_im), saturated
+
+
 def cal_solve(words, valid, masked, desc, current):
     """Corrections of one run with the numerics of the calibration unit's document.
 
     words[g][k] holds slice k's 4 S readback words (data, x, ok) of group g, valid[g][k] the
     valid bits, current[i][b] the words of the current correction buffer.
-    Returns cor [64][8] as (re, im), flagged, saturated [64][8], excluded, b [S][64] and the Q rows.
+    Returns cor [64][8] as (re, im), flagged, saturated [64][8], excluded, b [S][64], the Q rows and
+    the common-mode factor of every sweep [S][W].
     """
     n_ant = P.NUM_ANT
     n_sb = desc["cal_subband"]
@@ -817,6 +880,7 @@ def cal_solve(words, valid, masked, desc, current):
     b_values = []
     q_rows = []
     starts = []
+    alphas = []
     b_saturated = []
     for b in range(n_sb):
         q = [dict() for _ in range(n_ant)]
@@ -844,10 +908,10 @@ def cal_solve(words, valid, masked, desc, current):
                                                        denominators)
         saturated |= start_saturated
         starts.append({"b": list(zip(x_re, x_im)), "first": first})
+        rows = [i for i in range(n_ant) if i != ref and not empty[i]]
+        factors = []
         for _ in range(sweeps):
-            for i in range(n_ant):
-                if i == ref or empty[i]:
-                    continue
+            for i in rows:
                 n_re, n_im = 0, 0
                 for j, (q_re, q_im) in q[i].items():
                     n_re += q_re * x_re[j] - q_im * x_im[j]
@@ -856,6 +920,10 @@ def cal_solve(words, valid, masked, desc, current):
                 x_im[i], im_sat = _sat_flag(_round_shift(n_im, 18), 24)
                 if re_sat or im_sat:
                     saturated.add(i)
+            alpha, scaled_saturated = cal_common_mode(x_re, x_im, q, rows, ref)
+            factors.append(alpha)
+            saturated |= scaled_saturated
+        alphas.append(factors)
         b_values.append(list(zip(x_re, x_im)))
         q_rows.append(q)
         b_saturated.append(saturated)
@@ -875,4 +943,5 @@ def cal_solve(words, valid, masked, desc, current):
             cor[i][b] = (c_re, c_im)
             cor_saturated[i][b] = re_sat or im_sat or i in b_saturated[b]
     return {"cor": cor, "flagged": flagged, "saturated": cor_saturated, "excluded": excluded,
-            "b": b_values, "start": starts, "q": q_rows, "row_exp": row_exp, "sweeps": sweeps}
+            "b": b_values, "start": starts, "q": q_rows, "row_exp": row_exp, "sweeps": sweeps,
+            "alpha": alphas}
