@@ -76,6 +76,9 @@ def check_case(case, stepping_check, target):
         needed = float_options.sweeps_to_target(
             floating["response"], floating["valid"], [bool(m) for m in case.ant_mask], ref,
             case.cal_subband, floating["converged"], PHASE_LIMIT, DB_LIMIT)
+        needed_plain = float_options.sweeps_to_target(
+            floating["response"], floating["valid"], [bool(m) for m in case.ant_mask], ref,
+            case.cal_subband, floating["converged"], PHASE_LIMIT, DB_LIMIT, corrected=False)
 
         # Compare the start values with the float64 start
         partners, _ = float_options.pairs(floating["valid"], [bool(m) for m in case.ant_mask])
@@ -107,7 +110,7 @@ def check_case(case, stepping_check, target):
         print(f"check_cal: {case.name}: run {index}: float64 after the same {sweeps} sweeps against "
               f"the converged solution {float_phase:.4f} deg {float_db:.5f} dB, model against it "
               f"{same_phase:.4f} deg {same_db:.5f} dB; float64 from the start needs {needed} sweeps "
-              f"to reach the limits")
+              f"to reach the limits ({needed_plain} without the common-mode correction)")
         print(f"check_cal: {case.name}: run {index}: against the true chains: converged float64 "
               f"{truth_phase:.3f} deg {truth_db:.4f} dB (subband averaging), model {model_truth_phase:.3f} "
               f"deg {model_truth_db:.4f} dB, converged float64 without a common factor per subband "
@@ -125,7 +128,8 @@ def check_case(case, stepping_check, target):
         record["runs"].append({"phase_deg": phase, "magnitude_db": db, "start_phase_deg": start_phase,
                                "start_magnitude_db": start_db,
                                "same_sweeps_phase_deg": same_phase, "same_sweeps_magnitude_db": same_db,
-                               "float_sweeps_needed": needed, "converge_passes": max(floating["passes"]),
+                               "float_sweeps_needed": needed, "plain_sweeps_needed": needed_plain,
+                               "converge_passes": max(floating["passes"]),
                                "truth_phase_deg": truth_phase, "truth_magnitude_db": truth_db,
                                "model_truth_phase_deg": model_truth_phase,
                                "model_truth_magnitude_db": model_truth_db,
