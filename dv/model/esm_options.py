@@ -189,13 +189,15 @@ def sweep_count(field):
 
 
 START_PASSES = 2
+COMMON_MODE_CYCLES = 625
 
 
 def solve_cycles(desc):
     """Nominal cycles of a solve from its start to evt_cal_done, after the solve schedule of the
-    calibration unit's document: the precompute, two start passes and the sweeps per subband."""
+    calibration unit's document: the precompute, two start passes, and the sweeps each with its
+    common-mode correction, per subband."""
     subbands, sweeps = desc["cal_subband"], sweep_count(desc["cal_sweeps"])
-    return (1793 * subbands + (689 * (sweeps + START_PASSES) + 130) * subbands
+    return (1793 * subbands + (689 * (sweeps + START_PASSES) + COMMON_MODE_CYCLES * sweeps + 130) * subbands
             + 128 * (R.CAL_MAX_SUBBANDS - subbands))
 
 
