@@ -94,32 +94,6 @@ run.
      - ``esm_top.v`` is about 1,000 lines of instances, wires and tie-offs
        with no logic of its own, and is not split. Every other RTL file
        holds fewer than 600 lines of code.
-   * - Calibration convergence
-     - missed target
-     - The sweeps start from each antenna's pair with the reference (or
-       through those antennas), but Gauss-Seidel still reaches the float64
-       least-squares solution slowly, because the common factor of all
-       corrections against the reference is pulled in only through the
-       reference's own pairs, about 1/60 of every row. ``make test
-       TESTS=model_cal_sweeps`` (16 groups, 10 to 35 dB, chains over +-6 dB
-       including the reference, one masked antenna, reference 2 and 37)
-       measured up to 217 float64 sweeps from the start to come within 0.5
-       degrees and 0.05 dB of the converged solution (88 with reference 2 at
-       10 dB, 3 or fewer at 35 dB, and 25 with reference 37 at 30 dB), so
-       the default of 8 and the largest setting of 15 both miss the target.
-       The bit-true corrections follow float64 after the same sweeps within
-       0.017 degrees and 0.0024 dB.
-   * - ``model_cal_sweeps``
-     - failing test
-     - Fails as measured above: 217 float64 sweeps are needed, 8 are
-       configured by default.
-   * - ``model_cal_accuracy``
-     - failing test
-     - After the default 8 sweeps the bit-true corrections are up to 1.69
-       degrees and 1.72 dB from the converged float64 solution
-       (``cal_accuracy_ref0_10``), 0.45 degrees and 0.90 dB at 20 dB and
-       0.13 degrees and 0.064 dB at 35 dB with reference 9. Only
-       ``cal_accuracy_ref0_35`` (0.068 degrees, 0.021 dB) meets the target.
    * - Calibration against the true chains
      - weakness
      - The converged float64 solution itself is 0.17 degrees and 0.098 dB
@@ -127,10 +101,30 @@ run.
        subband averaging over a frequency-selective coupling, and 1.7 to
        4.0 degrees and 1.1 to 2.1 dB at 10 dB (``model_cal_accuracy``,
        reported and not checked). At low SNR the noise in the denominators
-       biases the least-squares magnitudes, and the corrections after 8
-       sweeps are sometimes nearer the true chains in magnitude than the
-       converged solution. The requirement's target is stated against
-       float64.
+       biases the least-squares magnitudes. The common-mode correction
+       takes the corrections onto that biased solution within a few sweeps,
+       so at 10 dB with reference 2 they are now 2.09 dB from the true
+       chains in magnitude, where the plain sweeps left them 0.90 dB away.
+       The requirement's target is stated against float64.
+   * - Calibration with an unpaired reference
+     - weakness
+     - When no solved row pairs with the reference (for example when the
+       reference's slice is read back as failed), the numerator of the
+       common-mode factor is zero, so ``alpha`` is 0 and every solved
+       correction of the subband is written as 0 after the first sweep. A
+       probe of the bit-true model with every pair of the reference's group
+       invalid showed exactly that. The specification does not say what a
+       solve with a flagged reference must write, and no test covers it.
+   * - Common-mode factor with an unconnected island
+     - weakness
+     - Rows that reach the reference through no chain of valid pairs still
+       enter the denominator of the common-mode factor, which slows the
+       correction of the connected rows. A float64 probe at 10 dB with
+       groups 3 and 4 paired only with each other came within 0.015
+       degrees and 0.031 dB of the converged solution after 8 corrected
+       sweeps, where the float64 sweeps of ``model_cal_accuracy``, which has
+       no island, come within 0.0015 dB. That is inside the target but with
+       less margin, and no test covers it.
    * - Correction range
      - weakness
      - Corrections are int20 with 14 fraction bits and saturate at 32
@@ -149,7 +143,9 @@ run.
      - weakness
      - The model knows the length of a solve only to a tenth, because the
        solve schedule of the calibration unit's document gives its cycles
-       as approximate. It stops with an error when an export start, a run's
+       as approximate. The 625 cycles per subband and sweep that the
+       common-mode correction adds are the document's estimate and were not
+       measured in the model's own tests. It stops with an error when an export start, a run's
        completion or a calibration symbol falls inside that window, so a
        case near a boundary cannot be modelled.
    * - SINR unit size

@@ -93,8 +93,10 @@ review document. The cases of the second review map to these tests:
 * calibration subcarriers and missed calibration symbols:
   ``model_cal_run`` against the channel generator's true gains with delay,
   with and without stepping, and ``top_cal_missed_symbol``;
-* calibration start and range: ``model_cal_accuracy`` and
-  ``model_cal_sweeps`` against the converged float64 solution,
+* calibration start, common-mode correction and range:
+  ``model_cal_accuracy`` and ``model_cal_sweeps`` against the converged
+  float64 solution (``model_cal_sweeps`` also checks that the corrected
+  sweeps reach the same fixed point as the plain ones),
   ``top_cal_chains`` and ``top_cal_saturated`` bit for bit against the
   model;
 * a calibration run requested during a solve: ``top_cal_skip`` and
@@ -627,7 +629,8 @@ Tests
        buffer, int20 corrections applied with a headroom of 5
    * - ``top_cal_export_overlap``
      - ``cal_export_overlap``
-     - each solve (one sweep) finishes while an export of 85 PRBs holds the
+     - two occasions per slot, exported back to back, so that each solve
+       (one sweep) finishes while the second export of 85 PRBs holds the
        other buffer
    * - ``top_cal_eight_subbands``
      - ``cal_eight_subbands``
@@ -643,7 +646,7 @@ Tests
        ``CAL_SATURATED0``, ``CAL_SATURATED1`` and ``CNT_CAL_SAT``
    * - ``top_cal_skip``
      - ``cal_skip``
-     - runs of two groups, eight subbands and 9 sweeps. The second run
+     - runs of two groups, eight subbands and 5 sweeps. The second run
        completes while the first solve sweeps, and the calibration symbols
        that follow before its solve starts are skipped: ``CNT_CAL_SKIP``,
        ``CAL_STATUS.SKIPPED`` and the run position. The first symbol after

@@ -63,7 +63,8 @@ Built and tested in the full build only:
   24 cycles, drop and count when held off past the bank's reuse);
 - reciprocity calibration (per-slice accumulation of the stepped comb
   responses per subband, a valid bit per transmitting group and receiving
-  slice, Gauss-Seidel sweeps with the reference antenna held at 1, reciprocals
+  slice, Gauss-Seidel sweeps with the reference antenna held at 1, each
+  followed by a common-mode correction, reciprocals
   from a seed table and Newton steps, double-buffered corrections, status and
   corrections in a register window);
 - channel export (each occasion's H from all slices over the readback bus,
@@ -127,8 +128,8 @@ compares every output beat and counter with the model.
 | Detection accuracy, condition number 1,000, 35 dB SNR, worst layer, bit-true model against float64 | at least 40 dB below signal | 64.3 dB | `make test TESTS=model_accuracy_cond1000_35` |
 | Detection accuracy, i.i.d. and correlated channels, 10 to 35 dB SNR | at least 40 dB | 74.9 dB or better | `make test TESTS=model_accuracy` |
 | Reported SINR against float64, i.i.d., correlated and condition 1,000, 10 to 35 dB, worst layer | within 0.5 dB | 0.0059 dB | `make test TESTS=model_sinr_accuracy` |
-| Calibration corrections after the default 8 sweeps against the converged float64 solution, 16 groups, 10 to 35 dB, chains over +-6 dB, reference in group 0 and group 2 | within 0.5 degrees and 0.05 dB | missed: 1.69 degrees, 1.72 dB (0.068 degrees, 0.021 dB at 35 dB with reference 2) | `make test TESTS=model_cal_accuracy` |
-| Float64 sweeps from the start that reach the calibration target, same conditions | at most the default of 8 | 217 | `make test TESTS=model_cal_sweeps` |
+| Calibration corrections after the default 8 sweeps against the converged float64 solution, 16 groups, 10 to 35 dB, chains over +-6 dB, reference in group 0 and group 2 | within 0.5 degrees and 0.05 dB | 0.0324 degrees, 0.0042 dB | `make test TESTS=model_cal_accuracy` |
+| Float64 sweeps from the start that reach the calibration target, same conditions | at most the default of 8 | 4 with the common-mode correction (217 without) | `make test TESTS=model_cal_sweeps` |
 | SINR unit rate, 16 layers | one PRB per 24 cycles | 22.97 cycles per PRB | `make test TESTS=sinr_rate_s4` |
 | Clock, 491.52 MHz, slow corner, units synthesized alone | no negative slack | met except esm_ldl (-65 ps), esm_sinr (-242 ps with 34 engines) and esm_slice (-0.4 ps) (see `syn/README.rst`) | `make synth UNIT=...` |
 | Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl` | at least 90% | 97.3% of lines, 95.6% of branches | `make coverage` |
