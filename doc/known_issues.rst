@@ -113,7 +113,7 @@ run.
        common-mode factor is zero, so ``alpha`` is 0 and every solved
        correction of the subband is written as 0 after the first sweep. A
        probe of the bit-true model with every pair of the reference's group
-       invalid showed exactly that. The specification does not say what a
+       invalid showed this. The specification does not say what a
        solve with a flagged reference must write, and no test covers it.
    * - Common-mode factor with an unconnected island
      - weakness
@@ -145,9 +145,10 @@ run.
        solve schedule of the calibration unit's document gives its cycles
        as approximate. The 625 cycles per subband and sweep that the
        common-mode correction adds are the document's estimate and were not
-       measured in the model's own tests. It stops with an error when an export start, a run's
-       completion or a calibration symbol falls inside that window, so a
-       case near a boundary cannot be modelled.
+       measured in the model's own tests. The model stops with an error
+       when an export start, a run's completion or a calibration symbol
+       falls inside that window, so a case near a boundary cannot be
+       modelled.
    * - SINR unit size
      - weakness
      - The SINR unit runs 34 single-PRB engines to reach one PRB per 24
