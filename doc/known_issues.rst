@@ -143,7 +143,7 @@ run.
      - weakness
      - The model knows the length of a solve only to a tenth, because the
        solve schedule of the calibration unit's document gives its cycles
-       as approximate. The 625 cycles per subband and sweep that the
+       as approximate. The 620 cycles per subband and sweep that the
        common-mode correction adds are the document's estimate and were not
        measured in the model's own tests. The model stops with an error
        when an export start, a run's completion or a calibration symbol

@@ -189,7 +189,7 @@ def sweep_count(field):
 
 
 START_PASSES = 2
-COMMON_MODE_CYCLES = 625
+COMMON_MODE_CYCLES = 620
 
 
 def solve_cycles(desc):
