@@ -203,9 +203,11 @@ The change to the start of the sweeps and to the correction format was
 worked through against the specification before the RTL was changed. The
 cases below are the ones that the previous design failed or that the new
 start has to route around. The figures of the first row are those that
-``model_cal_accuracy`` gave for the old start. Nobody outside the design
-has reviewed the change yet, so this section is not a review in the sense
-of the two above.
+``model_cal_accuracy`` gave for the old start. The changed plan was then
+reviewed like the two plans above, from the requirements and the plan alone,
+and its findings are CR-5 to CR-14. CR-5 was fixed before the change
+landed. The fixes of the others are not built yet and stand in the
+known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -261,3 +263,86 @@ of the two above.
      - ``cal_basic_s1`` (a group cut from the reference group),
        ``cal_saturate_s7`` (two groups with an empty start set),
        ``cal_ref0_clear_s2``
+   * - CR-5
+     - Gauss-Seidel with only the reference held moves the error that all
+       corrections share by about the reference's share of a row (1/60) per
+       sweep. With the new start the corrections stayed 1.55 dB from the
+       fixed point after 8 sweeps at 30 dB, and about 437 sweeps were needed
+       to reach 0.05 dB, against a largest setting of 15.
+     - serious
+     - After every sweep the solve scales the solved antennas by one complex
+       factor, the Galerkin projection of the remaining error onto the
+       current corrections. Float64 reaches the target within 4 sweeps in
+       every case of the study.
+     - ``model_cal_sweeps``, ``model_cal_accuracy``, ``cal_model_scan``,
+       ``cal_basic_s1``, ``top_cal_chains``
+   * - CR-6
+     - The reference has no valid pair (its group does not transmit with
+       ``GROUPS`` = 8 and reference 40, or its slice reads back with ok
+       clear). No antenna starts in phase 1, and the corrections are written
+       with no anchor while ``CAL_DONE`` still pulses.
+     - serious
+     - Proposed: fail such a solve, flag every antenna, keep the current
+       buffer and report it in ``CAL_STATUS``. Not built.
+     - pending
+   * - CR-7
+     - Symbols skipped while a solve waits do not advance the run position,
+       so the next run arms on whatever calibration symbol follows, and a
+       group's transmissions are accumulated as another group's with valid
+       bits set.
+     - serious
+     - Proposed: keep a calibration symbol position modulo ``4 G`` that also
+       advances on skipped symbols, and arm only at position 0. Not built.
+     - pending
+   * - CR-8
+     - The reference, mask, sweeps, ``S`` and ``SB_PRBS`` are read from the
+       descriptor of the run, and the next run can arm about 3,400 cycles
+       after a solve starts while a solve lasts up to about 180,000 cycles,
+       so a new descriptor could change them mid-solve.
+     - serious
+     - Proposed: copy the five fields into the solve at its start. Not
+       built, and not yet checked against the RTL.
+     - pending
+   * - CR-9
+     - The unit document says the precompute never meets the next run's
+       readback. After a waiting solve starts, a readback request can come
+       about 1,000 cycles before the precompute ends (1024 points, cadence
+       1, 8 PRBs, 8 subbands). The guard holds it, so no data is lost.
+     - minor
+     - Correct the document and cover the guard in a test. Not done.
+     - pending
+   * - CR-10
+     - The specification and the unit document state the skip condition
+       differently (the arming cycle, the last group's readback), and a skip
+       meeting a ``CAL_CTRL`` write has no stated outcome.
+     - minor
+     - State one rule in the specification and the interface. Not done.
+     - pending
+   * - CR-11
+     - A flagged antenna keeps a correction solved against an older
+       reference when the reference changes.
+     - minor
+     - Rescale kept words by the old correction of the new reference, or
+       flag it. Not built.
+     - pending
+   * - CR-12
+     - The specification said the export headroom of 5 keeps corrections up
+       to 32 from saturating. A correction of 31.9 at -45 degrees with a
+       full-scale coefficient gives 46,195 and saturates.
+     - minor
+     - The specification now gives the real bound (about 22.6). Export
+       saturations are not counted.
+     - ``export_calmix``
+   * - CR-13
+     - When the saturated, flagged and excluded reports change, and whether
+       ``CNT_CAL_SAT`` counts corrections of a solve that a datapath reset
+       abandons, is not stated.
+     - minor
+     - Switch the reports with the buffer at ``CAL_DONE``. Not done.
+     - pending
+   * - CR-14
+     - The row pipeline's stage list counts a complex multiply as one stage.
+       The wait it sizes is still safe.
+     - minor
+     - Correct the stage list. Not done.
+     - pending

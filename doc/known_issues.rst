@@ -181,6 +181,16 @@ run.
        probe of the bit-true model with every pair of the reference's group
        invalid showed this. The specification does not say what a
        solve with a flagged reference must write, and no test covers it.
+   * - Calibration review findings
+     - weakness
+     - The review of the calibration change (the design review's CR-6 to
+       CR-14) found faults whose fixes are not built: a solve whose
+       reference has no valid pair writes unanchored corrections (CR-6),
+       skipped symbols shift the run position of later runs against the
+       radio's group order, so one group's responses can be taken as
+       another's (CR-7), the solve may not hold its descriptor fields for
+       its whole length (CR-8, not checked against the RTL), and five minor
+       points of documentation and reporting (CR-9 to CR-14).
    * - Common-mode factor with an unconnected island
      - weakness
      - Rows that reach the reference through no chain of valid pairs still

@@ -860,9 +860,10 @@ correction ``c`` of antenna ``m`` in the PRB's subband of the solution::
 
 for I and Q separately, ``e_k`` being the slice's PRB exponent. Without a
 calibration unit, or before the first solve, ``c`` is 1.0. The headroom
-keeps corrections of up to 32 in magnitude from saturating the record. The
-PRBs are
-written in ascending order in bursts of ``EXP_BURST_BEATS`` (16) beats of
+keeps every coefficient from saturating while the magnitude of ``c`` stays
+below about 22.6 (27 dB, beyond the +-24 dB of the chains), whatever ``h``.
+A larger correction with a coefficient near full scale can saturate an
+output value, which is not counted. The PRBs are written in ascending order in bursts of ``EXP_BURST_BEATS`` (16) beats of
 ``awsize`` 5, INCR, so no burst crosses a 4 KB boundary, and records beyond
 ``EXPORT_SIZE`` are not written. After each record the unit writes the PRB's
 32-byte exponent entry at ``EXPORT_EXP_BASE + 32 (EXPORT_SIZE r + p)`` as a
