@@ -332,7 +332,7 @@ known-issues list.
      - minor
      - The specification now gives the real bound (about 22.6). Export
        saturations are not counted.
-     - ``export_calmix``
+     - none, a statement of the specification
    * - CR-13
      - When the saturated, flagged and excluded reports change, and whether
        ``CNT_CAL_SAT`` counts corrections of a solve that a datapath reset
