@@ -22,31 +22,17 @@ run.
        had over 100 ps alone, at a cost of 43% more registers in the unit
        (185,330 from 129,839) and 8% more area. Runs of nearly the same text differ by
        tens of picoseconds, and the layout has not been run.
-   * - Clock of esm_sinr
-     - missed target
-     - ``make synth UNIT=esm_sinr`` (34 engines) misses 2,034 ps by 10 ps,
-       the best figure of the attempts, on a weight-norm product part of an
-       engine (``n6_norm_q`` to ``n7_part_q``), after the engine array was
-       registered in groups and the engine's complex multiplier was split
-       into 24 x 8 parts (-242 ps before). A second attempt with the engine
-       strobes decoded in each group missed by 41 ps and was not kept. The
-       unit with four engines (``PARAMS=ENGINES=4,ENGINE_W=2``) meets it with
-       1 ps and one engine alone (``make synth UNIT=esm_sinr_engine``) with
-       20 ps, so the rest is the wire length that the estimate counts inside
-       the engines of the whole array. The other option units meet the clock
-       alone: ``esm_rbmux`` +35 ps, ``esm_ldl_fram`` +4 ps, ``esm_ldl_norm``
-       +1 ps, ``esm_cal`` +109 ps, ``esm_export`` +4 ps, ``esm_calacc``
-       +1 ps and ``esm_rbslice`` +53 ps.
-   * - Clock of esm_top
-     - missed target
-     - ``make synth`` and ``make synth BUILD=base`` synthesize ``esm_top``
-       bottom-up, each unit alone and then the top with timing models of
-       the units. The top misses 2,034 ps by 1 ps in both builds, from its
-       input ``slot_strobe`` into ``esm_sched``, whose own logic behind that
-       port takes the whole half-cycle budget. Paths between units meet the
-       clock (211 ps to spare in the full build). The block still misses
-       where its units do (``esm_ldl``, ``esm_sinr``, ``esm_sched`` and
-       ``esm_cal``).
+   * - Clock margin of esm_sinr
+     - weakness
+     - ``make synth UNIT=esm_sinr`` (34 engines) meets 2,034 ps with 1 ps of
+       slack on a weight-norm part product of an engine, with the final
+       sources and the port constraints against the virtual port clock, and
+       so does its run in ``make synth``. With the earlier port constraints
+       the same array missed by 10 ps, the best of two attempts (-242 ps
+       before the array was registered in groups and the engine's complex
+       multiplier split into 24 x 8 parts). One engine alone keeps 20 ps,
+       so the margin of the array is the wire length that the estimate
+       counts inside its engines, and it is not firm.
    * - Timing of the whole block
      - weakness
      - The bottom-up synthesis times each unit alone and the paths between
@@ -217,18 +203,6 @@ run.
        counted in ``CNT_CAL_SKIP`` with ``CAL_STATUS.SKIPPED`` set
        (``cal_back_to_back_s5`` and ``top_cal_skip``). Short runs back to back with many sweeps
        therefore still lose symbols, though never without a trace.
-   * - Clock of esm_cal
-     - missed target
-     - ``make synth UNIT=esm_cal`` misses 2,034 ps by 75 ps by the estimate
-       of the layout, with the common-mode correction (261,336 cells, 40,338
-       registers, 179,953 um2). The worst paths are the input-to-output path
-       from ``sch_re_tag`` to ``cal_dbank_busy`` (-75 ps), the denominator
-       sums of the precompute (-67 ps) and ``reg_dp_clear`` to
-       ``evt_cal_skip`` (-63 ps). The same run without the common-mode
-       correction missed by 81 ps on the same input-to-output path. No path
-       of the common-mode pass, factor or scaling is among the 15 worst by
-       the estimate, but its numerator multiplier heads the list without
-       wire delay.
    * - Solve timing in the model
      - weakness
      - The model knows the length of a solve only to a tenth, because the

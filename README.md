@@ -108,10 +108,11 @@ the longest test (25 minutes). `make coverage` reuses the Verilator builds of
 | `make lint` | Verilator `-Wall` and slang on the full and base builds |
 | `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make test` | every test of `dv/tests.list` (unit, model and top-level), ending with `N passed, N failed` |
-| `make formal` | the SymbiYosys proofs of `dv/formal` (combining tags, pre-pilot buffer release, bank swaps) |
-| `make mutants` | the 44 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree): 41 to be killed by their test, 1 proved equivalent, 2 waived |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (combining tags, pre-pilot buffer release, bank swaps, the SINR reader's word order) |
+| `make mutants` | the 46 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree): 43 to be killed by their test, 1 proved equivalent, 2 waived |
 | `make coverage` | line and branch coverage of the tests that run under Verilator, per unit and in total, against 90%, and the test plan's cover points over the top-level tests that passed, failing on a point not hit |
 | `make synth UNIT=...` | synthesis of one unit at the slow corner against `syn/esm.sdc` |
+| `make synth`, `make synth BUILD=base` | bottom-up synthesis of `esm_top`: each unit once, then the top with timing models of the units, outside CI (`syn/README.rst`, Whole block) |
 | `make sim TB=... F=...` | one testbench in the simulator (`RANDOM_INIT=N` starts the design from a random state) |
 | `make pnr UNIT=...` | synthesis, layout and layout checks of one unit, and equivalence of its routed netlist with the RTL, outside CI (`syn/README.rst`, Layout) |
 | `make gls UNIT=...` | the shortest top-level case with one unit's synthesized netlist in place of its RTL, and that netlist started from X, outside CI |
@@ -126,13 +127,13 @@ compares every output beat and counter with the model.
 | --- | --- | --- | --- |
 | Latency, 4096 points, 273 PRBs, 16 layers, last beat after the symbol's last sample | at most 17,700 cycles | 15,252 cycles | `make test TESTS=top_full_4096` |
 | Latency spread across REs and symbols | at most 32 cycles | 11 cycles | `make test TESTS=top_full_4096` |
-| Factor readiness, 16 layers | at most 2,500 cycles | 1,149 cycles (from the issue of the PRB's last pilot RE) | `make test TESTS=top_full_4096` |
+| Factor readiness, 16 layers | at most 2,500 cycles | 1,190 cycles (from the issue of the PRB's last pilot RE) | `make test TESTS=top_full_4096` |
 | Detection accuracy, condition number 1,000, 35 dB SNR, worst layer, bit-true model against float64 | at least 40 dB below signal | 64.3 dB | `make test TESTS=model_accuracy_cond1000_35` |
 | Detection accuracy, i.i.d. and correlated channels, 10 to 35 dB SNR | at least 40 dB | 74.9 dB or better | `make test TESTS=model_accuracy` |
 | Reported SINR against float64, i.i.d., correlated and condition 1,000, 10 to 35 dB, worst layer | within 0.5 dB | 0.0059 dB | `make test TESTS=model_sinr_accuracy` |
 | Calibration corrections after the default 8 sweeps against the converged float64 solution, 16 groups, 10 to 35 dB, chains over +-6 dB, reference in group 0 and group 2 | within 0.5 degrees and 0.05 dB | 0.0324 degrees, 0.0042 dB | `make test TESTS=model_cal_accuracy` |
 | Float64 sweeps from the start that reach the calibration target, same conditions | at most the default of 8 | 4 with the common-mode correction (217 without) | `make test TESTS=model_cal_sweeps` |
-| SINR unit rate, 16 layers | one PRB per 24 cycles | 22.97 cycles per PRB | `make test TESTS=sinr_rate_s4` |
+| SINR unit rate, 16 layers | one PRB per 24 cycles | 23.13 cycles per PRB | `make test TESTS=sinr_rate_s4` |
 | Clock, 491.52 MHz, slow corner, units synthesized alone | no negative slack | met except esm_ldl (-65 ps), esm_sinr (-242 ps with 34 engines), esm_cal (-80 ps) and esm_slice (-0.4 ps) (see `syn/README.rst`) | `make synth UNIT=...` |
 | Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl` | at least 90% | 97.3% of lines, 95.6% of branches | `make coverage` |
 | Layout of units alone at WC and BC: every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all checks pass | 6 of 10 units laid out pass every check; esm_sched (-206 ps setup, -80 ps hold, one port-to-port path) and esm_regs (-178 ps setup, -143 ps hold) miss; the SINR engine (337) and the four-engine SINR array (339) end with router DRC violations; 21 units not laid out (see `syn/README.rst`, Layout) | `make pnr UNIT=...` |
