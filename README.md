@@ -134,15 +134,16 @@ compares every output beat and counter with the model.
 | Calibration corrections after the default 8 sweeps against the converged float64 solution, 16 groups, 10 to 35 dB, chains over +-6 dB, reference in group 0 and group 2 | within 0.5 degrees and 0.05 dB | 0.0324 degrees, 0.0042 dB | `make test TESTS=model_cal_accuracy` |
 | Float64 sweeps from the start that reach the calibration target, same conditions | at most the default of 8 | 4 with the common-mode correction (217 without) | `make test TESTS=model_cal_sweeps` |
 | SINR unit rate, 16 layers | one PRB per 24 cycles | 23.13 cycles per PRB | `make test TESTS=sinr_rate_s4` |
-| Clock, 491.52 MHz, slow corner, units synthesized alone | no negative slack | met except esm_ldl (-65 ps), esm_sinr (-242 ps with 34 engines), esm_cal (-80 ps) and esm_slice (-0.4 ps) (see `syn/README.rst`) | `make synth UNIT=...` |
+| Clock, 491.52 MHz, slow corner, every unit synthesized alone | no negative slack | met by every unit, worst +1 ps (`esm_regs`, `esm_sinr`) | `make synth UNIT=...` |
+| Clock of the whole block, bottom-up (units, then `esm_top` with unit timing models) | no negative slack | met: full build +41 ps at the top, 9.61 million cells, 1.73 million registers, 11,999 SRAM macros, 5.39 mm2; base build +79 ps, 8.08 million cells | `make synth`, `make synth BUILD=base` |
 | Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl` | at least 90% | 97.3% of lines, 95.6% of branches | `make coverage` |
-| Layout of units alone at WC and BC: every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all checks pass | 6 of 10 units laid out pass every check; esm_sched (-206 ps setup, -80 ps hold, one port-to-port path) and esm_regs (-178 ps setup, -143 ps hold) miss; the SINR engine (337) and the four-engine SINR array (339) end with router DRC violations; 21 units not laid out (see `syn/README.rst`, Layout) | `make pnr UNIT=...` |
+| Layout of units alone at WC and BC: every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all checks pass | 7 of 10 units laid out pass every check (esm_sched in its second layout, after its port-to-port path was removed); esm_regs (-178 ps setup, -143 ps hold) misses; the SINR engine (337) and the four-engine SINR array (339) end with router DRC violations; 21 units not laid out (see `syn/README.rst`, Layout) | `make pnr UNIT=...` |
 | Unit netlists in `top_one_symbol`, and started from X | pass, every control output known after reset | 12 unit netlists pass `top_one_symbol`; 14 leave reset with every control output known; the `esm_top` netlist not run | `make gls UNIT=...` |
 
 The accuracy figures compare the bit-true model with the float64 reference,
 and every top-level test checks that the RTL matches the bit-true model beat
 for beat, SINR beat for SINR beat, export memory image and calibration
-register read for read. No full-top synthesis, layout of the whole block or
-gate-level run of its netlist has been made; the whole block did not synthesize
-on this machine (see the known-issues list). Units are laid out alone with
+register read for read. The whole block is synthesized bottom-up; a flat
+synthesis does not fit this machine's memory, and no layout or gate-level
+run of the whole block has been made. Units are laid out alone with
 `make pnr`, and the layouts that were run are listed in `syn/README.rst`.
