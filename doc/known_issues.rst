@@ -104,26 +104,16 @@ run.
        solver's 31 stages follow from ``NUM_LAYERS`` in the same way, so one
        stage is laid out alone.
    * - Cover points
-     - missed target
+     - weakness
      - ``make coverage`` (run in CI after ``make test``) merges the line and
        branch coverage of the 28 tests that run under Verilator, 27 unit
-       tests and ``top_one_symbol_vl``, and measured 97.3% of lines and
-       95.6% of branches against 90%. No second top-level test runs under
-       Verilator. The test plan's 61 cover points are counted by the top
-       testbench, and ``make coverage`` fails while any is not hit.
-       ``tag_error`` is hit only by ``top_tag_error``, which forces the tag
-       of a slice whose antennas are all masked, so a tag error on a slice
-       that carries data is not run at the top level. It runs in the
-       simulator only. Its force was checked under Verilator by a lint-only
-       build of ``tb_top``, not by a run. ``commit_code_19`` is hit only by
-       ``top_mask_rule`` and ``top_random_v3_c4_s1``, which fail on this
-       branch's RTL. Over the 20 passing top-level tests that were run on
-       this branch before ``top_tag_error`` was added, not the whole list,
-       ``python3 dv/coverage/run_coverage.py --points-only`` counted 59 of
-       the 61 points, all but ``tag_error`` and ``commit_code_19``. With
-       ``top_tag_error`` passing beside ``top_one_symbol``,
-       ``top_dead_port`` and ``top_masked_antenna``, the same merge counted
-       ``tag_error`` as hit. The whole list was not run again.
+       tests and ``top_one_symbol_vl``, and measured 97.4% of lines and
+       95.3% of branches against 90%, and it counted every one of the test
+       plan's 61 cover points over the 84 passing top-level tests. No second
+       top-level test runs under Verilator. ``tag_error`` is hit only by
+       ``top_tag_error``, which forces the tag of a slice whose antennas are
+       all masked, so a tag error on a slice that carries data is not run at
+       the top level, and the test runs in the simulator only.
    * - Verilator top-level build time
      - weakness
      - Verilator refuses to build ``esm_slice`` as a hierarchical block,
@@ -132,7 +122,7 @@ run.
        ``top_one_symbol_vl`` took 12 minutes beside six other tests in
        ``make coverage``, but 25 minutes in a clean CI run beside seven
        simulations, against 24 to 29 minutes before, because the
-       verilation step runs on one core. The clean ``bash .ci/run`` took 62
+       verilation step runs on one core. The clean ``bash .ci/run`` took 69
        minutes on 8 cores, against the aim of half an hour.
    * - Size of esm_top.v
      - weakness

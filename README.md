@@ -97,10 +97,11 @@ You need Verilator 5, slang, SymbiYosys with Yices, Python 3 with NumPy and
 SciPy, and the team's synthesis and simulation tools, which are named in
 `tools/README.rst`. The test command is `make test`. CI runs `bash .ci/run`,
 which installs the Python packages and runs `make lint elab formal mutants test
-coverage`, ending with the closing line of the tests. A clean run took 62
-minutes on 8 cores (188 tests, 11 proofs, 38 planted faults killed or proved
-equivalent, coverage passed), with the Verilator build of the top testbench
-the longest test (25 minutes). `make coverage` reuses the Verilator builds of
+coverage`, ending with the closing line of the tests. A clean run took 69
+minutes on 8 cores (208 tests, 13 proofs, 46 planted faults of which 44
+were run and killed or proved equivalent, coverage passed), with the
+Verilator build of the top testbench the longest test (28 minutes). It has
+not been measured on two cores. `make coverage` reuses the Verilator builds of
 `make test`.
 
 | Target | What it does |
@@ -127,7 +128,7 @@ compares every output beat and counter with the model.
 | --- | --- | --- | --- |
 | Latency, 4096 points, 273 PRBs, 16 layers, last beat after the symbol's last sample | at most 17,700 cycles | 15,252 cycles | `make test TESTS=top_full_4096` |
 | Latency spread across REs and symbols | at most 32 cycles | 11 cycles | `make test TESTS=top_full_4096` |
-| Factor readiness, 16 layers | at most 2,500 cycles | 1,190 cycles (from the issue of the PRB's last pilot RE) | `make test TESTS=top_full_4096` |
+| Factor readiness, 16 layers | at most 2,500 cycles | 1,196 cycles (from the issue of the PRB's last pilot RE) | `make test TESTS=top_full_4096` |
 | Detection accuracy, condition number 1,000, 35 dB SNR, worst layer, bit-true model against float64 | at least 40 dB below signal | 64.3 dB | `make test TESTS=model_accuracy_cond1000_35` |
 | Detection accuracy, i.i.d. and correlated channels, 10 to 35 dB SNR | at least 40 dB | 74.9 dB or better | `make test TESTS=model_accuracy` |
 | Reported SINR against float64, i.i.d., correlated and condition 1,000, 10 to 35 dB, worst layer | within 0.5 dB | 0.0059 dB | `make test TESTS=model_sinr_accuracy` |
@@ -136,7 +137,7 @@ compares every output beat and counter with the model.
 | SINR unit rate, 16 layers | one PRB per 24 cycles | 23.13 cycles per PRB | `make test TESTS=sinr_rate_s4` |
 | Clock, 491.52 MHz, slow corner, every unit synthesized alone | no negative slack | met by every unit, worst +1 ps (`esm_regs`, `esm_sinr`) | `make synth UNIT=...` |
 | Clock of the whole block, bottom-up (units, then `esm_top` with unit timing models) | no negative slack | met: full build +41 ps at the top, 9.61 million cells, 1.73 million registers, 11,999 SRAM macros, 5.39 mm2; base build +79 ps, 8.08 million cells | `make synth`, `make synth BUILD=base` |
-| Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl` | at least 90% | 97.3% of lines, 95.6% of branches | `make coverage` |
+| Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl`, and the test plan's cover points over the top-level tests | at least 90%, every cover point hit | 97.4% of lines, 95.3% of branches, 61 of 61 cover points | `make coverage` |
 | Layout of units alone at WC and BC: every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all checks pass | 7 of 10 units laid out pass every check (esm_sched in its second layout, after its port-to-port path was removed); esm_regs (-178 ps setup, -143 ps hold) misses; the SINR engine (337) and the four-engine SINR array (339) end with router DRC violations; 21 units not laid out (see `syn/README.rst`, Layout) | `make pnr UNIT=...` |
 | Unit netlists in `top_one_symbol`, and started from X | pass, every control output known after reset | 12 unit netlists pass `top_one_symbol`; 14 leave reset with every control output known; the `esm_top` netlist not run | `make gls UNIT=...` |
 
