@@ -120,7 +120,7 @@ run.
        because every block is verilated with the testbench files, which
        contain delays, and the sixteen slices differ in ``SLICE_INDEX``.
        ``top_one_symbol_vl`` took 12 minutes beside six other tests in
-       ``make coverage``, but 25 minutes in a clean CI run beside seven
+       ``make coverage``, but 28 minutes in a clean CI run beside seven
        simulations, against 24 to 29 minutes before, because the
        verilation step runs on one core. The clean ``bash .ci/run`` took 69
        minutes on 8 cores, against the aim of half an hour.
