@@ -10,11 +10,17 @@ F ?=
 SIMARGS ?=
 TESTS ?=
 PROOFS ?=
+CHECKS ?=
 JOBS ?= $(shell nproc)
 VSIM_JOBS ?= 2
 VSIM_FLAGS ?=
 VSIM_COVERAGE ?=
 COVERAGE_JOBS ?= 2
+COVERAGE_REUSE ?=
+
+# Keep one compiled image of the top testbench for every test that runs it. Its lines leave
+# SEED at the default, because tb_top draws its stimulus from +seed, so they share the image.
+SIM_CACHE ?= $(if $(filter tb_top,$(TB)),build/sim_cache)
 
 BUILDS := full base
 BUILD_LIST = rtl/esm_$(BUILD).f
@@ -89,13 +95,15 @@ vsim:
 	  $(if $(VSIM_COVERAGE),+verilator+coverage+file+$(OUT)/coverage.dat) \
 	  $(SIMARGS) 2>&1 | tee $(OUT)/sim.log
 
-# Run dv/tests.list, or the tests whose names match the regular expression TESTS
+# Run dv/tests.list, or the tests whose names match the regular expression TESTS, with
+# CHECKS=formal,mutants also the proofs and the planted faults in the same job pool
 test:
-	@python3 dv/run_tests -j $(JOBS) $(if $(TESTS),--tests '$(TESTS)')
+	@python3 dv/run_tests -j $(JOBS) $(if $(TESTS),--tests '$(TESTS)') $(if $(CHECKS),--checks $(CHECKS))
 
-# Run the Verilator tests of dv/tests.list with coverage and report line and branch figures
+# Run the Verilator tests of dv/tests.list with coverage and report line and branch figures, or
+# with COVERAGE_REUSE=1 merge the files of a make test run that had VSIM_COVERAGE=1 set
 coverage:
-	@python3 dv/coverage/run_coverage.py -j $(COVERAGE_JOBS)
+	@python3 dv/coverage/run_coverage.py -j $(COVERAGE_JOBS) $(if $(COVERAGE_REUSE),--no-run)
 
 # Synthesize one unit at the slow corner against the clock of syn/esm.sdc, or without UNIT
 # each unit of esm_top once and then esm_top with the units as timing models
