@@ -99,6 +99,7 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=1200.0)
     parser.add_argument("--rows", help="run only the rows whose id matches this regular expression")
+    parser.add_argument("--list", action="store_true", help="print the ids of the rows to run and stop")
     arguments = parser.parse_args()
 
     lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
@@ -107,9 +108,13 @@ def main():
     enabled = set(ENABLED.read_text().split()) if ENABLED.exists() else set()
     selected = [row for row in rows if row["unit"] in enabled and row["status"] != "waived"]
     skipped = len(rows) - len(selected)
-    print(f"mutants: {len(selected)} to run, {skipped} rows of units whose tests are not in CI yet or waived")
     if arguments.rows:
         selected = [row for row in selected if re.fullmatch(arguments.rows, row["id"])]
+    if arguments.list:
+        print("\n".join(row["id"] for row in selected))
+        return
+    print(f"mutants: {len(selected)} to run, {skipped} rows of units whose tests are not in CI yet or waived")
+    if arguments.rows:
         print(f"mutants: {len(selected)} of them match --rows {arguments.rows}")
 
     failures = 0
