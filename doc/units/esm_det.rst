@@ -354,7 +354,10 @@ hold RAM (2 x 16 entries of the vector, exponent, tag and flags),
 the live queue (129 beats) and the backlog queue (160 beats) use the RAM
 wrappers. A queue entry holds TDATA, the layer mask, TUSER and TLAST, and
 the queue keeps its next beats in a three-entry register FIFO so it can give
-one beat per cycle.
+one beat per cycle. A beat written into an empty queue reaches the register
+FIFO two cycles later and is presented on ``m_layer`` in the third cycle after
+its write, when no packet of the other queue is open, so the queue and the
+arbiter add 3 cycles to the latency of a live beat without hold-off.
 
 Delay lines
 ~~~~~~~~~~~
