@@ -498,9 +498,7 @@ class Stimulus:
                 index = 4 * (slot_index * slot_length + case.symbol_start(s))
                 tuser[index] = 1 | (s << 1)
         data = (im << 16) | re
-        lines = np.char.add(np.char.mod("%02x ", tuser), np.char.mod("%08x", data))
-        lines = np.where(valid, lines, "xx xxxxxxxx")
-        return lines
+        return hex_lines(tuser, data, valid)
 
     def port_arrays(self, port):
         """The samples of one port as read_port_file returns them."""
@@ -533,8 +531,52 @@ class Stimulus:
         return result
 
 
+# Stimulus line format: two TUSER digits, a space, eight TDATA digits
+LINE_WIDTH = 11
+HEX_DIGITS = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
+ABSENT_LINE = np.frombuffer(b"xx xxxxxxxx", dtype=np.uint8)
+DIGIT_VALUES = np.full(256, -1, dtype=np.int64)
+DIGIT_VALUES[HEX_DIGITS] = np.arange(16)
+DIGIT_VALUES[np.frombuffer(b"ABCDEF", dtype=np.uint8)] = np.arange(10, 16)
+
+
+def hex_lines(tuser, data, valid):
+    """Stimulus lines of TUSER and TDATA in hex, and x digits where no sample is valid."""
+    if tuser.size and int(tuser.max()) > 0xFF:
+        raise ValueError("TUSER does not fit two hex digits")
+    chars = np.empty((data.size, LINE_WIDTH), dtype=np.uint8)
+    for digit in range(2):
+        chars[:, digit] = HEX_DIGITS[(tuser >> (4 * (1 - digit))) & 0xF]
+    chars[:, 2] = ord(" ")
+    for digit in range(8):
+        chars[:, 3 + digit] = HEX_DIGITS[(data >> (4 * (7 - digit))) & 0xF]
+    chars[~valid] = ABSENT_LINE
+    return chars.view(f"S{LINE_WIDTH}").ravel().astype(f"U{LINE_WIDTH}")
+
+
 def read_port_file(path):
     """Parse a stimulus file. Returns (tuser, re, im, valid) per port sample."""
+    # Decode the fixed-width lines at once, and leave any other text to the line parser
+    raw = np.frombuffer(Path(path).read_bytes(), dtype=np.uint8)
+    if raw.size % (LINE_WIDTH + 1) == 0:
+        grid = raw.reshape(-1, LINE_WIDTH + 1)
+        valid = grid[:, 0] != ord("x")
+        values = DIGIT_VALUES[grid[:, [0, 1] + list(range(3, LINE_WIDTH))]]
+        if ((grid[:, 2] == ord(" ")).all() and (grid[:, LINE_WIDTH] == ord("\n")).all()
+                and (grid[~valid, :LINE_WIDTH] == ABSENT_LINE).all() and (values[valid] >= 0).all()):
+            weights = 16 ** np.arange(7, -1, -1, dtype=np.int64)
+            tuser = np.where(valid, values[:, 0] * 16 + values[:, 1], 0)
+            data = np.where(valid, values[:, 2:] @ weights, 0)
+            re = data & 0xFFFF
+            im = data >> 16
+            re = np.where(re >= 32768, re - 65536, re)
+            im = np.where(im >= 32768, im - 65536, im)
+            return tuser, re, im, valid
+    return read_port_lines(path)
+
+
+def read_port_lines(path):
+    """Parse a stimulus file line by line, naming the first line that is not a sample."""
     tuser, re, im, valid = [], [], [], []
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         fields = line.split()
