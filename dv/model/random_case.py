@@ -94,7 +94,8 @@ def check_expected_counters(case_path, outdir):
 def run(case_path, outdir, extra):
     install_port_gaps()
     import run_case
-    sys.argv = ["run_case.py", str(case_path), str(outdir)] + extra
+    # The port gaps patch the stimulus, which the model cache does not see
+    sys.argv = ["run_case.py", "--no-cache", str(case_path), str(outdir)] + extra
     status = run_case.main()
     if status:
         return status

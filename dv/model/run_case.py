@@ -2,7 +2,10 @@
 """Generate a case's stimulus, register list, expected beats and accuracy report."""
 
 import argparse
+import fcntl
+import hashlib
 import json
+import shutil
 import sys
 import time
 from pathlib import Path
@@ -20,6 +23,8 @@ import slot_plan  # noqa: E402
 from hdl import P, ROOT  # noqa: E402
 
 HEADER = ROOT / "sw" / "esm_regs.h"
+CACHE = ROOT / "build" / "model_cache"
+LOG_NAME = "run_case.log"
 
 
 def write_lines(path, lines):
@@ -164,6 +169,40 @@ def model_inputs(case, stimulus, layout, ports=None):
                             stimulus.pilots[1], ports, layout["slots"], case.port_skew)
 
 
+class Tee:
+    """Standard output that is also kept for the cache entry."""
+
+    def __init__(self, stream):
+        self.stream = stream
+        self.lines = []
+
+    def write(self, text):
+        self.lines.append(text)
+        return self.stream.write(text)
+
+    def flush(self):
+        self.stream.flush()
+
+
+def cache_key(arguments):
+    """Digest of the case, the options and every file that the model reads."""
+    digest = hashlib.sha256()
+    digest.update(f"{arguments.build} {arguments.no_float}\n".encode())
+    digest.update(Path(arguments.case).read_bytes())
+    model_dir = Path(__file__).resolve().parent
+    sources = sorted(model_dir.glob("*.py")) + sorted((ROOT / "rtl" / "include").glob("*.vh")) + [HEADER]
+    for path in sources:
+        digest.update(path.name.encode())
+        digest.update(path.read_bytes())
+    return digest.hexdigest()[:20]
+
+
+def copy_outputs(source, target):
+    for path in source.iterdir():
+        if path.name != LOG_NAME:
+            shutil.copy2(path, target / path.name)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("case", help="case configuration (JSON)")
@@ -171,12 +210,48 @@ def main():
     parser.add_argument("--no-float", action="store_true", help="skip the float reference")
     parser.add_argument("--build", choices=channel.BUILDS, default="full",
                         help="build whose commit checks and options are predicted")
+    parser.add_argument("--no-cache", action="store_true",
+                        help="run the model even when build/model_cache holds this case")
     arguments = parser.parse_args()
-
-    started = time.monotonic()
-    case = channel.load_case(arguments.case)
     outdir = Path(arguments.outdir)
     outdir.mkdir(parents=True, exist_ok=True)
+    if arguments.no_cache:
+        return run(arguments, outdir)
+
+    # Run each case once and copy its files to every test that plays it. The lock makes a
+    # second test of the same case wait for the first instead of running the model again.
+    CACHE.mkdir(parents=True, exist_ok=True)
+    key = cache_key(arguments)
+    entry = CACHE / key
+    with open(CACHE / f"{key}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if (entry / LOG_NAME).exists():
+            print(f"run_case: {arguments.case} was modelled before, copying {entry}", flush=True)
+            sys.stdout.write((entry / LOG_NAME).read_text())
+            copy_outputs(entry, outdir)
+            return 0
+        staging = CACHE / f"{key}.staging"
+        shutil.rmtree(staging, ignore_errors=True)
+        staging.mkdir()
+        tee = Tee(sys.stdout)
+        sys.stdout = tee
+        try:
+            status = run(arguments, staging)
+        finally:
+            sys.stdout = tee.stream
+        copy_outputs(staging, outdir)
+        if status != 0:
+            shutil.rmtree(staging, ignore_errors=True)
+            return status
+        (staging / LOG_NAME).write_text("".join(tee.lines))
+        shutil.rmtree(entry, ignore_errors=True)
+        staging.rename(entry)
+    return 0
+
+
+def run(arguments, outdir):
+    started = time.monotonic()
+    case = channel.load_case(arguments.case)
     print(f"run_case: {case.name}, {case.fft_size} points, {case.n_prb} PRBs, "
           f"{len(case.slot_numbers)} slot(s), seed {case.seed}, {arguments.build} build", flush=True)
 
@@ -311,7 +386,7 @@ def main():
                  for point in slot_cover_points(slot_case)])
     summary["seconds"] = round(time.monotonic() - started, 2)
     (outdir / "summary.json").write_text(json.dumps(summary, indent=1, default=float) + "\n")
-    print(f"run_case: done in {summary['seconds']:.1f} s, outputs in {outdir}", flush=True)
+    print(f"run_case: done in {summary['seconds']:.1f} s", flush=True)
     return 0
 
 
