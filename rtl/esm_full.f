@@ -51,6 +51,7 @@ rtl/core/esm_ldl_floor.v
 rtl/core/esm_ldl_cmul.v
 rtl/core/esm_ldl_mac.v
 rtl/core/esm_ldl_engine.v
+rtl/core/esm_ldl_merge.v
 rtl/core/esm_ldl_norm.v
 rtl/core/esm_ldl_fram.v
 rtl/core/esm_ldl.v

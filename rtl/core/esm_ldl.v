@@ -84,9 +84,10 @@ module esm_ldl #(
   output wire evt_floor;
   output wire [1:0] ldl_dbank_busy;
 
-  localparam [4:0] GRID_LAST = PRB_PERIOD[4:0] - 5'd1;
+  localparam [PRB_PHASE_W-1:0] GRID_LAST = PRB_PERIOD[PRB_PHASE_W-1:0] - 1'b1;
   localparam integer GROUP_SIZE = 6;
   localparam integer GROUPS = (ENGINES + GROUP_SIZE - 1) / GROUP_SIZE;
+  localparam [FAC_WORD_IDX_W-1:0] META_WORD = FAC_META_WORD[FAC_WORD_IDX_W-1:0];
 
   // Take the tag of part 0 a cycle later, with the descriptor read
   reg desc_read_q;
@@ -144,35 +145,35 @@ module esm_ldl #(
     end
   end
 
-  wire [19:0] gram_occasion = {desc_prbs, earlier_pilot, gram_slot_q};
+  wire [FAC_OCCASION_W-1:0] gram_occasion = {desc_prbs, earlier_pilot, gram_slot_q};
 
   // Count the grid
-  reg  [ 4:0] grid_q;
+  reg [PRB_PHASE_W-1:0] grid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grid_q <= 5'd0;
+      grid_q <= {PRB_PHASE_W{1'b0}};
     end else if (reg_dp_clear || grid_q == GRID_LAST) begin
-      grid_q <= 5'd0;
+      grid_q <= {PRB_PHASE_W{1'b0}};
     end else begin
-      grid_q <= grid_q + 5'd1;
+      grid_q <= grid_q + 1'b1;
     end
   end
 
   // Regularize and normalize
   wire load_valid;
   wire [ENGINE_W-1:0] load_engine;
-  wire [4:0] load_addr;
-  wire [415:0] load_data;
+  wire [LINK_PART_W-1:0] load_addr;
+  wire [LDL_LOAD_W-1:0] load_data;
   wire start_valid;
   wire [ENGINE_W-1:0] start_engine;
-  wire [24:0] start_floor;
-  wire [7:0] start_exp;
-  wire [15:0] start_mask;
+  wire [LDL_PIVOT_W-1:0] start_floor;
+  wire [EXP_W-1:0] start_exp;
+  wire [NUM_LAYERS-1:0] start_mask;
   wire start_incomplete;
-  wire [8:0] start_prb;
+  wire [PRB_W-1:0] start_prb;
   wire start_hbank;
-  wire [51:0] start_record_extra;
+  wire [FAC_EXTRA_W-1:0] start_record_extra;
 
   esm_ldl_norm #(
       .ENGINES (ENGINES),
@@ -237,8 +238,8 @@ module esm_ldl #(
   // Reciprocal unit ports
   wire resp_valid;
   wire [ENGINE_W-1:0] resp_engine;
-  wire [23:0] resp_recip;
-  wire [4:0] resp_bitlen;
+  wire [FAC_DINV_MANT_W-1:0] resp_recip;
+  wire [LDL_BITLEN_W-1:0] resp_bitlen;
 
   // Give each engine its own strobes, registered next to the array
   reg [ENGINES-1:0] engine_go_q;
@@ -274,23 +275,23 @@ module esm_ldl #(
   wire [ENGINES-1:0] engine_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ENGINES-1:0] engine_req_valid;
-  wire [ENGINES*25-1:0] engine_req_pivot;
+  wire [ENGINES*LDL_PIVOT_W-1:0] engine_req_pivot;
   wire [ENGINES-1:0] engine_out_valid;
-  wire [ENGINES*4-1:0] engine_out_idx;
-  wire [ENGINES*512-1:0] engine_out_word;
-  wire [ENGINES*9-1:0] engine_out_prb;
+  wire [ENGINES*FAC_WORD_IDX_W-1:0] engine_out_idx;
+  wire [ENGINES*FAC_WORD_W-1:0] engine_out_word;
+  wire [ENGINES*PRB_W-1:0] engine_out_prb;
   wire [ENGINES-1:0] engine_out_hbank;
   wire [ENGINES-1:0] engine_out_floored;
   wire [GROUPS-1:0] group_req_valid;
-  wire [GROUPS*25-1:0] group_req_pivot;
+  wire [GROUPS*LDL_PIVOT_W-1:0] group_req_pivot;
   wire [GROUPS*ENGINE_W-1:0] group_req_engine;
   wire [GROUPS-1:0] group_out_valid;
-  wire [GROUPS*4-1:0] group_out_idx;
-  wire [GROUPS*512-1:0] group_out_word;
-  wire [GROUPS*9-1:0] group_out_prb;
+  wire [GROUPS*FAC_WORD_IDX_W-1:0] group_out_idx;
+  wire [GROUPS*FAC_WORD_W-1:0] group_out_word;
+  wire [GROUPS*PRB_W-1:0] group_out_prb;
   wire [GROUPS-1:0] group_out_hbank;
   wire [GROUPS-1:0] group_out_floored;
-  wire [GROUPS*52-1:0] group_out_extra;
+  wire [GROUPS*FAC_EXTRA_W-1:0] group_out_extra;
 
   genvar group;
   genvar engine;
@@ -307,17 +308,17 @@ module esm_ldl #(
       wire load_here = load_valid && (load_engine - FIRST_ID < COUNT_ID);
       wire start_here = start_valid && (start_engine - FIRST_ID < COUNT_ID);
       wire resp_here = resp_valid && (resp_engine - FIRST_ID < COUNT_ID);
-      reg [4:0] load_addr_q;
-      reg [415:0] load_data_q;
-      reg [24:0] start_floor_q;
-      reg [7:0] start_exp_q;
-      reg [15:0] start_mask_q;
+      reg [LINK_PART_W-1:0] load_addr_q;
+      reg [LDL_LOAD_W-1:0] load_data_q;
+      reg [LDL_PIVOT_W-1:0] start_floor_q;
+      reg [EXP_W-1:0] start_exp_q;
+      reg [NUM_LAYERS-1:0] start_mask_q;
       reg start_incomplete_q;
-      reg [8:0] start_prb_q;
+      reg [PRB_W-1:0] start_prb_q;
       reg start_hbank_q;
-      reg [23:0] resp_recip_q;
-      reg [4:0] resp_bitlen_q;
-      reg [51:0] extra_q[0:COUNT-1];
+      reg [FAC_DINV_MANT_W-1:0] resp_recip_q;
+      reg [LDL_BITLEN_W-1:0] resp_bitlen_q;
+      reg [FAC_EXTRA_W-1:0] extra_q[0:COUNT-1];
 
       always @(posedge clk) begin
         if (load_here) begin
@@ -367,61 +368,83 @@ module esm_ldl #(
             .start_hbank(start_hbank_q),
             .busy(engine_busy[engine]),
             .req_valid(engine_req_valid[engine]),
-            .req_pivot(engine_req_pivot[engine*25+:25]),
+            .req_pivot(engine_req_pivot[engine*LDL_PIVOT_W+:LDL_PIVOT_W]),
             .resp_valid(engine_resp_q[engine]),
             .resp_recip(resp_recip_q),
             .resp_bitlen(resp_bitlen_q),
             .out_valid(engine_out_valid[engine]),
-            .out_idx(engine_out_idx[engine*4+:4]),
-            .out_word(engine_out_word[engine*512+:512]),
-            .out_prb(engine_out_prb[engine*9+:9]),
+            .out_idx(engine_out_idx[engine*FAC_WORD_IDX_W+:FAC_WORD_IDX_W]),
+            .out_word(engine_out_word[engine*FAC_WORD_W+:FAC_WORD_W]),
+            .out_prb(engine_out_prb[engine*PRB_W+:PRB_W]),
             .out_hbank(engine_out_hbank[engine]),
             .out_floored(engine_out_floored[engine])
         );
       end
 
-      // Merge the engine buses of the group, which are zero while idle
-      reg [24:0] req_pivot;
-      reg [ENGINE_W-1:0] req_engine;
-      reg [3:0] out_idx;
-      reg [511:0] out_word;
-      reg [8:0] out_prb;
-      reg [51:0] out_extra;
-      integer source;
+      // Give each engine its number and its SINR fields with its meta word
+      wire [COUNT*ENGINE_W-1:0] member_engine;
+      wire [COUNT-1:0] member_extra_en;
+      wire [COUNT*FAC_EXTRA_W-1:0] member_extra;
 
-      always @(*) begin
-        req_pivot  = 25'd0;
-        req_engine = {ENGINE_W{1'b0}};
-        out_idx    = 4'd0;
-        out_word   = 512'd0;
-        out_prb    = 9'd0;
-        out_extra  = 52'd0;
-        for (source = 0; source < COUNT; source = source + 1) begin
-          req_pivot = req_pivot | engine_req_pivot[(FIRST+source)*25+:25];
-          if (engine_req_valid[FIRST+source]) begin
-            req_engine = req_engine | (FIRST_ID + source[ENGINE_W-1:0]);
-          end
-          out_idx  = out_idx | engine_out_idx[(FIRST+source)*4+:4];
-          out_word = out_word | engine_out_word[(FIRST+source)*512+:512];
-          out_prb  = out_prb | engine_out_prb[(FIRST+source)*9+:9];
-          if (engine_out_valid[FIRST+source] &&
-              (engine_out_idx[(FIRST+source)*4+:4] == FAC_META_WORD[3:0])) begin
-            out_extra = out_extra | extra_q[source];
-          end
-        end
+      for (engine = 0; engine < COUNT; engine = engine + 1) begin : g_member
+        localparam [ENGINE_W-1:0] ENGINE_ID = FIRST_ID + engine;
+
+        assign member_engine[engine*ENGINE_W+:ENGINE_W] = ENGINE_ID;
+        assign member_extra_en[engine] = engine_out_valid[FIRST+engine] &&
+            (engine_out_idx[(FIRST+engine)*FAC_WORD_IDX_W+:FAC_WORD_IDX_W] == META_WORD);
+        assign member_extra[engine*FAC_EXTRA_W+:FAC_EXTRA_W] = extra_q[engine];
       end
+
+      // Merge the engine buses of the group
+      wire req_valid;
+      wire [LDL_PIVOT_W-1:0] req_pivot;
+      wire [ENGINE_W-1:0] req_engine;
+      wire out_valid;
+      wire [FAC_WORD_IDX_W-1:0] out_idx;
+      wire [FAC_WORD_W-1:0] out_word;
+      wire [PRB_W-1:0] out_prb;
+      wire out_hbank;
+      wire out_floored;
+      wire [FAC_EXTRA_W-1:0] out_extra;
+
+      esm_ldl_merge #(
+          .INPUTS  (COUNT),
+          .ENGINE_W(ENGINE_W)
+      ) u_merge (
+          .in_req_valid(engine_req_valid[LAST:FIRST]),
+          .in_req_pivot(engine_req_pivot[LAST*LDL_PIVOT_W+LDL_PIVOT_W-1:FIRST*LDL_PIVOT_W]),
+          .in_req_engine(member_engine),
+          .in_out_valid(engine_out_valid[LAST:FIRST]),
+          .in_out_idx(engine_out_idx[LAST*FAC_WORD_IDX_W+FAC_WORD_IDX_W-1:FIRST*FAC_WORD_IDX_W]),
+          .in_out_word(engine_out_word[LAST*FAC_WORD_W+FAC_WORD_W-1:FIRST*FAC_WORD_W]),
+          .in_out_prb(engine_out_prb[LAST*PRB_W+PRB_W-1:FIRST*PRB_W]),
+          .in_out_hbank(engine_out_hbank[LAST:FIRST]),
+          .in_out_floored(engine_out_floored[LAST:FIRST]),
+          .in_extra_en(member_extra_en),
+          .in_out_extra(member_extra),
+          .req_valid(req_valid),
+          .req_pivot(req_pivot),
+          .req_engine(req_engine),
+          .out_valid(out_valid),
+          .out_idx(out_idx),
+          .out_word(out_word),
+          .out_prb(out_prb),
+          .out_hbank(out_hbank),
+          .out_floored(out_floored),
+          .out_extra(out_extra)
+      );
 
       // Register the merged buses of the group
       reg req_valid_q;
       reg out_valid_q;
       reg out_floored_q;
-      reg [24:0] req_pivot_q;
+      reg [LDL_PIVOT_W-1:0] req_pivot_q;
       reg [ENGINE_W-1:0] req_engine_q;
-      reg [3:0] out_idx_q;
-      reg [511:0] out_word_q;
-      reg [8:0] out_prb_q;
+      reg [FAC_WORD_IDX_W-1:0] out_idx_q;
+      reg [FAC_WORD_W-1:0] out_word_q;
+      reg [PRB_W-1:0] out_prb_q;
       reg out_hbank_q;
-      reg [51:0] out_extra_q;
+      reg [FAC_EXTRA_W-1:0] out_extra_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -433,9 +456,9 @@ module esm_ldl #(
           out_valid_q   <= 1'b0;
           out_floored_q <= 1'b0;
         end else begin
-          req_valid_q   <= |engine_req_valid[LAST:FIRST];
-          out_valid_q   <= |engine_out_valid[LAST:FIRST];
-          out_floored_q <= |engine_out_floored[LAST:FIRST];
+          req_valid_q   <= req_valid;
+          out_valid_q   <= out_valid;
+          out_floored_q <= out_floored;
         end
       end
 
@@ -445,49 +468,61 @@ module esm_ldl #(
         out_idx_q    <= out_idx;
         out_word_q   <= out_word;
         out_prb_q    <= out_prb;
-        out_hbank_q  <= |engine_out_hbank[LAST:FIRST];
+        out_hbank_q  <= out_hbank;
         out_extra_q  <= out_extra;
       end
 
       assign group_req_valid[group] = req_valid_q;
-      assign group_req_pivot[group*25+:25] = req_pivot_q;
+      assign group_req_pivot[group*LDL_PIVOT_W+:LDL_PIVOT_W] = req_pivot_q;
       assign group_req_engine[group*ENGINE_W+:ENGINE_W] = req_engine_q;
       assign group_out_valid[group] = out_valid_q;
-      assign group_out_idx[group*4+:4] = out_idx_q;
-      assign group_out_word[group*512+:512] = out_word_q;
-      assign group_out_prb[group*9+:9] = out_prb_q;
+      assign group_out_idx[group*FAC_WORD_IDX_W+:FAC_WORD_IDX_W] = out_idx_q;
+      assign group_out_word[group*FAC_WORD_W+:FAC_WORD_W] = out_word_q;
+      assign group_out_prb[group*PRB_W+:PRB_W] = out_prb_q;
       assign group_out_hbank[group] = out_hbank_q;
       assign group_out_floored[group] = out_floored_q;
-      assign group_out_extra[group*52+:52] = out_extra_q;
+      assign group_out_extra[group*FAC_EXTRA_W+:FAC_EXTRA_W] = out_extra_q;
     end
   endgenerate
 
-  // Merge the group buses, which are zero while idle
-  reg [24:0] req_pivot;
-  reg [ENGINE_W-1:0] req_engine;
-  reg [3:0] out_idx;
-  reg [511:0] out_word;
-  reg [8:0] out_prb;
-  reg [51:0] out_extra;
-  integer source;
+  // Merge the group buses
+  wire req_valid;
+  wire [LDL_PIVOT_W-1:0] req_pivot;
+  wire [ENGINE_W-1:0] req_engine;
+  wire out_valid;
+  wire [FAC_WORD_IDX_W-1:0] out_idx;
+  wire [FAC_WORD_W-1:0] out_word;
+  wire [PRB_W-1:0] out_prb;
+  wire out_hbank;
+  wire out_floored;
+  wire [FAC_EXTRA_W-1:0] out_extra;
 
-  always @(*) begin
-    req_pivot  = 25'd0;
-    req_engine = {ENGINE_W{1'b0}};
-    out_idx    = 4'd0;
-    out_word   = 512'd0;
-    out_prb    = 9'd0;
-    out_extra  = 52'd0;
-    for (source = 0; source < GROUPS; source = source + 1) begin
-      req_pivot = req_pivot | group_req_pivot[source*25+:25];
-      if (group_req_valid[source])
-        req_engine = req_engine | group_req_engine[source*ENGINE_W+:ENGINE_W];
-      out_idx   = out_idx | group_out_idx[source*4+:4];
-      out_word  = out_word | group_out_word[source*512+:512];
-      out_prb   = out_prb | group_out_prb[source*9+:9];
-      out_extra = out_extra | group_out_extra[source*52+:52];
-    end
-  end
+  esm_ldl_merge #(
+      .INPUTS  (GROUPS),
+      .ENGINE_W(ENGINE_W)
+  ) u_merge (
+      .in_req_valid(group_req_valid),
+      .in_req_pivot(group_req_pivot),
+      .in_req_engine(group_req_engine),
+      .in_out_valid(group_out_valid),
+      .in_out_idx(group_out_idx),
+      .in_out_word(group_out_word),
+      .in_out_prb(group_out_prb),
+      .in_out_hbank(group_out_hbank),
+      .in_out_floored(group_out_floored),
+      .in_extra_en({GROUPS{1'b1}}),
+      .in_out_extra(group_out_extra),
+      .req_valid(req_valid),
+      .req_pivot(req_pivot),
+      .req_engine(req_engine),
+      .out_valid(out_valid),
+      .out_idx(out_idx),
+      .out_word(out_word),
+      .out_prb(out_prb),
+      .out_hbank(out_hbank),
+      .out_floored(out_floored),
+      .out_extra(out_extra)
+  );
 
   // Share the reciprocal
   esm_ldl_recip #(
@@ -496,7 +531,7 @@ module esm_ldl #(
       .clk(clk),
       .rst_n(rst_n),
       .reg_dp_clear(reg_dp_clear),
-      .req_valid(|group_req_valid),
+      .req_valid(req_valid),
       .req_engine(req_engine),
       .req_pivot(req_pivot),
       .resp_valid(resp_valid),
@@ -506,10 +541,11 @@ module esm_ldl #(
   );
 
   // Register the record bus
+  wire [FAC_WORD_W-1:0] extra_word = {{(FAC_WORD_W - FAC_EXTRA_W) {1'b0}}, out_extra};
   reg record_valid_q;
-  reg [3:0] record_idx_q;
-  reg [511:0] record_word_q;
-  reg [8:0] record_prb_q;
+  reg [FAC_WORD_IDX_W-1:0] record_idx_q;
+  reg [FAC_WORD_W-1:0] record_word_q;
+  reg [PRB_W-1:0] record_prb_q;
   reg record_hbank_q;
   reg floor_event_q;
 
@@ -521,16 +557,16 @@ module esm_ldl #(
       record_valid_q <= 1'b0;
       floor_event_q  <= 1'b0;
     end else begin
-      record_valid_q <= |group_out_valid;
-      floor_event_q  <= |group_out_floored;
+      record_valid_q <= out_valid;
+      floor_event_q  <= out_floored;
     end
   end
 
   always @(posedge clk) begin
     record_idx_q   <= out_idx;
-    record_word_q  <= out_word | ({460'd0, out_extra} << FAC_SIGMA_MANT_LSB);
+    record_word_q  <= out_word | (extra_word << FAC_SIGMA_MANT_LSB);
     record_prb_q   <= out_prb;
-    record_hbank_q <= |group_out_hbank;
+    record_hbank_q <= out_hbank;
   end
 
   // Factor RAM

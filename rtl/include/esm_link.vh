@@ -4,6 +4,8 @@
 localparam integer LANE_RE_LSB = 0;
 localparam integer LANE_IM_LSB = 24;
 localparam integer LANES_W = 384;
+// Lane index within a word
+localparam integer LANE_IDX_W = 3;
 
 // Link word fields
 localparam integer LINK_DATA_LSB = 0;

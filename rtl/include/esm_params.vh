@@ -53,6 +53,8 @@ localparam integer ANT_CNT_W = 7;
 // Central timing
 localparam integer RE_PERIOD = 2;
 localparam integer PRB_PERIOD = 24;
+// Phase within the PRB period
+localparam integer PRB_PHASE_W = 5;
 localparam integer PORT_SKEW_MAX = 64;
 localparam integer SMOOTH_REACH = 3;
 localparam integer SMOOTH_TAPS = 7;
