@@ -1,18 +1,37 @@
 // LDL^H engine complex multiplier
 
 module esm_ldl_cmul (
-    input clk,
-    input in_conj,
-    input signed [25:0] in_a_re,
-    input signed [25:0] in_a_im,
-    input signed [24:0] in_b_re,
-    input signed [24:0] in_b_im,
-    output signed [51:0] out_re,
-    output signed [51:0] out_im
+    clk,
+    in_conj,
+    in_a_re,
+    in_a_im,
+    in_b_re,
+    in_b_im,
+    out_re,
+    out_im
 );
 
-  localparam integer OUT_W = 52;
-  localparam integer HALF_W = 26;
+  // Shared include files declare more localparams than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_factor.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Operands: a normalized entry or W value, and an L entry or reciprocal
+  localparam integer A_W = LDL_ENTRY_W;
+  localparam integer B_W = FAC_DINV_MANT_W + 1;
+  localparam integer OUT_W = A_W + B_W + 1;
+
+  input wire clk;
+  input wire in_conj;
+  input signed [A_W-1:0] in_a_re;
+  input signed [A_W-1:0] in_a_im;
+  input signed [B_W-1:0] in_b_re;
+  input signed [B_W-1:0] in_b_im;
+  output signed [OUT_W-1:0] out_re;
+  output signed [OUT_W-1:0] out_im;
+
+  localparam integer HALF_W = OUT_W / 2;
   localparam integer A_LOW_W = 13;
   localparam integer B_SLICE_W = 8;
   localparam integer PART_W = 22;
@@ -110,8 +129,8 @@ module esm_ldl_cmul (
   generate
     for (product = 0; product < 4; product = product + 1) begin : g_product
       // Products: re x re, im x im, re x im, im x re
-      wire [25:0] a_word = (product == 0 || product == 2) ? in_a_re : in_a_im;
-      wire [24:0] b_word = (product == 0 || product == 3) ? in_b_re : in_b_im;
+      wire [A_W-1:0] a_word = (product == 0 || product == 2) ? in_a_re : in_a_im;
+      wire [B_W-1:0] b_word = (product == 0 || product == 3) ? in_b_re : in_b_im;
 
       for (part = 0; part < PARTS; part = part + 1) begin : g_part
         localparam integer A_HIGH = part / 3;
@@ -119,7 +138,7 @@ module esm_ldl_cmul (
         // The low half of a and the low bytes of b are unsigned, and take a
         // zero sign bit after their registers
         localparam integer B_REG_W = (B_SLICE == 2) ? B_SLICE_W + 1 : B_SLICE_W;
-        wire [A_LOW_W-1:0] a_half = (A_HIGH == 1) ? a_word[25:A_LOW_W] : a_word[A_LOW_W-1:0];
+        wire [A_LOW_W-1:0] a_half = (A_HIGH == 1) ? a_word[A_W-1:A_LOW_W] : a_word[A_LOW_W-1:0];
         wire [B_REG_W-1:0] b_slice = b_word[B_SLICE*B_SLICE_W+:B_REG_W];
         (* keep *) reg [A_LOW_W-1:0] a_half_s1;
         (* keep *) reg [B_REG_W-1:0] b_slice_s1;

@@ -1,52 +1,96 @@
 // LDL^H factoring engine
 
 module esm_ldl_engine (
-    input clk,
-    input rst_n,
-    input reg_dp_clear,
-    input go,
-    input load_wen,
-    input [4:0] load_addr,
-    input [415:0] load_data,
-    input start,
-    input [24:0] start_floor,
-    input [7:0] start_exp,
-    input [15:0] start_mask,
-    input start_incomplete,
-    input [8:0] start_prb,
-    input start_hbank,
-    output busy,
-    output req_valid,
-    output [24:0] req_pivot,
-    input resp_valid,
-    input [23:0] resp_recip,
-    input [4:0] resp_bitlen,
-    output out_valid,
-    output [3:0] out_idx,
-    output [511:0] out_word,
-    output [8:0] out_prb,
-    output out_hbank,
-    output out_floored
+    clk,
+    rst_n,
+    reg_dp_clear,
+    go,
+    load_wen,
+    load_addr,
+    load_data,
+    start,
+    start_floor,
+    start_exp,
+    start_mask,
+    start_incomplete,
+    start_prb,
+    start_hbank,
+    busy,
+    req_valid,
+    req_pivot,
+    resp_valid,
+    resp_recip,
+    resp_bitlen,
+    out_valid,
+    out_idx,
+    out_word,
+    out_prb,
+    out_hbank,
+    out_floored
 );
 
   // Shared include files declare more localparams than one unit uses
   /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_link.vh"
   `include "esm_factor.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [1:0] PH_DOT = 2'd0;
-  localparam [1:0] PH_WAIT = 2'd1;
-  localparam [1:0] PH_LMUL = 2'd2;
-  localparam [1:0] PH_OUT = 2'd3;
-  localparam [4:0] GRID_LAST = 5'd23;
-  localparam integer ENTRY_W = 48;
-  localparam integer W_ENTRY_W = 52;
-  localparam signed [31:0] W_MAX = 32'sd33554431;
-  localparam signed [31:0] W_MIN = -32'sd33554432;
+  input wire clk;
+  input wire rst_n;
+  input wire reg_dp_clear;
+  input wire go;
+  input wire load_wen;
+  input wire [LINK_PART_W-1:0] load_addr;
+  input wire [LDL_LOAD_W-1:0] load_data;
+  input wire start;
+  input wire [LDL_PIVOT_W-1:0] start_floor;
+  input wire [EXP_W-1:0] start_exp;
+  input wire [NUM_LAYERS-1:0] start_mask;
+  input wire start_incomplete;
+  input wire [PRB_W-1:0] start_prb;
+  input wire start_hbank;
+  output wire busy;
+  output wire req_valid;
+  output wire [LDL_PIVOT_W-1:0] req_pivot;
+  input wire resp_valid;
+  input wire [FAC_DINV_MANT_W-1:0] resp_recip;
+  input wire [LDL_BITLEN_W-1:0] resp_bitlen;
+  output wire out_valid;
+  output wire [FAC_WORD_IDX_W-1:0] out_idx;
+  output wire [FAC_WORD_W-1:0] out_word;
+  output wire [PRB_W-1:0] out_prb;
+  output wire out_hbank;
+  output wire out_floored;
+
+  localparam integer PH_W = 2;
+  localparam [PH_W-1:0] PH_DOT = 2'd0;
+  localparam [PH_W-1:0] PH_WAIT = 2'd1;
+  localparam [PH_W-1:0] PH_LMUL = 2'd2;
+  localparam [PH_W-1:0] PH_OUT = 2'd3;
+  localparam [PRB_PHASE_W-1:0] GRID_LAST = PRB_PERIOD[PRB_PHASE_W-1:0] - 1'b1;
+  localparam integer ENTRY_W = FAC_L_ENTRY_W;
+  localparam integer W_ENTRY_W = LDL_ENTRY_CPLX_W;
+  localparam signed [LDL_ACC_W-1:0] W_MAX = (1 << (LDL_ENTRY_W - 1)) - 1;
+  localparam signed [LDL_ACC_W-1:0] W_MIN = -(1 << (LDL_ENTRY_W - 1));
+  localparam [LAYER_W-1:0] FIRST_LAYER = {LAYER_W{1'b0}};
+  localparam [LAYER_W-1:0] ONE_LAYER = {{(LAYER_W - 1) {1'b0}}, 1'b1};
+  localparam [LAYER_W-1:0] LAST_LAYER = NUM_LAYERS[LAYER_W-1:0] - 1'b1;
+  localparam [FAC_WORD_IDX_W-1:0] FIRST_WORD = {FAC_WORD_IDX_W{1'b0}};
+  localparam [FAC_WORD_IDX_W-1:0] LAST_WORD = FAC_WORDS[FAC_WORD_IDX_W-1:0] - 1'b1;
+  localparam [FAC_WORD_IDX_W-1:0] DINV_WORD = FAC_DINV_WORD[FAC_WORD_IDX_W-1:0];
+  localparam [FAC_WORD_IDX_W-1:0] META_WORD = FAC_META_WORD[FAC_WORD_IDX_W-1:0];
+  localparam [FAC_L_SLOT_W-1:0] FIRST_SLOT = {FAC_L_SLOT_W{1'b0}};
+  localparam [FAC_L_SLOT_W-1:0] LAST_SLOT = FAC_L_PER_WORD[FAC_L_SLOT_W-1:0] - 1'b1;
+  localparam integer DRAIN_W = 4;
+  localparam [LAYER_W-1:0] DRAIN_FIRST = 4'd5;
+  localparam [LAYER_W-1:0] DRAIN_LAST = 4'd14;
+  localparam integer LOWER_PAD_W = LDL_LOWER_W - LAYER_W;
+  localparam integer UPPER_PAD_W = LDL_UPPER_W - LAYER_W;
 
   // Column-major index of a strictly lower entry
-  function [6:0] lower_base;
-    input [3:0] column;
+  function [LDL_LOWER_W-1:0] lower_base;
+    input [LAYER_W-1:0] column;
     begin
       case (column)
         4'd0: lower_base = 7'd0;
@@ -69,8 +113,8 @@ module esm_ldl_engine (
   endfunction
 
   // Row-major index of the first upper entry of a row
-  function [7:0] upper_base;
-    input [3:0] row;
+  function [LDL_UPPER_W-1:0] upper_base;
+    input [LAYER_W-1:0] row;
     begin
       case (row)
         4'd0: upper_base = 8'd0;
@@ -94,8 +138,8 @@ module esm_ldl_engine (
   endfunction
 
   // Reciprocal request slot of each column
-  function [4:0] request_slot;
-    input [3:0] column;
+  function [PRB_PHASE_W-1:0] request_slot;
+    input [LAYER_W-1:0] column;
     begin
       case (column)
         4'd0: request_slot = 5'd15;
@@ -119,69 +163,70 @@ module esm_ldl_engine (
   endfunction
 
   // Cycles the W rows of a column still need before its L products read them
-  function [3:0] drain_cycles;
-    input [3:0] column;
+  function [DRAIN_W-1:0] drain_cycles;
+    input [LAYER_W-1:0] column;
     begin
-      if (column >= 4'd5 && column <= 4'd14) drain_cycles = column - 4'd4;
-      else drain_cycles = 4'd0;
+      if (column >= DRAIN_FIRST && column <= DRAIN_LAST)
+        drain_cycles = column - (DRAIN_FIRST - 1'b1);
+      else drain_cycles = {DRAIN_W{1'b0}};
     end
   endfunction
 
   // Word and slot of an L entry index below 120, ten entries to a word
-  function [7:0] word_and_slot;
-    input [6:0] index;
-    reg [6:0] threshold;
-    reg [3:0] word;
-    reg [3:0] word_start;
+  function [FAC_WORD_IDX_W+FAC_L_SLOT_W-1:0] word_and_slot;
+    input [LDL_LOWER_W-1:0] index;
+    reg [LDL_LOWER_W-1:0] threshold;
+    reg [FAC_WORD_IDX_W-1:0] word;
+    reg [FAC_L_SLOT_W-1:0] word_start;
     integer step;
     begin
-      threshold = 7'd0;
-      word = 4'd0;
-      word_start = 4'd0;
-      for (step = 1; step < 12; step = step + 1) begin
-        threshold = threshold + 7'd10;
+      threshold = {LDL_LOWER_W{1'b0}};
+      word = FIRST_WORD;
+      word_start = FIRST_SLOT;
+      for (step = 1; step < FAC_L_WORDS; step = step + 1) begin
+        threshold = threshold + FAC_L_PER_WORD[LDL_LOWER_W-1:0];
         if (index >= threshold) begin
-          word = step[3:0];
-          word_start = threshold[3:0];
+          word = step[FAC_WORD_IDX_W-1:0];
+          word_start = threshold[FAC_L_SLOT_W-1:0];
         end
       end
-      word_and_slot = {word, index[3:0] - word_start};
+      word_and_slot = {word, index[FAC_L_SLOT_W-1:0] - word_start};
     end
   endfunction
 
   // Control state
   reg pending_q;
   reg running_q;
-  reg [1:0] phase_q;
-  reg [3:0] column_q;
-  reg [3:0] row_q;
-  reg [3:0] inner_q;
-  reg [3:0] drain_q;
-  reg [4:0] grid_phase_q;
+  reg [PH_W-1:0] phase_q;
+  reg [LAYER_W-1:0] column_q;
+  reg [LAYER_W-1:0] row_q;
+  reg [LAYER_W-1:0] inner_q;
+  reg [DRAIN_W-1:0] drain_q;
+  reg [PRB_PHASE_W-1:0] grid_phase_q;
   reg recip_have_q;
   reg request_pending_q;
-  reg [24:0] request_pivot_q;
+  reg [LDL_PIVOT_W-1:0] request_pivot_q;
   reg req_valid_q;
-  reg [24:0] req_pivot_q;
-  reg [3:0] out_count_q;
+  reg [LDL_PIVOT_W-1:0] req_pivot_q;
+  reg [FAC_WORD_IDX_W-1:0] out_count_q;
   reg out_read_q;
-  reg [3:0] out_idx_q;
-  reg [3:0] part_count_q;
-  reg [3:0] part_word_q;
+  reg [FAC_WORD_IDX_W-1:0] out_idx_q;
+  reg [FAC_L_SLOT_W-1:0] part_count_q;
+  reg [FAC_WORD_IDX_W-1:0] part_word_q;
   reg part_write_q;
 
   // PRB parameters
-  reg [24:0] floor_q;
-  reg signed [7:0] exp_q;
-  reg [15:0] mask_q;
+  reg [LDL_PIVOT_W-1:0] floor_q;
+  reg signed [EXP_W-1:0] exp_q;
+  reg [NUM_LAYERS-1:0] mask_q;
   reg incomplete_q;
-  reg [8:0] prb_q;
+  reg [PRB_W-1:0] prb_q;
   reg hbank_q;
-  reg [15:0] floored_q;
-  reg [4:0] bitlen_q[0:15];
-  reg [23:0] recip_q;
-  reg [511:0] dinv_word_q;
-  reg [479:0] part_word_data_q;
+  reg [NUM_LAYERS-1:0] floored_q;
+  reg [LDL_BITLEN_W-1:0] bitlen_q[0:NUM_LAYERS-1];
+  reg [FAC_DINV_MANT_W-1:0] recip_q;
+  reg [FAC_WORD_W-1:0] dinv_word_q;
+  reg [FAC_L_WORD_W-1:0] part_word_data_q;
 
   // Registered issue, which addresses the RAMs
   reg read_valid_a;
@@ -190,42 +235,48 @@ module esm_ldl_engine (
   reg read_first_a;
   reg read_zero_a;
   reg read_last_a;
-  reg [3:0] read_row_a;
-  reg [3:0] read_inner_a;
-  reg [4:0] matrix_addr_a;
-  reg [2:0] lane_a;
-  reg [6:0] w_raddr_a;
-  reg [3:0] l_word_a;
-  reg [3:0] l_slot_a;
+  reg [LAYER_W-1:0] read_row_a;
+  reg [LAYER_W-1:0] read_inner_a;
+  reg [LINK_PART_W-1:0] matrix_addr_a;
+  reg [LANE_IDX_W-1:0] lane_a;
+  reg [LDL_LOWER_W-1:0] w_raddr_a;
+  reg [FAC_WORD_IDX_W-1:0] l_word_a;
+  reg [FAC_L_SLOT_W-1:0] l_slot_a;
 
   // Issue decode
-  wire [3:0] slots_per_acc = (column_q == 4'd0) ? 4'd1 : column_q;
+  wire [LAYER_W-1:0] slots_per_acc = (column_q == FIRST_LAYER) ? ONE_LAYER : column_q;
   wire issue_dot = running_q && (phase_q == PH_DOT);
   wire issue_lmul = running_q && (phase_q == PH_LMUL);
   wire issue = issue_dot || issue_lmul;
-  wire issue_first = (inner_q == 4'd0);
-  wire issue_last = (inner_q == slots_per_acc - 4'd1);
-  wire [3:0] w_column = issue_lmul ? column_q : inner_q;
-  wire [6:0] w_raddr = lower_base(w_column) + {3'd0, row_q} - {3'd0, w_column} - 7'd1;
-  wire [6:0] l_index = lower_base(inner_q) + {3'd0, column_q} - {3'd0, inner_q} - 7'd1;
-  wire [7:0] l_position = word_and_slot(l_index);
-  wire [3:0] l_word = l_position[7:4];
-  wire [3:0] l_slot = l_position[3:0];
-  wire [7:0] g_index = upper_base(column_q) + {4'd0, row_q} - {4'd0, column_q};
+  wire issue_first = (inner_q == FIRST_LAYER);
+  wire issue_last = (inner_q == slots_per_acc - 1'b1);
+  wire [LAYER_W-1:0] w_column = issue_lmul ? column_q : inner_q;
+  wire [LDL_LOWER_W-1:0] w_raddr = lower_base(
+      w_column
+  ) + {{LOWER_PAD_W{1'b0}}, row_q} - {{LOWER_PAD_W{1'b0}}, w_column} - 1'b1;
+  wire [LDL_LOWER_W-1:0] l_index = lower_base(
+      inner_q
+  ) + {{LOWER_PAD_W{1'b0}}, column_q} - {{LOWER_PAD_W{1'b0}}, inner_q} - 1'b1;
+  wire [FAC_WORD_IDX_W+FAC_L_SLOT_W-1:0] l_position = word_and_slot(l_index);
+  wire [FAC_WORD_IDX_W-1:0] l_word = l_position[FAC_L_SLOT_W+:FAC_WORD_IDX_W];
+  wire [FAC_L_SLOT_W-1:0] l_slot = l_position[FAC_L_SLOT_W-1:0];
+  wire [LDL_UPPER_W-1:0] g_index = upper_base(
+      column_q
+  ) + {{UPPER_PAD_W{1'b0}}, row_q} - {{UPPER_PAD_W{1'b0}}, column_q};
 
   // RAM ports
-  wire [415:0] matrix_rdata;
+  wire [LDL_LOAD_W-1:0] matrix_rdata;
   wire [W_ENTRY_W-1:0] w_rdata;
-  wire [479:0] l_rdata;
+  wire [FAC_L_WORD_W-1:0] l_rdata;
   wire w_wen;
-  wire [6:0] w_waddr;
+  wire [LDL_LOWER_W-1:0] w_waddr;
   wire [W_ENTRY_W-1:0] w_wdata;
   wire out_phase = running_q && (phase_q == PH_OUT);
-  wire [3:0] l_raddr = out_phase ? out_count_q : l_word_a;
+  wire [FAC_WORD_IDX_W-1:0] l_raddr = out_phase ? out_count_q : l_word_a;
 
   esm_ram_1r1w #(
-      .DEPTH(17),
-      .WIDTH(416)
+      .DEPTH(GRAM_CYCLES),
+      .WIDTH(LDL_LOAD_W)
   ) u_matrix_ram (
       .clk  (clk),
       .ren  (read_valid_a),
@@ -237,7 +288,7 @@ module esm_ldl_engine (
   );
 
   esm_ram_1r1w #(
-      .DEPTH(120),
+      .DEPTH(FAC_L_ENTRIES),
       .WIDTH(W_ENTRY_W)
   ) u_w_ram (
       .clk  (clk),
@@ -250,8 +301,8 @@ module esm_ldl_engine (
   );
 
   esm_ram_1r1w #(
-      .DEPTH(12),
-      .WIDTH(480)
+      .DEPTH(FAC_L_WORDS),
+      .WIDTH(FAC_L_WORD_W)
   ) u_l_ram (
       .clk  (clk),
       .ren  (read_dot_a || out_phase),
@@ -268,72 +319,72 @@ module esm_ldl_engine (
       pending_q   <= 1'b0;
       running_q   <= 1'b0;
       phase_q     <= PH_DOT;
-      column_q    <= 4'd0;
-      row_q       <= 4'd0;
-      inner_q     <= 4'd0;
-      drain_q     <= 4'd0;
-      out_count_q <= 4'd0;
+      column_q    <= FIRST_LAYER;
+      row_q       <= FIRST_LAYER;
+      inner_q     <= FIRST_LAYER;
+      drain_q     <= {DRAIN_W{1'b0}};
+      out_count_q <= FIRST_WORD;
     end else if (reg_dp_clear) begin
       pending_q   <= 1'b0;
       running_q   <= 1'b0;
       phase_q     <= PH_DOT;
-      column_q    <= 4'd0;
-      row_q       <= 4'd0;
-      inner_q     <= 4'd0;
-      drain_q     <= 4'd0;
-      out_count_q <= 4'd0;
+      column_q    <= FIRST_LAYER;
+      row_q       <= FIRST_LAYER;
+      inner_q     <= FIRST_LAYER;
+      drain_q     <= {DRAIN_W{1'b0}};
+      out_count_q <= FIRST_WORD;
     end else begin
       if (start) pending_q <= 1'b1;
-      if (drain_q != 4'd0) drain_q <= drain_q - 4'd1;
+      if (drain_q != {DRAIN_W{1'b0}}) drain_q <= drain_q - 1'b1;
 
       if (go) begin
         pending_q <= 1'b0;
         running_q <= 1'b1;
         phase_q   <= PH_DOT;
-        column_q  <= 4'd0;
-        row_q     <= 4'd0;
-        inner_q   <= 4'd0;
+        column_q  <= FIRST_LAYER;
+        row_q     <= FIRST_LAYER;
+        inner_q   <= FIRST_LAYER;
       end else if (running_q) begin
         case (phase_q)
           PH_DOT: begin
             if (issue_last) begin
-              inner_q <= 4'd0;
-              if (row_q == 4'd15) begin
+              inner_q <= FIRST_LAYER;
+              if (row_q == LAST_LAYER) begin
                 phase_q <= PH_WAIT;
                 drain_q <= drain_cycles(column_q);
               end else begin
-                row_q <= row_q + 4'd1;
+                row_q <= row_q + 1'b1;
               end
             end else begin
-              inner_q <= inner_q + 4'd1;
+              inner_q <= inner_q + 1'b1;
             end
           end
           PH_WAIT: begin
-            if (recip_have_q && drain_q == 4'd0) begin
-              if (column_q == 4'd15) begin
+            if (recip_have_q && drain_q == {DRAIN_W{1'b0}}) begin
+              if (column_q == LAST_LAYER) begin
                 phase_q     <= PH_OUT;
-                out_count_q <= 4'd0;
+                out_count_q <= FIRST_WORD;
               end else begin
                 phase_q <= PH_LMUL;
-                row_q   <= column_q + 4'd1;
+                row_q   <= column_q + 1'b1;
               end
             end
           end
           PH_LMUL: begin
-            if (row_q == 4'd15) begin
+            if (row_q == LAST_LAYER) begin
               phase_q  <= PH_DOT;
-              column_q <= column_q + 4'd1;
-              row_q    <= column_q + 4'd1;
-              inner_q  <= 4'd0;
+              column_q <= column_q + 1'b1;
+              row_q    <= column_q + 1'b1;
+              inner_q  <= FIRST_LAYER;
             end else begin
-              row_q <= row_q + 4'd1;
+              row_q <= row_q + 1'b1;
             end
           end
           default: begin
-            if (out_count_q == 4'd13) begin
+            if (out_count_q == LAST_WORD) begin
               running_q <= 1'b0;
             end else begin
-              out_count_q <= out_count_q + 4'd1;
+              out_count_q <= out_count_q + 1'b1;
             end
           end
         endcase
@@ -344,15 +395,15 @@ module esm_ldl_engine (
   // Follow the grid phase, which is 0 in the cycle of go
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grid_phase_q <= 5'd0;
+      grid_phase_q <= {PRB_PHASE_W{1'b0}};
     end else if (reg_dp_clear) begin
-      grid_phase_q <= 5'd0;
+      grid_phase_q <= {PRB_PHASE_W{1'b0}};
     end else if (go) begin
-      grid_phase_q <= 5'd1;
+      grid_phase_q <= {{(PRB_PHASE_W - 1) {1'b0}}, 1'b1};
     end else if (grid_phase_q == GRID_LAST) begin
-      grid_phase_q <= 5'd0;
+      grid_phase_q <= {PRB_PHASE_W{1'b0}};
     end else begin
-      grid_phase_q <= grid_phase_q + 5'd1;
+      grid_phase_q <= grid_phase_q + 1'b1;
     end
   end
 
@@ -385,12 +436,12 @@ module esm_ldl_engine (
   always @(posedge clk) begin
     read_lmul_a   <= issue_lmul;
     read_first_a  <= issue_first;
-    read_zero_a   <= issue_dot && (column_q == 4'd0);
+    read_zero_a   <= issue_dot && (column_q == FIRST_LAYER);
     read_last_a   <= issue_last;
     read_row_a    <= row_q;
     read_inner_a  <= w_column;
-    matrix_addr_a <= g_index[7:3];
-    lane_a        <= g_index[2:0];
+    matrix_addr_a <= g_index[LDL_UPPER_W-1:LANE_IDX_W];
+    lane_a        <= g_index[LANE_IDX_W-1:0];
     w_raddr_a     <= w_raddr;
     l_word_a      <= l_word;
     l_slot_a      <= l_slot;
@@ -398,19 +449,19 @@ module esm_ldl_engine (
 
   // Multiply and accumulate
   wire lmul_s8;
-  wire signed [23:0] lval_re_s8;
-  wire signed [23:0] lval_im_s8;
+  wire signed [MANT_W-1:0] lval_re_s8;
+  wire signed [MANT_W-1:0] lval_im_s8;
   wire acc_done_q;
   wire acc_pivot_q;
-  wire [3:0] acc_row_q;
-  wire signed [31:0] acc_re_q;
-  wire signed [31:0] acc_im_q;
-  wire [79:0] bitlens;
+  wire [LAYER_W-1:0] acc_row_q;
+  wire signed [LDL_ACC_W-1:0] acc_re_q;
+  wire signed [LDL_ACC_W-1:0] acc_im_q;
+  wire [NUM_LAYERS*LDL_BITLEN_W-1:0] bitlens;
 
   genvar pivot;
   generate
-    for (pivot = 0; pivot < 16; pivot = pivot + 1) begin : g_bitlen
-      assign bitlens[pivot*5+:5] = bitlen_q[pivot];
+    for (pivot = 0; pivot < NUM_LAYERS; pivot = pivot + 1) begin : g_bitlen
+      assign bitlens[pivot*LDL_BITLEN_W+:LDL_BITLEN_W] = bitlen_q[pivot];
     end
   endgenerate
 
@@ -449,17 +500,19 @@ module esm_ldl_engine (
   // Write W entries
   // The saturated value fits 26 bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [31:0] w_re_sat = (acc_re_q > W_MAX) ? W_MAX : (acc_re_q < W_MIN) ? W_MIN : acc_re_q;
-  wire signed [31:0] w_im_sat = (acc_im_q > W_MAX) ? W_MAX : (acc_im_q < W_MIN) ? W_MIN : acc_im_q;
+  wire signed [LDL_ACC_W-1:0] w_re_sat = (acc_re_q > W_MAX) ? W_MAX : (acc_re_q < W_MIN) ? W_MIN : acc_re_q;
+  wire signed [LDL_ACC_W-1:0] w_im_sat = (acc_im_q > W_MAX) ? W_MAX : (acc_im_q < W_MIN) ? W_MIN : acc_im_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign w_wen   = acc_done_q && !acc_pivot_q;
-  assign w_waddr = lower_base(column_q) + {3'd0, acc_row_q} - {3'd0, column_q} - 7'd1;
-  assign w_wdata = {w_im_sat[25:0], w_re_sat[25:0]};
+  assign w_wen = acc_done_q && !acc_pivot_q;
+  assign w_waddr = lower_base(
+      column_q
+  ) + {{LOWER_PAD_W{1'b0}}, acc_row_q} - {{LOWER_PAD_W{1'b0}}, column_q} - 1'b1;
+  assign w_wdata = {w_im_sat[LDL_ENTRY_W-1:0], w_re_sat[LDL_ENTRY_W-1:0]};
 
   // Clamp the pivot
   wire floor_valid;
-  wire [24:0] floor_pivot;
+  wire [LDL_PIVOT_W-1:0] floor_pivot;
   wire floor_flag;
 
   esm_ldl_floor u_floor (
@@ -490,7 +543,8 @@ module esm_ldl_engine (
       else if (request_now) request_pending_q <= 1'b0;
 
       if (resp_valid) recip_have_q <= 1'b1;
-      else if (phase_q == PH_WAIT && recip_have_q && drain_q == 4'd0) recip_have_q <= 1'b0;
+      else if (phase_q == PH_WAIT && recip_have_q && drain_q == {DRAIN_W{1'b0}})
+        recip_have_q <= 1'b0;
     end
   end
 
@@ -502,33 +556,34 @@ module esm_ldl_engine (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q <= 1'b0;
-      req_pivot_q <= 25'd0;
+      req_pivot_q <= {LDL_PIVOT_W{1'b0}};
     end else if (reg_dp_clear) begin
       req_valid_q <= 1'b0;
-      req_pivot_q <= 25'd0;
+      req_pivot_q <= {LDL_PIVOT_W{1'b0}};
     end else begin
       req_valid_q <= request_now;
-      req_pivot_q <= request_now ? request_pivot_q : 25'd0;
+      req_pivot_q <= request_now ? request_pivot_q : {LDL_PIVOT_W{1'b0}};
     end
   end
 
   // Keep the reciprocal, the bit length and the record entry
-  wire signed [9:0] dinv_exp_full = -10'sd23 - {5'd0, resp_bitlen} - {{2{exp_q[7]}}, exp_q};
-  wire [7:0] dinv_exp = (dinv_exp_full > 10'sd127) ? 8'd127 :
-      (dinv_exp_full < -10'sd128) ? 8'd128 : dinv_exp_full[7:0];
+  wire signed [EXP_W+1:0] dinv_exp_full = -10'sd23 - {{(EXP_W + 2 - LDL_BITLEN_W) {1'b0}}, resp_bitlen} -
+      {{2{exp_q[EXP_W-1]}}, exp_q};
+  wire [EXP_W-1:0] dinv_exp = (dinv_exp_full > 10'sd127) ? 8'd127 :
+      (dinv_exp_full < -10'sd128) ? 8'd128 : dinv_exp_full[EXP_W-1:0];
 
   always @(posedge clk) begin
     if (resp_valid) begin
       recip_q <= resp_recip;
       bitlen_q[column_q] <= resp_bitlen;
       dinv_word_q[column_q*FAC_DINV_ENTRY_W+:FAC_DINV_ENTRY_W] <=
-          mask_q[column_q] ? {dinv_exp, resp_recip} : 32'd0;
+          mask_q[column_q] ? {dinv_exp, resp_recip} : {FAC_DINV_ENTRY_W{1'b0}};
     end
   end
 
   always @(posedge clk) begin
     if (go) begin
-      floored_q <= 16'd0;
+      floored_q <= {NUM_LAYERS{1'b0}};
     end else if (floor_valid && floor_flag) begin
       floored_q[column_q] <= 1'b1;
     end
@@ -537,34 +592,31 @@ module esm_ldl_engine (
   // Collect L entries into record words
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      part_count_q <= 4'd0;
-      part_word_q  <= 4'd0;
+      part_count_q <= FIRST_SLOT;
+      part_word_q  <= FIRST_WORD;
       part_write_q <= 1'b0;
     end else if (reg_dp_clear || go) begin
-      part_count_q <= 4'd0;
-      part_word_q  <= 4'd0;
+      part_count_q <= FIRST_SLOT;
+      part_word_q  <= FIRST_WORD;
       part_write_q <= 1'b0;
     end else begin
-      part_write_q <= lmul_s8 && (part_count_q == 4'd9);
-      if (part_write_q) part_word_q <= part_word_q + 4'd1;
-      if (lmul_s8) part_count_q <= (part_count_q == 4'd9) ? 4'd0 : part_count_q + 4'd1;
+      part_write_q <= lmul_s8 && (part_count_q == LAST_SLOT);
+      if (part_write_q) part_word_q <= part_word_q + 1'b1;
+      if (lmul_s8) part_count_q <= (part_count_q == LAST_SLOT) ? FIRST_SLOT : part_count_q + 1'b1;
     end
   end
 
+  // A count past the last slot writes the last entry
+  integer entry;
+
   always @(posedge clk) begin
     if (lmul_s8) begin
-      case (part_count_q)
-        4'd0: part_word_data_q[0+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
-        4'd1: part_word_data_q[48+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
-        4'd2: part_word_data_q[96+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
-        4'd3: part_word_data_q[144+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
-        4'd4: part_word_data_q[192+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
-        4'd5: part_word_data_q[240+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
-        4'd6: part_word_data_q[288+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
-        4'd7: part_word_data_q[336+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
-        4'd8: part_word_data_q[384+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
-        default: part_word_data_q[432+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
-      endcase
+      for (entry = 0; entry < FAC_L_PER_WORD; entry = entry + 1) begin
+        if ((part_count_q == entry[FAC_L_SLOT_W-1:0]) ||
+            (entry == FAC_L_PER_WORD - 1 && part_count_q > LAST_SLOT)) begin
+          part_word_data_q[entry*ENTRY_W+:ENTRY_W] <= {lval_im_s8, lval_re_s8};
+        end
+      end
     end
   end
 
@@ -581,31 +633,38 @@ module esm_ldl_engine (
     out_idx_q <= out_count_q;
   end
 
-  wire [119:0] column_exps;
+  wire [(NUM_LAYERS-1)*FAC_COLEXP_W-1:0] column_exps;
   genvar column;
   generate
-    for (column = 0; column < 15; column = column + 1) begin : g_colexp
+    for (column = 0; column < NUM_LAYERS - 1; column = column + 1) begin : g_colexp
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [4:0] column_bitlen = bitlen_q[column];
+      wire [LDL_BITLEN_W-1:0] column_bitlen = bitlen_q[column];
       /* verilator lint_on UNUSEDSIGNAL */
-      assign column_exps[column*8+:8] = 8'd0 - (8'd10 + {4'd0, column_bitlen[4:1]});
+      assign column_exps[column*FAC_COLEXP_W+:FAC_COLEXP_W] = 8'd0 - (8'd10 +
+          {{(FAC_COLEXP_W - LDL_BITLEN_W + 1) {1'b0}}, column_bitlen[LDL_BITLEN_W-1:1]});
     end
   endgenerate
 
-  wire [511:0] meta_word = {
-    350'd0, incomplete_q, 1'b1, floored_q & mask_q, mask_q, exp_q, column_exps
+  wire [FAC_WORD_W-1:0] meta_word = {
+    {(FAC_WORD_W - FAC_INCOMPLETE_BIT - 1) {1'b0}},
+    incomplete_q,
+    1'b1,
+    floored_q & mask_q,
+    mask_q,
+    exp_q,
+    column_exps
   };
-  wire [511:0] record_word = (out_idx_q == FAC_DINV_WORD[3:0]) ? dinv_word_q :
-      (out_idx_q == FAC_META_WORD[3:0]) ? meta_word : {32'd0, l_rdata};
+  wire [FAC_WORD_W-1:0] record_word = (out_idx_q == DINV_WORD) ? dinv_word_q :
+      (out_idx_q == META_WORD) ? meta_word : {{(FAC_WORD_W - FAC_L_WORD_W) {1'b0}}, l_rdata};
 
   assign busy        = pending_q || running_q;
   assign req_valid   = req_valid_q;
   assign req_pivot   = req_pivot_q;
   assign out_valid   = out_read_q;
-  assign out_idx     = out_read_q ? out_idx_q : 4'd0;
-  assign out_word    = out_read_q ? record_word : 512'd0;
-  assign out_prb     = out_read_q ? prb_q : 9'd0;
+  assign out_idx     = out_read_q ? out_idx_q : FIRST_WORD;
+  assign out_word    = out_read_q ? record_word : {FAC_WORD_W{1'b0}};
+  assign out_prb     = out_read_q ? prb_q : {PRB_W{1'b0}};
   assign out_hbank   = out_read_q && hbank_q;
-  assign out_floored = out_read_q && (out_idx_q == FAC_META_WORD[3:0]) && (|(floored_q & mask_q));
+  assign out_floored = out_read_q && (out_idx_q == META_WORD) && (|(floored_q & mask_q));
 
 endmodule

@@ -1,27 +1,44 @@
 // LDL^H pivot floor
 
 module esm_ldl_floor (
-    input clk,
-    input rst_n,
-    input reg_dp_clear,
-    input in_valid,
-    input signed [31:0] in_acc,
-    input in_active,
-    input [24:0] in_floor,
-    output out_valid,
-    output [24:0] out_pivot,
-    output out_floored
+    clk,
+    rst_n,
+    reg_dp_clear,
+    in_valid,
+    in_acc,
+    in_active,
+    in_floor,
+    out_valid,
+    out_pivot,
+    out_floored
 );
 
-  localparam signed [31:0] PIVOT_MAX = 32'sd33554431;
-  localparam signed [31:0] PIVOT_MIN = -32'sd33554432;
+  // Shared include files declare more localparams than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_factor.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire reg_dp_clear;
+  input wire in_valid;
+  input signed [LDL_ACC_W-1:0] in_acc;
+  input wire in_active;
+  input wire [LDL_PIVOT_W-1:0] in_floor;
+  output wire out_valid;
+  output wire [LDL_PIVOT_W-1:0] out_pivot;
+  output wire out_floored;
+
+  localparam signed [LDL_ACC_W-1:0] PIVOT_MAX = (1 << LDL_PIVOT_W) - 1;
+  localparam signed [LDL_ACC_W-1:0] PIVOT_MIN = -(1 << LDL_PIVOT_W);
 
   reg valid_q;
-  reg [24:0] pivot_q;
+  reg [LDL_PIVOT_W-1:0] pivot_q;
   reg floored_q;
 
-  wire signed [31:0] floor_wide = {7'd0, in_floor};
-  wire signed [31:0] pivot_sat = (in_acc > PIVOT_MAX) ? PIVOT_MAX :
+  wire signed [LDL_ACC_W-1:0] floor_wide = {{(LDL_ACC_W - LDL_PIVOT_W) {1'b0}}, in_floor};
+  wire signed [LDL_ACC_W-1:0] pivot_sat = (in_acc > PIVOT_MAX) ? PIVOT_MAX :
       (in_acc < PIVOT_MIN) ? PIVOT_MIN : in_acc;
   wire below = in_active && (pivot_sat < floor_wide);
 
@@ -35,7 +52,7 @@ module esm_ldl_floor (
   end
 
   always @(posedge clk) begin
-    pivot_q   <= below ? in_floor : pivot_sat[24:0];
+    pivot_q   <= below ? in_floor : pivot_sat[LDL_PIVOT_W-1:0];
     floored_q <= below;
   end
 

@@ -1,35 +1,35 @@
 // LDL^H factor RAM
 
 module esm_ldl_fram (
-    input clk,
-    input rst_n,
-    input reg_dp_clear,
-    input wr_valid,
-    input [3:0] wr_idx,
-    input [511:0] wr_word,
-    input [8:0] wr_prb,
-    input wr_hbank,
-    input occasion_start,
-    input occasion_bank,
-    input det_fac_rd_en,
-    input det_fac_rd_bank,
-    input [8:0] det_fac_rd_prb,
-    output ldl_fac_valid,
-    output [3:0] ldl_fac_idx,
-    output [511:0] ldl_fac_word,
-    input sinr_fac_rd_valid,
-    input sinr_fac_rd_bank,
-    input [8:0] sinr_fac_rd_prb,
-    input [3:0] sinr_fac_rd_idx,
-    output ldl_sinr_rd_ready,
-    output ldl_sinr_valid,
-    output [3:0] ldl_sinr_idx,
-    output [511:0] ldl_sinr_word,
-    output ldl_ready_start,
-    output ldl_ready_bank,
-    output [9:0] ldl_ready_count,
-    output even_queue_full,
-    output odd_queue_full
+    clk,
+    rst_n,
+    reg_dp_clear,
+    wr_valid,
+    wr_idx,
+    wr_word,
+    wr_prb,
+    wr_hbank,
+    occasion_start,
+    occasion_bank,
+    det_fac_rd_en,
+    det_fac_rd_bank,
+    det_fac_rd_prb,
+    ldl_fac_valid,
+    ldl_fac_idx,
+    ldl_fac_word,
+    sinr_fac_rd_valid,
+    sinr_fac_rd_bank,
+    sinr_fac_rd_prb,
+    sinr_fac_rd_idx,
+    ldl_sinr_rd_ready,
+    ldl_sinr_valid,
+    ldl_sinr_idx,
+    ldl_sinr_word,
+    ldl_ready_start,
+    ldl_ready_bank,
+    ldl_ready_count,
+    even_queue_full,
+    odd_queue_full
 );
 
   // Shared include files declare more localparams than one unit uses
@@ -38,6 +38,36 @@ module esm_ldl_fram (
   `include "esm_factor.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+  input wire reg_dp_clear;
+  input wire wr_valid;
+  input wire [FAC_WORD_IDX_W-1:0] wr_idx;
+  input wire [FAC_WORD_W-1:0] wr_word;
+  input wire [PRB_W-1:0] wr_prb;
+  input wire wr_hbank;
+  input wire occasion_start;
+  input wire occasion_bank;
+  input wire det_fac_rd_en;
+  input wire det_fac_rd_bank;
+  input wire [PRB_W-1:0] det_fac_rd_prb;
+  output wire ldl_fac_valid;
+  output wire [FAC_WORD_IDX_W-1:0] ldl_fac_idx;
+  output wire [FAC_WORD_W-1:0] ldl_fac_word;
+  input wire sinr_fac_rd_valid;
+  input wire sinr_fac_rd_bank;
+  input wire [PRB_W-1:0] sinr_fac_rd_prb;
+  input wire [FAC_WORD_IDX_W-1:0] sinr_fac_rd_idx;
+  output wire ldl_sinr_rd_ready;
+  output wire ldl_sinr_valid;
+  output wire [FAC_WORD_IDX_W-1:0] ldl_sinr_idx;
+  output wire [FAC_WORD_W-1:0] ldl_sinr_word;
+  output wire ldl_ready_start;
+  output wire ldl_ready_bank;
+  output wire [PRB_W:0] ldl_ready_count;
+  output wire even_queue_full;
+  output wire odd_queue_full;
+
   localparam integer HALF_WORDS = FAC_WORDS / 2;
   localparam integer DEPTH = 2 * MAX_PRB * HALF_WORDS;
   localparam integer ADDR_W = 12;
@@ -45,42 +75,49 @@ module esm_ldl_fram (
   localparam integer BANK_BIT = FAC_WORD_W + 1;
   localparam integer PRB_LSB = FAC_WORD_W + 2;
   localparam integer QUEUE_W = ADDR_W + PRB_W + 2 + FAC_WORD_W;
-  localparam [3:0] LAST_READ = 4'd13;
+  localparam integer PAIR_W = 3;
+  localparam integer QUEUE_DEPTH = 4;
+  localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam [FAC_WORD_IDX_W-1:0] FIRST_WORD = {FAC_WORD_IDX_W{1'b0}};
+  localparam [FAC_WORD_IDX_W-1:0] LAST_READ = FAC_WORDS[FAC_WORD_IDX_W-1:0] - 1'b1;
+  localparam [FAC_WORD_IDX_W-1:0] DINV_WORD = FAC_DINV_WORD[FAC_WORD_IDX_W-1:0];
+  localparam [FAC_WORD_IDX_W-1:0] META_WORD = FAC_META_WORD[FAC_WORD_IDX_W-1:0];
+  localparam [QUEUE_COUNT_W-1:0] QUEUE_ONE = {{(QUEUE_COUNT_W - 1) {1'b0}}, 1'b1};
 
   // Record address of a bank and PRB
   function [ADDR_W-1:0] record_base;
     input bank;
-    input [8:0] prb;
+    input [PRB_W-1:0] prb;
     reg [ADDR_W-1:0] index;
     begin
-      index = (bank ? MAX_PRB[ADDR_W-1:0] : {ADDR_W{1'b0}}) + {3'd0, prb};
-      record_base = {index[ADDR_W-4:0], 3'd0} - index;
+      index = (bank ? MAX_PRB[ADDR_W-1:0] : {ADDR_W{1'b0}}) + {{(ADDR_W - PRB_W) {1'b0}}, prb};
+      record_base = {index[ADDR_W-PAIR_W-1:0], {PAIR_W{1'b0}}} - index;
     end
   endfunction
 
   // Read burst state
   reg read_active_q;
-  reg [3:0] read_count_q;
+  reg [FAC_WORD_IDX_W-1:0] read_count_q;
   reg [ADDR_W-1:0] read_base_q;
   reg out_valid_q;
-  reg [3:0] out_idx_q;
+  reg [FAC_WORD_IDX_W-1:0] out_idx_q;
 
   // Step the burst, and know its next array a cycle ahead for the SINR port
   wire read_active_next = det_fac_rd_en || (read_active_q && (read_count_q != LAST_READ));
-  wire [3:0] read_count_next = det_fac_rd_en ? 4'd0 :
-      (read_active_q ? read_count_q + 4'd1 : read_count_q);
+  wire [FAC_WORD_IDX_W-1:0] read_count_next = det_fac_rd_en ? FIRST_WORD :
+      (read_active_q ? read_count_q + 1'b1 : read_count_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_active_q <= 1'b0;
-      read_count_q  <= 4'd0;
+      read_count_q  <= FIRST_WORD;
       out_valid_q   <= 1'b0;
-      out_idx_q     <= 4'd0;
+      out_idx_q     <= FIRST_WORD;
     end else if (reg_dp_clear) begin
       read_active_q <= 1'b0;
-      read_count_q  <= 4'd0;
+      read_count_q  <= FIRST_WORD;
       out_valid_q   <= 1'b0;
-      out_idx_q     <= 4'd0;
+      out_idx_q     <= FIRST_WORD;
     end else begin
       read_active_q <= read_active_next;
       read_count_q  <= read_count_next;
@@ -95,7 +132,8 @@ module esm_ldl_fram (
 
   wire read_even = read_active_q && !read_count_q[0];
   wire read_odd = read_active_q && read_count_q[0];
-  wire [ADDR_W-1:0] read_addr = read_base_q + {{(ADDR_W - 3) {1'b0}}, read_count_q[3:1]};
+  wire [ADDR_W-1:0] read_addr = read_base_q +
+      {{(ADDR_W - FAC_WORD_IDX_W + 1) {1'b0}}, read_count_q[FAC_WORD_IDX_W-1:1]};
 
   // Queue record words per array
   reg push_valid_q;
@@ -113,10 +151,12 @@ module esm_ldl_fram (
   always @(posedge clk) begin
     push_odd_q <= wr_idx[0];
     push_data_q <= {
-      record_base(wr_hbank, wr_prb) + {{(ADDR_W - 3) {1'b0}}, wr_idx[3:1]},
+      record_base(
+          wr_hbank, wr_prb
+      ) + {{(ADDR_W - FAC_WORD_IDX_W + 1) {1'b0}}, wr_idx[FAC_WORD_IDX_W-1:1]},
       wr_prb,
       wr_hbank,
-      (wr_idx == FAC_DINV_WORD[3:0]) || (wr_idx == FAC_META_WORD[3:0]),
+      (wr_idx == DINV_WORD) || (wr_idx == META_WORD),
       wr_word
     };
   end
@@ -147,18 +187,18 @@ module esm_ldl_fram (
   wire sinr_read_odd = sinr_take && sinr_odd;
   wire [ADDR_W-1:0] sinr_addr = record_base(
       sinr_fac_rd_bank, sinr_fac_rd_prb
-  ) + {{(ADDR_W - 3) {1'b0}}, sinr_fac_rd_idx[3:1]};
+  ) + {{(ADDR_W - FAC_WORD_IDX_W + 1) {1'b0}}, sinr_fac_rd_idx[FAC_WORD_IDX_W-1:1]};
 
   // Drop queued words during a datapath clear, one a cycle while any is left
-  wire [2:0] even_count;
-  wire [2:0] odd_count;
+  wire [QUEUE_COUNT_W-1:0] even_count;
+  wire [QUEUE_COUNT_W-1:0] odd_count;
   wire even_push = push_valid_q && !push_odd_q && !reg_dp_clear;
   wire odd_push = push_valid_q && push_odd_q && !reg_dp_clear;
   wire even_pop = even_write || (reg_dp_clear && !even_empty);
   wire odd_pop = odd_write || (reg_dp_clear && !odd_empty);
 
   esm_fifo #(
-      .DEPTH(4),
+      .DEPTH(QUEUE_DEPTH),
       .WIDTH(QUEUE_W)
   ) u_even_queue (
       .clk(clk),
@@ -173,7 +213,7 @@ module esm_ldl_fram (
   );
 
   esm_fifo #(
-      .DEPTH(4),
+      .DEPTH(QUEUE_DEPTH),
       .WIDTH(QUEUE_W)
   ) u_odd_queue (
       .clk(clk),
@@ -188,8 +228,8 @@ module esm_ldl_fram (
   );
 
   // Arrays free in the next cycle
-  wire even_empty_next = even_empty ? !even_push : (even_count == 3'd1 && even_pop && !even_push);
-  wire odd_empty_next = odd_empty ? !odd_push : (odd_count == 3'd1 && odd_pop && !odd_push);
+  wire even_empty_next = even_empty ? !even_push : (even_count == QUEUE_ONE && even_pop && !even_push);
+  wire odd_empty_next = odd_empty ? !odd_push : (odd_count == QUEUE_ONE && odd_pop && !odd_push);
   wire even_free_next = !(read_active_next && !read_count_next[0]) && even_empty_next;
   wire odd_free_next = !(read_active_next && read_count_next[0]) && odd_empty_next;
   wire sinr_next_odd = sinr_odd ^ sinr_grant;
@@ -207,12 +247,12 @@ module esm_ldl_fram (
   end
 
   // Arrays of even and odd record words
-  wire [511:0] even_rdata;
-  wire [511:0] odd_rdata;
+  wire [FAC_WORD_W-1:0] even_rdata;
+  wire [FAC_WORD_W-1:0] odd_rdata;
 
   esm_ram_sp #(
       .DEPTH(DEPTH),
-      .WIDTH(512)
+      .WIDTH(FAC_WORD_W)
   ) u_even_ram (
       .clk(clk),
       .ce(read_even || even_write || sinr_read_even),
@@ -224,7 +264,7 @@ module esm_ldl_fram (
 
   esm_ram_sp #(
       .DEPTH(DEPTH),
-      .WIDTH(512)
+      .WIDTH(FAC_WORD_W)
   ) u_odd_ram (
       .clk(clk),
       .ce(read_odd || odd_write || sinr_read_odd),
@@ -240,7 +280,7 @@ module esm_ldl_fram (
   reg [MAX_PRB-1:0] valid0_q;
   reg [MAX_PRB-1:0] valid1_q;
   wire record_written = odd_write && odd_head[FINAL_BIT];
-  wire [8:0] written_prb = odd_head[PRB_LSB+:PRB_W];
+  wire [PRB_W-1:0] written_prb = odd_head[PRB_LSB+:PRB_W];
   wire clear0 = occasion_start && !occasion_bank;
   wire clear1 = occasion_start && occasion_bank;
   wire set0 = record_written && !odd_head[BANK_BIT];
@@ -249,7 +289,7 @@ module esm_ldl_fram (
 
   generate
     for (record = 0; record < MAX_PRB; record = record + 1) begin : g_valid
-      localparam [8:0] RECORD_INDEX = record;
+      localparam [PRB_W-1:0] RECORD_INDEX = record;
       wire hit = (written_prb == RECORD_INDEX);
 
       always @(posedge clk or negedge rst_n) begin
@@ -271,7 +311,7 @@ module esm_ldl_fram (
 
   // Look the valid bit up in the cycle word 13 is read
   reg read_bank_q;
-  reg [8:0] read_prb_q;
+  reg [PRB_W-1:0] read_prb_q;
   reg keep_valid_q;
 
   always @(posedge clk) begin
@@ -285,7 +325,7 @@ module esm_ldl_fram (
     if (!rst_n) begin
       keep_valid_q <= 1'b1;
     end else if (read_active_q && read_count_q == LAST_READ) begin
-      keep_valid_q <= (read_prb_q < MAX_PRB[8:0]) &&
+      keep_valid_q <= (read_prb_q < MAX_PRB[PRB_W-1:0]) &&
           (read_bank_q ? valid1_q[read_prb_q] : valid0_q[read_prb_q]);
     end else begin
       keep_valid_q <= 1'b1;
@@ -303,8 +343,8 @@ module esm_ldl_fram (
   // Return the SINR word two cycles after the grant
   reg sinr_read_q;
   reg sinr_out_valid_q;
-  reg [3:0] sinr_read_idx_q;
-  reg [3:0] sinr_out_idx_q;
+  reg [FAC_WORD_IDX_W-1:0] sinr_read_idx_q;
+  reg [FAC_WORD_IDX_W-1:0] sinr_out_idx_q;
   reg [FAC_WORD_W-1:0] sinr_out_word_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -335,8 +375,8 @@ module esm_ldl_fram (
 
   // Count completed records of the current bank
   reg ready_bank_q;
-  reg [9:0] even_done_q;
-  reg [9:0] odd_done_q;
+  reg [PRB_W:0] even_done_q;
+  reg [PRB_W:0] odd_done_q;
   wire even_final = even_write && even_head[FINAL_BIT] && (even_head[BANK_BIT] == ready_bank_q);
   wire odd_final = odd_write && odd_head[FINAL_BIT] && (odd_head[BANK_BIT] == ready_bank_q);
 
@@ -344,22 +384,22 @@ module esm_ldl_fram (
     if (!rst_n) begin
       ready_bank_q  <= 1'b0;
       ready_start_q <= 1'b0;
-      even_done_q   <= 10'd0;
-      odd_done_q    <= 10'd0;
+      even_done_q   <= {(PRB_W + 1) {1'b0}};
+      odd_done_q    <= {(PRB_W + 1) {1'b0}};
     end else if (reg_dp_clear) begin
       ready_bank_q  <= 1'b0;
       ready_start_q <= 1'b0;
-      even_done_q   <= 10'd0;
-      odd_done_q    <= 10'd0;
+      even_done_q   <= {(PRB_W + 1) {1'b0}};
+      odd_done_q    <= {(PRB_W + 1) {1'b0}};
     end else if (occasion_start) begin
       ready_start_q <= 1'b1;
       ready_bank_q <= occasion_bank;
-      even_done_q <= 10'd0;
-      odd_done_q <= 10'd0;
+      even_done_q <= {(PRB_W + 1) {1'b0}};
+      odd_done_q <= {(PRB_W + 1) {1'b0}};
     end else begin
       ready_start_q <= 1'b0;
-      if (even_final) even_done_q <= even_done_q + 10'd1;
-      if (odd_final) odd_done_q <= odd_done_q + 10'd1;
+      if (even_final) even_done_q <= even_done_q + 1'b1;
+      if (odd_final) odd_done_q <= odd_done_q + 1'b1;
     end
   end
 

@@ -1,67 +1,101 @@
 // LDL^H engine multiply-accumulate path
 
 module esm_ldl_mac (
-    input clk,
-    input rst_n,
-    input reg_dp_clear,
-    input read_valid_a,
-    input read_lmul_a,
-    input read_first_a,
-    input read_zero_a,
-    input read_last_a,
-    input [3:0] read_row_a,
-    input [3:0] read_inner_a,
-    input [2:0] lane_a,
-    input [3:0] l_word_a,
-    input [3:0] l_slot_a,
-    input [3:0] part_word_q,
-    input [479:0] part_word_data_q,
-    input [415:0] matrix_rdata,
-    input [51:0] w_rdata,
-    input [479:0] l_rdata,
-    input [23:0] recip_q,
-    input [79:0] bitlens,
-    input [3:0] column_q,
-    output lmul_s8,
-    output reg signed [23:0] lval_re_s8,
-    output reg signed [23:0] lval_im_s8,
-    output reg acc_done_q,
-    output reg acc_pivot_q,
-    output reg [3:0] acc_row_q,
-    output reg signed [31:0] acc_re_q,
-    output reg signed [31:0] acc_im_q
+    clk,
+    rst_n,
+    reg_dp_clear,
+    read_valid_a,
+    read_lmul_a,
+    read_first_a,
+    read_zero_a,
+    read_last_a,
+    read_row_a,
+    read_inner_a,
+    lane_a,
+    l_word_a,
+    l_slot_a,
+    part_word_q,
+    part_word_data_q,
+    matrix_rdata,
+    w_rdata,
+    l_rdata,
+    recip_q,
+    bitlens,
+    column_q,
+    lmul_s8,
+    lval_re_s8,
+    lval_im_s8,
+    acc_done_q,
+    acc_pivot_q,
+    acc_row_q,
+    acc_re_q,
+    acc_im_q
 );
 
-  localparam integer ENTRY_W = 48;
-  localparam integer W_ENTRY_W = 52;
-  localparam signed [31:0] TERM_MAX = 32'sd134217727;
-  localparam signed [31:0] TERM_MIN = -32'sd134217728;
+  // Shared include files declare more localparams than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_link.vh"
+  `include "esm_factor.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire reg_dp_clear;
+  input wire read_valid_a;
+  input wire read_lmul_a;
+  input wire read_first_a;
+  input wire read_zero_a;
+  input wire read_last_a;
+  input wire [LAYER_W-1:0] read_row_a;
+  input wire [LAYER_W-1:0] read_inner_a;
+  input wire [LANE_IDX_W-1:0] lane_a;
+  input wire [FAC_WORD_IDX_W-1:0] l_word_a;
+  input wire [FAC_L_SLOT_W-1:0] l_slot_a;
+  input wire [FAC_WORD_IDX_W-1:0] part_word_q;
+  input wire [FAC_L_WORD_W-1:0] part_word_data_q;
+  input wire [LDL_LOAD_W-1:0] matrix_rdata;
+  input wire [LDL_ENTRY_CPLX_W-1:0] w_rdata;
+  input wire [FAC_L_WORD_W-1:0] l_rdata;
+  input wire [FAC_DINV_MANT_W-1:0] recip_q;
+  input wire [NUM_LAYERS*LDL_BITLEN_W-1:0] bitlens;
+  input wire [LAYER_W-1:0] column_q;
+  output wire lmul_s8;
+  output reg signed [MANT_W-1:0] lval_re_s8;
+  output reg signed [MANT_W-1:0] lval_im_s8;
+  output reg acc_done_q;
+  output reg acc_pivot_q;
+  output reg [LAYER_W-1:0] acc_row_q;
+  output reg signed [LDL_ACC_W-1:0] acc_re_q;
+  output reg signed [LDL_ACC_W-1:0] acc_im_q;
+
+  localparam integer ENTRY_W = FAC_L_ENTRY_W;
+  localparam integer W_ENTRY_W = LDL_ENTRY_CPLX_W;
+  localparam integer B_W = FAC_DINV_MANT_W + 1;
+  localparam integer PRODUCT_W = LDL_ENTRY_W + B_W + 1;
+  localparam integer TERM_W = 28;
+  localparam signed [LDL_ACC_W-1:0] TERM_MAX = (1 << (TERM_W - 1)) - 1;
+  localparam signed [LDL_ACC_W-1:0] TERM_MIN = -(1 << (TERM_W - 1));
   localparam integer HALF_W = 43;
-  localparam signed [HALF_W-1:0] L_MAX = 43'sd8388607;
-  localparam signed [HALF_W-1:0] L_MIN = -43'sd8388608;
-  localparam signed [HALF_W-1:0] TERM_MAX_WIDE = 43'sd134217727;
-  localparam signed [HALF_W-1:0] TERM_MIN_WIDE = -43'sd134217728;
+  localparam signed [HALF_W-1:0] L_MAX = (1 << (MANT_W - 1)) - 1;
+  localparam signed [HALF_W-1:0] L_MIN = -(1 << (MANT_W - 1));
+  localparam signed [HALF_W-1:0] TERM_MAX_WIDE = (1 << (TERM_W - 1)) - 1;
+  localparam signed [HALF_W-1:0] TERM_MIN_WIDE = -(1 << (TERM_W - 1));
   localparam integer HALF_SPLIT = 22;
-  localparam integer ACC_W = 32;
+  localparam integer ACC_W = LDL_ACC_W;
   localparam integer ACC_HALF_W = 16;
 
   // Entry of a record word, slots 0 to 9
-  function [47:0] word_entry;
-    input [479:0] word;
-    input [3:0] slot;
+  // A slot past the last takes the last entry
+  function [ENTRY_W-1:0] word_entry;
+    input [FAC_L_WORD_W-1:0] word;
+    input [FAC_L_SLOT_W-1:0] slot;
+    integer index;
     begin
-      case (slot)
-        4'd0: word_entry = word[0+:48];
-        4'd1: word_entry = word[48+:48];
-        4'd2: word_entry = word[96+:48];
-        4'd3: word_entry = word[144+:48];
-        4'd4: word_entry = word[192+:48];
-        4'd5: word_entry = word[240+:48];
-        4'd6: word_entry = word[288+:48];
-        4'd7: word_entry = word[336+:48];
-        4'd8: word_entry = word[384+:48];
-        default: word_entry = word[432+:48];
-      endcase
+      word_entry = word[(FAC_L_PER_WORD-1)*ENTRY_W+:ENTRY_W];
+      for (index = 0; index < FAC_L_PER_WORD - 1; index = index + 1) begin
+        if (slot == index[FAC_L_SLOT_W-1:0]) word_entry = word[index*ENTRY_W+:ENTRY_W];
+      end
     end
   endfunction
 
@@ -71,12 +105,12 @@ module esm_ldl_mac (
   reg [7:0] slot_first_q;
   reg [6:0] slot_zero_q;
   reg [7:0] slot_last_q;
-  reg [3:0] slot_row_q[1:10];
-  reg [3:0] slot_inner_q[1:5];
+  reg [LAYER_W-1:0] slot_row_q[1:10];
+  reg [LAYER_W-1:0] slot_inner_q[1:5];
   reg bypass_s1;
   reg [ENTRY_W-1:0] bypass_entry_s1;
-  reg [3:0] entry_slot_s1;
-  reg [2:0] lane_s1;
+  reg [FAC_L_SLOT_W-1:0] entry_slot_s1;
+  reg [LANE_IDX_W-1:0] lane_s1;
   reg [W_ENTRY_W-1:0] matrix_s2;
   reg [W_ENTRY_W-1:0] matrix_s3;
   reg [W_ENTRY_W-1:0] matrix_s4;
@@ -84,14 +118,14 @@ module esm_ldl_mac (
   reg [W_ENTRY_W-1:0] matrix_s6;
   reg [W_ENTRY_W-1:0] matrix_s7;
   reg [W_ENTRY_W-1:0] matrix_s8;
-  (* keep *) reg [4:0] shift_re_low_s6;
-  (* keep *) reg [4:0] shift_re_high_s6;
-  (* keep *) reg [4:0] shift_im_low_s6;
-  (* keep *) reg [4:0] shift_im_high_s6;
+  (* keep *) reg [LDL_BITLEN_W-1:0] shift_re_low_s6;
+  (* keep *) reg [LDL_BITLEN_W-1:0] shift_re_high_s6;
+  (* keep *) reg [LDL_BITLEN_W-1:0] shift_im_low_s6;
+  (* keep *) reg [LDL_BITLEN_W-1:0] shift_im_high_s6;
   reg signed [HALF_W-1:0] half_re_s7;
   reg signed [HALF_W-1:0] half_im_s7;
-  reg signed [27:0] term_re_s8;
-  reg signed [27:0] term_im_s8;
+  reg signed [TERM_W-1:0] term_re_s8;
+  reg signed [TERM_W-1:0] term_im_s8;
   reg [2*ACC_W-1:0] pair_re_s9;
   reg [2*ACC_W-1:0] pair_im_s9;
   reg [ACC_HALF_W:0] low_re_s10;
@@ -140,20 +174,20 @@ module esm_ldl_mac (
   // Multiply
   wire [ENTRY_W-1:0] l_entry_s1 = bypass_s1 ? bypass_entry_s1 : word_entry(l_rdata, entry_slot_s1);
   wire column_zero_s1 = slot_zero_q[0];
-  wire signed [24:0] b_re_s1 = slot_lmul_q[0] ? {1'b0, recip_q} :
-      (column_zero_s1 ? 25'sd0 : {l_entry_s1[23], l_entry_s1[23:0]});
-  wire signed [24:0] b_im_s1 = (slot_lmul_q[0] || column_zero_s1) ? 25'sd0 :
-      {l_entry_s1[47], l_entry_s1[47:24]};
+  wire signed [B_W-1:0] b_re_s1 = slot_lmul_q[0] ? {1'b0, recip_q} :
+      (column_zero_s1 ? {B_W{1'b0}} : {l_entry_s1[MANT_W-1], l_entry_s1[MANT_W-1:0]});
+  wire signed [B_W-1:0] b_im_s1 = (slot_lmul_q[0] || column_zero_s1) ? {B_W{1'b0}} :
+      {l_entry_s1[ENTRY_W-1], l_entry_s1[ENTRY_W-1:MANT_W]};
 
   // The multiplier registers the operands after the RAM reads and selects
-  wire signed [51:0] product_re_s6;
-  wire signed [51:0] product_im_s6;
+  wire signed [PRODUCT_W-1:0] product_re_s6;
+  wire signed [PRODUCT_W-1:0] product_im_s6;
 
   esm_ldl_cmul u_cmul (
       .clk(clk),
       .in_conj(!slot_lmul_q[0]),
-      .in_a_re(w_rdata[25:0]),
-      .in_a_im(w_rdata[51:26]),
+      .in_a_re(w_rdata[LDL_ENTRY_W-1:0]),
+      .in_a_im(w_rdata[W_ENTRY_W-1:LDL_ENTRY_W]),
       .in_b_re(b_re_s1),
       .in_b_im(b_im_s1),
       .out_re(product_re_s6),
@@ -175,15 +209,16 @@ module esm_ldl_mac (
 
   // Pick the rounding shift of the product a cycle ahead
   // Only floor(p / 2) is needed for a term
-  wire [4:0] shift_bitlen = bitlens[slot_inner_q[5]*5+:5];
-  wire [4:0] term_shift = 5'd10 + {1'b0, shift_bitlen[4:1]};
-  wire [4:0] lmul_shift = 5'd13 + {1'b0, shift_bitlen[4:1]} + {4'd0, shift_bitlen[0]};
+  wire [LDL_BITLEN_W-1:0] shift_bitlen = bitlens[slot_inner_q[5]*LDL_BITLEN_W+:LDL_BITLEN_W];
+  wire [LDL_BITLEN_W-1:0] term_shift = 5'd10 + {1'b0, shift_bitlen[LDL_BITLEN_W-1:1]};
+  wire [LDL_BITLEN_W-1:0] lmul_shift = 5'd13 + {1'b0, shift_bitlen[LDL_BITLEN_W-1:1]} +
+      {{(LDL_BITLEN_W - 1) {1'b0}}, shift_bitlen[0]};
 
   // Round in two steps: shift by one bit less, then add one and halve.
   // The shift is at least 10, so the halved product fits HALF_W bits.
   // Each half of each component has its own copy of the shift, kept apart
   // from the others, to keep the fan-out of the shift registers small.
-  wire [4:0] half_shift = (slot_lmul_q[4] ? lmul_shift : term_shift) - 5'd1;
+  wire [LDL_BITLEN_W-1:0] half_shift = (slot_lmul_q[4] ? lmul_shift : term_shift) - 5'd1;
 
   always @(posedge clk) begin
     shift_re_low_s6  <= half_shift;
@@ -194,10 +229,10 @@ module esm_ldl_mac (
 
   // Bits below the shift are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [51:0] half_re_low = product_re_s6 >>> shift_re_low_s6;
-  wire signed [51:0] half_re_high = product_re_s6 >>> shift_re_high_s6;
-  wire signed [51:0] half_im_low = product_im_s6 >>> shift_im_low_s6;
-  wire signed [51:0] half_im_high = product_im_s6 >>> shift_im_high_s6;
+  wire signed [PRODUCT_W-1:0] half_re_low = product_re_s6 >>> shift_re_low_s6;
+  wire signed [PRODUCT_W-1:0] half_re_high = product_re_s6 >>> shift_re_high_s6;
+  wire signed [PRODUCT_W-1:0] half_im_low = product_im_s6 >>> shift_im_low_s6;
+  wire signed [PRODUCT_W-1:0] half_im_high = product_im_s6 >>> shift_im_high_s6;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -214,14 +249,16 @@ module esm_ldl_mac (
   wire signed [HALF_W-1:0] rounded_im_n = sum_im_s7[HALF_W:1];
 
   always @(posedge clk) begin
-    term_re_s8 <= slot_zero_q[6] ? 28'sd0 : (rounded_re_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
-        (rounded_re_n < TERM_MIN_WIDE) ? TERM_MIN[27:0] : rounded_re_n[27:0];
-    term_im_s8 <= slot_zero_q[6] ? 28'sd0 : (rounded_im_n > TERM_MAX_WIDE) ? TERM_MAX[27:0] :
-        (rounded_im_n < TERM_MIN_WIDE) ? TERM_MIN[27:0] : rounded_im_n[27:0];
-    lval_re_s8 <= (rounded_re_n > L_MAX) ? L_MAX[23:0] :
-        (rounded_re_n < L_MIN) ? L_MIN[23:0] : rounded_re_n[23:0];
-    lval_im_s8 <= (rounded_im_n > L_MAX) ? L_MAX[23:0] :
-        (rounded_im_n < L_MIN) ? L_MIN[23:0] : rounded_im_n[23:0];
+    term_re_s8 <= slot_zero_q[6] ? {TERM_W{1'b0}} : (rounded_re_n > TERM_MAX_WIDE) ?
+        TERM_MAX[TERM_W-1:0] : (rounded_re_n < TERM_MIN_WIDE) ? TERM_MIN[TERM_W-1:0] :
+        rounded_re_n[TERM_W-1:0];
+    term_im_s8 <= slot_zero_q[6] ? {TERM_W{1'b0}} : (rounded_im_n > TERM_MAX_WIDE) ?
+        TERM_MAX[TERM_W-1:0] : (rounded_im_n < TERM_MIN_WIDE) ? TERM_MIN[TERM_W-1:0] :
+        rounded_im_n[TERM_W-1:0];
+    lval_re_s8 <= (rounded_re_n > L_MAX) ? L_MAX[MANT_W-1:0] :
+        (rounded_re_n < L_MIN) ? L_MIN[MANT_W-1:0] : rounded_re_n[MANT_W-1:0];
+    lval_im_s8 <= (rounded_im_n > L_MAX) ? L_MAX[MANT_W-1:0] :
+        (rounded_im_n < L_MIN) ? L_MIN[MANT_W-1:0] : rounded_im_n[MANT_W-1:0];
   end
 
   // Reduce three rows to two with full adders, modulo 2^ACC_W
@@ -240,10 +277,14 @@ module esm_ldl_mac (
   assign lmul_s8 = slot_valid_q[7] && slot_lmul_q[7];
   wire [2*ACC_W-1:0] kept_re = slot_first_q[7] ? {(2 * ACC_W) {1'b0}} : pair_re_s9;
   wire [2*ACC_W-1:0] kept_im = slot_first_q[7] ? {(2 * ACC_W) {1'b0}} : pair_im_s9;
-  wire [  ACC_W-1:0] matrix_re_s8 = {{(ACC_W - 26) {matrix_s8[25]}}, matrix_s8[25:0]};
-  wire [  ACC_W-1:0] matrix_im_s8 = {{(ACC_W - 26) {matrix_s8[51]}}, matrix_s8[51:26]};
-  wire [  ACC_W-1:0] term_re_inverted = ~{{(ACC_W - 28) {term_re_s8[27]}}, term_re_s8};
-  wire [  ACC_W-1:0] term_im_inverted = ~{{(ACC_W - 28) {term_im_s8[27]}}, term_im_s8};
+  wire [ACC_W-1:0] matrix_re_s8 = {
+    {(ACC_W - LDL_ENTRY_W) {matrix_s8[LDL_ENTRY_W-1]}}, matrix_s8[LDL_ENTRY_W-1:0]
+  };
+  wire [ACC_W-1:0] matrix_im_s8 = {
+    {(ACC_W - LDL_ENTRY_W) {matrix_s8[W_ENTRY_W-1]}}, matrix_s8[W_ENTRY_W-1:LDL_ENTRY_W]
+  };
+  wire [ACC_W-1:0] term_re_inverted = ~{{(ACC_W - TERM_W) {term_re_s8[TERM_W-1]}}, term_re_s8};
+  wire [ACC_W-1:0] term_im_inverted = ~{{(ACC_W - TERM_W) {term_im_s8[TERM_W-1]}}, term_im_s8};
   wire [2*ACC_W-1:0] add_re = compress(kept_re[0+:ACC_W], kept_re[ACC_W+:ACC_W], matrix_re_s8);
   wire [2*ACC_W-1:0] add_im = compress(kept_im[0+:ACC_W], kept_im[ACC_W+:ACC_W], matrix_im_s8);
   wire [2*ACC_W-1:0] next_re = compress(add_re[0+:ACC_W], add_re[ACC_W+:ACC_W], term_re_inverted);

@@ -4,61 +4,126 @@ module esm_ldl_norm #(
     parameter ENGINES  = 42,
     parameter ENGINE_W = 6
 ) (
-    input clk,
-    input rst_n,
-    input reg_dp_clear,
-    input in_valid,
-    input [4:0] in_part,
-    input [447:0] in_lanes,
-    input [7:0] in_exp,
-    input in_incomplete,
-    input [15:0] in_mask,
-    input [23:0] in_noise_mant,
-    input [7:0] in_noise_exp,
-    input [6:0] in_noise_cnt,
-    input [8:0] in_prb,
-    input in_hbank,
-    input in_desc_valid,
-    input in_ovr_en,
-    input [15:0] in_scale,
-    input [15:0] in_ovr_mant,
-    input [7:0] in_ovr_exp,
-    input [23:0] in_floor,
-    input [19:0] in_occasion,
-    output load_valid,
-    output [ENGINE_W-1:0] load_engine,
-    output [4:0] load_addr,
-    output [415:0] load_data,
-    output start_valid,
-    output [ENGINE_W-1:0] start_engine,
-    output [24:0] start_floor,
-    output [7:0] start_exp,
-    output [15:0] start_mask,
-    output start_incomplete,
-    output [8:0] start_prb,
-    output start_hbank,
-    output [51:0] start_record_extra
+    clk,
+    rst_n,
+    reg_dp_clear,
+    in_valid,
+    in_part,
+    in_lanes,
+    in_exp,
+    in_incomplete,
+    in_mask,
+    in_noise_mant,
+    in_noise_exp,
+    in_noise_cnt,
+    in_prb,
+    in_hbank,
+    in_desc_valid,
+    in_ovr_en,
+    in_scale,
+    in_ovr_mant,
+    in_ovr_exp,
+    in_floor,
+    in_occasion,
+    load_valid,
+    load_engine,
+    load_addr,
+    load_data,
+    start_valid,
+    start_engine,
+    start_floor,
+    start_exp,
+    start_mask,
+    start_incomplete,
+    start_prb,
+    start_hbank,
+    start_record_extra
 );
 
-  localparam [4:0] LAST_PART = 5'd16;
-  localparam integer PARTS = 17;
-  localparam integer LANES = 8;
-  localparam integer TABLE_PARTS = 32;
-  localparam [47:0] RHO_MAX = {48{1'b1}};
-  localparam [25:0] IDENTITY = 26'd8388608;
-  localparam integer LANE_W = 56;
-  localparam integer GRAM_W = 28;
+  // Shared include files declare more localparams than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_link.vh"
+  `include "esm_desc.vh"
+  `include "esm_factor.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire reg_dp_clear;
+  input wire in_valid;
+  input wire [LINK_PART_W-1:0] in_part;
+  input wire [CMB_LANES_W-1:0] in_lanes;
+  input wire [EXP_W-1:0] in_exp;
+  input wire in_incomplete;
+  input wire [NUM_LAYERS-1:0] in_mask;
+  input wire [MANT_W-1:0] in_noise_mant;
+  input wire [EXP_W-1:0] in_noise_exp;
+  input wire [ANT_CNT_W-1:0] in_noise_cnt;
+  input wire [PRB_W-1:0] in_prb;
+  input wire in_hbank;
+  input wire in_desc_valid;
+  input wire in_ovr_en;
+  input wire [DESC_SCALE_W-1:0] in_scale;
+  input wire [DESC_NOISE_MANT_W-1:0] in_ovr_mant;
+  input wire [EXP_W-1:0] in_ovr_exp;
+  input wire [DESC_FLOOR_W-1:0] in_floor;
+  input wire [FAC_OCCASION_W-1:0] in_occasion;
+  output wire load_valid;
+  output wire [ENGINE_W-1:0] load_engine;
+  output wire [LINK_PART_W-1:0] load_addr;
+  output wire [LDL_LOAD_W-1:0] load_data;
+  output wire start_valid;
+  output wire [ENGINE_W-1:0] start_engine;
+  output wire [LDL_PIVOT_W-1:0] start_floor;
+  output wire [EXP_W-1:0] start_exp;
+  output wire [NUM_LAYERS-1:0] start_mask;
+  output wire start_incomplete;
+  output wire [PRB_W-1:0] start_prb;
+  output wire start_hbank;
+  output wire [FAC_EXTRA_W-1:0] start_record_extra;
+
+  localparam integer PARTS = GRAM_CYCLES;
+  localparam [LINK_PART_W-1:0] FIRST_PART = {LINK_PART_W{1'b0}};
+  localparam [LINK_PART_W-1:0] LAST_PART = PARTS[LINK_PART_W-1:0] - 1'b1;
+  localparam integer LANES = LINK_LANES;
+  localparam integer TABLE_PARTS = 1 << LINK_PART_W;
+  localparam integer POSITION_W = 2 * LAYER_W;
+  localparam integer RAW_ADDR_W = LINK_PART_W + 1;
+  localparam [RAW_ADDR_W-1:0] SECOND_SLOT = PARTS[RAW_ADDR_W-1:0];
+  localparam integer DIAG_GROUPS = 4;
+  localparam integer DIAG_GROUP_SIZE = NUM_LAYERS / DIAG_GROUPS;
+  localparam integer SEED_W = 12;
+  localparam integer COUNT_RECIP_W = 17;
+  localparam integer COUNT_SPLIT = 9;
+  localparam integer NOISE_W = MANT_W + DESC_SCALE_W;
+  localparam integer RHO_MANT_W = NOISE_W + COUNT_RECIP_W;
+  localparam integer RHO_EXP_W = EXP_W + 2;
+  localparam integer RHO_SHIFT_W = EXP_W + 3;
+  localparam integer RHO_W = 48;
+  localparam signed [RHO_SHIFT_W-1:0] RHO_SHIFT_MAX = $signed(RHO_MANT_W[RHO_SHIFT_W-1:0]);
+  localparam signed [RHO_SHIFT_W-1:0] RHO_SHIFT_MIN = -$signed(RHO_W[RHO_SHIFT_W-1:0]);
+  localparam integer COUNT_W = 6;
+  localparam [COUNT_W-1:0] SIGMA_BITS = FAC_SIGMA_MANT_W[COUNT_W-1:0];
+  localparam integer PEAK_W = RHO_W + 1;
+  localparam integer FLOOR_SPLIT = 13;
+  localparam integer FLOOR_PRODUCT_W = DESC_FLOOR_W + LDL_PIVOT_W;
+  localparam [RHO_W-1:0] RHO_MAX = {RHO_W{1'b1}};
+  localparam [LDL_ENTRY_W-1:0] IDENTITY = 26'd8388608;
+  localparam integer LANE_W = 2 * CMB_MANT_W;
+  localparam integer GRAM_W = CMB_MANT_W;
+  localparam signed [GRAM_W-1:0] GRAM_MIN = -(1 << (GRAM_W - 1));
   // An int28 entry scaled by 2^8 and shifted left by up to 25 bits fits 62
   // bits, so an off-diagonal entry larger than the peak still saturates
   localparam integer WIDE_W = 62;
   localparam integer SUM_W = 50;
   localparam integer SUM_SPLIT = 29;
-  localparam signed [WIDE_W-1:0] ENTRY_MAX = 62'sd33554431;
-  localparam signed [WIDE_W-1:0] ENTRY_MIN = -62'sd33554432;
+  localparam signed [WIDE_W-1:0] ENTRY_MAX = (1 << (LDL_ENTRY_W - 1)) - 1;
+  localparam signed [WIDE_W-1:0] ENTRY_MIN = -(1 << (LDL_ENTRY_W - 1));
   localparam [ENGINE_W-1:0] LAST_ENGINE = ENGINES - 1;
 
   // Row and column of upper-triangle entry n
-  function [7:0] entry_position;
+  function [POSITION_W-1:0] entry_position;
     input integer n;
     integer row;
     integer rest;
@@ -66,36 +131,37 @@ module esm_ldl_norm #(
     begin
       row  = 0;
       rest = n;
-      for (step = 0; step < 16; step = step + 1) begin
-        if (rest >= 16 - row) begin
-          rest = rest - (16 - row);
+      for (step = 0; step < NUM_LAYERS; step = step + 1) begin
+        if (rest >= NUM_LAYERS - row) begin
+          rest = rest - (NUM_LAYERS - row);
           row  = row + 1;
         end
       end
-      entry_position = {row[3:0], 4'd0} | {4'd0, row[3:0] + rest[3:0]};
+      entry_position = {row[LAYER_W-1:0], {LAYER_W{1'b0}}} |
+          {{LAYER_W{1'b0}}, row[LAYER_W-1:0] + rest[LAYER_W-1:0]};
     end
   endfunction
 
   // Capture the PRB context at part 0
   reg slot_q;
   reg last_q;
-  reg [8:0] prb_q;
+  reg [PRB_W-1:0] prb_q;
   reg hbank_q;
-  reg [15:0] mask_q;
-  reg signed [7:0] exp_q;
+  reg [NUM_LAYERS-1:0] mask_q;
+  reg signed [EXP_W-1:0] exp_q;
   reg incomplete_q;
-  reg [23:0] noise_mant_q;
-  reg signed [7:0] noise_exp_q;
-  reg [6:0] noise_cnt_q;
+  reg [MANT_W-1:0] noise_mant_q;
+  reg signed [EXP_W-1:0] noise_exp_q;
+  reg [ANT_CNT_W-1:0] noise_cnt_q;
   reg ovr_en_q;
-  reg [15:0] scale_q;
-  reg [15:0] ovr_mant_q;
-  reg signed [7:0] ovr_exp_q;
-  reg [23:0] floor_q;
-  reg [19:0] occasion_q;
-  reg [GRAM_W-1:0] diag_q[0:15];
+  reg [DESC_SCALE_W-1:0] scale_q;
+  reg [DESC_NOISE_MANT_W-1:0] ovr_mant_q;
+  reg signed [EXP_W-1:0] ovr_exp_q;
+  reg [DESC_FLOOR_W-1:0] floor_q;
+  reg [FAC_OCCASION_W-1:0] occasion_q;
+  reg [GRAM_W-1:0] diag_q[0:NUM_LAYERS-1];
 
-  wire first_part = in_valid && (in_part == 5'd0);
+  wire first_part = in_valid && (in_part == FIRST_PART);
   wire last_part = in_valid && (in_part == LAST_PART);
 
   always @(posedge clk or negedge rst_n) begin
@@ -140,12 +206,12 @@ module esm_ldl_norm #(
 
   genvar layer;
   generate
-    for (layer = 0; layer < 16; layer = layer + 1) begin : g_diag
-      localparam integer DIAG_INDEX = 16 * layer - (layer * (layer - 1)) / 2;
+    for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin : g_diag
+      localparam integer DIAG_INDEX = NUM_LAYERS * layer - (layer * (layer - 1)) / 2;
       localparam integer DIAG_PART = DIAG_INDEX / LANES;
       localparam integer DIAG_LANE = DIAG_INDEX % LANES;
       always @(posedge clk) begin
-        if (in_valid && in_part == DIAG_PART[4:0])
+        if (in_valid && in_part == DIAG_PART[LINK_PART_W-1:0])
           diag_q[layer] <= in_lanes[DIAG_LANE*LANE_W+:GRAM_W];
       end
     end
@@ -153,7 +219,7 @@ module esm_ldl_norm #(
 
   // Buffer the raw words, two PRBs, with the write registered off the ports
   reg raw_wen_q;
-  reg [5:0] raw_waddr_q;
+  reg [RAW_ADDR_W-1:0] raw_waddr_q;
   reg [LANES*LANE_W-1:0] raw_wdata_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -167,14 +233,14 @@ module esm_ldl_norm #(
   end
 
   always @(posedge clk) begin
-    raw_waddr_q <= (slot_q ? 6'd17 : 6'd0) + {1'b0, in_part};
+    raw_waddr_q <= (slot_q ? SECOND_SLOT : {RAW_ADDR_W{1'b0}}) + {1'b0, in_part};
     raw_wdata_q <= in_lanes;
   end
   wire [LANES*LANE_W-1:0] raw_rdata;
   reg proc_slot_q;
-  reg [4:0] read_part_q;
+  reg [LINK_PART_W-1:0] read_part_q;
   reg read_active_q;
-  wire [5:0] raw_raddr = (proc_slot_q ? 6'd17 : 6'd0) + {1'b0, read_part_q};
+  wire [RAW_ADDR_W-1:0] raw_raddr = (proc_slot_q ? SECOND_SLOT : {RAW_ADDR_W{1'b0}}) + {1'b0, read_part_q};
 
   esm_ram_1r1w #(
       .DEPTH(2 * PARTS),
@@ -190,19 +256,19 @@ module esm_ldl_norm #(
   );
 
   // Form the regularization in Gram units
-  wire [16:0] count_recip;
-  wire [11:0] unused_seed;
-  reg [39:0] noise_scaled_q;
-  reg [16:0] count_recip_q;
-  reg [48:0] rho_low_q;
-  reg [47:0] rho_high_q;
-  reg [56:0] rho_mant_q;
-  reg signed [9:0] rho_exp_q;
-  reg signed [10:0] rho_shift_q;
-  reg [47:0] rho8_q;
-  reg [104:0] rho_left;
-  reg [56:0] rho_right;
-  reg [5:0] left_count;
+  wire [COUNT_RECIP_W-1:0] count_recip;
+  wire [SEED_W-1:0] unused_seed;
+  reg [NOISE_W-1:0] noise_scaled_q;
+  reg [COUNT_RECIP_W-1:0] count_recip_q;
+  reg [NOISE_W+COUNT_SPLIT-1:0] rho_low_q;
+  reg [NOISE_W+COUNT_RECIP_W-COUNT_SPLIT-1:0] rho_high_q;
+  reg [RHO_MANT_W-1:0] rho_mant_q;
+  reg signed [RHO_EXP_W-1:0] rho_exp_q;
+  reg signed [RHO_SHIFT_W-1:0] rho_shift_q;
+  reg [RHO_W-1:0] rho8_q;
+  reg [RHO_MANT_W+RHO_W-1:0] rho_left;
+  reg [RHO_MANT_W-1:0] rho_right;
+  reg [COUNT_W-1:0] left_count;
 
   esm_recip_seed_rom u_count_rom (
       .seed_index(7'd0),
@@ -212,40 +278,43 @@ module esm_ldl_norm #(
   );
 
   always @(*) begin
-    left_count = 6'd0 - rho_shift_q[5:0];
-    rho_right  = (rho_shift_q >= 11'sd57) ? 57'd0 : (rho_mant_q >> rho_shift_q[5:0]);
-    rho_left   = {48'd0, rho_mant_q} << left_count;
+    left_count = {COUNT_W{1'b0}} - rho_shift_q[COUNT_W-1:0];
+    rho_right  = (rho_shift_q >= RHO_SHIFT_MAX) ? {RHO_MANT_W{1'b0}} :
+        (rho_mant_q >> rho_shift_q[COUNT_W-1:0]);
+    rho_left = {{RHO_W{1'b0}}, rho_mant_q} << left_count;
   end
 
   always @(posedge clk) begin
     noise_scaled_q <= noise_mant_q * scale_q;
     count_recip_q <= count_recip;
-    rho_low_q <= noise_scaled_q * count_recip_q[8:0];
-    rho_high_q <= noise_scaled_q * count_recip_q[16:9];
-    rho_mant_q <= ovr_en_q ? {41'd0, ovr_mant_q} : ({8'd0, rho_low_q} + {rho_high_q, 9'd0});
-    rho_exp_q      <= ovr_en_q ? {{2{ovr_exp_q[7]}}, ovr_exp_q} : ({{2{noise_exp_q[7]}}, noise_exp_q} - 10'sd30);
-    rho_shift_q <= {{3{exp_q[7]}}, exp_q} - {rho_exp_q[9], rho_exp_q} - 11'sd8;
+    rho_low_q <= noise_scaled_q * count_recip_q[COUNT_SPLIT-1:0];
+    rho_high_q <= noise_scaled_q * count_recip_q[COUNT_RECIP_W-1:COUNT_SPLIT];
+    rho_mant_q <= ovr_en_q ? {{(RHO_MANT_W - DESC_NOISE_MANT_W) {1'b0}}, ovr_mant_q} :
+        ({{(COUNT_RECIP_W - COUNT_SPLIT) {1'b0}}, rho_low_q} + {rho_high_q, {COUNT_SPLIT{1'b0}}});
+    rho_exp_q <= ovr_en_q ? {{2{ovr_exp_q[EXP_W-1]}}, ovr_exp_q} :
+        ({{2{noise_exp_q[EXP_W-1]}}, noise_exp_q} - 10'sd30);
+    rho_shift_q <= {{3{exp_q[EXP_W-1]}}, exp_q} - {rho_exp_q[RHO_EXP_W-1], rho_exp_q} - 11'sd8;
     if (rho_shift_q >= 11'sd0) begin
-      rho8_q <= (rho_right > {9'd0, RHO_MAX}) ? RHO_MAX : rho_right[47:0];
-    end else if (rho_mant_q == 57'd0) begin
-      rho8_q <= 48'd0;
-    end else if (rho_shift_q <= -11'sd48) begin
+      rho8_q <= (rho_right > {{(RHO_MANT_W - RHO_W) {1'b0}}, RHO_MAX}) ? RHO_MAX : rho_right[RHO_W-1:0];
+    end else if (rho_mant_q == {RHO_MANT_W{1'b0}}) begin
+      rho8_q <= {RHO_W{1'b0}};
+    end else if (rho_shift_q <= RHO_SHIFT_MIN) begin
       rho8_q <= RHO_MAX;
     end else begin
-      rho8_q <= (rho_left > {57'd0, RHO_MAX}) ? RHO_MAX : rho_left[47:0];
+      rho8_q <= (rho_left > {{RHO_MANT_W{1'b0}}, RHO_MAX}) ? RHO_MAX : rho_left[RHO_W-1:0];
     end
   end
 
   // Hold the PRB while it is normalized
-  reg [8:0] proc_prb_q;
+  reg [PRB_W-1:0] proc_prb_q;
   reg proc_hbank_q;
-  reg [15:0] proc_mask_q;
-  reg signed [7:0] proc_exp_q;
+  reg [NUM_LAYERS-1:0] proc_mask_q;
+  reg signed [EXP_W-1:0] proc_exp_q;
   reg proc_incomplete_q;
-  reg [23:0] proc_floor_q;
-  reg [47:0] proc_rho8_q;
-  reg [19:0] proc_occasion_q;
-  reg signed [GRAM_W-1:0] proc_diag_q[0:15];
+  reg [DESC_FLOOR_W-1:0] proc_floor_q;
+  reg [RHO_W-1:0] proc_rho8_q;
+  reg [FAC_OCCASION_W-1:0] proc_occasion_q;
+  reg signed [GRAM_W-1:0] proc_diag_q[0:NUM_LAYERS-1];
   integer index;
 
   always @(posedge clk or negedge rst_n) begin
@@ -266,105 +335,109 @@ module esm_ldl_norm #(
       proc_floor_q      <= floor_q;
       proc_rho8_q       <= rho8_q;
       proc_occasion_q   <= occasion_q;
-      for (index = 0; index < 16; index = index + 1) begin
+      for (index = 0; index < NUM_LAYERS; index = index + 1) begin
         proc_diag_q[index] <= diag_q[index];
       end
     end
   end
 
   // Find the largest active diagonal
-  reg [8:0] proc_valid_q;
-  reg signed [GRAM_W-1:0] group_max_q[0:3];
-  reg [3:0] group_any_q;
+  localparam integer PROC_STAGES = 9;
+  reg [PROC_STAGES-1:0] proc_valid_q;
+  reg signed [GRAM_W-1:0] group_max_q[0:DIAG_GROUPS-1];
+  reg [DIAG_GROUPS-1:0] group_any_q;
   reg signed [GRAM_W-1:0] diag_max_q;
   reg diag_any_q;
-  reg [48:0] peak_q;
-  reg signed [6:0] shift_q;
-  reg signed [7:0] block_exp_q;
-  reg [24:0] peak_norm_q;
-  reg [36:0] floor_low_q;
-  reg [35:0] floor_high_q;
+  reg [PEAK_W-1:0] peak_q;
+  reg signed [COUNT_W:0] shift_q;
+  reg signed [EXP_W-1:0] block_exp_q;
+  reg [LDL_PIVOT_W-1:0] peak_norm_q;
+  reg [DESC_FLOOR_W+FLOOR_SPLIT-1:0] floor_low_q;
+  reg [FLOOR_PRODUCT_W-FLOOR_SPLIT-1:0] floor_high_q;
   // The fraction bits of the floor product are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [48:0] floor_product_q;
+  reg [FLOOR_PRODUCT_W-1:0] floor_product_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [24:0] floor_int_q;
+  reg [LDL_PIVOT_W-1:0] floor_int_q;
 
-  reg signed [GRAM_W-1:0] group_max[0:3];
-  reg [3:0] group_any;
+  reg signed [GRAM_W-1:0] group_max[0:DIAG_GROUPS-1];
+  reg [DIAG_GROUPS-1:0] group_any;
   reg signed [GRAM_W-1:0] all_max;
   reg all_any;
-  reg signed [49:0] peak_sum;
-  reg [5:0] peak_bitlen;
-  reg signed [8:0] block_exp_full;
+  reg signed [PEAK_W:0] peak_sum;
+  reg [COUNT_W-1:0] peak_bitlen;
+  reg signed [EXP_W:0] block_exp_full;
   // The normalized peak fits 25 bits
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [73:0] peak_shifted;
+  reg [PEAK_W+LDL_PIVOT_W-1:0] peak_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
   integer group;
   integer member;
 
   always @(*) begin
-    for (group = 0; group < 4; group = group + 1) begin
-      group_max[group] = -28'sd134217728;
+    for (group = 0; group < DIAG_GROUPS; group = group + 1) begin
+      group_max[group] = GRAM_MIN;
       group_any[group] = 1'b0;
-      for (member = 0; member < 4; member = member + 1) begin
-        if (proc_mask_q[4*group+member] &&
-            (!group_any[group] || proc_diag_q[4*group+member] > group_max[group])) begin
-          group_max[group] = proc_diag_q[4*group+member];
+      for (member = 0; member < DIAG_GROUP_SIZE; member = member + 1) begin
+        if (proc_mask_q[DIAG_GROUP_SIZE*group+member] &&
+            (!group_any[group] || proc_diag_q[DIAG_GROUP_SIZE*group+member] > group_max[group])) begin
+          group_max[group] = proc_diag_q[DIAG_GROUP_SIZE*group+member];
           group_any[group] = 1'b1;
         end
       end
     end
 
-    all_max = -28'sd134217728;
+    all_max = GRAM_MIN;
     all_any = 1'b0;
-    for (group = 0; group < 4; group = group + 1) begin
+    for (group = 0; group < DIAG_GROUPS; group = group + 1) begin
       if (group_any_q[group] && (!all_any || group_max_q[group] > all_max)) begin
         all_max = group_max_q[group];
         all_any = 1'b1;
       end
     end
 
-    peak_sum = {{14{diag_max_q[27]}}, diag_max_q, 8'd0} + {2'd0, proc_rho8_q};
-    peak_bitlen = 6'd0;
-    for (member = 0; member < 49; member = member + 1) begin
-      if (peak_q[member]) peak_bitlen = member[5:0] + 6'd1;
+    peak_sum = {{(PEAK_W + 1 - GRAM_W - 8) {diag_max_q[GRAM_W-1]}}, diag_max_q, 8'd0} +
+        {2'd0, proc_rho8_q};
+    peak_bitlen = {COUNT_W{1'b0}};
+    for (member = 0; member < PEAK_W; member = member + 1) begin
+      if (peak_q[member]) peak_bitlen = member[COUNT_W-1:0] + 1'b1;
     end
-    block_exp_full = {proc_exp_q[7], proc_exp_q} - 9'sd8 + {{2{shift_q[6]}}, shift_q};
+    block_exp_full = {proc_exp_q[EXP_W-1], proc_exp_q} - 9'sd8 + {{2{shift_q[COUNT_W]}}, shift_q};
     if (shift_q > 7'sd0) begin
-      peak_shifted = ({25'd0, peak_q} + (74'd1 << (shift_q - 7'sd1))) >> shift_q;
+      peak_shifted = ({{LDL_PIVOT_W{1'b0}}, peak_q} + (74'd1 << (shift_q - 7'sd1))) >> shift_q;
     end else begin
-      peak_shifted = {25'd0, peak_q} << (7'sd0 - shift_q);
+      peak_shifted = {{LDL_PIVOT_W{1'b0}}, peak_q} << (7'sd0 - shift_q);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      proc_valid_q <= 9'd0;
+      proc_valid_q <= {PROC_STAGES{1'b0}};
     end else if (reg_dp_clear) begin
-      proc_valid_q <= 9'd0;
+      proc_valid_q <= {PROC_STAGES{1'b0}};
     end else begin
-      proc_valid_q <= {proc_valid_q[7:0], last_q};
+      proc_valid_q <= {proc_valid_q[PROC_STAGES-2:0], last_q};
     end
   end
 
   always @(posedge clk) begin
-    for (group = 0; group < 4; group = group + 1) begin
+    for (group = 0; group < DIAG_GROUPS; group = group + 1) begin
       group_max_q[group] <= group_max[group];
     end
     group_any_q <= group_any;
     diag_max_q <= all_max;
     diag_any_q <= all_any;
-    peak_q <= (!diag_any_q || peak_sum < 50'sd0) ? 49'd0 : peak_sum[48:0];
+    peak_q <= (!diag_any_q || peak_sum < 50'sd0) ? {PEAK_W{1'b0}} : peak_sum[PEAK_W-1:0];
     shift_q <= {1'b0, peak_bitlen} - 7'sd24;
     block_exp_q <= (block_exp_full > 9'sd127) ? 8'sd127 :
-        (block_exp_full < -9'sd128) ? -8'sd128 : block_exp_full[7:0];
-    peak_norm_q <= peak_shifted[24:0];
-    floor_low_q <= proc_floor_q * peak_norm_q[12:0];
-    floor_high_q <= proc_floor_q * peak_norm_q[24:13];
-    floor_product_q <= {12'd0, floor_low_q} + {floor_high_q, 13'd0};
-    floor_int_q <= (floor_product_q[48:24] == 25'd0) ? 25'd1 : floor_product_q[48:24];
+        (block_exp_full < -9'sd128) ? -8'sd128 : block_exp_full[EXP_W-1:0];
+    peak_norm_q <= peak_shifted[LDL_PIVOT_W-1:0];
+    floor_low_q <= proc_floor_q * peak_norm_q[FLOOR_SPLIT-1:0];
+    floor_high_q <= proc_floor_q * peak_norm_q[LDL_PIVOT_W-1:FLOOR_SPLIT];
+    floor_product_q <= {{(LDL_PIVOT_W - FLOOR_SPLIT) {1'b0}}, floor_low_q} +
+        {floor_high_q, {FLOOR_SPLIT{1'b0}}};
+    floor_int_q <= (floor_product_q[FLOOR_PRODUCT_W-1:DESC_FLOOR_W] == {LDL_PIVOT_W{1'b0}}) ?
+        {{(LDL_PIVOT_W - 1) {1'b0}}, 1'b1} : floor_product_q[FLOOR_PRODUCT_W-1:DESC_FLOOR_W];
   end
 
   // Read the raw words back once the shift is known
@@ -373,31 +446,33 @@ module esm_ldl_norm #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_active_q <= 1'b0;
-      read_part_q   <= 5'd0;
+      read_part_q   <= FIRST_PART;
     end else if (reg_dp_clear) begin
       read_active_q <= 1'b0;
-      read_part_q   <= 5'd0;
+      read_part_q   <= FIRST_PART;
     end else if (read_begin) begin
       read_active_q <= 1'b1;
-      read_part_q   <= 5'd0;
+      read_part_q   <= FIRST_PART;
     end else if (read_active_q) begin
       if (read_part_q == LAST_PART) read_active_q <= 1'b0;
-      read_part_q <= read_part_q + 5'd1;
+      read_part_q <= read_part_q + 1'b1;
     end
   end
 
   // Normalize every lane
-  // The table covers every value of the 5-bit part index, zero past part 16
-  wire [TABLE_PARTS*LANES*8-1:0] position_table;
+  // The table covers every value of the part index, zero past the last part
+  wire [TABLE_PARTS*LANES*POSITION_W-1:0] position_table;
   genvar part;
   genvar lane;
   generate
     for (part = 0; part < TABLE_PARTS; part = part + 1) begin : g_part
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         if (part < PARTS) begin : g_entry
-          assign position_table[(part*LANES+lane)*8+:8] = entry_position(part * LANES + lane);
+          assign position_table[(part*LANES+lane)*POSITION_W+:POSITION_W] = entry_position(
+              part * LANES + lane
+          );
         end else begin : g_pad
-          assign position_table[(part*LANES+lane)*8+:8] = 8'd0;
+          assign position_table[(part*LANES+lane)*POSITION_W+:POSITION_W] = {POSITION_W{1'b0}};
         end
       end
     end
@@ -409,13 +484,13 @@ module esm_ldl_norm #(
   reg norm_valid_s3;
   reg norm_valid_s4;
   reg norm_valid_s5;
-  reg [4:0] read_part_s1;
-  reg [4:0] norm_part_s1;
-  reg [4:0] norm_part_s2;
-  reg [4:0] norm_part_s3;
-  reg [4:0] norm_part_s4;
-  reg [4:0] norm_part_s5;
-  reg [415:0] norm_data_s5;
+  reg [LINK_PART_W-1:0] read_part_s1;
+  reg [LINK_PART_W-1:0] norm_part_s1;
+  reg [LINK_PART_W-1:0] norm_part_s2;
+  reg [LINK_PART_W-1:0] norm_part_s3;
+  reg [LINK_PART_W-1:0] norm_part_s4;
+  reg [LINK_PART_W-1:0] norm_part_s5;
+  reg [LDL_LOAD_W-1:0] norm_data_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -455,19 +530,19 @@ module esm_ldl_norm #(
   // more to the left), then add one and halve. The imaginary part is negated
   // on the way, because -floor((h + 1) / 2) equals floor((~h + 1) / 2).
   wire shift_right = (shift_q > 7'sd0);
-  wire [5:0] right_count = shift_q[5:0] - 6'd1;
-  wire [5:0] left_count_norm = 6'd1 - shift_q[5:0];
+  wire [COUNT_W-1:0] right_count = shift_q[COUNT_W-1:0] - 1'b1;
+  wire [COUNT_W-1:0] left_count_norm = {{(COUNT_W - 1) {1'b0}}, 1'b1} - shift_q[COUNT_W-1:0];
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_norm
-      wire [7:0] position = position_table[(read_part_s1*LANES+lane)*8+:8];
-      wire [3:0] row = position[7:4];
-      wire [3:0] column = position[3:0];
+      wire [POSITION_W-1:0] position = position_table[(read_part_s1*LANES+lane)*POSITION_W+:POSITION_W];
+      wire [LAYER_W-1:0] row = position[POSITION_W-1:LAYER_W];
+      wire [LAYER_W-1:0] column = position[LAYER_W-1:0];
       wire signed [GRAM_W-1:0] raw_re = raw_rdata[lane*LANE_W+:GRAM_W];
       wire signed [GRAM_W-1:0] raw_im = raw_rdata[lane*LANE_W+GRAM_W+:GRAM_W];
       wire [SUM_W-1:0] wide_re = {{(SUM_W - GRAM_W - 8) {raw_re[GRAM_W-1]}}, raw_re, 8'd0};
-      wire signed [WIDE_W-1:0] wide_im = {{26{raw_im[GRAM_W-1]}}, raw_im, 8'd0};
-      wire [47:0] addend = (row == column) ? proc_rho8_q : 48'd0;
+      wire signed [WIDE_W-1:0] wide_im = {{(WIDE_W - GRAM_W - 8) {raw_im[GRAM_W-1]}}, raw_im, 8'd0};
+      wire [RHO_W-1:0] addend = (row == column) ? proc_rho8_q : {RHO_W{1'b0}};
       wire [SUM_SPLIT:0] sum_low = {1'b0, wide_re[SUM_SPLIT-1:0]} + {1'b0, addend[SUM_SPLIT-1:0]};
 
       reg lane_diag_s1;
@@ -503,7 +578,7 @@ module esm_ldl_norm #(
         low_re_s1      <= sum_low[SUM_SPLIT-1:0];
         carry_s1       <= sum_low[SUM_SPLIT];
         high_re_s1     <= wide_re[SUM_W-1:SUM_SPLIT];
-        high_rho_s1    <= {{(SUM_W - 48) {1'b0}}, addend[47:SUM_SPLIT]};
+        high_rho_s1    <= {{(SUM_W - RHO_W) {1'b0}}, addend[RHO_W-1:SUM_SPLIT]};
         value_im_s1    <= wide_im;
       end
 
@@ -544,16 +619,19 @@ module esm_ldl_norm #(
       end
 
       // Saturate and place the entry
-      wire [25:0] sat_re = (round_re_s4 > ENTRY_MAX) ? ENTRY_MAX[25:0] :
-          (round_re_s4 < ENTRY_MIN) ? ENTRY_MIN[25:0] : round_re_s4[25:0];
-      wire [25:0] sat_im = (round_im_s4 > ENTRY_MAX) ? ENTRY_MAX[25:0] :
-          (round_im_s4 < ENTRY_MIN) ? ENTRY_MIN[25:0] : round_im_s4[25:0];
+      wire [LDL_ENTRY_W-1:0] sat_re = (round_re_s4 > ENTRY_MAX) ? ENTRY_MAX[LDL_ENTRY_W-1:0] :
+          (round_re_s4 < ENTRY_MIN) ? ENTRY_MIN[LDL_ENTRY_W-1:0] : round_re_s4[LDL_ENTRY_W-1:0];
+      wire [LDL_ENTRY_W-1:0] sat_im = (round_im_s4 > ENTRY_MAX) ? ENTRY_MAX[LDL_ENTRY_W-1:0] :
+          (round_im_s4 < ENTRY_MIN) ? ENTRY_MIN[LDL_ENTRY_W-1:0] : round_im_s4[LDL_ENTRY_W-1:0];
 
       always @(posedge clk) begin
         if (lane_diag_s4) begin
-          norm_data_s5[lane*52+:52] <= {26'd0, lane_active_s4 ? sat_re : IDENTITY};
+          norm_data_s5[lane*LDL_ENTRY_CPLX_W+:LDL_ENTRY_CPLX_W] <= {
+            {LDL_ENTRY_W{1'b0}}, lane_active_s4 ? sat_re : IDENTITY
+          };
         end else begin
-          norm_data_s5[lane*52+:52] <= lane_active_s4 ? {sat_im, sat_re} : 52'd0;
+          norm_data_s5[lane*LDL_ENTRY_CPLX_W+:LDL_ENTRY_CPLX_W] <= lane_active_s4 ? {sat_im, sat_re} :
+              {LDL_ENTRY_CPLX_W{1'b0}};
         end
       end
     end
@@ -562,13 +640,13 @@ module esm_ldl_norm #(
   // Hand the PRB to the next engine
   reg [ENGINE_W-1:0] engine_q;
   reg start_q;
-  reg [8:0] start_prb_q;
+  reg [PRB_W-1:0] start_prb_q;
   reg start_hbank_q;
-  reg [15:0] start_mask_q;
+  reg [NUM_LAYERS-1:0] start_mask_q;
   reg start_incomplete_q;
-  reg [7:0] start_exp_q;
-  reg [24:0] start_floor_q;
-  reg [51:0] start_extra_q;
+  reg [EXP_W-1:0] start_exp_q;
+  reg [LDL_PIVOT_W-1:0] start_floor_q;
+  reg [FAC_EXTRA_W-1:0] start_extra_q;
   wire load_last = norm_valid_s5 && (norm_part_s5 == LAST_PART);
   wire start_capture = proc_valid_q[8];
 
@@ -586,29 +664,30 @@ module esm_ldl_norm #(
   end
 
   // Round the regularization to a 24-bit mantissa and an exponent
-  reg [5:0] rho_bitlen;
-  reg [5:0] sigma_shift;
-  reg [23:0] sigma_mant;
+  reg [COUNT_W-1:0] rho_bitlen;
+  reg [COUNT_W-1:0] sigma_shift;
+  reg [FAC_SIGMA_MANT_W-1:0] sigma_mant;
   // Only the low 24 bits remain after the shift
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [47:0] sigma_shifted;
+  reg [RHO_W-1:0] sigma_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [9:0] sigma_exp_full;
-  reg [7:0] sigma_exp;
+  reg signed [EXP_W+1:0] sigma_exp_full;
+  reg [EXP_W-1:0] sigma_exp;
   integer rho_bit;
 
   always @(*) begin
-    rho_bitlen = 6'd0;
-    for (rho_bit = 0; rho_bit < 48; rho_bit = rho_bit + 1) begin
-      if (proc_rho8_q[rho_bit]) rho_bitlen = rho_bit[5:0] + 6'd1;
+    rho_bitlen = {COUNT_W{1'b0}};
+    for (rho_bit = 0; rho_bit < RHO_W; rho_bit = rho_bit + 1) begin
+      if (proc_rho8_q[rho_bit]) rho_bitlen = rho_bit[COUNT_W-1:0] + 1'b1;
     end
-    sigma_shift = (rho_bitlen > 6'd24) ? rho_bitlen - 6'd24 : 6'd0;
+    sigma_shift = (rho_bitlen > SIGMA_BITS) ? rho_bitlen - SIGMA_BITS : {COUNT_W{1'b0}};
     sigma_shifted = proc_rho8_q >> sigma_shift;
-    sigma_mant = sigma_shifted[23:0];
-    sigma_exp_full = {{2{proc_exp_q[7]}}, proc_exp_q} - 10'sd8 + {4'd0, sigma_shift};
+    sigma_mant = sigma_shifted[FAC_SIGMA_MANT_W-1:0];
+    sigma_exp_full = {{2{proc_exp_q[EXP_W-1]}}, proc_exp_q} - 10'sd8 +
+        {{(EXP_W + 2 - COUNT_W) {1'b0}}, sigma_shift};
     if (sigma_exp_full > 10'sd127) sigma_exp = 8'h7f;
     else if (sigma_exp_full < -10'sd128) sigma_exp = 8'h80;
-    else sigma_exp = sigma_exp_full[7:0];
+    else sigma_exp = sigma_exp_full[EXP_W-1:0];
   end
 
   // Capture the start fields once the floor is known, before the next PRB

@@ -3,45 +3,64 @@
 module esm_ldl_recip #(
     parameter ENGINE_W = 6
 ) (
-    input clk,
-    input rst_n,
-    input reg_dp_clear,
-    input req_valid,
-    input [ENGINE_W-1:0] req_engine,
-    input [24:0] req_pivot,
-    output resp_valid,
-    output [ENGINE_W-1:0] resp_engine,
-    output [23:0] resp_recip,
-    output [4:0] resp_bitlen
+    clk,
+    rst_n,
+    reg_dp_clear,
+    req_valid,
+    req_engine,
+    req_pivot,
+    resp_valid,
+    resp_engine,
+    resp_recip,
+    resp_bitlen
 );
 
+  // Shared include files declare more localparams than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "esm_params.vh"
+  `include "esm_factor.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire reg_dp_clear;
+  input wire req_valid;
+  input wire [ENGINE_W-1:0] req_engine;
+  input wire [LDL_PIVOT_W-1:0] req_pivot;
+  output wire resp_valid;
+  output wire [ENGINE_W-1:0] resp_engine;
+  output wire [FAC_DINV_MANT_W-1:0] resp_recip;
+  output wire [LDL_BITLEN_W-1:0] resp_bitlen;
+
   localparam integer STAGES = 13;
-  localparam [23:0] RECIP_MAX = 24'hffffff;
+  localparam integer SEED_W = 12;
+  localparam integer ESTIMATE_W = FAC_DINV_MANT_W + 1;
+  localparam [FAC_DINV_MANT_W-1:0] RECIP_MAX = {FAC_DINV_MANT_W{1'b1}};
 
   reg [STAGES-1:0] valid_q;
   reg [ENGINE_W-1:0] engine_q[0:STAGES-1];
-  reg [4:0] bitlen_q[1:STAGES-1];
+  reg [LDL_BITLEN_W-1:0] bitlen_q[1:STAGES-1];
 
-  reg [24:0] pivot_s1;
-  reg [24:0] norm_s2;
-  reg [24:0] norm_s3;
-  reg [24:0] norm_s4;
-  reg [24:0] norm_s5;
-  reg [24:0] norm_s6;
-  reg [24:0] norm_s7;
-  reg [11:0] seed_s3;
-  reg [11:0] seed_s4;
-  reg [11:0] seed_s5;
+  reg [LDL_PIVOT_W-1:0] pivot_s1;
+  reg [LDL_PIVOT_W-1:0] norm_s2;
+  reg [LDL_PIVOT_W-1:0] norm_s3;
+  reg [LDL_PIVOT_W-1:0] norm_s4;
+  reg [LDL_PIVOT_W-1:0] norm_s5;
+  reg [LDL_PIVOT_W-1:0] norm_s6;
+  reg [LDL_PIVOT_W-1:0] norm_s7;
+  reg [SEED_W-1:0] seed_s3;
+  reg [SEED_W-1:0] seed_s4;
+  reg [SEED_W-1:0] seed_s5;
   reg [36:0] prod1_s4;
-  reg [24:0] err1_s5;
+  reg [ESTIMATE_W-1:0] err1_s5;
   // Rounded-away bits
   /* verilator lint_off UNUSEDSIGNAL */
   reg [36:0] prod2_s6;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [24:0] y1_s7;
-  reg [24:0] y1_s8;
-  reg [24:0] y1_s9;
-  reg [24:0] y1_s10;
+  reg [ESTIMATE_W-1:0] y1_s7;
+  reg [ESTIMATE_W-1:0] y1_s8;
+  reg [ESTIMATE_W-1:0] y1_s9;
+  reg [ESTIMATE_W-1:0] y1_s10;
   reg [37:0] part_lo_s8;
   reg [36:0] part_hi_s8;
   reg [49:0] prod3_s9;
@@ -52,14 +71,14 @@ module esm_ldl_recip #(
   /* verilator lint_off UNUSEDSIGNAL */
   reg [50:0] prod4_s12;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [23:0] recip_s13;
+  reg [FAC_DINV_MANT_W-1:0] recip_s13;
 
-  wire [11:0] seed_value;
+  wire [SEED_W-1:0] seed_value;
   wire [16:0] unused_count_recip;
 
   integer stage;
   integer bit_index;
-  reg [4:0] bitlen_s1;
+  reg [LDL_BITLEN_W-1:0] bitlen_s1;
   // Rounded-away bits and the sign, which is never set
   /* verilator lint_off UNUSEDSIGNAL */
   reg [37:0] err1_full;
@@ -91,9 +110,9 @@ module esm_ldl_recip #(
 
   // Find the bit length of the pivot
   always @(*) begin
-    bitlen_s1 = 5'd0;
-    for (bit_index = 0; bit_index < 25; bit_index = bit_index + 1) begin
-      if (pivot_s1[bit_index]) bitlen_s1 = bit_index[4:0] + 5'd1;
+    bitlen_s1 = {LDL_BITLEN_W{1'b0}};
+    for (bit_index = 0; bit_index < LDL_PIVOT_W; bit_index = bit_index + 1) begin
+      if (pivot_s1[bit_index]) bitlen_s1 = bit_index[LDL_BITLEN_W-1:0] + 1'b1;
     end
   end
 
@@ -115,7 +134,7 @@ module esm_ldl_recip #(
   // Normalize, seed and two Newton steps
   always @(posedge clk) begin
     pivot_s1    <= req_pivot;
-    norm_s2     <= pivot_s1 << (5'd25 - bitlen_s1);
+    norm_s2     <= pivot_s1 << (LDL_PIVOT_W[LDL_BITLEN_W-1:0] - bitlen_s1);
     norm_s3     <= norm_s2;
     seed_s3     <= seed_value;
     norm_s4     <= norm_s3;
@@ -138,7 +157,7 @@ module esm_ldl_recip #(
     part_lo_s11 <= y1_s10 * err2_s10[12:0];
     part_hi_s11 <= y1_s10 * err2_s10[25:13];
     prod4_s12   <= {12'd0, part_lo_s11} + {part_hi_s11, 13'd0};
-    recip_s13   <= (y2_full > {3'd0, RECIP_MAX}) ? RECIP_MAX : y2_full[23:0];
+    recip_s13   <= (y2_full > {3'd0, RECIP_MAX}) ? RECIP_MAX : y2_full[FAC_DINV_MANT_W-1:0];
   end
 
   assign resp_valid  = valid_q[STAGES-1];

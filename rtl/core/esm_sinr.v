@@ -75,13 +75,14 @@ module esm_sinr #(
   localparam integer RES_PRB_LSB = RES_MASK_LSB + NUM_LAYERS;
   localparam integer RES_CLOSE_BIT = RES_PRB_LSB + PRB_W;
   localparam integer RES_W = RES_CLOSE_BIT + 1;
-  localparam integer Q_W = 44;
+  localparam integer Q_W = SINR_Q_W;
   // Cycles from a new collector pointer to its engine's result in sel_res_q
   localparam [1:0] VIEW_CYCLES = 2'd3;
   localparam [ENGINE_W-1:0] LAST_ENGINE = ENGINES[ENGINE_W-1:0] - 1'b1;
   localparam [FAC_WORD_IDX_W-1:0] LAST_WORD = FAC_META_WORD[FAC_WORD_IDX_W-1:0];
   localparam integer SIDE_W = 1 + LAYER_W + 1 + NUM_LAYERS + SINR_TUSER_W;
-  localparam [SINR_TUSER_W-1:0] PACKET_FIELDS = (37'd1 << STU_FLUSH_BIT) - 37'd1;
+  localparam [SINR_TUSER_W-1:0] PACKET_FIELDS = ({{(SINR_TUSER_W - 1) {1'b0}}, 1'b1} << STU_FLUSH_BIT) -
+      1'b1;
 
   function [ENGINE_W-1:0] next_engine;
     input [ENGINE_W-1:0] engine;
@@ -643,7 +644,7 @@ module esm_sinr #(
   end
 
   wire log_valid;
-  wire [15:0] log_code;
+  wire [SINR_CODE_W-1:0] log_code;
   wire [SIDE_W-1:0] log_side;
 
   esm_sinr_log #(
@@ -677,7 +678,8 @@ module esm_sinr #(
 
   always @(*) begin
     data_next = data_q;
-    data_next[side_layer*16+:16] = side_mask[side_layer] ? log_code : 16'd0;
+    data_next[side_layer*SINR_CODE_W+:SINR_CODE_W] = side_mask[side_layer] ? log_code :
+        {SINR_CODE_W{1'b0}};
     for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
       keep_next[2*layer+:2] = {2{side_mask[layer]}};
     end

@@ -56,13 +56,14 @@ module esm_sinr_engine (
   output wire [SLOT_W-1:0] res_slot;
   output wire res_occasion;
   output wire [PRB_W-1:0] res_nprb;
-  output wire [43:0] res_q;
+  output wire [SINR_Q_W-1:0] res_q;
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_LOAD = 2'd1;
-  localparam [1:0] ST_RUN = 2'd2;
-  localparam [1:0] ST_DONE = 2'd3;
-  localparam integer L_ENTRY_W = 2 * MANT_W;
+  localparam integer ST_W = 2;
+  localparam [ST_W-1:0] ST_IDLE = 2'd0;
+  localparam [ST_W-1:0] ST_LOAD = 2'd1;
+  localparam [ST_W-1:0] ST_RUN = 2'd2;
+  localparam [ST_W-1:0] ST_DONE = 2'd3;
+  localparam integer L_ENTRY_W = FAC_L_ENTRY_W;
   localparam integer L_WORD_W = FAC_L_PER_WORD * L_ENTRY_W;
   localparam integer X_W = 32;
   localparam integer X_ENTRY_W = 2 * X_W;
@@ -70,8 +71,18 @@ module esm_sinr_engine (
   localparam integer PRODUCT_W = MANT_W + X_W + 1;
   localparam integer Q_W = 48;
   localparam integer TERMS = FAC_L_ENTRIES + NUM_LAYERS;
-  localparam [7:0] LAST_TERM = TERMS[7:0] - 8'd1;
-  localparam [43:0] QMAX = 44'hfff_ffff_ffff;
+  localparam integer TERM_COUNT_W = 8;
+  localparam [TERM_COUNT_W-1:0] LAST_TERM = TERMS[TERM_COUNT_W-1:0] - 1'b1;
+  localparam [SINR_Q_W-1:0] QMAX = {SINR_Q_W{1'b1}};
+  localparam integer SHIFT_W = 5;
+  localparam integer GAP_W = 4;
+  localparam integer WEIGHT_W = 25;
+  localparam integer NORM_SHIFT_W = 7;
+  localparam [LAYER_W-1:0] FIRST_LAYER = {LAYER_W{1'b0}};
+  localparam [LAYER_W-1:0] LAST_LAYER = NUM_LAYERS[LAYER_W-1:0] - 1'b1;
+  localparam [FAC_WORD_IDX_W-1:0] DINV_WORD = FAC_DINV_WORD[FAC_WORD_IDX_W-1:0];
+  localparam [FAC_WORD_IDX_W-1:0] META_WORD = FAC_META_WORD[FAC_WORD_IDX_W-1:0];
+  localparam integer LOWER_PAD_W = LDL_LOWER_W - LAYER_W;
   localparam signed [X_W-1:0] X_ONE = 32'sd65536;
   // A finished x is written 9 cycles after its last product was issued and
   // read 1 cycle after issue, so a product that reads it must be issued at
@@ -79,10 +90,10 @@ module esm_sinr_engine (
   localparam integer HAZARD = 9;
 
   // Strictly lower entry index, column-major
-  function [6:0] lower_index;
-    input [3:0] row;
-    input [3:0] column;
-    reg [6:0] base;
+  function [LDL_LOWER_W-1:0] lower_index;
+    input [LAYER_W-1:0] row;
+    input [LAYER_W-1:0] column;
+    reg [LDL_LOWER_W-1:0] base;
     begin
       case (column)
         4'd0: base = 7'd0;
@@ -101,36 +112,38 @@ module esm_sinr_engine (
         4'd13: base = 7'd117;
         default: base = 7'd119;
       endcase
-      lower_index = base + {3'd0, row} - {3'd0, column} - 7'd1;
+      lower_index = base + {{LOWER_PAD_W{1'b0}}, row} - {{LOWER_PAD_W{1'b0}}, column} - 1'b1;
     end
   endfunction
 
   // Record word of an entry index, by comparison
-  function [3:0] word_of;
-    input [6:0] index;
+  function [FAC_WORD_IDX_W-1:0] word_of;
+    input [LDL_LOWER_W-1:0] index;
     integer boundary;
     begin
-      word_of = 4'd0;
+      word_of = {FAC_WORD_IDX_W{1'b0}};
       for (boundary = 1; boundary < FAC_L_WORDS; boundary = boundary + 1) begin
-        if ({25'd0, index} >= boundary * FAC_L_PER_WORD) word_of = word_of + 4'd1;
+        if ({{(32 - LDL_LOWER_W) {1'b0}}, index} >= boundary * FAC_L_PER_WORD)
+          word_of = word_of + 1'b1;
       end
     end
   endfunction
 
   // Idle cycles preceding a row, so that the row above is written in time
-  function [3:0] row_gap;
-    input [3:0] row;
+  function [GAP_W-1:0] row_gap;
+    input [LAYER_W-1:0] row;
     integer row_value;
     integer preceding;
     begin
-      row_value = {28'd0, row};
+      row_value = {{(32 - LAYER_W) {1'b0}}, row};
       preceding = (row_value * (row_value - 1)) / 2 + 1;
-      row_gap   = (row >= 2 && preceding < HAZARD) ? HAZARD[3:0] - preceding[3:0] : 4'd0;
+      row_gap   = (row >= 2 && preceding < HAZARD) ? HAZARD[GAP_W-1:0] - preceding[GAP_W-1:0] :
+          {GAP_W{1'b0}};
     end
   endfunction
 
   // Job state
-  reg [1:0] state_q;
+  reg [ST_W-1:0] state_q;
   reg close_q;
   reg [PRB_W-1:0] prb_q;
   reg [NUM_LAYERS-1:0] mask_q;
@@ -138,13 +151,13 @@ module esm_sinr_engine (
   reg [SLOT_W-1:0] slot_q;
   reg occasion_q;
   reg [PRB_W-1:0] nprb_q;
-  reg [23:0] sigma_mant_q;
-  reg signed [7:0] sigma_exp_q;
+  reg [FAC_SIGMA_MANT_W-1:0] sigma_mant_q;
+  reg signed [EXP_W-1:0] sigma_exp_q;
   reg [FAC_WORD_W-1:0] dinv_q;
-  reg [4:0] shift_q[0:NUM_LAYERS-1];
-  reg [7:0] term_count_q;
+  reg [SHIFT_W-1:0] shift_q[0:NUM_LAYERS-1];
+  reg [TERM_COUNT_W-1:0] term_count_q;
   wire finished;
-  wire meta_in = (state_q == ST_LOAD) && load_valid && (load_idx == FAC_META_WORD[3:0]);
+  wire meta_in = (state_q == ST_LOAD) && load_valid && (load_idx == META_WORD);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,7 +197,7 @@ module esm_sinr_engine (
 
   always @(posedge clk) begin
     if (state_q == ST_IDLE && job_valid) prb_q <= job_prb;
-    if (state_q == ST_LOAD && load_valid && load_idx == FAC_DINV_WORD[3:0]) dinv_q <= load_word;
+    if (state_q == ST_LOAD && load_valid && load_idx == DINV_WORD) dinv_q <= load_word;
     if (meta_in) begin
       mask_q       <= load_word[FAC_MASK_LSB+:NUM_LAYERS];
       floored_q    <= load_word[FAC_FLOORED_LSB+:NUM_LAYERS];
@@ -194,27 +207,28 @@ module esm_sinr_engine (
       sigma_mant_q <= load_word[FAC_SIGMA_MANT_LSB+:FAC_SIGMA_MANT_W];
       sigma_exp_q  <= load_word[FAC_SIGMA_EXP_LSB+:EXP_W];
       for (column = 0; column < NUM_LAYERS - 1; column = column + 1) begin
-        shift_q[column] <= column_shift(load_word[FAC_COLEXP_LSB+8*column+:8]);
+        shift_q[column] <=
+            column_shift(load_word[FAC_COLEXP_LSB+FAC_COLEXP_W*column+:FAC_COLEXP_W]);
       end
-      shift_q[NUM_LAYERS-1] <= 5'd0;
+      shift_q[NUM_LAYERS-1] <= {SHIFT_W{1'b0}};
     end
   end
 
   // Shift of an L column: clamp(-exponent, 0, 31)
-  function [4:0] column_shift;
-    input [7:0] exponent;
-    reg signed [8:0] negated;
+  function [SHIFT_W-1:0] column_shift;
+    input [FAC_COLEXP_W-1:0] exponent;
+    reg signed [FAC_COLEXP_W:0] negated;
     begin
-      negated = -{exponent[7], exponent};
-      if (negated < 9'sd0) column_shift = 5'd0;
-      else if (negated > 9'sd31) column_shift = 5'd31;
-      else column_shift = negated[4:0];
+      negated = -{exponent[FAC_COLEXP_W-1], exponent};
+      if (negated < 9'sd0) column_shift = {SHIFT_W{1'b0}};
+      else if (negated > 9'sd31) column_shift = {SHIFT_W{1'b1}};
+      else column_shift = negated[SHIFT_W-1:0];
     end
   endfunction
 
   // L RAM, one record word per address
   wire [L_WORD_W-1:0] l_rdata;
-  wire [3:0] l_raddr;
+  wire [FAC_WORD_IDX_W-1:0] l_raddr;
   wire l_ren;
 
   esm_ram_1r1w #(
@@ -225,20 +239,20 @@ module esm_sinr_engine (
       .ren  (l_ren),
       .raddr(l_raddr),
       .rdata(l_rdata),
-      .wen  (state_q == ST_LOAD && load_valid && load_idx < FAC_L_WORDS[3:0]),
+      .wen  (state_q == ST_LOAD && load_valid && load_idx < FAC_L_WORDS[FAC_WORD_IDX_W-1:0]),
       .waddr(load_idx),
       .wdata(load_word[L_WORD_W-1:0])
   );
 
   // Walk the rows, columns and terms
   reg run_q;
-  reg [3:0] row_q;
-  reg [3:0] col_q;
-  reg [3:0] term_q;
-  reg [3:0] gap_q;
-  wire issue = run_q && (gap_q == 4'd0);
-  wire term_last = (term_q == row_q - 4'd1);
-  wire col_last = (col_q == row_q - 4'd1);
+  reg [LAYER_W-1:0] row_q;
+  reg [LAYER_W-1:0] col_q;
+  reg [LAYER_W-1:0] term_q;
+  reg [GAP_W-1:0] gap_q;
+  wire issue = run_q && (gap_q == {GAP_W{1'b0}});
+  wire term_last = (term_q == row_q - 1'b1);
+  wire col_last = (col_q == row_q - 1'b1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,23 +261,23 @@ module esm_sinr_engine (
       run_q <= 1'b0;
     end else if (meta_in && !job_cancel) begin
       run_q  <= 1'b1;
-      row_q  <= 4'd1;
-      col_q  <= 4'd0;
-      term_q <= 4'd0;
-      gap_q  <= 4'd0;
+      row_q  <= {{(LAYER_W - 1) {1'b0}}, 1'b1};
+      col_q  <= FIRST_LAYER;
+      term_q <= FIRST_LAYER;
+      gap_q  <= {GAP_W{1'b0}};
     end else if (run_q) begin
-      if (gap_q != 4'd0) begin
-        gap_q <= gap_q - 4'd1;
+      if (gap_q != {GAP_W{1'b0}}) begin
+        gap_q <= gap_q - 1'b1;
       end else if (!term_last) begin
-        term_q <= term_q + 4'd1;
+        term_q <= term_q + 1'b1;
       end else if (!col_last) begin
-        col_q  <= col_q + 4'd1;
-        term_q <= col_q + 4'd1;
-      end else if (row_q != 4'd15) begin
-        row_q  <= row_q + 4'd1;
-        col_q  <= 4'd0;
-        term_q <= 4'd0;
-        gap_q  <= row_gap(row_q + 4'd1);
+        col_q  <= col_q + 1'b1;
+        term_q <= col_q + 1'b1;
+      end else if (row_q != LAST_LAYER) begin
+        row_q  <= row_q + 1'b1;
+        col_q  <= FIRST_LAYER;
+        term_q <= FIRST_LAYER;
+        gap_q  <= row_gap(row_q + 1'b1);
       end else begin
         run_q <= 1'b0;
       end
@@ -272,13 +286,13 @@ module esm_sinr_engine (
 
   // Register the product's addresses, then read L and x
   reg issue_q;
-  reg [6:0] l_index_q;
-  reg [6:0] x_raddr_q;
+  reg [LDL_LOWER_W-1:0] l_index_q;
+  reg [LDL_LOWER_W-1:0] x_raddr_q;
   reg x_const_q;
   reg last_q;
-  reg [3:0] issue_row_q;
-  reg [3:0] issue_col_q;
-  reg [4:0] issue_shift_q;
+  reg [LAYER_W-1:0] issue_row_q;
+  reg [LAYER_W-1:0] issue_col_q;
+  reg [SHIFT_W-1:0] issue_shift_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,12 +314,12 @@ module esm_sinr_engine (
     issue_shift_q <= shift_q[term_q];
   end
 
-  wire [3:0] l_word = word_of(l_index_q);
-  wire [3:0] l_word_base = {l_word[0], 3'd0} + {l_word[2:0], 1'b0};
-  wire [3:0] l_slot = l_index_q[3:0] - l_word_base;
+  wire [FAC_WORD_IDX_W-1:0] l_word = word_of(l_index_q);
+  wire [FAC_L_SLOT_W-1:0] l_word_base = {l_word[0], 3'd0} + {l_word[2:0], 1'b0};
+  wire [FAC_L_SLOT_W-1:0] l_slot = l_index_q[FAC_L_SLOT_W-1:0] - l_word_base;
   wire [X_ENTRY_W-1:0] x_rdata;
   reg x_wen_q;
-  reg [6:0] x_waddr_q;
+  reg [LDL_LOWER_W-1:0] x_waddr_q;
   reg [X_ENTRY_W-1:0] x_wdata_q;
 
   assign l_ren   = issue_q;
@@ -325,7 +339,7 @@ module esm_sinr_engine (
   );
 
   // Carry the product's context down the pipeline
-  localparam integer CTX_W = 4 + 5 + 1 + 1 + 1 + 4 + 4;
+  localparam integer CTX_W = FAC_L_SLOT_W + SHIFT_W + 1 + 1 + 1 + LAYER_W + LAYER_W;
   localparam integer CTX_STAGES = 7;
   reg ctx_valid_q[1:CTX_STAGES];
   reg [CTX_W-1:0] ctx_q[1:CTX_STAGES];
@@ -356,17 +370,19 @@ module esm_sinr_engine (
   end
 
   // Context fields by stage
-  wire [3:0] slot_s1 = ctx_q[1][CTX_W-1-:4];
-  wire const_s1 = ctx_q[1][CTX_W-10];
-  wire [4:0] shift_s5 = ctx_q[5][CTX_W-5-:5];
-  wire [4:0] shift_s6 = ctx_q[6][CTX_W-5-:5];
-  wire first_s7 = ctx_q[7][CTX_W-11];
-  wire last_s7 = ctx_q[7][CTX_W-12];
-  wire [3:0] row_s7 = ctx_q[7][7:4];
-  wire [3:0] col_s7 = ctx_q[7][3:0];
+  wire [FAC_L_SLOT_W-1:0] slot_s1 = ctx_q[1][CTX_W-1-:FAC_L_SLOT_W];
+  wire const_s1 = ctx_q[1][CTX_W-FAC_L_SLOT_W-SHIFT_W-1];
+  wire [SHIFT_W-1:0] shift_s5 = ctx_q[5][CTX_W-FAC_L_SLOT_W-1-:SHIFT_W];
+  wire [SHIFT_W-1:0] shift_s6 = ctx_q[6][CTX_W-FAC_L_SLOT_W-1-:SHIFT_W];
+  wire first_s7 = ctx_q[7][CTX_W-FAC_L_SLOT_W-SHIFT_W-2];
+  wire last_s7 = ctx_q[7][CTX_W-FAC_L_SLOT_W-SHIFT_W-3];
+  wire [LAYER_W-1:0] row_s7 = ctx_q[7][2*LAYER_W-1:LAYER_W];
+  wire [LAYER_W-1:0] col_s7 = ctx_q[7][LAYER_W-1:0];
 
   // Multiply L by x
-  wire [16*L_ENTRY_W-1:0] l_padded = {{((16 - FAC_L_PER_WORD) * L_ENTRY_W) {1'b0}}, l_rdata};
+  wire [(1<<FAC_L_SLOT_W)*L_ENTRY_W-1:0] l_padded = {
+    {(((1 << FAC_L_SLOT_W) - FAC_L_PER_WORD) * L_ENTRY_W) {1'b0}}, l_rdata
+  };
   wire [L_ENTRY_W-1:0] l_entry = l_padded[slot_s1*L_ENTRY_W+:L_ENTRY_W];
   wire signed [X_W-1:0] x_re = const_s1 ? X_ONE : x_rdata[X_W-1:0];
   wire signed [X_W-1:0] x_im = const_s1 ? {X_W{1'b0}} : x_rdata[X_ENTRY_W-1:X_W];
@@ -387,8 +403,8 @@ module esm_sinr_engine (
   );
 
   // Round the product in two steps: add half an LSB, then shift
-  wire [PRODUCT_W-1:0] half = (shift_s5 == 5'd0) ? {PRODUCT_W{1'b0}} :
-      ({{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (shift_s5 - 5'd1));
+  wire [PRODUCT_W-1:0] half = (shift_s5 == {SHIFT_W{1'b0}}) ? {PRODUCT_W{1'b0}} :
+      ({{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (shift_s5 - 1'b1));
   reg signed [PRODUCT_W:0] biased_re_q;
   reg signed [PRODUCT_W:0] biased_im_q;
   reg signed [PRODUCT_W:0] rounded_re_q;
@@ -422,8 +438,8 @@ module esm_sinr_engine (
     end
   endfunction
 
-  reg [3:0] x_row_q;
-  reg [3:0] x_col_q;
+  reg [LAYER_W-1:0] x_row_q;
+  reg [LAYER_W-1:0] x_col_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -448,24 +464,24 @@ module esm_sinr_engine (
 
   // Feed the norm pipeline with every finished x, and the diagonal terms in
   // the cycles without one
-  reg [4:0] diag_q;
-  wire diag_go = (state_q == ST_RUN) && !x_wen_q && !diag_q[4];
+  reg [LAYER_W:0] diag_q;
+  wire diag_go = (state_q == ST_RUN) && !x_wen_q && !diag_q[LAYER_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      diag_q <= 5'd0;
+      diag_q <= {(LAYER_W + 1) {1'b0}};
     end else if (reg_dp_clear || meta_in) begin
-      diag_q <= 5'd0;
+      diag_q <= {(LAYER_W + 1) {1'b0}};
     end else if (diag_go) begin
-      diag_q <= diag_q + 5'd1;
+      diag_q <= diag_q + 1'b1;
     end
   end
 
   wire norm_in = x_wen_q || diag_go;
   wire signed [X_W-1:0] norm_x_re = x_wen_q ? x_wdata_q[X_W-1:0] : X_ONE;
   wire signed [X_W-1:0] norm_x_im = x_wen_q ? x_wdata_q[X_ENTRY_W-1:X_W] : {X_W{1'b0}};
-  wire [3:0] norm_row = x_wen_q ? x_row_q : diag_q[3:0];
-  wire [3:0] norm_col = x_wen_q ? x_col_q : diag_q[3:0];
+  wire [LAYER_W-1:0] norm_row = x_wen_q ? x_row_q : diag_q[LAYER_W-1:0];
+  wire [LAYER_W-1:0] norm_col = x_wen_q ? x_col_q : diag_q[LAYER_W-1:0];
 
   // Weighted norm: T = min(round_shift(wm * |x|^2, sw), QMAX)
   // The squares and the weight-norm product are formed by 8-bit slices, and a
@@ -473,40 +489,40 @@ module esm_sinr_engine (
   // missed the clock by 72 ps with four engines.
   localparam integer NORM_STAGES = 10;
   reg [NORM_STAGES-1:0] norm_valid_q;
-  reg [3:0] n_col_q[1:NORM_STAGES];
+  reg [LAYER_W-1:0] n_col_q[1:NORM_STAGES];
   reg signed [X_W-1:0] n1_re_q;
   reg signed [X_W-1:0] n1_im_q;
-  reg [23:0] n1_recip_q;
-  reg signed [7:0] n1_exp_q;
+  reg [FAC_DINV_MANT_W-1:0] n1_recip_q;
+  reg signed [EXP_W-1:0] n1_exp_q;
   reg [X_W-1:0] n2_re_q;
   reg [X_W-1:0] n2_im_q;
-  reg [31:0] n2_weight_part_q[0:2];
-  reg signed [9:0] n2_wexp_q;
-  reg [39:0] n3_re_part_q[0:3];
-  reg [39:0] n3_im_part_q[0:3];
-  reg [24:0] n3_weight_q;
-  reg [6:0] n3_shift_q;
-  reg [47:0] n4_re_low_q;
-  reg [47:0] n4_re_high_q;
-  reg [47:0] n4_im_low_q;
-  reg [47:0] n4_im_high_q;
-  reg [24:0] n4_weight_q;
-  reg [6:0] n4_shift_q;
-  reg [63:0] n5_re_sq_q;
-  reg [63:0] n5_im_sq_q;
-  reg [24:0] n5_weight_q;
-  reg [6:0] n5_shift_q;
-  reg [63:0] n6_norm_q;
-  reg [24:0] n6_weight_q;
-  reg [6:0] n6_shift_q;
-  reg [32:0] n7_part_q[0:7];
-  reg [6:0] n7_shift_q;
-  reg [56:0] n8_low_q;
-  reg [56:0] n8_high_q;
-  reg [6:0] n8_shift_q;
-  reg [89:0] n9_biased_q;
-  reg [6:0] n9_shift_q;
-  reg [43:0] n10_term_q;
+  reg [FAC_SIGMA_MANT_W+8-1:0] n2_weight_part_q[0:2];
+  reg signed [EXP_W+1:0] n2_wexp_q;
+  reg [X_W+8-1:0] n3_re_part_q[0:3];
+  reg [X_W+8-1:0] n3_im_part_q[0:3];
+  reg [WEIGHT_W-1:0] n3_weight_q;
+  reg [NORM_SHIFT_W-1:0] n3_shift_q;
+  reg [X_W+16-1:0] n4_re_low_q;
+  reg [X_W+16-1:0] n4_re_high_q;
+  reg [X_W+16-1:0] n4_im_low_q;
+  reg [X_W+16-1:0] n4_im_high_q;
+  reg [WEIGHT_W-1:0] n4_weight_q;
+  reg [NORM_SHIFT_W-1:0] n4_shift_q;
+  reg [2*X_W-1:0] n5_re_sq_q;
+  reg [2*X_W-1:0] n5_im_sq_q;
+  reg [WEIGHT_W-1:0] n5_weight_q;
+  reg [NORM_SHIFT_W-1:0] n5_shift_q;
+  reg [2*X_W-1:0] n6_norm_q;
+  reg [WEIGHT_W-1:0] n6_weight_q;
+  reg [NORM_SHIFT_W-1:0] n6_shift_q;
+  reg [WEIGHT_W+8-1:0] n7_part_q[0:7];
+  reg [NORM_SHIFT_W-1:0] n7_shift_q;
+  reg [WEIGHT_W+X_W-1:0] n8_low_q;
+  reg [WEIGHT_W+X_W-1:0] n8_high_q;
+  reg [NORM_SHIFT_W-1:0] n8_shift_q;
+  reg [WEIGHT_W+2*X_W:0] n9_biased_q;
+  reg [NORM_SHIFT_W-1:0] n9_shift_q;
+  reg [SINR_Q_W-1:0] n10_term_q;
   integer stage;
   integer part;
 
@@ -520,9 +536,11 @@ module esm_sinr_engine (
     end
   end
 
-  wire signed [9:0] weight_exp = {{2{sigma_exp_q[7]}}, sigma_exp_q} + {{2{n1_exp_q[7]}}, n1_exp_q} + 10'sd24;
-  wire signed [10:0] shift_full = -11'sd8 - {n2_wexp_q[9], n2_wexp_q};
-  wire [6:0] shift_clamped = (shift_full < 11'sd0) ? 7'd0 : (shift_full > 11'sd95) ? 7'd95 : shift_full[6:0];
+  wire signed [EXP_W+1:0] weight_exp = {{2{sigma_exp_q[EXP_W-1]}}, sigma_exp_q} +
+      {{2{n1_exp_q[EXP_W-1]}}, n1_exp_q} + 10'sd24;
+  wire signed [EXP_W+2:0] shift_full = -11'sd8 - {n2_wexp_q[EXP_W+1], n2_wexp_q};
+  wire [NORM_SHIFT_W-1:0] shift_clamped = (shift_full < 11'sd0) ? 7'd0 : (shift_full > 11'sd95) ? 7'd95 :
+      shift_full[NORM_SHIFT_W-1:0];
   // The rounded-away bits of the weight are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   wire [48:0] weight_rounded = {17'd0, n2_weight_part_q[0]} + {9'd0, n2_weight_part_q[1], 8'd0} +
@@ -560,7 +578,7 @@ module esm_sinr_engine (
       n3_re_part_q[part] <= n2_re_q * n2_re_q[8*part+:8];
       n3_im_part_q[part] <= n2_im_q * n2_im_q[8*part+:8];
     end
-    n3_weight_q <= weight_rounded[48:24];
+    n3_weight_q <= weight_rounded[48:FAC_SIGMA_MANT_W];
     n3_shift_q <= shift_clamped;
 
     // Square halves
@@ -600,7 +618,8 @@ module esm_sinr_engine (
     n9_shift_q <= n8_shift_q;
 
     // Shift and clamp
-    n10_term_q <= (norm_shifted > {46'd0, QMAX}) ? QMAX : norm_shifted[43:0];
+    n10_term_q <= (norm_shifted > {{(WEIGHT_W + 2 * X_W + 1 - SINR_Q_W) {1'b0}}, QMAX}) ? QMAX :
+        norm_shifted[SINR_Q_W-1:0];
   end
 
   // Accumulate the diagonal terms per column
@@ -611,19 +630,19 @@ module esm_sinr_engine (
     for (layer = 0; layer < NUM_LAYERS; layer = layer + 1) begin
       if (meta_in) begin
         q_q[layer] <= {Q_W{1'b0}};
-      end else if (norm_valid_q[NORM_STAGES-1] && n_col_q[NORM_STAGES] == layer[3:0]) begin
-        q_q[layer] <= q_q[layer] + {4'd0, n10_term_q};
+      end else if (norm_valid_q[NORM_STAGES-1] && n_col_q[NORM_STAGES] == layer[LAYER_W-1:0]) begin
+        q_q[layer] <= q_q[layer] + {{(Q_W - SINR_Q_W) {1'b0}}, n10_term_q};
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      term_count_q <= 8'd0;
+      term_count_q <= {TERM_COUNT_W{1'b0}};
     end else if (reg_dp_clear || meta_in) begin
-      term_count_q <= 8'd0;
+      term_count_q <= {TERM_COUNT_W{1'b0}};
     end else if (norm_valid_q[NORM_STAGES-1]) begin
-      term_count_q <= term_count_q + 8'd1;
+      term_count_q <= term_count_q + 1'b1;
     end
   end
 
@@ -631,10 +650,10 @@ module esm_sinr_engine (
 
   // Results, q of the selected layer one cycle later
   wire [Q_W-1:0] q_selected = q_q[sel_layer];
-  reg [43:0] res_q_q;
+  reg [SINR_Q_W-1:0] res_q_q;
 
   always @(posedge clk) begin
-    res_q_q <= (q_selected > {4'd0, QMAX}) ? QMAX : q_selected[43:0];
+    res_q_q <= (q_selected > {{(Q_W - SINR_Q_W) {1'b0}}, QMAX}) ? QMAX : q_selected[SINR_Q_W-1:0];
   end
 
   assign idle = (state_q == ST_IDLE);

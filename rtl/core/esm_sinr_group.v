@@ -71,11 +71,11 @@ module esm_sinr_group #(
   output reg [SLOT_W-1:0] res_slot;
   output reg res_occasion;
   output reg [PRB_W-1:0] res_nprb;
-  output reg [43:0] res_q;
+  output reg [SINR_Q_W-1:0] res_q;
 
   localparam integer GROUP_NUMBER = FIRST >> GROUP_SHIFT;
   localparam [ENGINE_W-1:0] GROUP_INDEX = GROUP_NUMBER[ENGINE_W-1:0];
-  localparam integer Q_W = 44;
+  localparam integer Q_W = SINR_Q_W;
 
   // Hold the job, word and layer fields of the group's own engines, so that
   // no two groups share a register

@@ -98,8 +98,8 @@ module esm_sinr_out #(
   end
 
   // Null beat with the flush flag and the slot, PRB and occasion of the last beat
-  localparam [SINR_TUSER_W-1:0] KEEP_FIELDS = (37'd1 << STU_FLUSH_BIT) - 37'd1;
-  localparam [SINR_TUSER_W-1:0] FLUSH_FLAG = 37'd1 << STU_FLUSH_BIT;
+  localparam [SINR_TUSER_W-1:0] FLUSH_FLAG = {{(SINR_TUSER_W - 1) {1'b0}}, 1'b1} << STU_FLUSH_BIT;
+  localparam [SINR_TUSER_W-1:0] KEEP_FIELDS = FLUSH_FLAG - 1'b1;
   wire [SINR_TUSER_W-1:0] flush_user = (last_user_q & KEEP_FIELDS) | FLUSH_FLAG;
 
   always @(posedge clk) begin
