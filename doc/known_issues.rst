@@ -309,6 +309,15 @@ run.
        engine instead runs 42 single-PRB engines of one multiplier each on a
        24-cycle grid. Throughput and latency meet the plan, at a higher
        register count.
+   * - Numeric widths left in the LDL^H and SINR units
+     - weakness
+     - The ports, registers, fields and counts of the LDL^H and SINR modules
+       take their widths from the include files or from local parameters
+       derived from them. The product widths inside the Newton steps of
+       ``esm_ldl_recip`` and inside the weight and norm pipeline of
+       ``esm_sinr_engine``, the slot tag shift registers of ``esm_ldl_mac``,
+       and the two-bit bank busy outputs and short pipelines of ``esm_sinr``
+       still have numeric widths.
    * - Detection multipliers
      - weakness
      - 136 complex multipliers against the plan's 120, because stages with

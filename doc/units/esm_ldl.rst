@@ -39,6 +39,9 @@ engine is free again before its next PRB arrives, because 42 PRB periods
    * - ``esm_ldl_cmul``
      - the engine's complex multiplier: product parts, row reduction,
        final add in two halves
+   * - ``esm_ldl_merge``
+     - OR of the request and record buses of several engines or groups,
+       used once in each group and once over the groups
    * - ``esm_ldl_floor``
      - pivot saturation, floor compare and clamp
    * - ``esm_ldl_recip``
@@ -405,7 +408,9 @@ groups hold equal registers for synthesis to merge. The load, start and
 response strobes are registered for each engine. The group ORs the request
 and record buses of its engines, which are zero while idle, into registers,
 and ``esm_ldl`` ORs the seven groups into the reciprocal unit and the record
-bus registers. The grid counter stays in ``esm_ldl``: a started PRB waits in
+bus registers. Both levels use ``esm_ldl_merge``, whose parameter sets the
+number of inputs. An engine number enters the merge only with its request,
+and the SINR fields of an engine only with its meta word. The grid counter stays in ``esm_ldl``: a started PRB waits in
 one register for phase 0 (a new PRB arrives only after the wait), and its
 engine's go strobe is registered in the cycle before. Each engine then counts
 the grid phase itself from its go strobe, for its request slots.
