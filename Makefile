@@ -39,8 +39,9 @@ SYN_OUT ?= build/synth/$(BUILD)/$(SYN_TAG)
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/equiv.mk
 
-.PHONY: lint elab sim vsim test synth mutants formal coverage pnr gls
+.PHONY: lint elab sim vsim test synth mutants formal coverage pnr gls equiv
 
 # Lint each build with Verilator and slang
 lint: $(addprefix lint-,$(BUILDS))
@@ -129,3 +130,8 @@ pnr:
 gls:
 	@test -n "$(filter command line environment,$(origin UNIT))" || { echo "gls: set UNIT"; exit 1; }
 	@$(GLS_RUN)
+
+# Prove UNIT equal to its sources at commit REF, with the modules of BOXES as
+# black boxes on both sides. Outside CI.
+equiv:
+	@$(EQ_RUN)
