@@ -94,23 +94,23 @@ module esm_regs (
   input [REG_ADDR_W-1:0] s_axil_awaddr;
   // Protection bits carry no meaning for this slave
   /* verilator lint_off UNUSEDSIGNAL */
-  input [2:0] s_axil_awprot;
-  input [2:0] s_axil_arprot;
+  input [AXIL_PROT_W-1:0] s_axil_awprot;
+  input [AXIL_PROT_W-1:0] s_axil_arprot;
   /* verilator lint_on UNUSEDSIGNAL */
   input s_axil_awvalid;
   output s_axil_awready;
   input [REG_DATA_W-1:0] s_axil_wdata;
-  input [3:0] s_axil_wstrb;
+  input [AXIL_STRB_W-1:0] s_axil_wstrb;
   input s_axil_wvalid;
   output s_axil_wready;
-  output reg [1:0] s_axil_bresp;
+  output reg [AXIL_RESP_W-1:0] s_axil_bresp;
   output s_axil_bvalid;
   input s_axil_bready;
   input [REG_ADDR_W-1:0] s_axil_araddr;
   input s_axil_arvalid;
   output s_axil_arready;
   output [REG_DATA_W-1:0] s_axil_rdata;
-  output [1:0] s_axil_rresp;
+  output [AXIL_RESP_W-1:0] s_axil_rresp;
   output s_axil_rvalid;
   input s_axil_rready;
   input slot_strobe;
@@ -124,7 +124,7 @@ module esm_regs (
   input sch_prb_rd_en;
   input sch_prb_rd_bank;
   input [PRB_W-1:0] sch_prb_rd_addr;
-  output [31:0] reg_prb_rd_data;
+  output [REG_DATA_W-1:0] reg_prb_rd_data;
   input sch_pilot_rd_en;
   input sch_pilot_rd_bank;
   input [DESC_PAGE_W-1:0] sch_pilot_rd_page;
@@ -157,16 +157,16 @@ module esm_regs (
   output [REG_CAL_GROUPS_W-1:0] reg_cal_groups;
   output reg_cal_ctrl_write;
   output reg_exp_enable;
-  output [31:0] reg_exp_base;
+  output [REG_DATA_W-1:0] reg_exp_base;
   output [REG_EXPORT_REGIONS_W-1:0] reg_exp_regions;
   output [REG_EXPORT_SIZE_W-1:0] reg_exp_size;
-  output [31:0] reg_exp_exp_base;
+  output [REG_DATA_W-1:0] reg_exp_exp_base;
 
   // Calibration window reads
   output reg_cal_rd_en;
   output [WORD_W:0] reg_cal_rd_word;
   input cal_rd_valid;
-  input [31:0] cal_rd_data;
+  input [REG_DATA_W-1:0] cal_rd_data;
 
   // Export position
   input [PRB_W-1:0] exp_pos_prb;
@@ -180,19 +180,19 @@ module esm_regs (
   wire aw_held_q;
   wire w_held_q;
   wire [REG_DATA_W-1:0] w_data_q;
-  wire [3:0] w_strb_q;
-  wire [2:0] wr_state_q;
-  wire [2:0] wr_kind_q;
+  wire [AXIL_STRB_W-1:0] w_strb_q;
+  wire [WR_STATE_W-1:0] wr_state_q;
+  wire [WR_KIND_W-1:0] wr_kind_q;
   wire [WORD_W-1:0] wr_word_q;
   wire [DESC_PAGE_W-1:0] wr_page_q;
   wire [INDEX_W-1:0] wr_index_q;
-  wire [3:0] check_count_q;
-  wire [1:0] bresp_q;
+  wire [CHECK_COUNT_W-1:0] check_count_q;
+  wire [AXIL_RESP_W-1:0] bresp_q;
 
   // Read channel state
   wire ar_held_q;
-  wire [2:0] rd_state_q;
-  wire [2:0] rd_kind_q;
+  wire [RD_STATE_W-1:0] rd_state_q;
+  wire [RD_KIND_W-1:0] rd_kind_q;
   wire [WORD_W-1:0] rd_word_q;
   wire rd_bank_q;
   wire [DESC_PAGE_W-1:0] rd_page_q;
@@ -200,7 +200,7 @@ module esm_regs (
 
   // Bank state
   wire active_q;
-  wire [1:0] shadow_state_q;
+  wire [REG_BANK_SHADOW_STATE_W-1:0] shadow_state_q;
   wire active_valid_q;
   wire [REG_BANK_SWAP_COUNT_W-1:0] swap_count_q;
   wire [REG_COMMIT_CODE_W-1:0] commit_code_q;
@@ -208,24 +208,24 @@ module esm_regs (
   wire swap_q;
 
   // Datapath reset state
-  wire [1:0] dp_state_q;
-  wire [3:0] dp_count_q;
+  wire [DP_STATE_W-1:0] dp_state_q;
+  wire [DP_COUNT_W-1:0] dp_count_q;
   wire dp_done_q;
 
-  wire [31:0] opt_rd_data;
+  wire [REG_DATA_W-1:0] opt_rd_data;
 
   wire [REG_COMMIT_FAILS_W-1:0] check_fails;
   wire [NUM_LAYERS-1:0] layers_used0;
   wire [NUM_LAYERS-1:0] layers_used1;
-  wire [31:0] desc_rd_data0;
-  wire [31:0] desc_rd_data1;
-  wire [31:0] counter_rd_data;
+  wire [REG_DATA_W-1:0] desc_rd_data0;
+  wire [REG_DATA_W-1:0] desc_rd_data1;
+  wire [REG_DATA_W-1:0] counter_rd_data;
   wire [REG_STATUS_W-1:0] status;
   wire [REG_STATUS_W-1:0] irq_mask;
-  wire [31:0] prb_rd_data0;
-  wire [31:0] prb_rd_data1;
-  wire [31:0] pilot_rd_data0;
-  wire [31:0] pilot_rd_data1;
+  wire [REG_DATA_W-1:0] prb_rd_data0;
+  wire [REG_DATA_W-1:0] prb_rd_data1;
+  wire [PILOT_W-1:0] pilot_rd_data0;
+  wire [PILOT_W-1:0] pilot_rd_data1;
   wire table_wr_done0;
   wire table_wr_done1;
   wire table_rd_grant0;
@@ -243,8 +243,16 @@ module esm_regs (
   wire table_differs;
 
   // Expand the byte strobes to a bit mask
-  wire [31:0] strb_mask = {{8{w_strb_q[3]}}, {8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}};
-  wire [31:0] wr_data_masked = w_data_q & strb_mask;
+  reg [REG_DATA_W-1:0] strb_mask;
+  integer lane;
+
+  always @(*) begin
+    for (lane = 0; lane < AXIL_STRB_W; lane = lane + 1) begin
+      strb_mask[lane*AXIL_LANE_W+:AXIL_LANE_W] = {AXIL_LANE_W{w_strb_q[lane]}};
+    end
+  end
+
+  wire [REG_DATA_W-1:0] wr_data_masked = w_data_q & strb_mask;
 
   // Bank events of this cycle
   wire wr_apply = (wr_state_q == WR_APPLY);
@@ -255,19 +263,19 @@ module esm_regs (
       wr_data_masked[REG_BANK_CMD_UNCOMMIT_BIT] && !wr_data_masked[REG_BANK_CMD_COMMIT_BIT];
   wire both_cmd = ctrl_apply && (wr_word_q == W_BANK_CMD) &&
       wr_data_masked[REG_BANK_CMD_UNCOMMIT_BIT] && wr_data_masked[REG_BANK_CMD_COMMIT_BIT];
-  wire commit_point = (wr_state_q == WR_CHECK) && (check_count_q == 4'd0);
+  wire commit_point = (wr_state_q == WR_CHECK) && (check_count_q == {CHECK_COUNT_W{1'b0}});
   wire commit_pass = commit_point && (check_fails == {REG_COMMIT_FAILS_W{1'b0}});
   wire dp_idle = (dp_state_q == DP_IDLE);
   wire slot_accept = slot_strobe && sch_slot_ready && dp_idle;
   wire swap_now = slot_accept && ((shadow_state_q == REG_BANK_COMMITTED) || commit_pass);
   wire shadow_writable = (shadow_state_q == REG_BANK_WRITABLE) && !swap_now;
   wire uncommit_ok = uncommit_cmd && (shadow_state_q == REG_BANK_COMMITTED) && !swap_now;
-  wire dp_finish = (dp_state_q == DP_CLEAR) && (dp_count_q == 4'd0);
+  wire dp_finish = (dp_state_q == DP_CLEAR) && (dp_count_q == {DP_COUNT_W{1'b0}});
   wire release_now = (shadow_state_q == REG_BANK_RETIRING) &&
       ((sch_bank_release && (sch_release_bank == !active_q)) || dp_finish);
   wire dp_request = ctrl_apply && (wr_word_q == W_DP_CTRL) &&
       wr_data_masked[REG_DP_REQUEST_BIT] && dp_idle;
-  wire table_write_ok = shadow_writable && (w_strb_q == 4'hF);
+  wire table_write_ok = shadow_writable && (w_strb_q == {AXIL_STRB_W{1'b1}});
 
   // Keep READY low until the first cycle after reset
   always @(posedge clk or negedge rst_n) begin
@@ -360,8 +368,8 @@ module esm_regs (
 
   // Forward a calibration window read
   assign reg_cal_rd_en = (rd_state_q == RD_SAMPLE) && (rd_kind_q == RK_CAL) && (OPT_CAL != 0);
-  // The calibration window spans two 4 KB regions, so its word index takes address bit 12
-  assign reg_cal_rd_word = {rd_index_q[10], rd_word_q};
+  // The calibration window spans two 4 KB regions, so its word index takes the region's low bit
+  assign reg_cal_rd_word = {rd_index_q[WORD_W], rd_word_q};
   assign reg_cal_ctrl_write = ctrl_apply && (wr_word_q == W_CAL_CTRL) && (OPT_CAL != 0);
 
   assign reg_intake_stop = !dp_idle;

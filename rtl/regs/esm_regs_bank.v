@@ -39,6 +39,9 @@ module esm_regs_bank (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer DP_CLEAR_CYCLES = 16;
+  localparam integer DP_CLEAR_LAST = DP_CLEAR_CYCLES - 1;
+  localparam [DP_COUNT_W-1:0] DP_CLEAR_LOAD = DP_CLEAR_LAST[DP_COUNT_W-1:0];
+  localparam [REG_COMMIT_FAILS_W-1:0] BANK_BUSY_FAIL = 1 << REG_COMMIT_BANK_BUSY;
 
   input clk;
   input rst_n;
@@ -63,7 +66,7 @@ module esm_regs_bank (
 
   // Bank state
   output reg active_q;
-  output reg [1:0] shadow_state_q;
+  output reg [REG_BANK_SHADOW_STATE_W-1:0] shadow_state_q;
   output reg active_valid_q;
   output reg [REG_BANK_SWAP_COUNT_W-1:0] swap_count_q;
   output reg [REG_COMMIT_CODE_W-1:0] commit_code_q;
@@ -71,8 +74,8 @@ module esm_regs_bank (
   output reg swap_q;
 
   // Datapath reset state
-  output reg [1:0] dp_state_q;
-  output reg [3:0] dp_count_q;
+  output reg [DP_STATE_W-1:0] dp_state_q;
+  output reg [DP_COUNT_W-1:0] dp_count_q;
   output reg dp_done_q;
 
   reg dp_quiet_q;
@@ -115,7 +118,7 @@ module esm_regs_bank (
       // Record the commit result
       if (commit_cmd && !shadow_writable) begin
         commit_code_q  <= REG_COMMIT_BANK_BUSY;
-        commit_fails_q <= {{(REG_COMMIT_FAILS_W - 2) {1'b0}}, 2'b10};
+        commit_fails_q <= BANK_BUSY_FAIL;
       end else if (commit_point) begin
         commit_code_q  <= lowest_code(check_fails);
         commit_fails_q <= check_fails;
@@ -139,7 +142,7 @@ module esm_regs_bank (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dp_state_q <= DP_IDLE;
-      dp_count_q <= 4'd0;
+      dp_count_q <= {DP_COUNT_W{1'b0}};
       dp_quiet_q <= 1'b0;
       dp_done_q  <= 1'b0;
     end else begin
@@ -154,11 +157,11 @@ module esm_regs_bank (
         DP_STOP: begin
           if (dp_quiet_q) begin
             dp_state_q <= DP_CLEAR;
-            dp_count_q <= DP_CLEAR_CYCLES[3:0] - 4'd1;
+            dp_count_q <= DP_CLEAR_LOAD;
           end
         end
         default: begin
-          dp_count_q <= dp_count_q - 4'd1;
+          dp_count_q <= dp_count_q - 1'b1;
           if (dp_finish) begin
             dp_state_q <= DP_IDLE;
             dp_done_q  <= 1'b1;

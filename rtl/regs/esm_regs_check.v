@@ -16,16 +16,27 @@ module esm_regs_check (
   `include "esm_params.vh"
   `include "esm_desc.vh"
   `include "esm_timing.vh"
+  `include "esm_option.vh"
   `include "esm_build.vh"
   `include "esm_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer CALC_W = 20;
-  localparam [CALC_W-1:0] TRANSITION_MARGIN = 20'd128;
+  localparam integer SYM_COUNT_W = $clog2(SYM_PER_SLOT + 1);
+  localparam integer LAYER_KEY_W = DESC_COMB_OFF_W + 2;
+  localparam integer CP_PAIRS = SYM_PER_SLOT / 2;
+  localparam integer CP_QUADS = (CP_PAIRS + 1) / 2;
+  localparam integer FFT_N_MIN = FFT_N_MAX >> FFT_SIZE_4096;
+  localparam integer TRANSITION_CYCLES = 128;
+  localparam [CALC_W-1:0] POINTS_MIN = FFT_N_MIN[CALC_W-1:0];
+  localparam [CALC_W-1:0] TRANSITION_MARGIN = TRANSITION_CYCLES[CALC_W-1:0];
   localparam [CALC_W-1:0] SKEW_MARGIN = PORT_SKEW_MAX[CALC_W-1:0];
-  localparam [3:0] PRE_DATA_LIMIT = MAX_PRE_PILOT[3:0];
-  localparam [3:0] OCCASION_LIMIT = MAX_OCCASIONS[3:0];
-  localparam [DESC_SUBBAND_W-1:0] CAL_SUBBANDS_MAX = 4'd8;
+  localparam [SYM_COUNT_W-1:0] PRE_DATA_LIMIT = MAX_PRE_PILOT[SYM_COUNT_W-1:0];
+  localparam [SYM_COUNT_W-1:0] OCCASION_LIMIT = MAX_OCCASIONS[SYM_COUNT_W-1:0];
+  localparam [DESC_SUBBAND_W-1:0] CAL_SUBBANDS_MAX = CAL_MAX_SUBBANDS[DESC_SUBBAND_W-1:0];
+  localparam [CADENCE_W-1:0] CADENCE_ONE = 3'd1;
+  localparam [CADENCE_W-1:0] CADENCE_TWO = 3'd2;
+  localparam [CADENCE_W-1:0] CADENCE_FOUR = 3'd4;
   localparam [CALC_W-1:0] OFFSET_1024 = READOUT_OFFSET_1024[CALC_W-1:0];
   localparam [CALC_W-1:0] OFFSET_2048 = READOUT_OFFSET_2048[CALC_W-1:0];
   localparam [CALC_W-1:0] OFFSET_4096 = READOUT_OFFSET_4096[CALC_W-1:0];
@@ -46,7 +57,7 @@ module esm_regs_check (
   function [CALC_W-1:0] fft_points;
     input [FFT_SIZE_W-1:0] size;
     begin
-      fft_points = {{(CALC_W - 11) {1'b0}}, 11'd1024} << size;
+      fft_points = POINTS_MIN << size;
     end
   endfunction
 
@@ -73,7 +84,7 @@ module esm_regs_check (
   // One, two or four times a value, first and second partial sums
   function [CALC_W-1:0] times_low;
     input [CALC_W-1:0] value;
-    input [1:0] cadence_low;
+    input [CADENCE_W-2:0] cadence_low;
     begin
       times_low = (cadence_low[0] ? value : {CALC_W{1'b0}}) +
           (cadence_low[1] ? value << 1 : {CALC_W{1'b0}});
@@ -117,11 +128,11 @@ module esm_regs_check (
   reg [SYM_PER_SLOT-1:0] run_single;
   reg run_long;
   reg seen;
-  reg [3:0] layer_key[0:NUM_LAYERS-1];
+  reg [LAYER_KEY_W-1:0] layer_key[0:NUM_LAYERS-1];
   reg layer_dup;
   reg layer_offset_bad;
-  reg [CP_W-1:0] cp_level1[0:6];
-  reg [CP_W-1:0] cp_level2[0:3];
+  reg [CP_W-1:0] cp_level1[0:CP_PAIRS-1];
+  reg [CP_W-1:0] cp_level2[0:CP_QUADS-1];
   integer index;
   integer other;
 
@@ -157,7 +168,7 @@ module esm_regs_check (
         new_desc[DESC_TCODE_LSB+index] && tcode_en
       };
       layer_offset_bad = layer_offset_bad || (new_layers_used[index] && !comb4 &&
-          new_desc[DESC_COMB_OFF_LSB+index*DESC_COMB_OFF_W+1]);
+          new_desc[DESC_COMB_OFF_LSB+index*DESC_COMB_OFF_W+DESC_COMB_OFF_W-1]);
     end
     for (index = 0; index < NUM_LAYERS; index = index + 1) begin
       for (other = index + 1; other < NUM_LAYERS; other = other + 1) begin
@@ -169,7 +180,7 @@ module esm_regs_check (
 
   // Reduce the CP table to pairs and fours
   always @(*) begin
-    for (index = 0; index < 7; index = index + 1) begin
+    for (index = 0; index < CP_PAIRS; index = index + 1) begin
       cp_level1[index] = cp_min2(new_desc[DESC_CP_LSB+2*index*CP_W+:CP_W],
                                  new_desc[DESC_CP_LSB+(2*index+1)*CP_W+:CP_W]);
     end
@@ -188,7 +199,7 @@ module esm_regs_check (
   reg [CALC_W-1:0] nprb24_s1;
   reg [CALC_W-1:0] offset_s1;
   reg [BIN_W-1:0] first_bin_s1;
-  reg [CP_W-1:0] cp_quad_s1[0:3];
+  reg [CP_W-1:0] cp_quad_s1[0:CP_QUADS-1];
   reg [SYM_PER_SLOT-1:0] pre_data_s1;
   reg [SYM_PER_SLOT-1:0] run_start_s1;
   reg run_single_s1;
@@ -212,6 +223,10 @@ module esm_regs_check (
   reg old_valid_s1;
   reg prb_table_bad_s1;
 
+  // Split the cadence for the partial sums
+  wire [CADENCE_W-2:0] cadence_low_s1 = cadence_s1[CADENCE_W-2:0];
+  wire cadence_high_s1 = cadence_s1[CADENCE_W-1];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fft_bad_s1 <= 1'b0;
@@ -222,7 +237,7 @@ module esm_regs_check (
       nprb24_s1 <= {CALC_W{1'b0}};
       offset_s1 <= {CALC_W{1'b0}};
       first_bin_s1 <= {BIN_W{1'b0}};
-      for (index = 0; index < 4; index = index + 1) cp_quad_s1[index] <= {CP_W{1'b0}};
+      for (index = 0; index < CP_QUADS; index = index + 1) cp_quad_s1[index] <= {CP_W{1'b0}};
       pre_data_s1 <= {SYM_PER_SLOT{1'b0}};
       run_start_s1 <= {SYM_PER_SLOT{1'b0}};
       run_single_s1 <= 1'b0;
@@ -246,8 +261,9 @@ module esm_regs_check (
       old_valid_s1 <= 1'b0;
       prb_table_bad_s1 <= 1'b0;
     end else begin
-      fft_bad_s1 <= (size == 2'd3);
-      cadence_bad_s1 <= !((cadence == 3'd1) || (cadence == 3'd2) || (cadence == 3'd4));
+      fft_bad_s1 <= (size > FFT_SIZE_4096);
+      cadence_bad_s1 <= !((cadence == CADENCE_ONE) || (cadence == CADENCE_TWO) ||
+          (cadence == CADENCE_FOUR));
       nprb_zero_s1 <= (nprb == {PRB_W{1'b0}});
       points_s1 <= points;
       nprb12_s1 <= ({{(CALC_W - PRB_W) {1'b0}}, nprb} << 3) +
@@ -256,7 +272,7 @@ module esm_regs_check (
           ({{(CALC_W - PRB_W) {1'b0}}, nprb} << 3);
       offset_s1 <= readout_offset(size);
       first_bin_s1 <= first_bin;
-      for (index = 0; index < 4; index = index + 1) cp_quad_s1[index] <= cp_level2[index];
+      for (index = 0; index < CP_QUADS; index = index + 1) cp_quad_s1[index] <= cp_level2[index];
       pre_data_s1 <= pre_data;
       run_start_s1 <= run_start;
       run_single_s1 <= |run_single;
@@ -287,13 +303,13 @@ module esm_regs_check (
   end
 
   // Count the DATA symbols before the first occasion and the occasions
-  function [3:0] count_bits;
+  function [SYM_COUNT_W-1:0] count_bits;
     input [SYM_PER_SLOT-1:0] bits;
     integer position;
     begin
-      count_bits = 4'd0;
+      count_bits = {SYM_COUNT_W{1'b0}};
       for (position = 0; position < SYM_PER_SLOT; position = position + 1) begin
-        count_bits = count_bits + {3'd0, bits[position]};
+        count_bits = count_bits + {{(SYM_COUNT_W - 1) {1'b0}}, bits[position]};
       end
     end
   endfunction
@@ -337,8 +353,8 @@ module esm_regs_check (
       pre_pilot_bad_s2 <= (count_bits(pre_data_s1) > PRE_DATA_LIMIT);
       occ_count_bad_s2 <= (count_bits(run_start_s1) > OCCASION_LIMIT);
       tcode_bad_s2 <= tcode_en_s1 && run_single_s1;
-      drain_partial_s2 <= times_low(drain_term_s1, cadence_s1[1:0]);
-      start_partial_s2 <= times_low(start_term_s1 << 2, cadence_s1[1:0]);
+      drain_partial_s2 <= times_low(drain_term_s1, cadence_low_s1);
+      start_partial_s2 <= times_low(start_term_s1 << 2, cadence_low_s1);
       old_end_s2 <= old_offset_s1 + old_nprb24_s1;
       cal_subband_bad_s2 <= cal_used_s1 && (subbands_bad_s1 ||
           ({{(CALC_W - PRB_W) {1'b0}}, nprb_s1} > sb_cover_s1) ||
@@ -365,11 +381,11 @@ module esm_regs_check (
     end else begin
       first_bin_bad_s3 <= (bin_end_s2 > points_s2);
       readout_avail_s3 <= {{(CALC_W - CP_W) {1'b0}}, cp_min_s2} + points_s2;
-      drain_full_s3 <= times_high(drain_partial_s2, drain_term_s1, cadence_s1[2]);
-      start_full_s3 <= times_high(start_partial_s2, start_term_s1 << 2, cadence_s1[2]);
+      drain_full_s3 <= times_high(drain_partial_s2, drain_term_s1, cadence_high_s1);
+      start_full_s3 <= times_high(start_partial_s2, start_term_s1 << 2, cadence_high_s1);
       old_end_s3 <= old_end_s2 + {{(CALC_W - CADENCE_W) {1'b0}}, cadence_s1};
-      cp_lead_bad_s3 <= (times_high(times_low({{(CALC_W - CP_W) {1'b0}}, cp_min_s2}, cadence_s1[1:0]),
-                                    {{(CALC_W - CP_W) {1'b0}}, cp_min_s2}, cadence_s1[2]) <
+      cp_lead_bad_s3 <= (times_high(times_low({{(CALC_W - CP_W) {1'b0}}, cp_min_s2}, cadence_low_s1),
+                                    {{(CALC_W - CP_W) {1'b0}}, cp_min_s2}, cadence_high_s1) <
                          SKEW_MARGIN + {{(CALC_W - CADENCE_W) {1'b0}}, cadence_s1});
     end
   end
@@ -385,7 +401,7 @@ module esm_regs_check (
       drain_left_s4 <= {CALC_W{1'b0}};
       start_left_s4 <= {CALC_W{1'b0}};
     end else begin
-      readout_partial_s4 <= times_low(readout_avail_s3 << 2, cadence_s1[1:0]);
+      readout_partial_s4 <= times_low(readout_avail_s3 << 2, cadence_low_s1);
       drain_left_s4 <= drain_full_s3 + {{(CALC_W - CADENCE_W) {1'b0}}, old_cadence_s1};
       start_left_s4 <= start_full_s3 + {{(CALC_W - CADENCE_W) {1'b0}}, old_cadence_s1};
     end
@@ -402,7 +418,7 @@ module esm_regs_check (
       drain_bad_s5 <= 1'b0;
       start_bad_s5 <= 1'b0;
     end else begin
-      readout_full_s5 <= times_high(readout_partial_s4, readout_avail_s3 << 2, cadence_s1[2]);
+      readout_full_s5 <= times_high(readout_partial_s4, readout_avail_s3 << 2, cadence_high_s1);
       drain_bad_s5 <= old_valid_s1 && !(drain_left_s4 > drain_right_s1);
       start_bad_s5 <= old_valid_s1 && !(start_left_s4 > old_end_s3);
     end
@@ -444,7 +460,7 @@ module esm_regs_check (
         nprb_zero_s1,
         cadence_bad_s1,
         fft_bad_s1,
-        2'b00
+        {REG_COMMIT_FFT_SIZE{1'b0}}
       };
     end
   end

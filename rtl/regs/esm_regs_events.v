@@ -37,18 +37,16 @@ module esm_regs_events (
   `include "esm_params.vh"
   `include "esm_build.vh"
   `include "esm_regmap.vh"
+  `include "esm_regs_words.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer WORD_W = 10;
   localparam integer SINGLE_BASE = 0;
   localparam integer MISALIGN_BASE = REG_CNT_SINGLES;
   localparam integer DISCARD_BASE = MISALIGN_BASE + NUM_SLICES;
   localparam integer SAT_BASE = DISCARD_BASE + NUM_SLICES;
   localparam integer COUNTERS = SAT_BASE + NUM_ANT;
-  localparam [WORD_W-1:0] W_SINGLE = REG_CNT_STROBE_ERR[11:2];
-  localparam [WORD_W-1:0] W_MISALIGN = REG_CNT_MISALIGN_BASE[11:2];
-  localparam [WORD_W-1:0] W_DISCARD = REG_CNT_RESET_DISCARD_BASE[11:2];
-  localparam [WORD_W-1:0] W_SAT = REG_CNT_SAT_BASE[11:2];
+  localparam integer SINGLE_CLASSES = REG_STATUS_DP_DONE_BIT - REG_STATUS_STROBE_ERR_BIT;
+  localparam [WORD_W-1:0] W_DISCARD = REG_CNT_RESET_DISCARD_BASE[ADDR_REGION_LSB-1:ADDR_WORD_LSB];
 
   input clk;
   input rst_n;
@@ -75,14 +73,14 @@ module esm_regs_events (
   input mask_write;
   input [REG_STATUS_W-1:0] mask_data;
   input [WORD_W-1:0] rd_word;
-  output reg [31:0] rd_data;
+  output reg [REG_DATA_W-1:0] rd_data;
   output reg [REG_STATUS_W-1:0] status;
   output reg [REG_STATUS_W-1:0] irq_mask;
   output reg irq;
 
   reg [COUNTERS-1:0] event_q;
-  reg [31:0] count_q[0:COUNTERS-1];
-  reg [31:0] read_value;
+  reg [REG_DATA_W-1:0] count_q[0:COUNTERS-1];
+  reg [REG_DATA_W-1:0] read_value;
   integer index;
 
   // Leave out the events of units that the build does not have
@@ -123,13 +121,13 @@ module esm_regs_events (
   // Count, saturating, and restart from the current event on a clear
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (index = 0; index < COUNTERS; index = index + 1) count_q[index] <= 32'd0;
+      for (index = 0; index < COUNTERS; index = index + 1) count_q[index] <= {REG_DATA_W{1'b0}};
     end else begin
       for (index = 0; index < COUNTERS; index = index + 1) begin
         if (cnt_clear) begin
-          count_q[index] <= {31'd0, event_q[index]};
-        end else if (event_q[index] && (count_q[index] != 32'hFFFFFFFF)) begin
-          count_q[index] <= count_q[index] + 32'd1;
+          count_q[index] <= {{(REG_DATA_W - 1) {1'b0}}, event_q[index]};
+        end else if (event_q[index] && (count_q[index] != {REG_DATA_W{1'b1}})) begin
+          count_q[index] <= count_q[index] + 1'b1;
         end
       end
     end
@@ -138,7 +136,7 @@ module esm_regs_events (
   // Gather the event classes
   wire [REG_STATUS_W-1:0] class_event = {
     dp_done,
-    event_q[SINGLE_BASE+11:SINGLE_BASE],
+    event_q[SINGLE_BASE+:SINGLE_CLASSES],
     |event_q[DISCARD_BASE+:NUM_SLICES],
     |event_q[SAT_BASE+:NUM_ANT],
     |event_q[MISALIGN_BASE+:NUM_SLICES]
@@ -159,22 +157,22 @@ module esm_regs_events (
 
   // Select a counter for the read path
   always @(*) begin
-    read_value = 32'd0;
+    read_value = {REG_DATA_W{1'b0}};
     for (index = 0; index < REG_CNT_SINGLES; index = index + 1) begin
-      if (rd_word == W_SINGLE + index[WORD_W-1:0]) read_value = count_q[SINGLE_BASE+index];
+      if (rd_word == W_CNT_SINGLE + index[WORD_W-1:0]) read_value = count_q[SINGLE_BASE+index];
     end
     for (index = 0; index < NUM_SLICES; index = index + 1) begin
-      if (rd_word == W_MISALIGN + index[WORD_W-1:0]) read_value = count_q[MISALIGN_BASE+index];
+      if (rd_word == W_CNT_MISALIGN + index[WORD_W-1:0]) read_value = count_q[MISALIGN_BASE+index];
       if (rd_word == W_DISCARD + index[WORD_W-1:0]) read_value = count_q[DISCARD_BASE+index];
     end
     for (index = 0; index < NUM_ANT; index = index + 1) begin
-      if (rd_word == W_SAT + index[WORD_W-1:0]) read_value = count_q[SAT_BASE+index];
+      if (rd_word == W_CNT_SAT + index[WORD_W-1:0]) read_value = count_q[SAT_BASE+index];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_data <= 32'd0;
+      rd_data <= {REG_DATA_W{1'b0}};
     end else begin
       rd_data <= read_value;
     end

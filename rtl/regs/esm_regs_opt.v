@@ -27,17 +27,10 @@ module esm_regs_opt (
   `include "esm_params.vh"
   `include "esm_build.vh"
   `include "esm_regmap.vh"
+  `include "esm_regs_words.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer WORD_W = 10;
-  localparam integer BASE_W = 32 - REG_EXPORT_BASE_LSB;
-
-  localparam [WORD_W-1:0] W_CAL_CTRL = REG_CAL_CTRL[11:2];
-  localparam [WORD_W-1:0] W_EXPORT_CTRL = REG_EXPORT_CTRL[11:2];
-  localparam [WORD_W-1:0] W_EXPORT_BASE = REG_EXPORT_BASE[11:2];
-  localparam [WORD_W-1:0] W_EXPORT_SIZE = REG_EXPORT_SIZE[11:2];
-  localparam [WORD_W-1:0] W_EXPORT_EXP_BASE = REG_EXPORT_EXP_BASE[11:2];
-  localparam [WORD_W-1:0] W_EXPORT_POS = REG_EXPORT_POS[11:2];
+  localparam integer BASE_W = REG_DATA_W - REG_EXPORT_BASE_LSB;
 
   input clk;
   input rst_n;
@@ -45,12 +38,12 @@ module esm_regs_opt (
   // Control write, applied in the write channel's apply cycle
   input wr_en;
   input [WORD_W-1:0] wr_word;
-  input [31:0] wr_data;
-  input [31:0] wr_mask;
+  input [REG_DATA_W-1:0] wr_data;
+  input [REG_DATA_W-1:0] wr_mask;
 
   // Read view of the addressed word
   input [WORD_W-1:0] rd_word;
-  output reg [31:0] rd_data;
+  output reg [REG_DATA_W-1:0] rd_data;
 
   // Unit status
   input evt_cal_done;
@@ -62,10 +55,10 @@ module esm_regs_opt (
   output reg_cal_enable;
   output [REG_CAL_GROUPS_W-1:0] reg_cal_groups;
   output reg_exp_enable;
-  output [31:0] reg_exp_base;
+  output [REG_DATA_W-1:0] reg_exp_base;
   output [REG_EXPORT_REGIONS_W-1:0] reg_exp_regions;
   output [REG_EXPORT_SIZE_W-1:0] reg_exp_size;
-  output [31:0] reg_exp_exp_base;
+  output [REG_DATA_W-1:0] reg_exp_exp_base;
 
   reg cal_enable_q;
   reg cal_solved_q;
@@ -77,32 +70,38 @@ module esm_regs_opt (
   reg [BASE_W-1:0] exp_exp_base_q;
 
   // Register views
-  wire [31:0] cal_ctrl_view = {
-    {(32 - REG_CAL_GROUPS_LSB - REG_CAL_GROUPS_W) {1'b0}},
-    cal_groups_q,
-    7'd0,
-    cal_solved_q,
-    7'd0,
-    cal_enable_q
-  };
-  wire [31:0] export_ctrl_view = {20'd0, exp_regions_q, 7'd0, exp_enable_q};
-  wire [31:0] export_base_view = {exp_base_q, {REG_EXPORT_BASE_LSB{1'b0}}};
-  wire [31:0] export_size_view = {{(32 - REG_EXPORT_SIZE_W) {1'b0}}, exp_size_q};
-  wire [31:0] export_exp_base_view = {exp_exp_base_q, {REG_EXPORT_BASE_LSB{1'b0}}};
-  wire [31:0] export_pos_view = {
-    7'd0,
-    exp_busy,
-    {(8 - REG_EXPORT_REGIONS_W) {1'b0}},
-    exp_pos_region,
-    {(16 - PRB_W) {1'b0}},
-    exp_pos_prb
-  };
+  reg [REG_DATA_W-1:0] cal_ctrl_view;
+  reg [REG_DATA_W-1:0] export_ctrl_view;
+  reg [REG_DATA_W-1:0] export_pos_view;
+  wire [REG_DATA_W-1:0] export_base_view = {exp_base_q, {REG_EXPORT_BASE_LSB{1'b0}}};
+  wire [REG_DATA_W-1:0] export_size_view = {{(REG_DATA_W - REG_EXPORT_SIZE_W) {1'b0}}, exp_size_q};
+  wire [REG_DATA_W-1:0] export_exp_base_view = {exp_exp_base_q, {REG_EXPORT_BASE_LSB{1'b0}}};
+
+  always @(*) begin
+    cal_ctrl_view = {REG_DATA_W{1'b0}};
+    cal_ctrl_view[REG_CAL_GROUPS_LSB+:REG_CAL_GROUPS_W] = cal_groups_q;
+    cal_ctrl_view[REG_CAL_SOLVED_BIT] = cal_solved_q;
+    cal_ctrl_view[REG_CAL_ENABLE_BIT] = cal_enable_q;
+  end
+
+  always @(*) begin
+    export_ctrl_view = {REG_DATA_W{1'b0}};
+    export_ctrl_view[REG_EXPORT_REGIONS_LSB+:REG_EXPORT_REGIONS_W] = exp_regions_q;
+    export_ctrl_view[REG_EXPORT_ENABLE_BIT] = exp_enable_q;
+  end
+
+  always @(*) begin
+    export_pos_view = {REG_DATA_W{1'b0}};
+    export_pos_view[REG_EXPORT_POS_BUSY_BIT] = exp_busy;
+    export_pos_view[REG_EXPORT_POS_REGION_LSB+:REG_EXPORT_REGIONS_W] = exp_pos_region;
+    export_pos_view[REG_EXPORT_POS_PRB_LSB+:PRB_W] = exp_pos_prb;
+  end
 
   // Merge a write into a view under the byte strobes
-  function [31:0] merge;
-    input [31:0] view;
-    input [31:0] data;
-    input [31:0] mask;
+  function [REG_DATA_W-1:0] merge;
+    input [REG_DATA_W-1:0] view;
+    input [REG_DATA_W-1:0] data;
+    input [REG_DATA_W-1:0] mask;
     begin
       merge = (view & ~mask) | (data & mask);
     end
@@ -110,11 +109,11 @@ module esm_regs_opt (
 
   // Only the writable bits of each merged word are kept
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] cal_ctrl_new = merge(cal_ctrl_view, wr_data, wr_mask);
-  wire [31:0] export_ctrl_new = merge(export_ctrl_view, wr_data, wr_mask);
-  wire [31:0] export_base_new = merge(export_base_view, wr_data, wr_mask);
-  wire [31:0] export_size_new = merge(export_size_view, wr_data, wr_mask);
-  wire [31:0] export_exp_base_new = merge(export_exp_base_view, wr_data, wr_mask);
+  wire [REG_DATA_W-1:0] cal_ctrl_new = merge(cal_ctrl_view, wr_data, wr_mask);
+  wire [REG_DATA_W-1:0] export_ctrl_new = merge(export_ctrl_view, wr_data, wr_mask);
+  wire [REG_DATA_W-1:0] export_base_new = merge(export_base_view, wr_data, wr_mask);
+  wire [REG_DATA_W-1:0] export_size_new = merge(export_size_view, wr_data, wr_mask);
+  wire [REG_DATA_W-1:0] export_exp_base_new = merge(export_exp_base_view, wr_data, wr_mask);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Apply control writes
@@ -144,9 +143,10 @@ module esm_regs_opt (
             exp_enable_q  <= export_ctrl_new[REG_EXPORT_ENABLE_BIT];
             exp_regions_q <= export_ctrl_new[REG_EXPORT_REGIONS_LSB+:REG_EXPORT_REGIONS_W];
           end
-          W_EXPORT_BASE: exp_base_q <= export_base_new[31:REG_EXPORT_BASE_LSB];
+          W_EXPORT_BASE: exp_base_q <= export_base_new[REG_DATA_W-1:REG_EXPORT_BASE_LSB];
           W_EXPORT_SIZE: exp_size_q <= export_size_new[REG_EXPORT_SIZE_W-1:0];
-          W_EXPORT_EXP_BASE: exp_exp_base_q <= export_exp_base_new[31:REG_EXPORT_BASE_LSB];
+          W_EXPORT_EXP_BASE:
+          exp_exp_base_q <= export_exp_base_new[REG_DATA_W-1:REG_EXPORT_BASE_LSB];
           default: ;
         endcase
       end
@@ -156,13 +156,13 @@ module esm_regs_opt (
   // Select the read view
   always @(*) begin
     case (rd_word)
-      W_CAL_CTRL: rd_data = (OPT_CAL != 0) ? cal_ctrl_view : 32'd0;
-      W_EXPORT_CTRL: rd_data = (OPT_EXPORT != 0) ? export_ctrl_view : 32'd0;
-      W_EXPORT_BASE: rd_data = (OPT_EXPORT != 0) ? export_base_view : 32'd0;
-      W_EXPORT_SIZE: rd_data = (OPT_EXPORT != 0) ? export_size_view : 32'd0;
-      W_EXPORT_EXP_BASE: rd_data = (OPT_EXPORT != 0) ? export_exp_base_view : 32'd0;
-      W_EXPORT_POS: rd_data = (OPT_EXPORT != 0) ? export_pos_view : 32'd0;
-      default: rd_data = 32'd0;
+      W_CAL_CTRL: rd_data = (OPT_CAL != 0) ? cal_ctrl_view : {REG_DATA_W{1'b0}};
+      W_EXPORT_CTRL: rd_data = (OPT_EXPORT != 0) ? export_ctrl_view : {REG_DATA_W{1'b0}};
+      W_EXPORT_BASE: rd_data = (OPT_EXPORT != 0) ? export_base_view : {REG_DATA_W{1'b0}};
+      W_EXPORT_SIZE: rd_data = (OPT_EXPORT != 0) ? export_size_view : {REG_DATA_W{1'b0}};
+      W_EXPORT_EXP_BASE: rd_data = (OPT_EXPORT != 0) ? export_exp_base_view : {REG_DATA_W{1'b0}};
+      W_EXPORT_POS: rd_data = (OPT_EXPORT != 0) ? export_pos_view : {REG_DATA_W{1'b0}};
+      default: rd_data = {REG_DATA_W{1'b0}};
     endcase
   end
 

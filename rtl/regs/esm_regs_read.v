@@ -57,13 +57,13 @@ module esm_regs_read (
   input s_axil_arvalid;
   input s_axil_arready;
   output reg [REG_DATA_W-1:0] s_axil_rdata;
-  output reg [1:0] s_axil_rresp;
+  output reg [AXIL_RESP_W-1:0] s_axil_rresp;
   input s_axil_rvalid;
   input s_axil_rready;
 
   // Bank, datapath reset and event state for the control views
   input active_q;
-  input [1:0] shadow_state_q;
+  input [REG_BANK_SHADOW_STATE_W-1:0] shadow_state_q;
   input [REG_BANK_SWAP_COUNT_W-1:0] swap_count_q;
   input [REG_COMMIT_CODE_W-1:0] commit_code_q;
   input [REG_COMMIT_FAILS_W-1:0] commit_fails_q;
@@ -73,25 +73,25 @@ module esm_regs_read (
   input [REG_STATUS_W-1:0] irq_mask;
 
   // Read data of the option registers, counters, descriptor banks and tables
-  input [31:0] opt_rd_data;
-  input [31:0] counter_rd_data;
-  input [31:0] desc_rd_data0;
-  input [31:0] desc_rd_data1;
+  input [REG_DATA_W-1:0] opt_rd_data;
+  input [REG_DATA_W-1:0] counter_rd_data;
+  input [REG_DATA_W-1:0] desc_rd_data0;
+  input [REG_DATA_W-1:0] desc_rd_data1;
   input table_rd_grant0;
   input table_rd_grant1;
-  input [31:0] prb_rd_data0;
-  input [31:0] prb_rd_data1;
-  input [31:0] pilot_rd_data0;
-  input [31:0] pilot_rd_data1;
+  input [REG_DATA_W-1:0] prb_rd_data0;
+  input [REG_DATA_W-1:0] prb_rd_data1;
+  input [PILOT_W-1:0] pilot_rd_data0;
+  input [PILOT_W-1:0] pilot_rd_data1;
 
   // Calibration window reads
   input cal_rd_valid;
-  input [31:0] cal_rd_data;
+  input [REG_DATA_W-1:0] cal_rd_data;
 
   // Read channel state
   output reg ar_held_q;
-  output reg [2:0] rd_state_q;
-  output reg [2:0] rd_kind_q;
+  output reg [RD_STATE_W-1:0] rd_state_q;
+  output reg [RD_KIND_W-1:0] rd_kind_q;
   output reg [WORD_W-1:0] rd_word_q;
   output reg rd_bank_q;
   output reg [DESC_PAGE_W-1:0] rd_page_q;
@@ -102,23 +102,29 @@ module esm_regs_read (
   reg [REG_ADDR_W-1:0] ar_addr_q;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [REG_DATA_W-1:0] ctrl_rd_q;
+  wire [ADDR_REGION_W-1:0] ar_region = ar_addr_q[REG_ADDR_W-1:ADDR_REGION_LSB];
+  wire [ADDR_PILOT_REGION_W-1:0] ar_pilot_region = ar_addr_q[REG_ADDR_W-1:ADDR_PILOT_REGION_LSB];
 
   // Decode a read address
-  function [2:0] read_kind;
-    input [REG_ADDR_W-1:2] address;
+  function [RD_KIND_W-1:0] read_kind;
+    input [REG_ADDR_W-1:ADDR_WORD_LSB] address;
     reg [WORD_W-1:0] word;
+    reg [ADDR_REGION_W-1:0] region;
+    reg [ADDR_PILOT_REGION_W-1:0] pilot_region;
     begin
-      word = address[11:2];
+      word = address[ADDR_REGION_LSB-1:ADDR_WORD_LSB];
+      region = address[REG_ADDR_W-1:ADDR_REGION_LSB];
+      pilot_region = address[REG_ADDR_W-1:ADDR_PILOT_REGION_LSB];
       read_kind = RK_DECERR;
-      if (address[19:16] == RG_PILOT_SHADOW || address[19:16] == RG_PILOT_ACTIVE) begin
-        if (address[13:2] < PILOT_LIMIT) read_kind = RK_PILOT;
-      end else if (address[19:12] == RG_PRB_SHADOW || address[19:12] == RG_PRB_ACTIVE) begin
+      if (pilot_region == RG_PILOT_SHADOW || pilot_region == RG_PILOT_ACTIVE) begin
+        if (address[ADDR_PAGE_LSB-1:ADDR_WORD_LSB] < PILOT_LIMIT) read_kind = RK_PILOT;
+      end else if (region == RG_PRB_SHADOW || region == RG_PRB_ACTIVE) begin
         if (word < PRB_LIMIT) read_kind = RK_PRB;
-      end else if (address[19:12] == RG_DESC_SHADOW || address[19:12] == RG_DESC_ACTIVE) begin
+      end else if (region == RG_DESC_SHADOW || region == RG_DESC_ACTIVE) begin
         if (desc_word_writable(word) || word == W_D_LAYERS_USED) read_kind = RK_DESC;
-      end else if (address[19:13] == RG_CAL[7:1]) begin
+      end else if (address[REG_ADDR_W-1:ADDR_CAL_WINDOW_LSB] == RG_CAL_WINDOW) begin
         read_kind = RK_CAL;
-      end else if (address[19:12] == RG_CTRL) begin
+      end else if (region == RG_CTRL) begin
         case (word)
           W_ID, W_BANK_STATUS, W_BANK_CMD, W_COMMIT_STATUS, W_COMMIT_FAILS, W_STATUS, W_IRQ_MASK,
               W_DP_CTRL, W_CNT_CLEAR, W_CAL_CTRL, W_EXPORT_CTRL, W_EXPORT_BASE, W_EXPORT_SIZE,
@@ -145,24 +151,30 @@ module esm_regs_read (
   end
 
   // Control register views
-  reg [31:0] ctrl_view;
+  reg [REG_DATA_W-1:0] ctrl_view;
   always @(*) begin
+    ctrl_view = {REG_DATA_W{1'b0}};
     case (rd_word_q)
-      W_ID:
-      ctrl_view = {
-        REG_ID_BLOCK_VALUE,
-        REG_ID_VERSION_VALUE,
-        5'd0,
-        (OPT_EXPORT != 0),
-        (OPT_CAL != 0),
-        (OPT_SINR != 0)
-      };
-      W_BANK_STATUS: ctrl_view = {swap_count_q, 13'd0, shadow_state_q, active_q};
-      W_COMMIT_STATUS: ctrl_view = {{(32 - REG_COMMIT_CODE_W) {1'b0}}, commit_code_q};
-      W_COMMIT_FAILS: ctrl_view = {{(32 - REG_COMMIT_FAILS_W) {1'b0}}, commit_fails_q};
-      W_STATUS: ctrl_view = {{(32 - REG_STATUS_W) {1'b0}}, status};
-      W_IRQ_MASK: ctrl_view = {{(32 - REG_STATUS_W) {1'b0}}, irq_mask};
-      W_DP_CTRL: ctrl_view = {23'd0, dp_done_q, 7'd0, !dp_idle};
+      W_ID: begin
+        ctrl_view[REG_ID_BLOCK_LSB+:REG_ID_BLOCK_W] = REG_ID_BLOCK_VALUE;
+        ctrl_view[REG_ID_VERSION_LSB+:REG_ID_VERSION_W] = REG_ID_VERSION_VALUE;
+        ctrl_view[REG_ID_OPT_EXPORT_BIT] = (OPT_EXPORT != 0);
+        ctrl_view[REG_ID_OPT_CAL_BIT] = (OPT_CAL != 0);
+        ctrl_view[REG_ID_OPT_SINR_BIT] = (OPT_SINR != 0);
+      end
+      W_BANK_STATUS: begin
+        ctrl_view[REG_BANK_SWAP_COUNT_LSB+:REG_BANK_SWAP_COUNT_W] = swap_count_q;
+        ctrl_view[REG_BANK_SHADOW_STATE_LSB+:REG_BANK_SHADOW_STATE_W] = shadow_state_q;
+        ctrl_view[REG_BANK_ACTIVE_BIT] = active_q;
+      end
+      W_COMMIT_STATUS: ctrl_view[REG_COMMIT_CODE_LSB+:REG_COMMIT_CODE_W] = commit_code_q;
+      W_COMMIT_FAILS: ctrl_view[REG_COMMIT_FAILS_W-1:0] = commit_fails_q;
+      W_STATUS: ctrl_view[REG_STATUS_W-1:0] = status;
+      W_IRQ_MASK: ctrl_view[REG_STATUS_W-1:0] = irq_mask;
+      W_DP_CTRL: begin
+        ctrl_view[REG_DP_DONE_BIT] = dp_done_q;
+        ctrl_view[REG_DP_REQUEST_BIT] = !dp_idle;
+      end
       default: ctrl_view = opt_rd_data;
     endcase
   end
@@ -176,24 +188,24 @@ module esm_regs_read (
       rd_bank_q <= 1'b0;
       rd_page_q <= {DESC_PAGE_W{1'b0}};
       rd_index_q <= {INDEX_W{1'b0}};
-      ctrl_rd_q <= 32'd0;
+      ctrl_rd_q <= {REG_DATA_W{1'b0}};
       s_axil_rdata <= {REG_DATA_W{1'b0}};
       s_axil_rresp <= REG_RESP_OKAY;
     end else begin
       case (rd_state_q)
         RD_IDLE: begin
           if (ar_held_q) begin
-            rd_kind_q  <= read_kind(ar_addr_q[REG_ADDR_W-1:2]);
-            rd_word_q  <= ar_addr_q[11:2];
-            rd_page_q  <= ar_addr_q[15:14];
-            rd_index_q <= ar_addr_q[13:2];
+            rd_kind_q  <= read_kind(ar_addr_q[REG_ADDR_W-1:ADDR_WORD_LSB]);
+            rd_word_q  <= ar_addr_q[ADDR_REGION_LSB-1:ADDR_WORD_LSB];
+            rd_page_q  <= ar_addr_q[ADDR_PAGE_LSB+:DESC_PAGE_W];
+            rd_index_q <= ar_addr_q[ADDR_PAGE_LSB-1:ADDR_WORD_LSB];
             // Window bit: 0 for the shadow window, 1 for the active one
-            if (ar_addr_q[19:16] == RG_PILOT_SHADOW || ar_addr_q[19:16] == RG_PILOT_ACTIVE) begin
-              rd_bank_q <= active_q ^ !ar_addr_q[16];
-            end else if (ar_addr_q[19:12] == RG_PRB_SHADOW || ar_addr_q[19:12] == RG_PRB_ACTIVE) begin
-              rd_bank_q <= active_q ^ !ar_addr_q[12];
+            if (ar_pilot_region == RG_PILOT_SHADOW || ar_pilot_region == RG_PILOT_ACTIVE) begin
+              rd_bank_q <= active_q ^ !ar_addr_q[ADDR_PILOT_WINDOW_BIT];
+            end else if (ar_region == RG_PRB_SHADOW || ar_region == RG_PRB_ACTIVE) begin
+              rd_bank_q <= active_q ^ !ar_addr_q[ADDR_PRB_WINDOW_BIT];
             end else begin
-              rd_bank_q <= active_q ^ !ar_addr_q[13];
+              rd_bank_q <= active_q ^ !ar_addr_q[ADDR_DESC_WINDOW_BIT];
             end
             rd_state_q <= RD_SAMPLE;
           end

@@ -36,18 +36,20 @@ module esm_regs_tables (
   /* verilator lint_off UNUSEDPARAM */
   `include "esm_params.vh"
   `include "esm_desc.vh"
+  `include "esm_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer PILOT_PAGES = 4;
+  localparam integer PILOT_PAGES = 1 << DESC_PAGE_W;
   localparam integer USE_W = PRB_W;
 
   // States of a PRB table write
-  localparam [2:0] RMW_IDLE = 3'd0;
-  localparam [2:0] RMW_READ = 3'd1;
-  localparam [2:0] RMW_CAPTURE = 3'd2;
-  localparam [2:0] RMW_CROSS = 3'd3;
-  localparam [2:0] RMW_CROSS_CAPTURE = 3'd4;
-  localparam [2:0] RMW_WRITE = 3'd5;
+  localparam integer RMW_STATE_W = 3;
+  localparam [RMW_STATE_W-1:0] RMW_IDLE = 3'd0;
+  localparam [RMW_STATE_W-1:0] RMW_READ = 3'd1;
+  localparam [RMW_STATE_W-1:0] RMW_CAPTURE = 3'd2;
+  localparam [RMW_STATE_W-1:0] RMW_CROSS = 3'd3;
+  localparam [RMW_STATE_W-1:0] RMW_CROSS_CAPTURE = 3'd4;
+  localparam [RMW_STATE_W-1:0] RMW_WRITE = 3'd5;
 
   input clk;
   input rst_n;
@@ -56,13 +58,13 @@ module esm_regs_tables (
   input sch_pilot_rd;
   input [DESC_PAGE_W-1:0] sch_pilot_page;
   input [RE_W-1:0] sch_pilot_addr;
-  output [31:0] prb_rd_data;
+  output [REG_DATA_W-1:0] prb_rd_data;
   output [PILOT_W-1:0] pilot_rd_data;
   input wr_req;
   input wr_pilot;
   input [DESC_PAGE_W-1:0] wr_page;
   input [RE_W-1:0] wr_index;
-  input [31:0] wr_data;
+  input [REG_DATA_W-1:0] wr_data;
   output reg wr_done;
   input rd_req;
   input rd_pilot;
@@ -79,11 +81,11 @@ module esm_regs_tables (
   output compare_differs;
   output [NUM_LAYERS-1:0] layers_used;
 
-  reg [2:0] rmw_state_q;
+  reg [RMW_STATE_W-1:0] rmw_state_q;
   reg [NUM_LAYERS-1:0] old_mask_q;
   reg [NUM_LAYERS-1:0] other_mask_q;
   reg entry_written_s1;
-  wire [31:0] prb_ram_data;
+  wire [REG_DATA_W-1:0] prb_ram_data;
   reg [MAX_PRB-1:0] written_q;
   reg [USE_W-1:0] use_count_q[0:NUM_LAYERS-1];
   integer layer;
@@ -125,7 +127,7 @@ module esm_regs_tables (
     end
   end
 
-  assign prb_rd_data = entry_written_s1 ? prb_ram_data : 32'd0;
+  assign prb_rd_data = entry_written_s1 ? prb_ram_data : {REG_DATA_W{1'b0}};
   assign serve_mask  = prb_rd_data[NUM_LAYERS-1:0];
 
   // Sequence a PRB table write: read the old entry, read the other bank's entry, then write
@@ -201,7 +203,7 @@ module esm_regs_tables (
 
   esm_ram_sp #(
       .DEPTH(MAX_PRB),
-      .WIDTH(32)
+      .WIDTH(REG_DATA_W)
   ) u_prb_ram (
       .clk  (clk),
       .ce   (prb_ce),

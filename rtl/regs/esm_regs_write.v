@@ -45,6 +45,8 @@ module esm_regs_write (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer CHECK_LAT = 8;
+  localparam integer CHECK_LAST = CHECK_LAT - 1;
+  localparam [CHECK_COUNT_W-1:0] CHECK_LOAD = CHECK_LAST[CHECK_COUNT_W-1:0];
 
   input clk;
   input rst_n;
@@ -54,7 +56,7 @@ module esm_regs_write (
   input s_axil_awvalid;
   input s_axil_awready;
   input [REG_DATA_W-1:0] s_axil_wdata;
-  input [3:0] s_axil_wstrb;
+  input [AXIL_STRB_W-1:0] s_axil_wstrb;
   input s_axil_wvalid;
   input s_axil_wready;
   input s_axil_bvalid;
@@ -76,14 +78,14 @@ module esm_regs_write (
   output reg aw_held_q;
   output reg w_held_q;
   output reg [REG_DATA_W-1:0] w_data_q;
-  output reg [3:0] w_strb_q;
-  output reg [2:0] wr_state_q;
-  output reg [2:0] wr_kind_q;
+  output reg [AXIL_STRB_W-1:0] w_strb_q;
+  output reg [WR_STATE_W-1:0] wr_state_q;
+  output reg [WR_KIND_W-1:0] wr_kind_q;
   output reg [WORD_W-1:0] wr_word_q;
   output reg [DESC_PAGE_W-1:0] wr_page_q;
   output reg [INDEX_W-1:0] wr_index_q;
-  output reg [3:0] check_count_q;
-  output reg [1:0] bresp_q;
+  output reg [CHECK_COUNT_W-1:0] check_count_q;
+  output reg [AXIL_RESP_W-1:0] bresp_q;
 
   // Registers are word-addressed, so the byte offset is dropped
   /* verilator lint_off UNUSEDSIGNAL */
@@ -91,29 +93,35 @@ module esm_regs_write (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Decode a write address
-  function [2:0] write_kind;
-    input [REG_ADDR_W-1:2] address;
+  function [WR_KIND_W-1:0] write_kind;
+    input [REG_ADDR_W-1:ADDR_WORD_LSB] address;
     reg [WORD_W-1:0] word;
+    reg [INDEX_W-1:0] index;
+    reg [ADDR_REGION_W-1:0] region;
+    reg [ADDR_PILOT_REGION_W-1:0] pilot_region;
     begin
-      word = address[11:2];
+      word = address[ADDR_REGION_LSB-1:ADDR_WORD_LSB];
+      index = address[ADDR_PAGE_LSB-1:ADDR_WORD_LSB];
+      region = address[REG_ADDR_W-1:ADDR_REGION_LSB];
+      pilot_region = address[REG_ADDR_W-1:ADDR_PILOT_REGION_LSB];
       write_kind = WK_DECERR;
-      if (address[19:16] == RG_PILOT_SHADOW) begin
-        if (address[13:2] < PILOT_LIMIT) write_kind = WK_PILOT;
-      end else if (address[19:16] == RG_PILOT_ACTIVE) begin
-        if (address[13:2] < PILOT_LIMIT) write_kind = WK_SLVERR;
-      end else if (address[19:12] == RG_PRB_SHADOW) begin
+      if (pilot_region == RG_PILOT_SHADOW) begin
+        if (index < PILOT_LIMIT) write_kind = WK_PILOT;
+      end else if (pilot_region == RG_PILOT_ACTIVE) begin
+        if (index < PILOT_LIMIT) write_kind = WK_SLVERR;
+      end else if (region == RG_PRB_SHADOW) begin
         if (word < PRB_LIMIT) write_kind = WK_PRB;
-      end else if (address[19:12] == RG_PRB_ACTIVE) begin
+      end else if (region == RG_PRB_ACTIVE) begin
         if (word < PRB_LIMIT) write_kind = WK_SLVERR;
-      end else if (address[19:12] == RG_DESC_SHADOW || address[19:12] == RG_DESC_ACTIVE) begin
+      end else if (region == RG_DESC_SHADOW || region == RG_DESC_ACTIVE) begin
         if (desc_word_writable(word)) begin
-          write_kind = (address[19:12] == RG_DESC_SHADOW) ? WK_DESC : WK_SLVERR;
+          write_kind = (region == RG_DESC_SHADOW) ? WK_DESC : WK_SLVERR;
         end else if (word == W_D_LAYERS_USED) begin
           write_kind = WK_SLVERR;
         end
-      end else if (address[19:13] == RG_CAL[7:1]) begin
+      end else if (address[REG_ADDR_W-1:ADDR_CAL_WINDOW_LSB] == RG_CAL_WINDOW) begin
         write_kind = (OPT_CAL != 0) ? WK_SLVERR : WK_IGNORE;
-      end else if (address[19:12] == RG_CTRL) begin
+      end else if (region == RG_CTRL) begin
         case (word)
           W_ID, W_BANK_STATUS, W_COMMIT_STATUS, W_COMMIT_FAILS: write_kind = WK_SLVERR;
           W_BANK_CMD, W_STATUS, W_IRQ_MASK, W_DP_CTRL, W_CNT_CLEAR: write_kind = WK_CTRL;
@@ -134,7 +142,7 @@ module esm_regs_write (
       aw_addr_q <= {REG_ADDR_W{1'b0}};
       w_held_q  <= 1'b0;
       w_data_q  <= {REG_DATA_W{1'b0}};
-      w_strb_q  <= 4'd0;
+      w_strb_q  <= {AXIL_STRB_W{1'b0}};
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
         aw_held_q <= 1'b1;
@@ -160,16 +168,16 @@ module esm_regs_write (
       wr_word_q <= {WORD_W{1'b0}};
       wr_page_q <= {DESC_PAGE_W{1'b0}};
       wr_index_q <= {INDEX_W{1'b0}};
-      check_count_q <= 4'd0;
+      check_count_q <= {CHECK_COUNT_W{1'b0}};
       bresp_q <= REG_RESP_OKAY;
     end else begin
       case (wr_state_q)
         WR_IDLE: begin
           if (aw_held_q && w_held_q) begin
-            wr_kind_q  <= write_kind(aw_addr_q[REG_ADDR_W-1:2]);
-            wr_word_q  <= aw_addr_q[11:2];
-            wr_page_q  <= aw_addr_q[15:14];
-            wr_index_q <= aw_addr_q[13:2];
+            wr_kind_q  <= write_kind(aw_addr_q[REG_ADDR_W-1:ADDR_WORD_LSB]);
+            wr_word_q  <= aw_addr_q[ADDR_REGION_LSB-1:ADDR_WORD_LSB];
+            wr_page_q  <= aw_addr_q[ADDR_PAGE_LSB+:DESC_PAGE_W];
+            wr_index_q <= aw_addr_q[ADDR_PAGE_LSB-1:ADDR_WORD_LSB];
             wr_state_q <= WR_APPLY;
           end
         end
@@ -189,7 +197,7 @@ module esm_regs_write (
               if (commit_cmd) begin
                 if (shadow_writable) begin
                   wr_state_q <= WR_CHECK;
-                  check_count_q <= CHECK_LAT[3:0] - 4'd1;
+                  check_count_q <= CHECK_LOAD;
                 end else begin
                   bresp_q <= REG_RESP_SLVERR;
                 end
@@ -199,7 +207,7 @@ module esm_regs_write (
           endcase
         end
         WR_CHECK: begin
-          check_count_q <= check_count_q - 4'd1;
+          check_count_q <= check_count_q - 1'b1;
           if (commit_point) begin
             wr_state_q <= WR_RESP;
             bresp_q <= commit_pass ? REG_RESP_OKAY : REG_RESP_SLVERR;
