@@ -39,62 +39,73 @@ module esm_export_axi (
   `include "esm_option.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer BUF_DEPTH = 256;
-  localparam integer BUF_ADDR_W = 8;
+  localparam integer BUF_RECORDS = 2;
+  localparam integer BUF_DEPTH = BUF_RECORDS * EXP_PRB_BEATS;
+  localparam integer BUF_ADDR_W = $clog2(BUF_DEPTH);
   localparam integer BUF_COUNT_W = BUF_ADDR_W + 1;
   localparam integer ENTRY_DEPTH = 4;
-  localparam integer ENTRY_COUNT_W = 3;
+  localparam integer ENTRY_COUNT_W = $clog2(ENTRY_DEPTH + 1);
   localparam integer ADDR_DEPTH = 4;
+  localparam integer ADDR_COUNT_W = $clog2(ADDR_DEPTH + 1);
+  localparam integer ADDR_PAIR_W = 2 * EXP_ADDR_W;
   localparam integer OUT_DEPTH = 4;
-  localparam integer OUT_W = RB_DATA_W + 2;
+  localparam integer OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam integer OUT_LAST_BIT = RB_DATA_W;
+  localparam integer OUT_ZERO_BIT = RB_DATA_W + 1;
+  localparam integer OUT_W = OUT_ZERO_BIT + 1;
   localparam integer MAX_BURSTS = 32;
-  localparam integer BURST_COUNT_W = 6;
+  localparam integer BURST_COUNT_W = $clog2(MAX_BURSTS + 1);
   localparam integer CREDIT_W = 11;
   localparam integer RECORD_BURSTS = EXP_PRB_BEATS / EXP_BURST_BEATS;
-  localparam integer POS_W = 8;
-  localparam integer STRB_W = RB_DATA_W / 8;
+  localparam integer RECORD_BURST_W = $clog2(RECORD_BURSTS);
+  localparam integer BURST_INDEX_W = RECORD_BURST_W + 1;
+  localparam integer BEAT_INDEX_W = $clog2(EXP_BURST_BEATS);
+  localparam integer POS_W = $clog2(EXP_PRB_BEATS) + 1;
   localparam [BUF_COUNT_W-1:0] RECORD_BEATS = EXP_PRB_BEATS[BUF_COUNT_W-1:0];
   localparam [BUF_COUNT_W-1:0] BURST_BEATS = EXP_BURST_BEATS[BUF_COUNT_W-1:0];
   localparam integer ROOM_BEATS = BUF_DEPTH - EXP_PRB_BEATS;
   localparam [BUF_COUNT_W-1:0] ROOM_LIMIT = ROOM_BEATS[BUF_COUNT_W-1:0];
   localparam [ENTRY_COUNT_W-1:0] ENTRY_LIMIT = ENTRY_DEPTH[ENTRY_COUNT_W-1:0];
   localparam [BURST_COUNT_W-1:0] BURST_LIMIT = MAX_BURSTS[BURST_COUNT_W-1:0];
-  localparam [3:0] ENTRY_BURST = RECORD_BURSTS[3:0];
+  localparam [BURST_INDEX_W-1:0] ENTRY_BURST = RECORD_BURSTS[BURST_INDEX_W-1:0];
   localparam [POS_W-1:0] ENTRY_POS = EXP_PRB_BEATS[POS_W-1:0];
+  localparam integer LAST_BEAT_INDEX = EXP_BURST_BEATS - 1;
+  localparam [BEAT_INDEX_W-1:0] LAST_BEAT = LAST_BEAT_INDEX[BEAT_INDEX_W-1:0];
   localparam [CREDIT_W-1:0] RECORD_CREDIT = EXP_BURST_BEATS[CREDIT_W-1:0];
-  localparam [7:0] RECORD_LEN = EXP_BURST_BEATS[7:0] - 8'd1;
-  localparam [2:0] BEAT_SIZE = 3'd5;
-  localparam [1:0] BURST_INCR = 2'b01;
-  localparam [3:0] CACHE_BUFFERABLE = 4'b0011;
-  localparam [1:0] RESP_OKAY = 2'b00;
-  localparam [3:0] OUT_LIMIT = OUT_DEPTH[3:0];
+  localparam [EXP_AXI_LEN_W-1:0] RECORD_LEN = EXP_BURST_BEATS[EXP_AXI_LEN_W-1:0] - 1'b1;
+  localparam integer BEAT_BYTES_LOG2 = $clog2(EXP_BEAT_BYTES);
+  localparam [EXP_AXI_SIZE_W-1:0] BEAT_SIZE = BEAT_BYTES_LOG2[EXP_AXI_SIZE_W-1:0];
+  localparam [EXP_AXI_BURST_W-1:0] BURST_INCR = 2'b01;
+  localparam [EXP_AXI_CACHE_W-1:0] CACHE_BUFFERABLE = 4'b0011;
+  localparam [EXP_AXI_RESP_W-1:0] RESP_OKAY = 2'b00;
+  localparam [OUT_COUNT_W:0] OUT_LIMIT = OUT_DEPTH[OUT_COUNT_W:0];
 
   input clk;
   input rst_n;
   input reg_dp_clear;
   input reg_flush_req;
   input keep_valid;
-  input [31:0] keep_rec_addr;
-  input [31:0] keep_ent_addr;
+  input [EXP_ADDR_W-1:0] keep_rec_addr;
+  input [EXP_ADDR_W-1:0] keep_ent_addr;
   input beat_valid;
   input [RB_DATA_W-1:0] beat_data;
   input entry_valid;
   input [RB_DATA_W-1:0] entry_data;
   output buf_room;
-  output [31:0] m_axi_awaddr;
-  output [7:0] m_axi_awlen;
-  output [2:0] m_axi_awsize;
-  output [1:0] m_axi_awburst;
-  output [3:0] m_axi_awcache;
-  output [2:0] m_axi_awprot;
+  output [EXP_ADDR_W-1:0] m_axi_awaddr;
+  output [EXP_AXI_LEN_W-1:0] m_axi_awlen;
+  output [EXP_AXI_SIZE_W-1:0] m_axi_awsize;
+  output [EXP_AXI_BURST_W-1:0] m_axi_awburst;
+  output [EXP_AXI_CACHE_W-1:0] m_axi_awcache;
+  output [EXP_AXI_PROT_W-1:0] m_axi_awprot;
   output m_axi_awvalid;
   input m_axi_awready;
-  output [255:0] m_axi_wdata;
-  output [31:0] m_axi_wstrb;
+  output [RB_DATA_W-1:0] m_axi_wdata;
+  output [EXP_STRB_W-1:0] m_axi_wstrb;
   output m_axi_wlast;
   output m_axi_wvalid;
   input m_axi_wready;
-  input [1:0] m_axi_bresp;
+  input [EXP_AXI_RESP_W-1:0] m_axi_bresp;
   input m_axi_bvalid;
   output m_axi_bready;
   output axi_quiet;
@@ -110,9 +121,9 @@ module esm_export_axi (
 
   // Address channel
   reg aw_valid_q;
-  reg [31:0] aw_addr_q;
-  reg [7:0] aw_len_q;
-  reg [3:0] aw_burst_q;
+  reg [EXP_ADDR_W-1:0] aw_addr_q;
+  reg [EXP_AXI_LEN_W-1:0] aw_len_q;
+  reg [BURST_INDEX_W-1:0] aw_burst_q;
   reg [BURST_COUNT_W-1:0] bursts_open_q;
 
   // Data channel
@@ -129,15 +140,15 @@ module esm_export_axi (
 
   wire addr_empty;
   wire addr_full;
-  wire [2:0] addr_count;
-  wire [63:0] addr_head;
+  wire [ADDR_COUNT_W-1:0] addr_count;
+  wire [ADDR_PAIR_W-1:0] addr_head;
   wire entry_empty;
   wire entry_full;
-  wire [2:0] entry_count;
+  wire [ENTRY_COUNT_W-1:0] entry_count;
   wire [RB_DATA_W-1:0] entry_head;
   wire out_empty;
   wire out_full;
-  wire [2:0] out_count;
+  wire [OUT_COUNT_W-1:0] out_count;
   wire [OUT_W-1:0] out_head;
   wire [RB_DATA_W-1:0] buf_rdata;
 
@@ -147,20 +158,24 @@ module esm_export_axi (
       : (entries_ready_q != {ENTRY_COUNT_W{1'b0}});
   wire aw_issue = !addr_empty && aw_data_ready && (!aw_valid_q || m_axi_awready)
       && !flush_q && !reg_dp_clear && (bursts_open_q < BURST_LIMIT);
-  wire [31:0] aw_addr_next = aw_record ? {addr_head[63:44], aw_burst_q[2:0], 9'd0} : addr_head[31:0];
+  wire [EXP_ADDR_W-1:0] aw_addr_next = aw_record ? {
+    addr_head[ADDR_PAIR_W-1:EXP_ADDR_W+EXP_RECORD_ADDR_LSB],
+    aw_burst_q[RECORD_BURST_W-1:0],
+    {EXP_BURST_ADDR_LSB{1'b0}}
+  } : addr_head[EXP_ADDR_W-1:0];
   wire b_take = m_axi_bvalid && b_ready_q;
 
   // Fetch W beats of issued bursts
   wire fetch = (credit_q != {CREDIT_W{1'b0}})
-      && (({1'b0, out_count} + {3'd0, fetch_valid_q}) < OUT_LIMIT);
+      && (({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, fetch_valid_q}) < OUT_LIMIT);
   wire fetch_entry = (fetch_pos_q == ENTRY_POS);
   wire fetch_buf = fetch && !fetch_entry;
-  wire fetch_last = fetch_entry || (fetch_pos_q[3:0] == 4'd15);
+  wire fetch_last = fetch_entry || (fetch_pos_q[BEAT_INDEX_W-1:0] == LAST_BEAT);
   wire w_take = !out_empty && m_axi_wready;
 
   esm_det_regfifo #(
       .DEPTH(ADDR_DEPTH),
-      .WIDTH(64)
+      .WIDTH(ADDR_PAIR_W)
   ) u_addr (
       .clk(clk),
       .rst_n(rst_n),
@@ -253,22 +268,22 @@ module esm_export_axi (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
-      aw_addr_q <= 32'd0;
-      aw_len_q <= 8'd0;
-      aw_burst_q <= 4'd0;
+      aw_addr_q <= {EXP_ADDR_W{1'b0}};
+      aw_len_q <= {EXP_AXI_LEN_W{1'b0}};
+      aw_burst_q <= {BURST_INDEX_W{1'b0}};
       bursts_open_q <= {BURST_COUNT_W{1'b0}};
     end else if (reg_dp_clear) begin
       aw_valid_q <= 1'b0;
-      aw_addr_q <= 32'd0;
-      aw_len_q <= 8'd0;
-      aw_burst_q <= 4'd0;
+      aw_addr_q <= {EXP_ADDR_W{1'b0}};
+      aw_len_q <= {EXP_AXI_LEN_W{1'b0}};
+      aw_burst_q <= {BURST_INDEX_W{1'b0}};
       bursts_open_q <= {BURST_COUNT_W{1'b0}};
     end else begin
       if (aw_issue) begin
         aw_valid_q <= 1'b1;
         aw_addr_q  <= aw_addr_next;
-        aw_len_q   <= aw_record ? RECORD_LEN : 8'd0;
-        aw_burst_q <= aw_record ? aw_burst_q + 1'b1 : 4'd0;
+        aw_len_q   <= aw_record ? RECORD_LEN : {EXP_AXI_LEN_W{1'b0}};
+        aw_burst_q <= aw_record ? aw_burst_q + 1'b1 : {BURST_INDEX_W{1'b0}};
       end else if (m_axi_awready) begin
         aw_valid_q <= 1'b0;
       end
@@ -325,9 +340,9 @@ module esm_export_axi (
   /* verilator lint_off UNUSEDSIGNAL */
   // The reservations keep the three FIFOs from overflowing
   wire unused_flags = addr_full || entry_full || entry_empty || out_full
-      || (addr_count != 3'd0) || (entry_count != 3'd0);
+      || (addr_count != {ADDR_COUNT_W{1'b0}}) || (entry_count != {ENTRY_COUNT_W{1'b0}});
   // Record addresses are 4 KB aligned
-  wire unused_addr = |addr_head[43:32];
+  wire unused_addr = |addr_head[EXP_ADDR_W+EXP_RECORD_ADDR_LSB-1:EXP_ADDR_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign buf_room = (beats_reserved_q <= ROOM_LIMIT) && (entries_reserved_q < ENTRY_LIMIT);
@@ -336,11 +351,11 @@ module esm_export_axi (
   assign m_axi_awsize = BEAT_SIZE;
   assign m_axi_awburst = BURST_INCR;
   assign m_axi_awcache = CACHE_BUFFERABLE;
-  assign m_axi_awprot = 3'd0;
+  assign m_axi_awprot = {EXP_AXI_PROT_W{1'b0}};
   assign m_axi_awvalid = aw_valid_q;
   assign m_axi_wdata = out_head[RB_DATA_W-1:0];
-  assign m_axi_wstrb = out_head[RB_DATA_W+1] ? {STRB_W{1'b0}} : {STRB_W{1'b1}};
-  assign m_axi_wlast = !out_empty && out_head[RB_DATA_W];
+  assign m_axi_wstrb = out_head[OUT_ZERO_BIT] ? {EXP_STRB_W{1'b0}} : {EXP_STRB_W{1'b1}};
+  assign m_axi_wlast = !out_empty && out_head[OUT_LAST_BIT];
   assign m_axi_wvalid = !out_empty;
   assign m_axi_bready = b_ready_q;
   assign axi_quiet = flush_q && !aw_valid_q && (bursts_open_q == {BURST_COUNT_W{1'b0}})

@@ -45,11 +45,12 @@ module esm_export_cor (
   localparam [PRODUCT_W-1:0] ROUND_HALF = 1 << (ROUND_SHIFT - 1);
   localparam integer ENTRY_W = RB_DATA_W;
   localparam integer EXPS_W = NUM_SLICES * EXP_W;
-  localparam integer SEQ_LSB = 160;
-  localparam signed [EXP_W:0] EXP_MAX = 127;
+  localparam integer ANT_IN_SLICE_W = ANT_W - SLICE_W;
+  localparam integer WORD_ANT_LSB = $clog2(RB_H_WORDS / ANT_PER_SLICE);
+  localparam signed [EXP_W:0] EXP_MAX = (1 <<< (EXP_W - 1)) - 1;
   localparam signed [EXP_W:0] HEADROOM = EXP_HEADROOM[EXP_W:0];
-  localparam signed [ROUNDED_W-1:0] OUT_MAX = 32767;
-  localparam signed [ROUNDED_W-1:0] OUT_MIN = -32768;
+  localparam signed [ROUNDED_W-1:0] OUT_MAX = (1 <<< (IQ_W - 1)) - 1;
+  localparam signed [ROUNDED_W-1:0] OUT_MIN = -(1 <<< (IQ_W - 1));
 
   input clk;
   input rst_n;
@@ -68,7 +69,7 @@ module esm_export_cor (
   input rx_index;
   input rx_hbank;
   input rx_cal;
-  input [31:0] rx_seq;
+  input [EXP_SEQ_W-1:0] rx_seq;
   input lock_buf;
   output exp_cor_rd_en;
   output exp_cor_rd_buf;
@@ -106,7 +107,7 @@ module esm_export_cor (
   always @(posedge clk) begin
     read_buf_q <= lock_buf;
     read_sb_q  <= rx_subband;
-    read_ant_q <= {rb_rsp_slice, rb_rsp_word[2:1]};
+    read_ant_q <= {rb_rsp_slice, rb_rsp_word[WORD_ANT_LSB+:ANT_IN_SLICE_W]};
   end
 
   // Hold the word until its correction is registered
@@ -227,9 +228,9 @@ module esm_export_cor (
 
   // Form the exponent entry at the last word
   wire [ENTRY_W-1:0] entry_fields = {
-    {(ENTRY_W - SEQ_LSB - 32) {1'b0}},
+    {(ENTRY_W - EXP_ENTRY_SEQ_LSB - EXP_SEQ_W) {1'b0}},
     rx_seq,
-    {(SEQ_LSB - EXP_ENTRY_CAL_BIT - 1) {1'b0}},
+    {(EXP_ENTRY_SEQ_LSB - EXP_ENTRY_CAL_BIT - 1) {1'b0}},
     rx_cal,
     rx_hbank,
     {(EXP_ENTRY_HBANK_BIT - EXP_ENTRY_OCC_LSB - 1) {1'b0}},

@@ -35,7 +35,7 @@ module esm_export_occ (
 
   // Start an export this long after the completing RE, past the last H RAM write
   localparam integer START_DELAY = LAT_DMP + LAT_CHE_H + 64;
-  localparam integer TIMER_W = 8;
+  localparam integer TIMER_W = $clog2(START_DELAY + 1);
   localparam [TIMER_W-1:0] TIMER_LOAD = START_DELAY[TIMER_W-1:0];
   localparam integer COUNT_W = PRB_W + 1;
 

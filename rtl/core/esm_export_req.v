@@ -62,19 +62,22 @@ module esm_export_req (
   localparam integer INDEX_W = REG_EXPORT_SIZE_W + REG_EXPORT_REGIONS_W;
   localparam integer DEBT_W = 12;
   localparam integer RX_DEPTH = 4;
-  localparam integer RX_W = 1 + CAL_SB_W + SLOT_W + 3 + 32;
+  localparam integer RX_COUNT_W = $clog2(RX_DEPTH + 1);
   localparam integer RX_SEQ_LSB = 0;
-  localparam integer RX_CAL_BIT = 32;
-  localparam integer RX_HBANK_BIT = 33;
-  localparam integer RX_INDEX_BIT = 34;
-  localparam integer RX_SLOT_LSB = 35;
+  localparam integer RX_CAL_BIT = RX_SEQ_LSB + EXP_SEQ_W;
+  localparam integer RX_HBANK_BIT = RX_CAL_BIT + 1;
+  localparam integer RX_INDEX_BIT = RX_HBANK_BIT + 1;
+  localparam integer RX_SLOT_LSB = RX_INDEX_BIT + 1;
   localparam integer RX_SUBBAND_LSB = RX_SLOT_LSB + SLOT_W;
   localparam integer RX_DISCARD_BIT = RX_SUBBAND_LSB + CAL_SB_W;
+  localparam integer RX_W = RX_DISCARD_BIT + 1;
   localparam integer TAIL_CYCLES = COR_RD_LAT + 2;
-  localparam integer TAIL_W = 3;
+  localparam integer TAIL_W = $clog2(TAIL_CYCLES + 1);
   localparam [TAIL_W-1:0] TAIL_LOAD = TAIL_CYCLES[TAIL_W-1:0];
   localparam [CAL_SB_W-1:0] LAST_SUBBAND = CAL_MAX_SUBBANDS[CAL_SB_W-1:0] - 1'b1;
   localparam [DESC_SB_PRBS_W-1:0] SB_ONE = 1;
+  localparam [EXP_ADDR_W-1:0] RECORD_STEP = EXP_RECORD_BYTES;
+  localparam [EXP_ADDR_W-1:0] ENTRY_STEP = EXP_BEAT_BYTES;
 
   // Sequencer states
   localparam integer STATE_W = 3;
@@ -88,10 +91,10 @@ module esm_export_req (
   input reg_dp_clear;
   input reg_flush_req;
   input reg_exp_enable;
-  input [31:0] reg_exp_base;
+  input [EXP_ADDR_W-1:0] reg_exp_base;
   input [REG_EXPORT_REGIONS_W-1:0] reg_exp_regions;
   input [REG_EXPORT_SIZE_W-1:0] reg_exp_size;
-  input [31:0] reg_exp_exp_base;
+  input [EXP_ADDR_W-1:0] reg_exp_exp_base;
   input occ_ready;
   input [SLOT_W-1:0] occ_slot;
   input occ_index;
@@ -121,10 +124,10 @@ module esm_export_req (
   output rx_index;
   output rx_hbank;
   output rx_cal;
-  output [31:0] rx_seq;
+  output [EXP_SEQ_W-1:0] rx_seq;
   output keep_valid;
-  output [31:0] keep_rec_addr;
-  output [31:0] keep_ent_addr;
+  output [EXP_ADDR_W-1:0] keep_rec_addr;
+  output [EXP_ADDR_W-1:0] keep_ent_addr;
   output [PRB_W-1:0] exp_pos_prb;
   output [REG_EXPORT_REGIONS_W-1:0] exp_pos_region;
   output exp_busy;
@@ -139,7 +142,7 @@ module esm_export_req (
 
   // Ring pointer and sequence number, kept over the datapath reset
   reg [REG_EXPORT_REGIONS_W-1:0] ring_q;
-  reg [31:0] seq_q;
+  reg [EXP_SEQ_W-1:0] seq_q;
 
   // Export being run
   reg [REG_EXPORT_REGIONS_W-1:0] region_q;
@@ -147,17 +150,17 @@ module esm_export_req (
   reg index_q;
   reg hbank_q;
   reg cal_q;
-  reg [31:0] run_seq_q;
+  reg [EXP_SEQ_W-1:0] run_seq_q;
   reg [COUNT_W-1:0] prbs_q;
   reg [REG_EXPORT_SIZE_W-1:0] size_q;
-  reg [31:0] base_q;
-  reg [31:0] exp_base_q;
+  reg [EXP_ADDR_W-1:0] base_q;
+  reg [EXP_ADDR_W-1:0] exp_base_q;
   reg [DESC_SB_PRBS_W-1:0] sb_prbs_q;
 
   // Position of the next PRB
   reg [COUNT_W-1:0] prb_q;
-  reg [31:0] rec_addr_q;
-  reg [31:0] ent_addr_q;
+  reg [EXP_ADDR_W-1:0] rec_addr_q;
+  reg [EXP_ADDR_W-1:0] ent_addr_q;
   reg [DESC_SB_PRBS_W-1:0] sb_count_q;
   reg [CAL_SB_W-1:0] subband_q;
 
@@ -165,7 +168,7 @@ module esm_export_req (
 
   wire rx_empty;
   wire rx_full;
-  wire [2:0] rx_count;
+  wire [RX_COUNT_W-1:0] rx_count;
   wire [RX_W-1:0] rx_head;
 
   // Region of the export about to start
@@ -266,7 +269,7 @@ module esm_export_req (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_q <= {REG_EXPORT_REGIONS_W{1'b0}};
-      seq_q  <= 32'd0;
+      seq_q  <= {EXP_SEQ_W{1'b0}};
     end else if (start) begin
       ring_q <= next_ring;
       seq_q  <= seq_q + 1'b1;
@@ -280,11 +283,11 @@ module esm_export_req (
       index_q <= 1'b0;
       hbank_q <= 1'b0;
       cal_q <= 1'b0;
-      run_seq_q <= 32'd0;
+      run_seq_q <= {EXP_SEQ_W{1'b0}};
       prbs_q <= {COUNT_W{1'b0}};
       size_q <= {REG_EXPORT_SIZE_W{1'b0}};
-      base_q <= 32'd0;
-      exp_base_q <= 32'd0;
+      base_q <= {EXP_ADDR_W{1'b0}};
+      exp_base_q <= {EXP_ADDR_W{1'b0}};
       sb_prbs_q <= {DESC_SB_PRBS_W{1'b0}};
     end else if (start) begin
       region_q <= start_region;
@@ -295,8 +298,10 @@ module esm_export_req (
       run_seq_q <= seq_q;
       prbs_q <= (occ_prbs < size_prbs) ? occ_prbs : size_prbs;
       size_q <= reg_exp_size;
-      base_q <= {reg_exp_base[31:12], 12'd0};
-      exp_base_q <= {reg_exp_exp_base[31:12], 12'd0};
+      base_q <= {reg_exp_base[EXP_ADDR_W-1:REG_EXPORT_BASE_LSB], {REG_EXPORT_BASE_LSB{1'b0}}};
+      exp_base_q <= {
+        reg_exp_exp_base[EXP_ADDR_W-1:REG_EXPORT_BASE_LSB], {REG_EXPORT_BASE_LSB{1'b0}}
+      };
       sb_prbs_q <= cal_cor_sb_prbs;
     end
   end
@@ -305,26 +310,34 @@ module esm_export_req (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prb_q <= {COUNT_W{1'b0}};
-      rec_addr_q <= 32'd0;
-      ent_addr_q <= 32'd0;
+      rec_addr_q <= {EXP_ADDR_W{1'b0}};
+      ent_addr_q <= {EXP_ADDR_W{1'b0}};
       sb_count_q <= {DESC_SB_PRBS_W{1'b0}};
       subband_q <= {CAL_SB_W{1'b0}};
     end else if (reg_dp_clear) begin
       prb_q <= {COUNT_W{1'b0}};
-      rec_addr_q <= 32'd0;
-      ent_addr_q <= 32'd0;
+      rec_addr_q <= {EXP_ADDR_W{1'b0}};
+      ent_addr_q <= {EXP_ADDR_W{1'b0}};
       sb_count_q <= {DESC_SB_PRBS_W{1'b0}};
       subband_q <= {CAL_SB_W{1'b0}};
     end else if (state_q == ST_ADDRESS) begin
       prb_q <= {COUNT_W{1'b0}};
-      rec_addr_q <= base_q + {{(20 - INDEX_W) {1'b0}}, region_first_q, 12'd0};
-      ent_addr_q <= exp_base_q + {{(27 - INDEX_W) {1'b0}}, region_first_q, 5'd0};
+      rec_addr_q <= base_q + {
+        {(EXP_ADDR_W - EXP_RECORD_ADDR_LSB - INDEX_W) {1'b0}},
+        region_first_q,
+        {EXP_RECORD_ADDR_LSB{1'b0}}
+      };
+      ent_addr_q <= exp_base_q + {
+        {(EXP_ADDR_W - EXP_ENTRY_ADDR_LSB - INDEX_W) {1'b0}},
+        region_first_q,
+        {EXP_ENTRY_ADDR_LSB{1'b0}}
+      };
       sb_count_q <= {DESC_SB_PRBS_W{1'b0}};
       subband_q <= {CAL_SB_W{1'b0}};
     end else if (advance) begin
       prb_q <= prb_q + 1'b1;
-      rec_addr_q <= rec_addr_q + 32'd4096;
-      ent_addr_q <= ent_addr_q + 32'd32;
+      rec_addr_q <= rec_addr_q + RECORD_STEP;
+      ent_addr_q <= ent_addr_q + ENTRY_STEP;
       if (sb_prbs_q != {DESC_SB_PRBS_W{1'b0}}) begin
         if (sb_count_q + SB_ONE == sb_prbs_q) begin
           sb_count_q <= {DESC_SB_PRBS_W{1'b0}};
@@ -358,9 +371,11 @@ module esm_export_req (
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The rule of at most two granted requests keeps the receive queue from filling
-  wire unused_rx = rx_full || (rx_count != 3'd0);
+  wire unused_rx = rx_full || (rx_count != {RX_COUNT_W{1'b0}});
   // Both bases are 4 KB aligned
-  wire unused_base = |{reg_exp_base[11:0], reg_exp_exp_base[11:0]};
+  wire unused_base = |{
+    reg_exp_base[REG_EXPORT_BASE_LSB-1:0], reg_exp_exp_base[REG_EXPORT_BASE_LSB-1:0]
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign occ_take = take;
@@ -377,7 +392,7 @@ module esm_export_req (
   assign rx_index = rx_head[RX_INDEX_BIT];
   assign rx_hbank = rx_head[RX_HBANK_BIT];
   assign rx_cal = rx_head[RX_CAL_BIT];
-  assign rx_seq = rx_head[RX_SEQ_LSB+:32];
+  assign rx_seq = rx_head[RX_SEQ_LSB+:EXP_SEQ_W];
   assign keep_valid = granted && !overtaken;
   assign keep_rec_addr = rec_addr_q;
   assign keep_ent_addr = ent_addr_q;

@@ -38,3 +38,28 @@ localparam integer EXP_ENTRY_SLOT_LSB = 128;
 localparam integer EXP_ENTRY_OCC_LSB = 144;
 localparam integer EXP_ENTRY_HBANK_BIT = 152;
 localparam integer EXP_ENTRY_CAL_BIT = 153;
+
+// Export address and sequence number
+localparam integer EXP_ADDR_W = 32;
+localparam integer EXP_SEQ_W = 32;
+
+// AXI4 write channel fields of the export
+localparam integer EXP_STRB_W = EXP_BEAT_BYTES;
+localparam integer EXP_AXI_LEN_W = 8;
+localparam integer EXP_AXI_SIZE_W = 3;
+localparam integer EXP_AXI_BURST_W = 2;
+localparam integer EXP_AXI_CACHE_W = 4;
+localparam integer EXP_AXI_PROT_W = 3;
+localparam integer EXP_AXI_RESP_W = 2;
+
+// Address bits of a record, a burst and an exponent entry
+localparam integer EXP_RECORD_BYTES = EXP_PRB_BEATS * EXP_BEAT_BYTES;
+localparam integer EXP_RECORD_ADDR_LSB = $clog2(EXP_RECORD_BYTES);
+localparam integer EXP_BURST_ADDR_LSB = $clog2(EXP_BURST_BEATS * EXP_BEAT_BYTES);
+localparam integer EXP_ENTRY_ADDR_LSB = $clog2(EXP_BEAT_BYTES);
+
+// Sequence number in the exponent entry
+localparam integer EXP_ENTRY_SEQ_LSB = 160;
+
+// H RAM banks
+localparam integer H_BANKS = 2;
