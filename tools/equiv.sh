@@ -54,10 +54,14 @@ macro_lib_words=()
 for lib in $EQ_MACRO_LIBS; do
   macro_lib_words+=(--lib "$lib")
 done
+# Boxes with parameters are named by their values on both sides
 box_words=()
 for module in $EQ_MACRO_NAMES ${EQ_BOXES:-}; do
   box_words+=(--blackbox "$module")
 done
+if [ -n "${EQ_BOXES:-}" ]; then
+  box_words+=(--boxes-by-parameters)
+fi
 dont_use_words=()
 for pattern in $EQ_DONT_USE; do
   dont_use_words+=(--dont-use "$pattern")
