@@ -102,13 +102,16 @@ if [ "$x_findings" -gt 0 ]; then
 fi
 echo "golden x findings $x_findings" >> "$out/status.txt"
 
-# Synthesize the work tree's module with its inner stages, which guide the proof
+# Synthesize the work tree's module with its inner stages, which guide the proof.
+# No run record is kept, because constraints on ports that a submodule lacks
+# (rst_n) would end the run without a verdict. The proof judges the netlist.
 step "candidate netlist of the work tree"
-timed synthesis gatesyn --run-record "$out/synth.json" --top "$unit" "${lib_words[@]}" \
+timed synthesis gatesyn --top "$unit" "${lib_words[@]}" \
   "${macro_lib_words[@]}" "${box_words[@]}" "${dont_use_words[@]}" --sdc "$EQ_SDC" \
   --same-polarity --threads "$threads" --stages "$eq/in/stages" -o "$eq/in/net.v" \
   "${param_words[@]}" "${list_words[@]}" > "$out/synth.log" 2>&1 \
   || { tail -n 20 "$out/synth.log"; fail "the candidate was not synthesized"; }
+[ -s "$eq/in/net.v" ] || fail "the candidate netlist is missing"
 
 # Prove the candidate equal to the golden design
 step "proof, budget $budget s"
