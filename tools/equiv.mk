@@ -1,9 +1,11 @@
 # Equivalence commands, included by the Makefile
 
 # Prove UNIT (PARAMS as for synth) equal to its sources at commit REF, with the
-# modules of BOXES kept as black boxes on both sides
+# modules of BOXES kept as black boxes on both sides, and with REVERSE=1 the
+# sources at REF equal to the work tree
 REF ?=
 BOXES ?=
+REVERSE ?=
 EQ_BUDGET ?= 1800
 EQ_THREADS ?= 4
 EQ_OUT ?= build/equiv/$(BUILD)/$(SYN_TAG)
@@ -11,5 +13,5 @@ EQ_RUN = test -n "$(UNIT)" -a -n "$(REF)" || { echo "equiv: set UNIT and REF"; e
 	EQ_CELL_LIBS="$(SYN_CELL_LIBS)" EQ_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
 	EQ_MACRO_NAMES="$(MACRO_NAMES)" EQ_DONT_USE="$(SYN_DONT_USE)" EQ_SDC=$(SYN_SDC) \
 	EQ_LISTS="$(BUILD_LIST) $(MACRO_STUBS)" EQ_BOXES="$(BOXES)" EQ_PARAMS="$(PARAMS)" \
-	EQ_THREADS=$(EQ_THREADS) EQ_BUDGET=$(EQ_BUDGET) \
+	EQ_THREADS=$(EQ_THREADS) EQ_BUDGET=$(EQ_BUDGET) EQ_REVERSE=$(REVERSE) \
 	bash tools/equiv.sh $(UNIT) $(REF) $(EQ_OUT)

@@ -4,11 +4,13 @@
 # Usage: tools/equiv.sh UNIT REF OUT
 # Environment: EQ_CELL_LIBS, EQ_MACRO_LIBS, EQ_MACRO_NAMES, EQ_DONT_USE, EQ_SDC, EQ_LISTS,
 # EQ_BOXES (modules kept as black boxes on both sides), EQ_PARAMS (name=value,..),
-# EQ_THREADS, EQ_BUDGET (seconds), EQ_MODE (the mode of the job, replace by default).
+# EQ_THREADS, EQ_BUDGET (seconds), EQ_MODE (the mode of the job, replace by default),
+# EQ_REVERSE=1 for the other direction.
 #
 # gatesyn ref writes the module of commit REF as the golden design, gatesyn
 # synthesizes the module of the work tree as the candidate, and eqcheck proves
-# the two equal. Only exit 0 of eqcheck passes.
+# the two equal. EQ_REVERSE=1 swaps the two sides, so that a second run makes
+# the proof of mode replace hold both ways. Only exit 0 of eqcheck passes.
 
 set -uo pipefail
 unit=$1
@@ -17,6 +19,7 @@ out=$3
 root=$(pwd -P)
 mkdir -p "$out"
 out=$(cd "$out" && pwd -P)
+sdc=$(cd "$(dirname "$EQ_SDC")" && pwd -P)/$(basename "$EQ_SDC")
 threads=${EQ_THREADS:-4}
 budget=${EQ_BUDGET:-1800}
 
@@ -41,6 +44,17 @@ timed() {
 : > "$out/status.txt"
 echo "unit $unit" >> "$out/status.txt"
 echo "reference $ref $(git rev-parse --short "$ref" 2>/dev/null)" >> "$out/status.txt"
+golden_dir=$out/old
+candidate_dir=$root
+golden_name=$ref
+candidate_name="the work tree"
+if [ "${EQ_REVERSE:-}" = 1 ]; then
+  golden_dir=$root
+  candidate_dir=$out/old
+  golden_name="the work tree"
+  candidate_name=$ref
+  echo "direction reverse" >> "$out/status.txt"
+fi
 
 list_words=()
 for list in $EQ_LISTS; do
@@ -83,8 +97,8 @@ rm -rf "$eq"
 mkdir -p "$eq/in"
 
 # Write the golden design from the reference sources
-step "golden design of $ref${EQ_BOXES:+, boxes $EQ_BOXES}"
-(cd "$out/old" && timed reference gatesyn ref --top "$unit" "${lib_words[@]}" "${box_words[@]}" \
+step "golden design of $golden_name${EQ_BOXES:+, boxes $EQ_BOXES}"
+(cd "$golden_dir" && timed reference gatesyn ref --top "$unit" "${lib_words[@]}" "${box_words[@]}" \
   -o "$eq/in/ref.v" --findings "$eq/in/findings.txt" "${param_words[@]}" "${list_words[@]}") \
   > "$out/ref.log" 2>&1 || { tail -n 20 "$out/ref.log"; fail "the golden design was not written"; }
 if grep -Eq "^(z|latch|stop) " "$eq/in/findings.txt"; then
@@ -102,14 +116,14 @@ if [ "$x_findings" -gt 0 ]; then
 fi
 echo "golden x findings $x_findings" >> "$out/status.txt"
 
-# Synthesize the work tree's module with its inner stages, which guide the proof.
+# Synthesize the candidate module with its inner stages, which guide the proof.
 # No run record is kept, because constraints on ports that a submodule lacks
 # (rst_n) would end the run without a verdict. The proof judges the netlist.
-step "candidate netlist of the work tree"
-timed synthesis gatesyn --top "$unit" "${lib_words[@]}" \
-  "${macro_lib_words[@]}" "${box_words[@]}" "${dont_use_words[@]}" --sdc "$EQ_SDC" \
+step "candidate netlist of $candidate_name"
+(cd "$candidate_dir" && timed synthesis gatesyn --top "$unit" "${lib_words[@]}" \
+  "${macro_lib_words[@]}" "${box_words[@]}" "${dont_use_words[@]}" --sdc "$sdc" \
   --same-polarity --threads "$threads" --stages "$eq/in/stages" -o "$eq/in/net.v" \
-  "${param_words[@]}" "${list_words[@]}" > "$out/synth.log" 2>&1 \
+  "${param_words[@]}" "${list_words[@]}") > "$out/synth.log" 2>&1 \
   || { tail -n 20 "$out/synth.log"; fail "the candidate was not synthesized"; }
 [ -s "$eq/in/net.v" ] || fail "the candidate netlist is missing"
 
@@ -136,6 +150,6 @@ seconds=$(( $(date +%s) - start ))
 echo "equivalence exit $status $seconds s" >> "$out/status.txt"
 grep -h "Verdict" "$eq/eqcheck.log" | sed "s/^.*Verdict/equiv: $unit: verdict/" | cut -c1-160
 step "eqcheck exit $status after $seconds s"
-[ "$status" -eq 0 ] || fail "not proved equal to $ref (exit $status)"
+[ "$status" -eq 0 ] || fail "$candidate_name not proved equal to $golden_name (exit $status)"
 echo "COMPLETED" >> "$out/status.txt"
-step "proved equal to $ref"
+step "$candidate_name proved equal to $golden_name"
