@@ -82,7 +82,7 @@ module esm_ldl #(
   output wire ldl_ready_bank;
   output wire [PRB_W:0] ldl_ready_count;
   output wire evt_floor;
-  output wire [1:0] ldl_dbank_busy;
+  output wire [DESC_BANKS-1:0] ldl_dbank_busy;
 
   localparam [PRB_PHASE_W-1:0] GRID_LAST = PRB_PERIOD[PRB_PHASE_W-1:0] - 1'b1;
   localparam integer GROUP_SIZE = 6;

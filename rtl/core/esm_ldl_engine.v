@@ -64,10 +64,10 @@ module esm_ldl_engine (
   output wire out_floored;
 
   localparam integer PH_W = 2;
-  localparam [PH_W-1:0] PH_DOT = 2'd0;
-  localparam [PH_W-1:0] PH_WAIT = 2'd1;
-  localparam [PH_W-1:0] PH_LMUL = 2'd2;
-  localparam [PH_W-1:0] PH_OUT = 2'd3;
+  localparam [PH_W-1:0] PH_DOT = 0;
+  localparam [PH_W-1:0] PH_WAIT = 1;
+  localparam [PH_W-1:0] PH_LMUL = 2;
+  localparam [PH_W-1:0] PH_OUT = 3;
   localparam [PRB_PHASE_W-1:0] GRID_LAST = PRB_PERIOD[PRB_PHASE_W-1:0] - 1'b1;
   localparam integer ENTRY_W = FAC_L_ENTRY_W;
   localparam integer W_ENTRY_W = LDL_ENTRY_CPLX_W;
@@ -83,8 +83,14 @@ module esm_ldl_engine (
   localparam [FAC_L_SLOT_W-1:0] FIRST_SLOT = {FAC_L_SLOT_W{1'b0}};
   localparam [FAC_L_SLOT_W-1:0] LAST_SLOT = FAC_L_PER_WORD[FAC_L_SLOT_W-1:0] - 1'b1;
   localparam integer DRAIN_W = 4;
-  localparam [LAYER_W-1:0] DRAIN_FIRST = 4'd5;
-  localparam [LAYER_W-1:0] DRAIN_LAST = 4'd14;
+  localparam [LAYER_W-1:0] DRAIN_FIRST = 5;
+  localparam [LAYER_W-1:0] DRAIN_LAST = 14;
+  localparam signed [EXP_W+1:0] DINV_EXP_BIAS = FAC_DINV_MANT_W[EXP_W+1:0] - 1'b1;
+  localparam [EXP_W-1:0] EXP_CODE_MAX = {1'b0, {(EXP_W - 1) {1'b1}}};
+  localparam [EXP_W-1:0] EXP_CODE_MIN = {1'b1, {(EXP_W - 1) {1'b0}}};
+  localparam signed [EXP_W+1:0] DINV_EXP_MAX = {{2{EXP_CODE_MAX[EXP_W-1]}}, EXP_CODE_MAX};
+  localparam signed [EXP_W+1:0] DINV_EXP_MIN = {{2{EXP_CODE_MIN[EXP_W-1]}}, EXP_CODE_MIN};
+  localparam [FAC_COLEXP_W-1:0] COLEXP_BASE = 10;
   localparam integer LOWER_PAD_W = LDL_LOWER_W - LAYER_W;
   localparam integer UPPER_PAD_W = LDL_UPPER_W - LAYER_W;
 
@@ -93,21 +99,21 @@ module esm_ldl_engine (
     input [LAYER_W-1:0] column;
     begin
       case (column)
-        4'd0: lower_base = 7'd0;
-        4'd1: lower_base = 7'd15;
-        4'd2: lower_base = 7'd29;
-        4'd3: lower_base = 7'd42;
-        4'd4: lower_base = 7'd54;
-        4'd5: lower_base = 7'd65;
-        4'd6: lower_base = 7'd75;
-        4'd7: lower_base = 7'd84;
-        4'd8: lower_base = 7'd92;
-        4'd9: lower_base = 7'd99;
-        4'd10: lower_base = 7'd105;
-        4'd11: lower_base = 7'd110;
-        4'd12: lower_base = 7'd114;
-        4'd13: lower_base = 7'd117;
-        default: lower_base = 7'd119;
+        0: lower_base = 0;
+        1: lower_base = 15;
+        2: lower_base = 29;
+        3: lower_base = 42;
+        4: lower_base = 54;
+        5: lower_base = 65;
+        6: lower_base = 75;
+        7: lower_base = 84;
+        8: lower_base = 92;
+        9: lower_base = 99;
+        10: lower_base = 105;
+        11: lower_base = 110;
+        12: lower_base = 114;
+        13: lower_base = 117;
+        default: lower_base = 119;
       endcase
     end
   endfunction
@@ -117,22 +123,22 @@ module esm_ldl_engine (
     input [LAYER_W-1:0] row;
     begin
       case (row)
-        4'd0: upper_base = 8'd0;
-        4'd1: upper_base = 8'd16;
-        4'd2: upper_base = 8'd31;
-        4'd3: upper_base = 8'd45;
-        4'd4: upper_base = 8'd58;
-        4'd5: upper_base = 8'd70;
-        4'd6: upper_base = 8'd81;
-        4'd7: upper_base = 8'd91;
-        4'd8: upper_base = 8'd100;
-        4'd9: upper_base = 8'd108;
-        4'd10: upper_base = 8'd115;
-        4'd11: upper_base = 8'd121;
-        4'd12: upper_base = 8'd126;
-        4'd13: upper_base = 8'd130;
-        4'd14: upper_base = 8'd133;
-        default: upper_base = 8'd135;
+        0: upper_base = 0;
+        1: upper_base = 16;
+        2: upper_base = 31;
+        3: upper_base = 45;
+        4: upper_base = 58;
+        5: upper_base = 70;
+        6: upper_base = 81;
+        7: upper_base = 91;
+        8: upper_base = 100;
+        9: upper_base = 108;
+        10: upper_base = 115;
+        11: upper_base = 121;
+        12: upper_base = 126;
+        13: upper_base = 130;
+        14: upper_base = 133;
+        default: upper_base = 135;
       endcase
     end
   endfunction
@@ -142,22 +148,22 @@ module esm_ldl_engine (
     input [LAYER_W-1:0] column;
     begin
       case (column)
-        4'd0: request_slot = 5'd15;
-        4'd1: request_slot = 5'd14;
-        4'd2: request_slot = 5'd13;
-        4'd3: request_slot = 5'd12;
-        4'd4: request_slot = 5'd17;
-        4'd5: request_slot = 5'd6;
-        4'd6: request_slot = 5'd2;
-        4'd7: request_slot = 5'd3;
-        4'd8: request_slot = 5'd7;
-        4'd9: request_slot = 5'd16;
-        4'd10: request_slot = 5'd18;
-        4'd11: request_slot = 5'd19;
-        4'd12: request_slot = 5'd20;
-        4'd13: request_slot = 5'd4;
-        4'd14: request_slot = 5'd8;
-        default: request_slot = 5'd9;
+        0: request_slot = 15;
+        1: request_slot = 14;
+        2: request_slot = 13;
+        3: request_slot = 12;
+        4: request_slot = 17;
+        5: request_slot = 6;
+        6: request_slot = 2;
+        7: request_slot = 3;
+        8: request_slot = 7;
+        9: request_slot = 16;
+        10: request_slot = 18;
+        11: request_slot = 19;
+        12: request_slot = 20;
+        13: request_slot = 4;
+        14: request_slot = 8;
+        default: request_slot = 9;
       endcase
     end
   endfunction
@@ -567,10 +573,10 @@ module esm_ldl_engine (
   end
 
   // Keep the reciprocal, the bit length and the record entry
-  wire signed [EXP_W+1:0] dinv_exp_full = -10'sd23 - {{(EXP_W + 2 - LDL_BITLEN_W) {1'b0}}, resp_bitlen} -
+  wire signed [EXP_W+1:0] dinv_exp_full = -DINV_EXP_BIAS - {{(EXP_W + 2 - LDL_BITLEN_W) {1'b0}}, resp_bitlen} -
       {{2{exp_q[EXP_W-1]}}, exp_q};
-  wire [EXP_W-1:0] dinv_exp = (dinv_exp_full > 10'sd127) ? 8'd127 :
-      (dinv_exp_full < -10'sd128) ? 8'd128 : dinv_exp_full[EXP_W-1:0];
+  wire [EXP_W-1:0] dinv_exp = (dinv_exp_full > DINV_EXP_MAX) ? EXP_CODE_MAX :
+      (dinv_exp_full < DINV_EXP_MIN) ? EXP_CODE_MIN : dinv_exp_full[EXP_W-1:0];
 
   always @(posedge clk) begin
     if (resp_valid) begin
@@ -640,7 +646,7 @@ module esm_ldl_engine (
       /* verilator lint_off UNUSEDSIGNAL */
       wire [LDL_BITLEN_W-1:0] column_bitlen = bitlen_q[column];
       /* verilator lint_on UNUSEDSIGNAL */
-      assign column_exps[column*FAC_COLEXP_W+:FAC_COLEXP_W] = 8'd0 - (8'd10 +
+      assign column_exps[column*FAC_COLEXP_W+:FAC_COLEXP_W] = {FAC_COLEXP_W{1'b0}} - (COLEXP_BASE +
           {{(FAC_COLEXP_W - LDL_BITLEN_W + 1) {1'b0}}, column_bitlen[LDL_BITLEN_W-1:1]});
     end
   endgenerate

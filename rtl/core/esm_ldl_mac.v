@@ -100,13 +100,17 @@ module esm_ldl_mac (
   endfunction
 
   // Issue pipeline tags
-  reg [7:0] slot_valid_q;
-  reg [7:0] slot_lmul_q;
-  reg [7:0] slot_first_q;
-  reg [6:0] slot_zero_q;
-  reg [7:0] slot_last_q;
-  reg [LAYER_W-1:0] slot_row_q[1:10];
-  reg [LAYER_W-1:0] slot_inner_q[1:5];
+  localparam integer TAG_STAGES = 8;
+  localparam integer ZERO_STAGES = 7;
+  localparam integer ROW_STAGES = 10;
+  localparam integer INNER_STAGES = 5;
+  reg [TAG_STAGES-1:0] slot_valid_q;
+  reg [TAG_STAGES-1:0] slot_lmul_q;
+  reg [TAG_STAGES-1:0] slot_first_q;
+  reg [ZERO_STAGES-1:0] slot_zero_q;
+  reg [TAG_STAGES-1:0] slot_last_q;
+  reg [LAYER_W-1:0] slot_row_q[1:ROW_STAGES];
+  reg [LAYER_W-1:0] slot_inner_q[1:INNER_STAGES];
   reg bypass_s1;
   reg [ENTRY_W-1:0] bypass_entry_s1;
   reg [FAC_L_SLOT_W-1:0] entry_slot_s1;
@@ -140,25 +144,25 @@ module esm_ldl_mac (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid_q <= 8'd0;
+      slot_valid_q <= {TAG_STAGES{1'b0}};
     end else if (reg_dp_clear) begin
-      slot_valid_q <= 8'd0;
+      slot_valid_q <= {TAG_STAGES{1'b0}};
     end else begin
-      slot_valid_q <= {slot_valid_q[6:0], read_valid_a};
+      slot_valid_q <= {slot_valid_q[TAG_STAGES-2:0], read_valid_a};
     end
   end
 
   always @(posedge clk) begin
-    slot_lmul_q <= {slot_lmul_q[6:0], read_lmul_a};
-    slot_first_q <= {slot_first_q[6:0], read_first_a};
-    slot_zero_q <= {slot_zero_q[5:0], read_zero_a};
-    slot_last_q <= {slot_last_q[6:0], read_last_a};
+    slot_lmul_q <= {slot_lmul_q[TAG_STAGES-2:0], read_lmul_a};
+    slot_first_q <= {slot_first_q[TAG_STAGES-2:0], read_first_a};
+    slot_zero_q <= {slot_zero_q[ZERO_STAGES-2:0], read_zero_a};
+    slot_last_q <= {slot_last_q[TAG_STAGES-2:0], read_last_a};
     slot_row_q[1] <= read_row_a;
     slot_inner_q[1] <= read_inner_a;
-    for (stage = 2; stage <= 10; stage = stage + 1) begin
+    for (stage = 2; stage <= ROW_STAGES; stage = stage + 1) begin
       slot_row_q[stage] <= slot_row_q[stage-1];
     end
-    for (stage = 2; stage <= 5; stage = stage + 1) begin
+    for (stage = 2; stage <= INNER_STAGES; stage = stage + 1) begin
       slot_inner_q[stage] <= slot_inner_q[stage-1];
     end
   end
@@ -209,7 +213,7 @@ module esm_ldl_mac (
 
   // Pick the rounding shift of the product a cycle ahead
   // Only floor(p / 2) is needed for a term
-  wire [LDL_BITLEN_W-1:0] shift_bitlen = bitlens[slot_inner_q[5]*LDL_BITLEN_W+:LDL_BITLEN_W];
+  wire [LDL_BITLEN_W-1:0] shift_bitlen = bitlens[slot_inner_q[INNER_STAGES]*LDL_BITLEN_W+:LDL_BITLEN_W];
   wire [LDL_BITLEN_W-1:0] term_shift = 5'd10 + {1'b0, shift_bitlen[LDL_BITLEN_W-1:1]};
   wire [LDL_BITLEN_W-1:0] lmul_shift = 5'd13 + {1'b0, shift_bitlen[LDL_BITLEN_W-1:1]} +
       {{(LDL_BITLEN_W - 1) {1'b0}}, shift_bitlen[0]};
@@ -218,7 +222,7 @@ module esm_ldl_mac (
   // The shift is at least 10, so the halved product fits HALF_W bits.
   // Each half of each component has its own copy of the shift, kept apart
   // from the others, to keep the fan-out of the shift registers small.
-  wire [LDL_BITLEN_W-1:0] half_shift = (slot_lmul_q[4] ? lmul_shift : term_shift) - 5'd1;
+  wire [LDL_BITLEN_W-1:0] half_shift = (slot_lmul_q[4] ? lmul_shift : term_shift) - 1'b1;
 
   always @(posedge clk) begin
     shift_re_low_s6  <= half_shift;
@@ -313,8 +317,8 @@ module esm_ldl_mac (
           {{(ACC_HALF_W - 1) {1'b0}}, low_im_s10[ACC_HALF_W]},
       low_im_s10[ACC_HALF_W-1:0]
     };
-    acc_pivot_q <= (slot_row_q[10] == column_q);
-    acc_row_q <= slot_row_q[10];
+    acc_pivot_q <= (slot_row_q[ROW_STAGES] == column_q);
+    acc_row_q <= slot_row_q[ROW_STAGES];
   end
 
   always @(posedge clk or negedge rst_n) begin

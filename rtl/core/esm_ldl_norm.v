@@ -93,8 +93,8 @@ module esm_ldl_norm #(
   localparam [RAW_ADDR_W-1:0] SECOND_SLOT = PARTS[RAW_ADDR_W-1:0];
   localparam integer DIAG_GROUPS = 4;
   localparam integer DIAG_GROUP_SIZE = NUM_LAYERS / DIAG_GROUPS;
-  localparam integer SEED_W = 12;
-  localparam integer COUNT_RECIP_W = 17;
+  localparam integer SEED_W = RECIP_SEED_W;
+  localparam integer COUNT_RECIP_W = RECIP_COUNT_RECIP_W;
   localparam integer COUNT_SPLIT = 9;
   localparam integer NOISE_W = MANT_W + DESC_SCALE_W;
   localparam integer RHO_MANT_W = NOISE_W + COUNT_RECIP_W;
@@ -109,7 +109,21 @@ module esm_ldl_norm #(
   localparam integer FLOOR_SPLIT = 13;
   localparam integer FLOOR_PRODUCT_W = DESC_FLOOR_W + LDL_PIVOT_W;
   localparam [RHO_W-1:0] RHO_MAX = {RHO_W{1'b1}};
-  localparam [LDL_ENTRY_W-1:0] IDENTITY = 26'd8388608;
+  localparam integer IDENTITY_PAD_W = LDL_ENTRY_W - MANT_W;
+  localparam [LDL_ENTRY_W-1:0] IDENTITY = {{IDENTITY_PAD_W{1'b0}}, 1'b1, {(MANT_W - 1) {1'b0}}};
+  // Fraction bits of rho in Gram units and of the scaled noise
+  localparam integer RHO_FRAC_W = 8;
+  localparam integer NOISE_FRAC_W = 30;
+  localparam signed [RHO_EXP_W-1:0] NOISE_EXP_BIAS = NOISE_FRAC_W[RHO_EXP_W-1:0];
+  localparam signed [RHO_SHIFT_W-1:0] RHO_SHIFT_BIAS = RHO_FRAC_W[RHO_SHIFT_W-1:0];
+  localparam signed [EXP_W:0] BLOCK_EXP_BIAS = RHO_FRAC_W[EXP_W:0];
+  localparam signed [EXP_W+1:0] SIGMA_EXP_BIAS = RHO_FRAC_W[EXP_W+1:0];
+  localparam [EXP_W-1:0] EXP_CODE_MAX = {1'b0, {(EXP_W - 1) {1'b1}}};
+  localparam [EXP_W-1:0] EXP_CODE_MIN = {1'b1, {(EXP_W - 1) {1'b0}}};
+  localparam signed [EXP_W:0] BLOCK_EXP_MAX = {EXP_CODE_MAX[EXP_W-1], EXP_CODE_MAX};
+  localparam signed [EXP_W:0] BLOCK_EXP_MIN = {EXP_CODE_MIN[EXP_W-1], EXP_CODE_MIN};
+  localparam signed [EXP_W+1:0] SIGMA_EXP_MAX = {{2{EXP_CODE_MAX[EXP_W-1]}}, EXP_CODE_MAX};
+  localparam signed [EXP_W+1:0] SIGMA_EXP_MIN = {{2{EXP_CODE_MIN[EXP_W-1]}}, EXP_CODE_MIN};
   localparam integer LANE_W = 2 * CMB_MANT_W;
   localparam integer GRAM_W = CMB_MANT_W;
   localparam signed [GRAM_W-1:0] GRAM_MIN = -(1 << (GRAM_W - 1));
@@ -271,7 +285,7 @@ module esm_ldl_norm #(
   reg [COUNT_W-1:0] left_count;
 
   esm_recip_seed_rom u_count_rom (
-      .seed_index(7'd0),
+      .seed_index({RECIP_SEED_INDEX_W{1'b0}}),
       .seed(unused_seed),
       .count(noise_cnt_q),
       .count_recip(count_recip)
@@ -292,9 +306,9 @@ module esm_ldl_norm #(
     rho_mant_q <= ovr_en_q ? {{(RHO_MANT_W - DESC_NOISE_MANT_W) {1'b0}}, ovr_mant_q} :
         ({{(COUNT_RECIP_W - COUNT_SPLIT) {1'b0}}, rho_low_q} + {rho_high_q, {COUNT_SPLIT{1'b0}}});
     rho_exp_q <= ovr_en_q ? {{2{ovr_exp_q[EXP_W-1]}}, ovr_exp_q} :
-        ({{2{noise_exp_q[EXP_W-1]}}, noise_exp_q} - 10'sd30);
-    rho_shift_q <= {{3{exp_q[EXP_W-1]}}, exp_q} - {rho_exp_q[RHO_EXP_W-1], rho_exp_q} - 11'sd8;
-    if (rho_shift_q >= 11'sd0) begin
+        ({{2{noise_exp_q[EXP_W-1]}}, noise_exp_q} - NOISE_EXP_BIAS);
+    rho_shift_q <= {{3{exp_q[EXP_W-1]}}, exp_q} - {rho_exp_q[RHO_EXP_W-1], rho_exp_q} - RHO_SHIFT_BIAS;
+    if (!rho_shift_q[RHO_SHIFT_W-1]) begin
       rho8_q <= (rho_right > {{(RHO_MANT_W - RHO_W) {1'b0}}, RHO_MAX}) ? RHO_MAX : rho_right[RHO_W-1:0];
     end else if (rho_mant_q == {RHO_MANT_W{1'b0}}) begin
       rho8_q <= {RHO_W{1'b0}};
@@ -396,13 +410,13 @@ module esm_ldl_norm #(
       end
     end
 
-    peak_sum = {{(PEAK_W + 1 - GRAM_W - 8) {diag_max_q[GRAM_W-1]}}, diag_max_q, 8'd0} +
-        {2'd0, proc_rho8_q};
+    peak_sum = {{(PEAK_W + 1 - GRAM_W - RHO_FRAC_W) {diag_max_q[GRAM_W-1]}}, diag_max_q, {RHO_FRAC_W{1'b0}}} +
+        {{(PEAK_W + 1 - RHO_W) {1'b0}}, proc_rho8_q};
     peak_bitlen = {COUNT_W{1'b0}};
     for (member = 0; member < PEAK_W; member = member + 1) begin
       if (peak_q[member]) peak_bitlen = member[COUNT_W-1:0] + 1'b1;
     end
-    block_exp_full = {proc_exp_q[EXP_W-1], proc_exp_q} - 9'sd8 + {{2{shift_q[COUNT_W]}}, shift_q};
+    block_exp_full = {proc_exp_q[EXP_W-1], proc_exp_q} - BLOCK_EXP_BIAS + {{2{shift_q[COUNT_W]}}, shift_q};
     if (shift_q > 7'sd0) begin
       peak_shifted = ({{LDL_PIVOT_W{1'b0}}, peak_q} + (74'd1 << (shift_q - 7'sd1))) >> shift_q;
     end else begin
@@ -427,10 +441,10 @@ module esm_ldl_norm #(
     group_any_q <= group_any;
     diag_max_q <= all_max;
     diag_any_q <= all_any;
-    peak_q <= (!diag_any_q || peak_sum < 50'sd0) ? {PEAK_W{1'b0}} : peak_sum[PEAK_W-1:0];
+    peak_q <= (!diag_any_q || peak_sum[PEAK_W]) ? {PEAK_W{1'b0}} : peak_sum[PEAK_W-1:0];
     shift_q <= {1'b0, peak_bitlen} - 7'sd24;
-    block_exp_q <= (block_exp_full > 9'sd127) ? 8'sd127 :
-        (block_exp_full < -9'sd128) ? -8'sd128 : block_exp_full[EXP_W-1:0];
+    block_exp_q <= (block_exp_full > BLOCK_EXP_MAX) ? EXP_CODE_MAX :
+        (block_exp_full < BLOCK_EXP_MIN) ? EXP_CODE_MIN : block_exp_full[EXP_W-1:0];
     peak_norm_q <= peak_shifted[LDL_PIVOT_W-1:0];
     floor_low_q <= proc_floor_q * peak_norm_q[FLOOR_SPLIT-1:0];
     floor_high_q <= proc_floor_q * peak_norm_q[LDL_PIVOT_W-1:FLOOR_SPLIT];
@@ -540,8 +554,12 @@ module esm_ldl_norm #(
       wire [LAYER_W-1:0] column = position[LAYER_W-1:0];
       wire signed [GRAM_W-1:0] raw_re = raw_rdata[lane*LANE_W+:GRAM_W];
       wire signed [GRAM_W-1:0] raw_im = raw_rdata[lane*LANE_W+GRAM_W+:GRAM_W];
-      wire [SUM_W-1:0] wide_re = {{(SUM_W - GRAM_W - 8) {raw_re[GRAM_W-1]}}, raw_re, 8'd0};
-      wire signed [WIDE_W-1:0] wide_im = {{(WIDE_W - GRAM_W - 8) {raw_im[GRAM_W-1]}}, raw_im, 8'd0};
+      wire [SUM_W-1:0] wide_re = {
+        {(SUM_W - GRAM_W - RHO_FRAC_W) {raw_re[GRAM_W-1]}}, raw_re, {RHO_FRAC_W{1'b0}}
+      };
+      wire signed [WIDE_W-1:0] wide_im = {
+        {(WIDE_W - GRAM_W - RHO_FRAC_W) {raw_im[GRAM_W-1]}}, raw_im, {RHO_FRAC_W{1'b0}}
+      };
       wire [RHO_W-1:0] addend = (row == column) ? proc_rho8_q : {RHO_W{1'b0}};
       wire [SUM_SPLIT:0] sum_low = {1'b0, wide_re[SUM_SPLIT-1:0]} + {1'b0, addend[SUM_SPLIT-1:0]};
 
@@ -683,10 +701,10 @@ module esm_ldl_norm #(
     sigma_shift = (rho_bitlen > SIGMA_BITS) ? rho_bitlen - SIGMA_BITS : {COUNT_W{1'b0}};
     sigma_shifted = proc_rho8_q >> sigma_shift;
     sigma_mant = sigma_shifted[FAC_SIGMA_MANT_W-1:0];
-    sigma_exp_full = {{2{proc_exp_q[EXP_W-1]}}, proc_exp_q} - 10'sd8 +
+    sigma_exp_full = {{2{proc_exp_q[EXP_W-1]}}, proc_exp_q} - SIGMA_EXP_BIAS +
         {{(EXP_W + 2 - COUNT_W) {1'b0}}, sigma_shift};
-    if (sigma_exp_full > 10'sd127) sigma_exp = 8'h7f;
-    else if (sigma_exp_full < -10'sd128) sigma_exp = 8'h80;
+    if (sigma_exp_full > SIGMA_EXP_MAX) sigma_exp = EXP_CODE_MAX;
+    else if (sigma_exp_full < SIGMA_EXP_MIN) sigma_exp = EXP_CODE_MIN;
     else sigma_exp = sigma_exp_full[EXP_W-1:0];
   end
 

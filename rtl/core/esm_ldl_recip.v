@@ -33,9 +33,30 @@ module esm_ldl_recip #(
   output wire [LDL_BITLEN_W-1:0] resp_bitlen;
 
   localparam integer STAGES = 13;
-  localparam integer SEED_W = 12;
+  localparam integer SEED_W = RECIP_SEED_W;
   localparam integer ESTIMATE_W = FAC_DINV_MANT_W + 1;
   localparam [FAC_DINV_MANT_W-1:0] RECIP_MAX = {FAC_DINV_MANT_W{1'b1}};
+
+  // Newton step products, each multiplier split in a low and a high part
+  localparam integer SPLIT_W = 13;
+  localparam integer PROD1_W = LDL_PIVOT_W + SEED_W;
+  localparam integer ERR1_DROP = PROD1_W - ESTIMATE_W;
+  localparam integer PROD2_W = SEED_W + ESTIMATE_W;
+  localparam integer Y1_DROP = PROD2_W - ESTIMATE_W;
+  localparam integer PART1_LO_W = LDL_PIVOT_W + SPLIT_W;
+  localparam integer PART1_HI_W = LDL_PIVOT_W + ESTIMATE_W - SPLIT_W;
+  localparam integer PROD3_W = LDL_PIVOT_W + ESTIMATE_W;
+  localparam integer ERR2_W = ESTIMATE_W + 1;
+  localparam integer ERR2_DROP = PROD3_W - ERR2_W;
+  localparam integer PART2_LO_W = ESTIMATE_W + SPLIT_W;
+  localparam integer PART2_HI_W = ESTIMATE_W + ERR2_W - SPLIT_W;
+  localparam integer PROD4_W = ESTIMATE_W + ERR2_W;
+  localparam integer Y2_W = ESTIMATE_W + 2;
+  localparam integer Y2_DROP = PROD4_W - Y2_W;
+  localparam [PROD1_W:0] ERR1_TWO = {1'b1, {PROD1_W{1'b0}}};
+  localparam [PROD1_W:0] ERR1_HALF = {{PROD1_W{1'b0}}, 1'b1} << (ERR1_DROP - 1);
+  localparam [PROD3_W:0] ERR2_TWO = {2'b01, {(PROD3_W - 1) {1'b0}}};
+  localparam [PROD3_W:0] ERR2_HALF = {{PROD3_W{1'b0}}, 1'b1} << (ERR2_DROP - 1);
 
   reg [STAGES-1:0] valid_q;
   reg [ENGINE_W-1:0] engine_q[0:STAGES-1];
@@ -51,40 +72,40 @@ module esm_ldl_recip #(
   reg [SEED_W-1:0] seed_s3;
   reg [SEED_W-1:0] seed_s4;
   reg [SEED_W-1:0] seed_s5;
-  reg [36:0] prod1_s4;
+  reg [PROD1_W-1:0] prod1_s4;
   reg [ESTIMATE_W-1:0] err1_s5;
   // Rounded-away bits
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [36:0] prod2_s6;
+  reg [PROD2_W-1:0] prod2_s6;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [ESTIMATE_W-1:0] y1_s7;
   reg [ESTIMATE_W-1:0] y1_s8;
   reg [ESTIMATE_W-1:0] y1_s9;
   reg [ESTIMATE_W-1:0] y1_s10;
-  reg [37:0] part_lo_s8;
-  reg [36:0] part_hi_s8;
-  reg [49:0] prod3_s9;
-  reg [25:0] err2_s10;
-  reg [38:0] part_lo_s11;
-  reg [37:0] part_hi_s11;
+  reg [PART1_LO_W-1:0] part_lo_s8;
+  reg [PART1_HI_W-1:0] part_hi_s8;
+  reg [PROD3_W-1:0] prod3_s9;
+  reg [ERR2_W-1:0] err2_s10;
+  reg [PART2_LO_W-1:0] part_lo_s11;
+  reg [PART2_HI_W-1:0] part_hi_s11;
   // Rounded-away bits
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [50:0] prod4_s12;
+  reg [PROD4_W-1:0] prod4_s12;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [FAC_DINV_MANT_W-1:0] recip_s13;
 
   wire [SEED_W-1:0] seed_value;
-  wire [16:0] unused_count_recip;
+  wire [RECIP_COUNT_RECIP_W-1:0] unused_count_recip;
 
   integer stage;
   integer bit_index;
   reg [LDL_BITLEN_W-1:0] bitlen_s1;
   // Rounded-away bits and the sign, which is never set
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [37:0] err1_full;
-  reg [50:0] err2_full;
+  reg [PROD1_W:0] err1_full;
+  reg [PROD3_W:0] err2_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [26:0] y2_full;
+  reg [Y2_W-1:0] y2_full;
 
   // Track valid, engine and bit length down the pipeline
   always @(posedge clk or negedge rst_n) begin
@@ -118,46 +139,47 @@ module esm_ldl_recip #(
 
   // Look up the seed
   esm_recip_seed_rom u_seed_rom (
-      .seed_index(norm_s2[23:17]),
+      .seed_index(norm_s2[LDL_PIVOT_W-2-:RECIP_SEED_INDEX_W]),
       .seed(seed_value),
-      .count(7'd0),
+      .count({RECIP_SEED_INDEX_W{1'b0}}),
       .count_recip(unused_count_recip)
   );
 
   // Round the Newton errors and the result
   always @(*) begin
-    err1_full = (38'd1 << 37) - {1'b0, prod1_s4} + 38'd2048;
-    err2_full = (51'd1 << 49) - {1'b0, prod3_s9} + (51'd1 << 23);
-    y2_full   = prod4_s12[50:24] + {26'd0, prod4_s12[23]};
+    err1_full = ERR1_TWO - {1'b0, prod1_s4} + ERR1_HALF;
+    err2_full = ERR2_TWO - {1'b0, prod3_s9} + ERR2_HALF;
+    y2_full   = prod4_s12[PROD4_W-1:Y2_DROP] + {{(Y2_W - 1) {1'b0}}, prod4_s12[Y2_DROP-1]};
   end
 
   // Normalize, seed and two Newton steps
   always @(posedge clk) begin
-    pivot_s1    <= req_pivot;
-    norm_s2     <= pivot_s1 << (LDL_PIVOT_W[LDL_BITLEN_W-1:0] - bitlen_s1);
-    norm_s3     <= norm_s2;
-    seed_s3     <= seed_value;
-    norm_s4     <= norm_s3;
-    seed_s4     <= seed_s3;
-    prod1_s4    <= norm_s3 * seed_s3;
-    norm_s5     <= norm_s4;
-    seed_s5     <= seed_s4;
-    err1_s5     <= err1_full[36:12];
-    norm_s6     <= norm_s5;
-    prod2_s6    <= seed_s5 * err1_s5;
-    norm_s7     <= norm_s6;
-    y1_s7       <= prod2_s6[36:12] + {24'd0, prod2_s6[11]};
-    y1_s8       <= y1_s7;
-    part_lo_s8  <= norm_s7 * y1_s7[12:0];
-    part_hi_s8  <= norm_s7 * y1_s7[24:13];
-    y1_s9       <= y1_s8;
-    prod3_s9    <= {12'd0, part_lo_s8} + {part_hi_s8, 13'd0};
-    y1_s10      <= y1_s9;
-    err2_s10    <= err2_full[49:24];
-    part_lo_s11 <= y1_s10 * err2_s10[12:0];
-    part_hi_s11 <= y1_s10 * err2_s10[25:13];
-    prod4_s12   <= {12'd0, part_lo_s11} + {part_hi_s11, 13'd0};
-    recip_s13   <= (y2_full > {3'd0, RECIP_MAX}) ? RECIP_MAX : y2_full[FAC_DINV_MANT_W-1:0];
+    pivot_s1 <= req_pivot;
+    norm_s2 <= pivot_s1 << (LDL_PIVOT_W[LDL_BITLEN_W-1:0] - bitlen_s1);
+    norm_s3 <= norm_s2;
+    seed_s3 <= seed_value;
+    norm_s4 <= norm_s3;
+    seed_s4 <= seed_s3;
+    prod1_s4 <= norm_s3 * seed_s3;
+    norm_s5 <= norm_s4;
+    seed_s5 <= seed_s4;
+    err1_s5 <= err1_full[PROD1_W-1:ERR1_DROP];
+    norm_s6 <= norm_s5;
+    prod2_s6 <= seed_s5 * err1_s5;
+    norm_s7 <= norm_s6;
+    y1_s7 <= prod2_s6[PROD2_W-1:Y1_DROP] + {{(ESTIMATE_W - 1) {1'b0}}, prod2_s6[Y1_DROP-1]};
+    y1_s8 <= y1_s7;
+    part_lo_s8 <= norm_s7 * y1_s7[SPLIT_W-1:0];
+    part_hi_s8 <= norm_s7 * y1_s7[ESTIMATE_W-1:SPLIT_W];
+    y1_s9 <= y1_s8;
+    prod3_s9 <= {{(PROD3_W - PART1_LO_W) {1'b0}}, part_lo_s8} + {part_hi_s8, {SPLIT_W{1'b0}}};
+    y1_s10 <= y1_s9;
+    err2_s10 <= err2_full[PROD3_W-1:ERR2_DROP];
+    part_lo_s11 <= y1_s10 * err2_s10[SPLIT_W-1:0];
+    part_hi_s11 <= y1_s10 * err2_s10[ERR2_W-1:SPLIT_W];
+    prod4_s12 <= {{(PROD4_W - PART2_LO_W) {1'b0}}, part_lo_s11} + {part_hi_s11, {SPLIT_W{1'b0}}};
+    recip_s13   <= (y2_full > {{(Y2_W - FAC_DINV_MANT_W) {1'b0}}, RECIP_MAX}) ? RECIP_MAX :
+        y2_full[FAC_DINV_MANT_W-1:0];
   end
 
   assign resp_valid  = valid_q[STAGES-1];

@@ -60,7 +60,7 @@ module esm_sinr #(
   input wire m_sinr_tready;
   output wire sinr_quiet;
   output wire evt_sinr_drop;
-  output wire [1:0] sinr_hbank_busy;
+  output wire [FAC_BANKS-1:0] sinr_hbank_busy;
 
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_COUNT_W = 3;
@@ -77,7 +77,10 @@ module esm_sinr #(
   localparam integer RES_W = RES_CLOSE_BIT + 1;
   localparam integer Q_W = SINR_Q_W;
   // Cycles from a new collector pointer to its engine's result in sel_res_q
-  localparam [1:0] VIEW_CYCLES = 2'd3;
+  localparam integer VIEW_W = 2;
+  localparam [VIEW_W-1:0] VIEW_CYCLES = 3;
+  // Cycles from a granted read to its word
+  localparam integer RETURN_STAGES = 2;
   localparam [ENGINE_W-1:0] LAST_ENGINE = ENGINES[ENGINE_W-1:0] - 1'b1;
   localparam [FAC_WORD_IDX_W-1:0] LAST_WORD = FAC_META_WORD[FAC_WORD_IDX_W-1:0];
   localparam integer SIDE_W = 1 + LAYER_W + 1 + NUM_LAYERS + SINR_TUSER_W;
@@ -120,8 +123,8 @@ module esm_sinr #(
   reg [ENGINE_W-1:0] view_ptr_q[1:2];
   reg [ENGINE_W-1:0] q_ptr_q[1:3];
   reg [PRB_W-1:0] read_prb_q;
-  reg [ENGINE_W-1:0] return_engine_q[1:2];
-  reg [1:0] return_epoch_q;
+  reg [ENGINE_W-1:0] return_engine_q[1:RETURN_STAGES];
+  reg [RETURN_STAGES-1:0] return_epoch_q;
   reg [ENGINES-1:0] job_hit_q;
   reg [ENGINES-1:0] cancel_hit_q;
   reg [ENGINES-1:0] load_hit_q;
@@ -146,7 +149,7 @@ module esm_sinr #(
         job_hit_q[hit] <= dispatch && (in_ptr_q == hit[ENGINE_W-1:0]);
         cancel_hit_q[hit] <= (cancel && (in_ptr_q == hit[ENGINE_W-1:0])) ||
             (lost_last && (return_engine_q[1] == hit[ENGINE_W-1:0]));
-        load_hit_q[hit] <= ldl_sinr_valid && (return_engine_q[2] == hit[ENGINE_W-1:0]);
+        load_hit_q[hit] <= ldl_sinr_valid && (return_engine_q[RETURN_STAGES] == hit[ENGINE_W-1:0]);
         take_hit_q[hit] <= take && (out_ptr_q == hit[ENGINE_W-1:0]);
       end
     end
@@ -172,7 +175,7 @@ module esm_sinr #(
           .dispatch_prb(cur_next_q[PRB_W-1:0]),
           .in_ptr(in_ptr_q),
           .load_valid(ldl_sinr_valid),
-          .load_engine(return_engine_q[2]),
+          .load_engine(return_engine_q[RETURN_STAGES]),
           .load_idx(ldl_sinr_idx),
           .load_word(ldl_sinr_word),
           .feeding(feeding_q),
@@ -241,14 +244,14 @@ module esm_sinr #(
   wire [PRB_W:0] cur_limit = cur_frozen_q ? cur_count_q : ldl_ready_count;
   wire cur_complete = cur_known_q && (cur_next_q >= {1'b0, cur_nprb_q});
   wire cur_stuck = cur_frozen_q && (cur_next_q >= cur_count_q);
-  reg [1:0] grant_d_q;
+  reg [RETURN_STAGES-1:0] grant_d_q;
   reg last_grant_q;
 
   // The factor RAM returns no word for a read granted in the cycle in which
   // it saw an occasion start in the read's bank. If that was the last word of
   // a PRB, the engine that waits for it is cancelled as well.
   assign lost_last = last_grant_q && ldl_ready_start && (ldl_ready_bank == cur_bank_q);
-  wire retire = cur_valid_q && !reading_q && (grant_d_q == 2'b00) && (cur_complete || cur_stuck);
+  wire retire = cur_valid_q && !reading_q && (grant_d_q == {RETURN_STAGES{1'b0}}) && (cur_complete || cur_stuck);
   wire request = reading_q && !flush_q;
   wire grant = ldl_sinr_rd_ready && request;
   wire start_read = cur_valid_q && !reading_q && !close_pending_q && !retire && !flush_q &&
@@ -301,7 +304,7 @@ module esm_sinr #(
     n_drop = 1'b0;
 
     // Learn the PRB count from the first meta word of the occasion
-    learn_nprb = ldl_sinr_valid && (ldl_sinr_idx == LAST_WORD) && (return_epoch_q[1] == epoch_q);
+    learn_nprb = ldl_sinr_valid && (ldl_sinr_idx == LAST_WORD) && (return_epoch_q[RETURN_STAGES-1] == epoch_q);
     if (learn_nprb && !cur_known_q) begin
       n_cur_known = 1'b1;
       n_cur_nprb  = ldl_sinr_word[FAC_NPRB_LSB+:PRB_W];
@@ -444,21 +447,21 @@ module esm_sinr #(
   // Remember which engine and occasion each granted word belongs to
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_d_q <= 2'b00;
+      grant_d_q <= {RETURN_STAGES{1'b0}};
       last_grant_q <= 1'b0;
     end else if (reg_dp_clear) begin
-      grant_d_q <= 2'b00;
+      grant_d_q <= {RETURN_STAGES{1'b0}};
       last_grant_q <= 1'b0;
     end else begin
-      grant_d_q <= {grant_d_q[0], grant};
+      grant_d_q <= {grant_d_q[RETURN_STAGES-2:0], grant};
       last_grant_q <= grant && (word_q == LAST_WORD);
     end
   end
 
   always @(posedge clk) begin
     return_engine_q[1] <= in_ptr_q;
-    return_engine_q[2] <= return_engine_q[1];
-    return_epoch_q <= {return_epoch_q[0], epoch_q};
+    return_engine_q[RETURN_STAGES] <= return_engine_q[1];
+    return_epoch_q <= {return_epoch_q[RETURN_STAGES-2:0], epoch_q};
   end
 
   assign sinr_fac_rd_valid = request;
@@ -469,13 +472,13 @@ module esm_sinr #(
 
   // Report the factor banks of occasions still to be read, from the next state
   wire n_cur_complete = n_cur_known && (n_cur_next >= {1'b0, n_cur_nprb});
-  reg [1:0] hbank_busy_q;
+  reg [FAC_BANKS-1:0] hbank_busy_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hbank_busy_q <= 2'b00;
+      hbank_busy_q <= {FAC_BANKS{1'b0}};
     end else if (reg_dp_clear) begin
-      hbank_busy_q <= 2'b00;
+      hbank_busy_q <= {FAC_BANKS{1'b0}};
     end else begin
       hbank_busy_q[0] <= n_cur_valid && !n_cur_bank && !n_cur_complete || n_pend_valid && !n_pend_bank;
       hbank_busy_q[1] <= n_cur_valid && n_cur_bank && !n_cur_complete || n_pend_valid && n_pend_bank;
@@ -488,7 +491,7 @@ module esm_sinr #(
   reg sel_done_q;
   reg [RES_W-1:0] sel_res_q;
   reg [Q_W-1:0] sel_q_q;
-  reg [1:0] view_wait_q;
+  reg [VIEW_W-1:0] view_wait_q;
   integer source_group;
 
   always @(posedge clk or negedge rst_n) begin
@@ -544,7 +547,7 @@ module esm_sinr #(
   wire [SLOT_W-1:0] sel_slot = sel_res_q[RES_SLOT_LSB+:SLOT_W];
   wire sel_occasion = sel_res_q[RES_OCCASION_BIT];
   wire [PRB_W-1:0] sel_nprb = sel_res_q[RES_NPRB_LSB+:PRB_W];
-  wire sel_done = sel_done_q && (view_wait_q == 2'd0);
+  wire sel_done = sel_done_q && (view_wait_q == {VIEW_W{1'b0}});
 
   wire sel_last = (sel_prb == sel_nprb - 1'b1);
   wire [OUT_COUNT_W-1:0] out_level;
@@ -589,8 +592,8 @@ module esm_sinr #(
       if (take) begin
         out_ptr_q   <= next_engine(out_ptr_q);
         view_wait_q <= VIEW_CYCLES;
-      end else if (view_wait_q != 2'd0) begin
-        view_wait_q <= view_wait_q - 2'd1;
+      end else if (view_wait_q != {VIEW_W{1'b0}}) begin
+        view_wait_q <= view_wait_q - 1'b1;
       end
       if (start_feed) begin
         feeding_q <= 1'b1;

@@ -59,10 +59,10 @@ module esm_sinr_engine (
   output wire [SINR_Q_W-1:0] res_q;
 
   localparam integer ST_W = 2;
-  localparam [ST_W-1:0] ST_IDLE = 2'd0;
-  localparam [ST_W-1:0] ST_LOAD = 2'd1;
-  localparam [ST_W-1:0] ST_RUN = 2'd2;
-  localparam [ST_W-1:0] ST_DONE = 2'd3;
+  localparam [ST_W-1:0] ST_IDLE = 0;
+  localparam [ST_W-1:0] ST_LOAD = 1;
+  localparam [ST_W-1:0] ST_RUN = 2;
+  localparam [ST_W-1:0] ST_DONE = 3;
   localparam integer L_ENTRY_W = FAC_L_ENTRY_W;
   localparam integer L_WORD_W = FAC_L_PER_WORD * L_ENTRY_W;
   localparam integer X_W = 32;
@@ -96,21 +96,21 @@ module esm_sinr_engine (
     reg [LDL_LOWER_W-1:0] base;
     begin
       case (column)
-        4'd0: base = 7'd0;
-        4'd1: base = 7'd15;
-        4'd2: base = 7'd29;
-        4'd3: base = 7'd42;
-        4'd4: base = 7'd54;
-        4'd5: base = 7'd65;
-        4'd6: base = 7'd75;
-        4'd7: base = 7'd84;
-        4'd8: base = 7'd92;
-        4'd9: base = 7'd99;
-        4'd10: base = 7'd105;
-        4'd11: base = 7'd110;
-        4'd12: base = 7'd114;
-        4'd13: base = 7'd117;
-        default: base = 7'd119;
+        0: base = 0;
+        1: base = 15;
+        2: base = 29;
+        3: base = 42;
+        4: base = 54;
+        5: base = 65;
+        6: base = 75;
+        7: base = 84;
+        8: base = 92;
+        9: base = 99;
+        10: base = 105;
+        11: base = 110;
+        12: base = 114;
+        13: base = 117;
+        default: base = 119;
       endcase
       lower_index = base + {{LOWER_PAD_W{1'b0}}, row} - {{LOWER_PAD_W{1'b0}}, column} - 1'b1;
     end

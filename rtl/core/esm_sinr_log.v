@@ -47,7 +47,8 @@ module esm_sinr_log #(
   localparam integer SCALED_W = DIFF_W + SCALE_W;
   localparam integer ROUND_SHIFT = 22;
   localparam integer ROUNDED_W = SCALED_W - ROUND_SHIFT;
-  localparam [SINR_Q_W-1:0] Q_ONE = 44'h100_0000_0000;
+  localparam integer Q_FRAC_W = 40;
+  localparam [SINR_Q_W-1:0] Q_ONE = {{(SINR_Q_W - Q_FRAC_W - 1) {1'b0}}, 1'b1, {Q_FRAC_W{1'b0}}};
   localparam signed [SCALE_W-1:0] LOG_SCALE = 18'sd49321;
   localparam [SINR_CODE_W-1:0] CODE_MAX = {1'b0, {(SINR_CODE_W - 1) {1'b1}}};
   localparam [SINR_CODE_W-1:0] CODE_MIN = {1'b1, {(SINR_CODE_W - 1) {1'b0}}};

@@ -7,6 +7,9 @@ localparam [SYMT_W-1:0] SYMT_DATA = 2'd1;
 localparam [SYMT_W-1:0] SYMT_PILOT = 2'd2;
 localparam [SYMT_W-1:0] SYMT_CAL = 2'd3;
 
+// Descriptor banks
+localparam integer DESC_BANKS = 2;
+
 // Field widths
 localparam integer DESC_PAGE_W = 2;
 localparam integer DESC_COMB_OFF_W = 2;

@@ -61,6 +61,14 @@ localparam integer LDL_UPPER_W = 8;
 // Accumulator of the engine
 localparam integer LDL_ACC_W = 32;
 
+// Reciprocal seed table: index, seed and the reciprocal of a count
+localparam integer RECIP_SEED_INDEX_W = 7;
+localparam integer RECIP_SEED_W = 12;
+localparam integer RECIP_COUNT_RECIP_W = 17;
+
+// Factor RAM banks
+localparam integer FAC_BANKS = 2;
+
 // SINR diagonal term q
 localparam integer SINR_Q_W = 44;
 // SINR code in 1/256 dB
