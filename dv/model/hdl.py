@@ -11,6 +11,10 @@ _DECLARATION = re.compile(
     r"(\w+)\s*=\s*([^;]+);")
 
 
+def _clog2(value):
+    return max(value - 1, 0).bit_length()
+
+
 def _value(text, known):
     text = text.strip()
     negative = text.startswith("-")
@@ -23,12 +27,13 @@ def _value(text, known):
     elif re.fullmatch(r"[0-9_]+", text):
         number = int(text.replace("_", ""))
     else:
-        # Expression of earlier names
-        expression = re.sub(r"\b([A-Za-z_]\w*)\b",
+        # Expression of earlier names and $clog2
+        expression = re.sub(r"(?<!\$)\b([A-Za-z_]\w*)\b",
                             lambda match: str(known[match.group(1)]), text)
-        if not re.fullmatch(r"[0-9+\-*/() ]+", expression):
+        expression = expression.replace("$clog2", "clog2")
+        if not re.fullmatch(r"(?:[0-9+\-*/() ]|clog2)+", expression):
             raise ValueError(f"cannot evaluate localparam value {text!r}")
-        number = eval(expression.replace("/", "//"))
+        number = eval(expression.replace("/", "//"), {"clog2": _clog2})
     return -number if negative else number
 
 
