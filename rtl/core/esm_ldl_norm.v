@@ -133,6 +133,7 @@ module esm_ldl_norm #(
   localparam integer SUM_W = 50;
   localparam integer SUM_SPLIT = 29;
   localparam signed [WIDE_W-1:0] ENTRY_MAX = (1 << (LDL_ENTRY_W - 1)) - 1;
+  localparam signed [WIDE_W-1:0] WIDE_ONE = 1;
   localparam signed [WIDE_W-1:0] ENTRY_MIN = -(1 << (LDL_ENTRY_W - 1));
   localparam [ENGINE_W-1:0] LAST_ENGINE = ENGINES - 1;
 
@@ -364,6 +365,9 @@ module esm_ldl_norm #(
   reg diag_any_q;
   reg [PEAK_W-1:0] peak_q;
   reg signed [COUNT_W:0] shift_q;
+  localparam signed [COUNT_W:0] SHIFT_ZERO = 0;
+  localparam signed [COUNT_W:0] SHIFT_ONE = 1;
+  localparam [PEAK_W+LDL_PIVOT_W-1:0] PEAK_ONE = 1;
   reg signed [EXP_W-1:0] block_exp_q;
   reg [LDL_PIVOT_W-1:0] peak_norm_q;
   reg [DESC_FLOOR_W+FLOOR_SPLIT-1:0] floor_low_q;
@@ -417,8 +421,8 @@ module esm_ldl_norm #(
       if (peak_q[member]) peak_bitlen = member[COUNT_W-1:0] + 1'b1;
     end
     block_exp_full = {proc_exp_q[EXP_W-1], proc_exp_q} - BLOCK_EXP_BIAS + {{2{shift_q[COUNT_W]}}, shift_q};
-    if (shift_q > 7'sd0) begin
-      peak_shifted = ({{LDL_PIVOT_W{1'b0}}, peak_q} + (74'd1 << (shift_q - 7'sd1))) >> shift_q;
+    if (shift_q > SHIFT_ZERO) begin
+      peak_shifted = ({{LDL_PIVOT_W{1'b0}}, peak_q} + (PEAK_ONE << (shift_q - SHIFT_ONE))) >> shift_q;
     end else begin
       peak_shifted = {{LDL_PIVOT_W{1'b0}}, peak_q} << (7'sd0 - shift_q);
     end
@@ -543,7 +547,7 @@ module esm_ldl_norm #(
   // Round in two steps as in the engine: shift by one bit less (or one bit
   // more to the left), then add one and halve. The imaginary part is negated
   // on the way, because -floor((h + 1) / 2) equals floor((~h + 1) / 2).
-  wire shift_right = (shift_q > 7'sd0);
+  wire shift_right = (shift_q > SHIFT_ZERO);
   wire [COUNT_W-1:0] right_count = shift_q[COUNT_W-1:0] - 1'b1;
   wire [COUNT_W-1:0] left_count_norm = {{(COUNT_W - 1) {1'b0}}, 1'b1} - shift_q[COUNT_W-1:0];
 
@@ -625,8 +629,8 @@ module esm_ldl_norm #(
       // Add one and halve
       // The low bit of each sum is dropped
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [WIDE_W-1:0] sum_re = half_re_s3 + 62'sd1;
-      wire signed [WIDE_W-1:0] sum_im = ~half_im_s3 + 62'sd1;
+      wire signed [WIDE_W-1:0] sum_re = half_re_s3 + WIDE_ONE;
+      wire signed [WIDE_W-1:0] sum_im = ~half_im_s3 + WIDE_ONE;
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin

@@ -83,7 +83,12 @@ module esm_sinr_engine (
   localparam [FAC_WORD_IDX_W-1:0] DINV_WORD = FAC_DINV_WORD[FAC_WORD_IDX_W-1:0];
   localparam [FAC_WORD_IDX_W-1:0] META_WORD = FAC_META_WORD[FAC_WORD_IDX_W-1:0];
   localparam integer LOWER_PAD_W = LDL_LOWER_W - LAYER_W;
-  localparam signed [X_W-1:0] X_ONE = 32'sd65536;
+  localparam integer X_FRAC_W = 16;
+  localparam signed [X_W-1:0] X_ONE = {{(X_W - X_FRAC_W - 1) {1'b0}}, 1'b1, {X_FRAC_W{1'b0}}};
+  localparam [X_W-1:0] X_MAX_CODE = {1'b0, {(X_W - 1) {1'b1}}};
+  localparam [X_W-1:0] X_MIN_CODE = {1'b1, {(X_W - 1) {1'b0}}};
+  localparam signed [ACC_W-1:0] X_MAX = {{(ACC_W - X_W) {1'b0}}, X_MAX_CODE};
+  localparam signed [ACC_W-1:0] X_MIN = {{(ACC_W - X_W) {1'b1}}, X_MIN_CODE};
   // A finished x is written 9 cycles after its last product was issued and
   // read 1 cycle after issue, so a product that reads it must be issued at
   // least 9 cycles later
@@ -432,8 +437,8 @@ module esm_sinr_engine (
   function [X_W-1:0] sat_x;
     input signed [ACC_W-1:0] value;
     begin
-      if (value > 64'sh0000_0000_7fff_ffff) sat_x = 32'h7fff_ffff;
-      else if (value < -64'sh0000_0000_8000_0000) sat_x = 32'h8000_0000;
+      if (value > X_MAX) sat_x = X_MAX_CODE;
+      else if (value < X_MIN) sat_x = X_MIN_CODE;
       else sat_x = value[X_W-1:0];
     end
   endfunction
@@ -488,6 +493,23 @@ module esm_sinr_engine (
   // stage of its own adds the square parts in pairs, because 16-bit slices
   // missed the clock by 72 ps with four engines.
   localparam integer NORM_STAGES = 10;
+  // Multiplier pieces of the norm pipeline
+  localparam integer PIECE_W = 8;
+  localparam integer WEIGHT_PIECES = FAC_DINV_MANT_W / PIECE_W;
+  localparam integer X_PIECES = X_W / PIECE_W;
+  localparam integer NORM_PIECES = 2 * X_W / PIECE_W;
+  localparam integer WEIGHT_FULL_W = FAC_SIGMA_MANT_W + FAC_DINV_MANT_W + 1;
+  localparam integer HALF_SQUARE_W = X_W + 2 * PIECE_W;
+  localparam integer NORM_PRODUCT_W = WEIGHT_W + 2 * X_W;
+  localparam integer BIASED_W = NORM_PRODUCT_W + 1;
+  localparam integer NORM_SHIFT_MAX = 95;
+  localparam integer WEIGHT_PAD_W = WEIGHT_FULL_W - FAC_SIGMA_MANT_W;
+  localparam [WEIGHT_FULL_W-1:0] WEIGHT_HALF = {
+    {WEIGHT_PAD_W{1'b0}}, 1'b1, {(FAC_SIGMA_MANT_W - 1) {1'b0}}
+  };
+  localparam signed [EXP_W+1:0] WEIGHT_EXP_BIAS = FAC_SIGMA_MANT_W[EXP_W+1:0];
+  localparam signed [EXP_W+2:0] NORM_EXP_BIAS = 8;
+  localparam signed [EXP_W+2:0] SHIFT_FULL_MAX = NORM_SHIFT_MAX[EXP_W+2:0];
   reg [NORM_STAGES-1:0] norm_valid_q;
   reg [LAYER_W-1:0] n_col_q[1:NORM_STAGES];
   reg signed [X_W-1:0] n1_re_q;
@@ -496,16 +518,16 @@ module esm_sinr_engine (
   reg signed [EXP_W-1:0] n1_exp_q;
   reg [X_W-1:0] n2_re_q;
   reg [X_W-1:0] n2_im_q;
-  reg [FAC_SIGMA_MANT_W+8-1:0] n2_weight_part_q[0:2];
+  reg [FAC_SIGMA_MANT_W+PIECE_W-1:0] n2_weight_part_q[0:WEIGHT_PIECES-1];
   reg signed [EXP_W+1:0] n2_wexp_q;
-  reg [X_W+8-1:0] n3_re_part_q[0:3];
-  reg [X_W+8-1:0] n3_im_part_q[0:3];
+  reg [X_W+PIECE_W-1:0] n3_re_part_q[0:X_PIECES-1];
+  reg [X_W+PIECE_W-1:0] n3_im_part_q[0:X_PIECES-1];
   reg [WEIGHT_W-1:0] n3_weight_q;
   reg [NORM_SHIFT_W-1:0] n3_shift_q;
-  reg [X_W+16-1:0] n4_re_low_q;
-  reg [X_W+16-1:0] n4_re_high_q;
-  reg [X_W+16-1:0] n4_im_low_q;
-  reg [X_W+16-1:0] n4_im_high_q;
+  reg [HALF_SQUARE_W-1:0] n4_re_low_q;
+  reg [HALF_SQUARE_W-1:0] n4_re_high_q;
+  reg [HALF_SQUARE_W-1:0] n4_im_low_q;
+  reg [HALF_SQUARE_W-1:0] n4_im_high_q;
   reg [WEIGHT_W-1:0] n4_weight_q;
   reg [NORM_SHIFT_W-1:0] n4_shift_q;
   reg [2*X_W-1:0] n5_re_sq_q;
@@ -515,16 +537,29 @@ module esm_sinr_engine (
   reg [2*X_W-1:0] n6_norm_q;
   reg [WEIGHT_W-1:0] n6_weight_q;
   reg [NORM_SHIFT_W-1:0] n6_shift_q;
-  reg [WEIGHT_W+8-1:0] n7_part_q[0:7];
+  reg [WEIGHT_W+PIECE_W-1:0] n7_part_q[0:NORM_PIECES-1];
   reg [NORM_SHIFT_W-1:0] n7_shift_q;
   reg [WEIGHT_W+X_W-1:0] n8_low_q;
   reg [WEIGHT_W+X_W-1:0] n8_high_q;
   reg [NORM_SHIFT_W-1:0] n8_shift_q;
-  reg [WEIGHT_W+2*X_W:0] n9_biased_q;
+  reg [BIASED_W-1:0] n9_biased_q;
   reg [NORM_SHIFT_W-1:0] n9_shift_q;
   reg [SINR_Q_W-1:0] n10_term_q;
   integer stage;
   integer part;
+
+  // Sum four piece products at their byte offsets
+  function [WEIGHT_W+X_W-1:0] add_pieces;
+    input [WEIGHT_W+PIECE_W-1:0] part0;
+    input [WEIGHT_W+PIECE_W-1:0] part1;
+    input [WEIGHT_W+PIECE_W-1:0] part2;
+    input [WEIGHT_W+PIECE_W-1:0] part3;
+    begin
+      add_pieces = {{(3 * PIECE_W) {1'b0}}, part0} +
+          {{(2 * PIECE_W) {1'b0}}, part1, {PIECE_W{1'b0}}} +
+          {{PIECE_W{1'b0}}, part2, {(2 * PIECE_W) {1'b0}}} + {part3, {(3 * PIECE_W) {1'b0}}};
+    end
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -537,20 +572,24 @@ module esm_sinr_engine (
   end
 
   wire signed [EXP_W+1:0] weight_exp = {{2{sigma_exp_q[EXP_W-1]}}, sigma_exp_q} +
-      {{2{n1_exp_q[EXP_W-1]}}, n1_exp_q} + 10'sd24;
-  wire signed [EXP_W+2:0] shift_full = -11'sd8 - {n2_wexp_q[EXP_W+1], n2_wexp_q};
-  wire [NORM_SHIFT_W-1:0] shift_clamped = (shift_full < 11'sd0) ? 7'd0 : (shift_full > 11'sd95) ? 7'd95 :
-      shift_full[NORM_SHIFT_W-1:0];
+      {{2{n1_exp_q[EXP_W-1]}}, n1_exp_q} + WEIGHT_EXP_BIAS;
+  wire signed [EXP_W+2:0] shift_full = -NORM_EXP_BIAS - {n2_wexp_q[EXP_W+1], n2_wexp_q};
+  wire [NORM_SHIFT_W-1:0] shift_clamped = shift_full[EXP_W+2] ? {NORM_SHIFT_W{1'b0}} :
+      (shift_full > SHIFT_FULL_MAX) ? NORM_SHIFT_MAX[NORM_SHIFT_W-1:0] : shift_full[NORM_SHIFT_W-1:0];
   // The rounded-away bits of the weight are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [48:0] weight_rounded = {17'd0, n2_weight_part_q[0]} + {9'd0, n2_weight_part_q[1], 8'd0} +
-      {1'b0, n2_weight_part_q[2], 16'd0} + 49'h80_0000;
+  wire [WEIGHT_FULL_W-1:0] weight_rounded =
+      {{(WEIGHT_PAD_W - PIECE_W) {1'b0}}, n2_weight_part_q[0]} +
+      {{(WEIGHT_PAD_W - 2 * PIECE_W) {1'b0}}, n2_weight_part_q[1], {PIECE_W{1'b0}}} +
+      {{(WEIGHT_PAD_W - 3 * PIECE_W) {1'b0}}, n2_weight_part_q[2], {(2 * PIECE_W) {1'b0}}} +
+      WEIGHT_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [88:0] norm_product = {32'd0, n8_low_q} + {n8_high_q, 32'd0};
-  wire [89:0] half_norm = (n8_shift_q == 7'd0) ? 90'd0 : (90'd1 << (n8_shift_q - 7'd1));
+  wire [NORM_PRODUCT_W-1:0] norm_product = {{X_W{1'b0}}, n8_low_q} + {n8_high_q, {X_W{1'b0}}};
+  wire [BIASED_W-1:0] half_norm = (n8_shift_q == {NORM_SHIFT_W{1'b0}}) ? {BIASED_W{1'b0}} :
+      ({{(BIASED_W - 1) {1'b0}}, 1'b1} << (n8_shift_q - 1'b1));
   // Bits above the clamp are tested, not kept
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [89:0] norm_shifted = n9_biased_q >> n9_shift_q;
+  wire [BIASED_W-1:0] norm_shifted = n9_biased_q >> n9_shift_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -566,32 +605,32 @@ module esm_sinr_engine (
     n1_exp_q   <= dinv_q[norm_row*FAC_DINV_ENTRY_W+FAC_DINV_MANT_W+:EXP_W];
 
     // Magnitudes and the weight by 8-bit slices
-    n2_re_q    <= n1_re_q[X_W-1] ? 32'd0 - n1_re_q : n1_re_q;
-    n2_im_q    <= n1_im_q[X_W-1] ? 32'd0 - n1_im_q : n1_im_q;
-    for (part = 0; part < 3; part = part + 1) begin
-      n2_weight_part_q[part] <= sigma_mant_q * n1_recip_q[8*part+:8];
+    n2_re_q    <= n1_re_q[X_W-1] ? {X_W{1'b0}} - n1_re_q : n1_re_q;
+    n2_im_q    <= n1_im_q[X_W-1] ? {X_W{1'b0}} - n1_im_q : n1_im_q;
+    for (part = 0; part < WEIGHT_PIECES; part = part + 1) begin
+      n2_weight_part_q[part] <= sigma_mant_q * n1_recip_q[PIECE_W*part+:PIECE_W];
     end
     n2_wexp_q <= weight_exp;
 
     // Square parts by byte, rounded weight and its shift
-    for (part = 0; part < 4; part = part + 1) begin
-      n3_re_part_q[part] <= n2_re_q * n2_re_q[8*part+:8];
-      n3_im_part_q[part] <= n2_im_q * n2_im_q[8*part+:8];
+    for (part = 0; part < X_PIECES; part = part + 1) begin
+      n3_re_part_q[part] <= n2_re_q * n2_re_q[PIECE_W*part+:PIECE_W];
+      n3_im_part_q[part] <= n2_im_q * n2_im_q[PIECE_W*part+:PIECE_W];
     end
-    n3_weight_q <= weight_rounded[48:FAC_SIGMA_MANT_W];
+    n3_weight_q <= weight_rounded[WEIGHT_FULL_W-1:FAC_SIGMA_MANT_W];
     n3_shift_q <= shift_clamped;
 
     // Square halves
-    n4_re_low_q <= {8'd0, n3_re_part_q[0]} + {n3_re_part_q[1], 8'd0};
-    n4_re_high_q <= {8'd0, n3_re_part_q[2]} + {n3_re_part_q[3], 8'd0};
-    n4_im_low_q <= {8'd0, n3_im_part_q[0]} + {n3_im_part_q[1], 8'd0};
-    n4_im_high_q <= {8'd0, n3_im_part_q[2]} + {n3_im_part_q[3], 8'd0};
+    n4_re_low_q <= {{PIECE_W{1'b0}}, n3_re_part_q[0]} + {n3_re_part_q[1], {PIECE_W{1'b0}}};
+    n4_re_high_q <= {{PIECE_W{1'b0}}, n3_re_part_q[2]} + {n3_re_part_q[3], {PIECE_W{1'b0}}};
+    n4_im_low_q <= {{PIECE_W{1'b0}}, n3_im_part_q[0]} + {n3_im_part_q[1], {PIECE_W{1'b0}}};
+    n4_im_high_q <= {{PIECE_W{1'b0}}, n3_im_part_q[2]} + {n3_im_part_q[3], {PIECE_W{1'b0}}};
     n4_weight_q <= n3_weight_q;
     n4_shift_q <= n3_shift_q;
 
     // Squares
-    n5_re_sq_q <= {16'd0, n4_re_low_q} + {n4_re_high_q, 16'd0};
-    n5_im_sq_q <= {16'd0, n4_im_low_q} + {n4_im_high_q, 16'd0};
+    n5_re_sq_q <= {{(2 * PIECE_W) {1'b0}}, n4_re_low_q} + {n4_re_high_q, {(2 * PIECE_W) {1'b0}}};
+    n5_im_sq_q <= {{(2 * PIECE_W) {1'b0}}, n4_im_low_q} + {n4_im_high_q, {(2 * PIECE_W) {1'b0}}};
     n5_weight_q <= n4_weight_q;
     n5_shift_q <= n4_shift_q;
 
@@ -601,16 +640,14 @@ module esm_sinr_engine (
     n6_shift_q <= n5_shift_q;
 
     // Weight times norm by byte
-    for (part = 0; part < 8; part = part + 1) begin
-      n7_part_q[part] <= n6_weight_q * n6_norm_q[8*part+:8];
+    for (part = 0; part < NORM_PIECES; part = part + 1) begin
+      n7_part_q[part] <= n6_weight_q * n6_norm_q[PIECE_W*part+:PIECE_W];
     end
     n7_shift_q <= n6_shift_q;
 
     // Add the parts in fours
-    n8_low_q <= {24'd0, n7_part_q[0]} + {16'd0, n7_part_q[1], 8'd0} +
-        {8'd0, n7_part_q[2], 16'd0} + {n7_part_q[3], 24'd0};
-    n8_high_q <= {24'd0, n7_part_q[4]} + {16'd0, n7_part_q[5], 8'd0} +
-        {8'd0, n7_part_q[6], 16'd0} + {n7_part_q[7], 24'd0};
+    n8_low_q <= add_pieces(n7_part_q[0], n7_part_q[1], n7_part_q[2], n7_part_q[3]);
+    n8_high_q <= add_pieces(n7_part_q[4], n7_part_q[5], n7_part_q[6], n7_part_q[7]);
     n8_shift_q <= n7_shift_q;
 
     // Full product and rounding bias
@@ -618,7 +655,7 @@ module esm_sinr_engine (
     n9_shift_q <= n8_shift_q;
 
     // Shift and clamp
-    n10_term_q <= (norm_shifted > {{(WEIGHT_W + 2 * X_W + 1 - SINR_Q_W) {1'b0}}, QMAX}) ? QMAX :
+    n10_term_q <= (norm_shifted > {{(BIASED_W - SINR_Q_W) {1'b0}}, QMAX}) ? QMAX :
         norm_shifted[SINR_Q_W-1:0];
   end
 

@@ -47,6 +47,9 @@ module esm_sinr_log #(
   localparam integer SCALED_W = DIFF_W + SCALE_W;
   localparam integer ROUND_SHIFT = 22;
   localparam integer ROUNDED_W = SCALED_W - ROUND_SHIFT;
+  localparam signed [SCALED_W-1:0] ROUND_HALF = {
+    {(SCALED_W - ROUND_SHIFT) {1'b0}}, 1'b1, {(ROUND_SHIFT - 1) {1'b0}}
+  };
   localparam integer Q_FRAC_W = 40;
   localparam [SINR_Q_W-1:0] Q_ONE = {{(SINR_Q_W - Q_FRAC_W - 1) {1'b0}}, 1'b1, {Q_FRAC_W{1'b0}}};
   localparam signed [SCALE_W-1:0] LOG_SCALE = 18'sd49321;
@@ -208,7 +211,7 @@ module esm_sinr_log #(
   // Round, saturate and apply the special cases
   // The rounded-away bits are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SCALED_W-1:0] rounded_full = scaled_s8 + 42'sd2097152;
+  wire signed [SCALED_W-1:0] rounded_full = scaled_s8 + ROUND_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [ROUNDED_W-1:0] rounded = rounded_full[SCALED_W-1:ROUND_SHIFT];
   reg [SINR_CODE_W-1:0] code_s9;
