@@ -309,15 +309,23 @@ run.
        engine instead runs 42 single-PRB engines of one multiplier each on a
        24-cycle grid. Throughput and latency meet the plan, at a higher
        register count.
-   * - Numeric widths left in the LDL^H and SINR units
+   * - Numeric widths left in the LDL^H, SINR, register and export units
      - weakness
-     - The ports, registers, fields and counts of the LDL^H and SINR modules
-       take their widths from the include files or from local parameters
-       derived from them. The product widths inside the Newton steps of
-       ``esm_ldl_recip`` and inside the weight and norm pipeline of
-       ``esm_sinr_engine``, the slot tag shift registers of ``esm_ldl_mac``,
-       and the two-bit bank busy outputs and short pipelines of ``esm_sinr``
-       still have numeric widths.
+     - The ports, registers, fields, counts, exponent limits and product
+       widths of these units take their widths from the include files or
+       from local parameters derived from them. A few numbers stay. The seed
+       table ``esm_recip_seed_rom`` is generated and keeps numeric port
+       widths, which ``RECIP_SEED_INDEX_W``, ``RECIP_SEED_W`` and
+       ``RECIP_COUNT_RECIP_W`` in ``esm_factor.vh`` repeat. The entry index
+       tables and reciprocal request slots of ``esm_ldl_engine`` and
+       ``esm_sinr_engine`` are constant tables of unsized values, whose
+       widths come from the function types. State codes (``esm_export_req``,
+       ``esm_regs_tables``), cadence codes (``esm_regs_check``) and AXI codes
+       (``BURST_INCR``, ``CACHE_BUFFERABLE``, ``RESP_OKAY``) keep their
+       encodings as sized values of named widths. The pointer pipelines of
+       ``esm_sinr`` (``view_ptr_q``, ``q_ptr_q``) have numeric depths, not
+       widths. The bank busy wires of ``esm_top``, ``esm_cal`` and
+       ``esm_slice`` are outside this change and still have two-bit widths.
    * - Detection multipliers
      - weakness
      - 136 complex multipliers against the plan's 120, because stages with
