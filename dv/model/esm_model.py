@@ -644,12 +644,18 @@ READOUT_OFFSET = {1024: P.READOUT_OFFSET_1024, 2048: P.READOUT_OFFSET_2048,
 FFT_SIZES = {P.FFT_SIZE_1024: 1024, P.FFT_SIZE_2048: 2048, P.FFT_SIZE_4096: 4096}
 GRAM_LINK_DELAY = P.LAT_DMP + P.LAT_CHE_H + P.LAT_MF_GRAM
 
+# Live RE latency L_N after T_s, less the readout slot 2k, and the window of every live beat
+# around it (specification, Live latency)
+LIVE_PIPELINE = 308
+LATENCY_WINDOW = (-16, 15)
+LIVE_LATENCY = {n: offset + LIVE_PIPELINE for n, offset in READOUT_OFFSET.items()}
+
 
 class Inputs:
     """What the testbench plays: descriptor, tables, port samples and slot layout."""
 
     def __init__(self, desc, prb_table, pilot_re, pilot_im, ports, slots, port_skew=None,
-                 slot_descs=None, first_after_reset=None):
+                 slot_descs=None, first_after_reset=None, tag_faults=None):
         self.desc = desc
         self.prb_table = list(prb_table)
         self.pilot_re = pilot_re
@@ -661,6 +667,9 @@ class Inputs:
         self.slot_descs = slot_descs
         # First slot after a datapath reset, which clears every factor written before it
         self.first_after_reset = first_after_reset
+        # Link tag faults of the first slot: {"slice", "symbol", "re", "count"}, both parts of
+        # each RE
+        self.tag_faults = list(tag_faults or [])
 
 
 def classify(desc, n_slots):
@@ -923,11 +932,25 @@ class Model:
             exps.append(exp)
             oks.append(symbol["ok"])
         incomplete = not all(oks)
+        faulted = self.fault_res(readout, n_sc)
         parts = []
         for part in range(2):
             rows = slice(8 * part, 8 * part + 8)
-            words = [(lanes_re[i][rows], lanes_im[i][rows], exps[i]) for i in range(P.NUM_SLICES)]
+            words = []
+            for i in range(P.NUM_SLICES):
+                word_re, word_im, word_exp = lanes_re[i][rows], lanes_im[i][rows], exps[i]
+                # A slice whose tag disagrees contributes zero lanes at the empty exponent
+                if faulted[i].any():
+                    carried = lanes_re[i][:, faulted[i]].any() or lanes_im[i][:, faulted[i]].any()
+                    if not carried:
+                        raise ValueError(f"tag fault on slice {i}, which carries no data in the "
+                                         f"faulted REs")
+                    word_re = np.where(faulted[i][None], 0, word_re)
+                    word_im = np.where(faulted[i][None], 0, word_im)
+                    word_exp = np.where(faulted[i], EXP_EMPTY, word_exp)
+                words.append((word_re, word_im, word_exp))
             parts.append(comb_sum(words))
+        tag_error = faulted.any(axis=0)
 
         records = occasion["records"]
         batch = stack_records(records)
@@ -953,7 +976,8 @@ class Model:
                 tuser |= (prb << P.LTU_PRB_LSB) | (sc << P.LTU_SC_LSB)
                 tuser |= (int(exponent[prb]) & 0xFF) << P.LTU_EXP_LSB
                 tuser |= int(record["floored"] != 0) << P.LTU_FLOORED_BIT
-                tuser |= int(incomplete or record["incomplete"]) << P.LTU_INCOMPLETE_BIT
+                flagged = incomplete or record["incomplete"] or tag_error[12 * prb + sc]
+                tuser |= int(flagged) << P.LTU_INCOMPLETE_BIT
                 tuser |= int(backlog) << P.LTU_BACKLOG_BIT
                 tdata = 0
                 tkeep = 0
@@ -967,6 +991,26 @@ class Model:
                               "values": (out_re[:, prb, sc], out_im[:, prb, sc], int(exponent[prb]))})
             packets.append((prb, beats))
         return packets, incomplete
+
+    def fault_res(self, readout, n_sc):
+        """REs of a data symbol whose link tag is faulted, per slice [16, n_sc].
+
+        Each faulted RE disagrees in both link cycles, so it counts twice on TAG_ERR.
+        """
+        faulted = np.zeros((P.NUM_SLICES, n_sc), dtype=bool)
+        for fault in self.inputs.tag_faults:
+            if readout["slot"] != 0 or readout["sym"] != fault["symbol"]:
+                continue
+            if readout["kind"] != P.KIND_LIVE:
+                raise ValueError(f"tag fault on symbol {fault['symbol']}, which is not a live data "
+                                 f"symbol; the model places faults on live symbols only")
+            first, count = fault["re"], fault["count"]
+            if first < 0 or count < 1 or first + count > n_sc:
+                raise ValueError(f"tag fault on REs {first} to {first + count - 1} outside the "
+                                 f"{n_sc} REs of the symbol")
+            faulted[fault["slice"], first:first + count] = True
+            self.counters["TAG_ERR"] += 2 * count
+        return faulted
 
     # Timeline and backlog schedule
     def timeline(self, readouts):
@@ -1072,6 +1116,11 @@ class Model:
             if incomplete:
                 incomplete_symbols.add((kind, readout["slot"], readout["sym"]))
         self.counters["INCOMPLETE"] = len(incomplete_symbols)
+        live = {r["sym"] for r in readouts if r["slot"] == 0 and r["kind"] == P.KIND_LIVE}
+        for fault in self.inputs.tag_faults:
+            if fault["symbol"] not in live:
+                raise ValueError(f"tag fault on symbol {fault['symbol']} of the first slot, which "
+                                 f"is not a live data symbol with a factor")
 
         # Order of the packets on the layer stream
         schedules = [self.backlog_schedule(readouts, latency) for latency in self.ready_latency]
@@ -1106,6 +1155,10 @@ class Model:
         for key in order:
             self.beats.extend(lookup[key])
         self.counters["OUT_SAT"] = sum(1 for beat in self.beats if beat["sat"])
+        self.latency_windows = [
+            (self.inputs.slots[r["slot"]]["number"], r["sym"],
+             LIVE_LATENCY[self.slot_info[r["slot"]]["n"]]) + LATENCY_WINDOW
+            for r in readouts if r["kind"] == P.KIND_LIVE and r.get("packets")]
         self.readouts = readouts
         self.occasions = occasions
         return self.beats

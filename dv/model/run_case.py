@@ -236,6 +236,11 @@ def main():
         inputs.first_after_reset = int(case.config["dp_reset"][0]) + 1
         print(f"run_case: factors cleared by a datapath reset before slot index "
               f"{inputs.first_after_reset}", flush=True)
+    fault = case.config.get("tag_fault")
+    if fault:
+        inputs.tag_faults = [fault]
+        print(f"run_case: link tag of slice {fault['slice']} faulted on REs {fault['re']} to "
+              f"{fault['re'] + fault['count'] - 1} of symbol {fault['symbol']}", flush=True)
     model_started = time.monotonic()
     model = esm_model.Model(inputs)
     beats = model.run()
@@ -250,6 +255,15 @@ def main():
                                                                               flush=True)).run()
         model.counters.update(options.counters)
         write_option_outputs(outdir, options, model)
+    # Latency window of every live symbol, and the tag fault for the testbench to place
+    write_lines(outdir / "expected_latency.txt",
+                [f"{number} {symbol} {latency} {low} {high}"
+                 for number, symbol, latency, low, high in model.latency_windows])
+    fault_file = outdir / "tag_fault.txt"
+    if fault:
+        write_lines(fault_file, [f"{fault['slice']} {fault['symbol']} {fault['re']} {fault['count']}"])
+    elif fault_file.exists():
+        fault_file.unlink()
     addresses = channel.counter_addresses(HEADER)
     counter_lines = []
     for name, value in model.counters.items():
