@@ -55,6 +55,18 @@ class esm_scoreboard;
   longint offset_min;
   longint symbol_latency[int];
 
+  // Latency window of every live symbol from the model, by symbol key: L_N and the deviation
+  // from T_s + L_N + 2k allowed to a beat. Held only without hold-off, reset or drops.
+  localparam longint LATENCY_WINDOW_MAX = 32;
+  bit latency_held;
+  longint window_latency[int];
+  longint window_low[int];
+  longint window_high[int];
+  longint deviation_min[int];
+  longint deviation_max[int];
+  longint window_outside;
+  longint window_beats;
+
   function new(esm_case cfg, virtual esm_sys_if sys, mailbox#(esm_beat) beats);
     this.cfg   = cfg;
     this.sys   = sys;
@@ -152,6 +164,54 @@ class esm_scoreboard;
     open_packets = packet_first.size();
     $display("scoreboard: expecting %0d beats in %0d packets (%0d live, %0d backlog)",
              exp_tuser.size(), open_packets, live_order.size(), backlog_order.size());
+    return 1;
+  endfunction
+
+  // Read expected_latency.txt: slot number, symbol, L_N and the lowest and highest deviation
+  function bit load_window();
+    string path = {cfg.dir, "/expected_latency.txt"};
+    int fd = $fopen(path, "r");
+    string line;
+    int number = 0;
+    if (fd == 0) begin
+      $display("scoreboard: cannot open %s", path);
+      return 0;
+    end
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      int slot;
+      int symbol;
+      longint latency;
+      longint low;
+      longint high;
+      logic [LAYER_TUSER_W-1:0] tuser;
+      int key;
+      number++;
+      if ($sscanf(line, "%d %d %d %d %d", slot, symbol, latency, low, high) != 5) begin
+        $display("scoreboard: %s:%0d: unparsed line", path, number);
+        $fclose(fd);
+        return 0;
+      end
+
+      // The spread target bounds the window
+      if (low > high || high - low + 1 > LATENCY_WINDOW_MAX) begin
+        $display("scoreboard: %s:%0d: window %0d to %0d is wider than %0d cycles", path, number,
+                 low, high, LATENCY_WINDOW_MAX);
+        $fclose(fd);
+        return 0;
+      end
+      tuser = '0;
+      tuser[LTU_SLOT_LSB+:SLOT_W] = SLOT_W'(slot);
+      tuser[LTU_SYM_LSB+:SYM_W] = SYM_W'(symbol);
+      key = symbol_key(tuser);
+      window_latency[key] = latency;
+      window_low[key] = low;
+      window_high[key] = high;
+    end
+    $fclose(fd);
+    $display("scoreboard: latency windows of %0d live symbols, %s", window_latency.num(),
+             latency_held ? "every live beat held to its window" : "reported only");
     return 1;
   endfunction
 
@@ -318,6 +378,35 @@ class esm_scoreboard;
       if (!latency_seen || offset < offset_min) offset_min = offset;
       latency_seen = 1;
       symbol_latency[symbol_key(beat.tuser)] = latency;
+      check_window(beat, offset);
+    end
+  endfunction
+
+  // Deviation of a live beat from T_s + L_N + 2k against the model's window
+  function void check_window(esm_beat beat, longint offset);
+    int key = symbol_key(beat.tuser);
+    longint deviation;
+    if (!window_latency.exists(key)) begin
+      if (latency_held) begin
+        error($sformatf("live beat of %s without a latency window", describe(beat.tuser)));
+      end
+      return;
+    end
+    deviation = offset - window_latency[key];
+    window_beats++;
+    if (!deviation_min.exists(key) || deviation < deviation_min[key]) deviation_min[key] = deviation;
+    if (!deviation_max.exists(key) || deviation > deviation_max[key]) deviation_max[key] = deviation;
+    if (deviation >= window_low[key] && deviation <= window_high[key]) return;
+    window_outside++;
+    if (latency_held) begin
+      error($sformatf(
+            "beat of %s leaves %0d cycles from T_s + L_N + 2k (L_N %0d), outside %0d to %0d",
+            describe(beat.tuser),
+            deviation,
+            window_latency[key],
+            window_low[key],
+            window_high[key]
+            ));
     end
   endfunction
 
@@ -473,7 +562,33 @@ class esm_scoreboard;
     end else if (latency_limit > 0 || spread_limit > 0) begin
       error("no live beat to measure the latency on");
     end
+    report_window();
     return errors;
+  endfunction
+
+  // Deviation from the latency windows over every live symbol
+  function void report_window();
+    longint low = 0;
+    longint high = 0;
+    longint window_from = 0;
+    longint window_to = 0;
+    bit first = 1;
+    foreach (deviation_min[key]) begin
+      if (first || deviation_min[key] < low) low = deviation_min[key];
+      if (first || deviation_max[key] > high) high = deviation_max[key];
+      if (first || window_low[key] < window_from) window_from = window_low[key];
+      if (first || window_high[key] > window_to) window_to = window_high[key];
+      first = 0;
+    end
+    if (first) begin
+      $display("scoreboard: no live beat measured against a latency window");
+      return;
+    end
+    $display(
+        "scoreboard: RE latency less T_s + L_N + 2k over %0d live symbols: min %0d, max %0d cycles, window %0d to %0d",
+        deviation_min.num(), low, high, window_from, window_to);
+    $display("scoreboard: %0d of %0d live beats outside the window, %s", window_outside,
+             window_beats, latency_held ? "checked" : "not held to it");
   endfunction
 
   // STATUS bit of a counter name

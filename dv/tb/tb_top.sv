@@ -152,6 +152,7 @@ module tb_top;
   int fault_count = 1;
   logic [TAG_W-1:0] fault_tag;
   bit fault_forcing;
+  bit fault_modelled;
   longint fault_cycles;
   longint fault_issues;
 
@@ -699,7 +700,28 @@ module tb_top;
     end
   end
 
-  // Expect the incomplete flag on the faulted REs, data as in the model
+  // Tag fault that the model predicts, from the case folder: slice, symbol, first RE and count
+  function automatic bit read_fault(string path);
+    int fd = $fopen(path, "r");
+    string line;
+    int slice;
+    int symbol;
+    int re;
+    int count;
+    if (fd == 0) return 0;
+    if ($fgets(line, fd) <= 0 || $sscanf(line, "%d %d %d %d", slice, symbol, re, count) != 4) begin
+      $fatal(1, "tb_top: FAIL, %s cannot be read", path);
+    end
+    $fclose(fd);
+    fault_slice = slice;
+    fault_symbol = symbol;
+    fault_re = re;
+    fault_count = count;
+    return 1;
+  endfunction
+
+  // Expect the incomplete flag on the faulted REs. Without a modelled fault the data are the
+  // model's for a slice that contributes zero, and the flag is set here.
   function automatic void fault_expect();
     int changed = 0;
     foreach (board.exp_tuser[i]) begin
@@ -709,18 +731,22 @@ module tb_top;
       if (int'(tuser[LTU_SLOT_LSB+:SLOT_W]) != cfg.slot_number[0]) continue;
       if (int'(tuser[LTU_SYM_LSB+:SYM_W]) != fault_symbol) continue;
       if (re < fault_re || re >= fault_re + fault_count) continue;
-      if (tuser[LTU_INCOMPLETE_BIT] !== 1'b0) fail($sformatf("model RE %0d already incomplete", re));
-      board.exp_tuser[i][LTU_INCOMPLETE_BIT] = 1'b1;
+      if (fault_modelled) begin
+        if (tuser[LTU_INCOMPLETE_BIT] !== 1'b1) fail($sformatf("model RE %0d not incomplete", re));
+      end else begin
+        if (tuser[LTU_INCOMPLETE_BIT] !== 1'b0) fail($sformatf("model RE %0d already incomplete", re));
+        board.exp_tuser[i][LTU_INCOMPLETE_BIT] = 1'b1;
+      end
       changed++;
     end
-    $display("tb_top: tag fault on slice %0d, slot %0d symbol %0d, REs %0d to %0d, %0d beats flagged",
+    $display("tb_top: tag fault on slice %0d, slot %0d symbol %0d, REs %0d to %0d, %0d beats flagged%s",
              fault_slice, cfg.slot_number[0], fault_symbol, fault_re, fault_re + fault_count - 1,
-             changed);
+             changed, fault_modelled ? " with data and TAG_ERR from the model" : "");
     if (changed != fault_count) begin
       fail($sformatf("%0d expected beats carry the faulted REs, expected %0d", changed,
                      fault_count));
     end
-    board.own_counter["TAG_ERR"] = 1;
+    if (!fault_modelled) board.own_counter["TAG_ERR"] = 1;
   endfunction
 
   // TAG_ERR counts each faulted link cycle, and its status bit drives irq through its mask
@@ -843,6 +869,13 @@ module tb_top;
       if (fault_slice < 0 || fault_slice >= NUM_SLICES || fault_count < 1)
         $fatal(1, "tb_top: bad tag fault settings");
     end
+    if (read_fault({case_dir, "/tag_fault.txt"})) begin
+      if (fault_on) $fatal(1, "tb_top: the case brings its tag fault, give no +tag_fault_slice");
+      fault_on = 1;
+      fault_modelled = 1;
+    end
+    if (fault_on && (fault_slice < 0 || fault_slice >= NUM_SLICES || fault_count < 1))
+      $fatal(1, "tb_top: bad tag fault settings");
     recommit = $test$plusargs("recommit");
     if (!(test inside {"normal", "soft_reset", "hard_reset"}))
       $fatal(1, "tb_top: unknown +test=%s", test);
@@ -886,6 +919,8 @@ module tb_top;
     board.flush_allowed = test == "soft_reset";
     board.latency_limit = latency_limit;
     board.spread_limit = spread_limit;
+    board.latency_held = sink.mode == "none" && test == "normal" && !board.drops_allowed;
+    if (!board.load_window()) $fatal(1, "tb_top: FAIL, the latency windows cannot be read");
     if (board.strict_order) $display("tb_top: live and backlog packets in the model's order");
     else $display("tb_top: live and backlog packets each in order, interleaving free");
     if (board.drops_allowed) $display("tb_top: live drops allowed, counted from the stream");
