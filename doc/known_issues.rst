@@ -110,10 +110,14 @@ run.
        tests and ``top_one_symbol_vl``, and measured 97.4% of lines and
        95.3% of branches against 90%, and it counted every one of the test
        plan's 61 cover points over the 84 passing top-level tests. No second
-       top-level test runs under Verilator. ``tag_error`` is hit only by
+       top-level test runs under Verilator. ``tag_error`` is hit by
        ``top_tag_error``, which forces the tag of a slice whose antennas are
-       all masked, so a tag error on a slice that carries data is not run at
-       the top level, and the test runs in the simulator only.
+       all masked, and by ``top_tag_error_live``, which forces it on eight
+       REs of a live symbol on a slice that carries data and takes their
+       layers and ``TAG_ERR`` from the model. Both run in the simulator only.
+       The model places a tag fault on live symbols of the first slot only,
+       so a tag error on a backlog RE or on a Gram word of a live slice is
+       not run at the top level.
    * - Verilator top-level build time
      - weakness
      - Verilator refuses to build ``esm_slice`` as a hierarchical block,
@@ -324,8 +328,31 @@ run.
        equal to the events seen), not bit for bit.
    * - Latency limits
      - weakness
-     - The latency and spread limits are enforced in ``top_full_4096`` only.
-       Other top-level tests report them.
+     - Every top-level test without backpressure on the layer stream, reset
+       or ``+allow_drops`` holds each live beat to the window of the
+       specification's live latency, ``T_s + L_N + 2k`` from -16 to +15
+       cycles, which the model writes into the case folder. ``L_N - R_N``
+       (308) is the design's pipeline latency as measured by
+       ``top_one_symbol`` and ``top_cadence2`` (302 to 313 cycles), because
+       the detection engine's document does not give the latency of its
+       output queue and arbiter, so the window is not derived from the unit
+       schedules. Tests with backpressure, the reset tests and backlog beats
+       only report their deviation, and every random case of
+       ``dv/tests.list`` draws layer backpressure, so only
+       ``top_random_v3_4096_s9_ready`` holds random masks and allocations
+       to the window. Of the top-level tests, ``top_one_symbol``,
+       ``top_two_symbol``, ``top_mask_changes``, ``top_cadence2``,
+       ``top_tag_error``, ``top_tag_error_live`` and
+       ``top_random_v3_4096_s9_ready`` were run held to the window (every
+       live beat 6 cycles before to 5 after its due cycle), and
+       ``top_holdoff_budget`` and ``top_random_v3_4096_s7`` reporting it. The
+       other top-level tests, ``top_full_4096`` included, have not been run
+       with it. The absolute limit of 17,700 cycles and the spread limit of
+       32 stay plusargs of ``top_full_4096``, and the spread that
+       ``+spread_limit`` checks (latency less ``2k``) mixes the readout
+       offsets of different FFT sizes in a case of several sizes (6,155
+       cycles in ``top_random_v3_4096_s9_ready``), so it is only meaningful
+       for a case of one size.
    * - Scheduler proof in parts
      - weakness
      - The proof that the pre-pilot buffer releases each element once is

@@ -350,6 +350,52 @@ slot without an occasion, every data symbol is live against the latest
 occasion of an earlier slot, and the detection engine drops it when that
 factor is not valid.
 
+Live latency
+~~~~~~~~~~~~
+
+The path from the readout to the layer output has a fixed latency, so the
+beat of RE ``k`` of a live data symbol is due in cycle ``T_s + L_N + 2k``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - FFT size
+     - ``R_N``
+     - ``L_N``
+   * - 1024
+     - 2,256
+     - 2,564
+   * - 2048
+     - 4,304
+     - 4,612
+   * - 4096
+     - 8,400
+     - 8,708
+
+While the layer stream is not held off (TREADY high whenever a live beat is
+presented), every beat of a live data symbol must leave in the 32-cycle
+window from ``T_s + L_N + 2k - 16`` to ``T_s + L_N + 2k + 15``, whatever the
+masks, allocations and data. The beats of a PRB do not leave exactly two
+cycles apart, because the detection engine holds the PRB's 12 REs to find
+its exponent and then sends one beat per cycle, so the beats of a PRB leave
+up to 11 cycles off the two-cycle grid. Backlog beats and symbols
+cut by a drop or a datapath reset are not bound by the window. At 4096
+points with 273 PRBs the last beat is due in ``T_s + 15,258`` and leaves by
+``T_s + 15,273``, inside the 17,700-cycle budget.
+
+``L_N - R_N`` (308 cycles) is the design's fixed pipeline latency from the
+readout to the layer output as measured by ``make test
+TESTS='^(top_one_symbol|top_cadence2)$'`` (1024 and 2048 points), whose beats
+of RE ``k`` left 302 to 313 cycles after ``T_s + R_N + 2k``, taken at the
+middle of that range. ``top_random_v3_4096_s9_ready`` saw the same range at
+4096 points. The unit
+documents give 310 cycles up to the output queue for the first RE of a PRB
+(``LAT_DMP`` and ``LAT_MF_RE``, one cycle for part 1, ``LAT_CMB``, 254 in the
+detection solver, 4 for the peak and 27 for the hold and rounding), but not
+the latency of the output queue and the arbiter, so the figure is not
+derived from the unit schedules alone.
+
 Pilots
 ~~~~~~
 
@@ -909,8 +955,9 @@ Budgets
        about 300
      - last beat near ``T_s + 15,250``
    * - Latency spread, at most 32 cycles
-     - fixed readout slots per subcarrier
-     - 0 without backpressure
+     - fixed readout slots per subcarrier, the PRB hold of the detection
+       engine
+     - within the 32-cycle window of the live latency (see Live latency)
    * - Factor readiness, 16 layers, at most 2,500 cycles
      - smoothing look-ahead (96), estimator pipeline, Gram (17), combining,
        LDL^H queue and factoring

@@ -190,7 +190,7 @@ hit by every test that plays such a slot, and the table gives one of them.
      - ``top_identical_users``
    * - ``tag_error``
      - ``TAG_ERR`` is not zero at the end
-     - ``top_tag_error``
+     - ``top_tag_error``, ``top_tag_error_live``
    * - ``incomplete_re``
      - a layer beat with the incomplete flag
      - ``top_dead_port``
@@ -601,6 +601,26 @@ of ``+latency_limit`` applies to the largest latency, and that of
 ``+spread_limit`` to the spread of the latency less ``2k`` over every live RE
 of the test.
 
+The model writes ``expected_latency.txt`` into the case folder, one line per
+live data symbol with beats: slot number, symbol, ``L_N`` of the slot's FFT
+size and the window of the specification's live latency (-16 to 15 cycles
+around ``T_s + L_N + 2k``). The testbench fails when the file is missing or
+a line cannot be read. In every test without layer-stream backpressure, with
+``+test=normal`` and without ``+allow_drops``, each live beat must leave
+inside its symbol's window, and a live beat of a symbol without a line
+fails. Tests with backpressure or a reset test only report the deviation
+(``RE latency less T_s + L_N + 2k``) and the beats outside the window.
+Backlog beats are never measured. A probe of ``top_one_symbol`` with ``L_N``
+raised by 12 cycles in the file failed on 104 of its 624 beats. The rule
+applies by default to every
+top-level test and random case. Every version 3 random case, those at 4096
+points included, draws random backpressure on the layer stream, so those
+cases report their deviation and are not held to the window.
+``top_random_v3_4096_s9_ready`` runs a version 3 case at 4096 points with its
+layer backpressure left out (the testbench takes the case's plusargs less
+``+backpressure``), so that random masks and allocations at both sizes are
+held to it.
+
 Reset tests
 ~~~~~~~~~~~
 
@@ -661,6 +681,27 @@ contributes zero and zeroing it changes no data. The test then expects:
 The test runs with slice 3, symbol 5, ``K = 17`` and ``C = 3``, so
 ``TAG_ERR`` must read 6.
 
+``top_tag_error_live`` faults a slice that carries data. Its case gives the
+fault under the key ``tag_fault`` (slice 6, symbol 7, REs 20 to 27, across
+the edge of PRBs 1 and 2, on the two-symbol occasion of ``top_two_symbol``
+with another seed). The model zeroes the slice's lanes at the empty exponent
+in both link words of those REs, as the combining network does, and solves
+them against the unchanged factor, so their layers are the regularized
+zero-forcing solution without the slice's matched-filter share. It sets the
+incomplete flag on those REs, counts ``TAG_ERR`` as ``2C`` (16) and leaves
+``INCOMPLETE`` alone, because the combining network counts only cleared ok
+flags there. The model stops with an error when the faulted slice carries
+no data in those REs, so the fault is never on a slice that contributes
+zero. The model writes the fault to ``tag_fault.txt`` in the case folder,
+and the testbench places it from there (plusargs and the file together
+fail), checks that the model flagged exactly ``C`` beats, and compares every
+beat, ``TAG_ERR`` included, with the model. The status bit and ``irq``
+checks are those of ``top_tag_error``. A probe with the expected beats of
+the same case without the fault (only the incomplete flags kept) failed on
+the eight faulted beats, and a float64 solve of the slice's share
+``A^-1 b`` against the quantized factor matched the change of the model's
+output on those REs to within 2e-4 of its size.
+
 Top-level checker
 ~~~~~~~~~~~~~~~~~
 
@@ -718,6 +759,10 @@ Tests
    * - ``top_tag_error``
      - ``top_tag_error``
      - antennas 12 to 15 masked, tag of slice 3 forced on three REs
+   * - ``top_tag_error_live``
+     - ``top_tag_error_live``
+     - tag of slice 6, whose antennas are live, forced on eight REs of a live
+       symbol, data and ``TAG_ERR`` from the model
    * - ``top_drop_data_symbol``
      - ``top_drop_data_symbol``
      - port 9 stops at symbol 6
@@ -916,6 +961,12 @@ Tests
      - generated, version 3
      - as above ending with a 4096-point slot of 20 PRBs, a port skewed 72
        cycles early and a datapath reset
+   * - ``top_random_v3_4096_s9_ready``
+     - generated, version 3
+     - two 1024-point slots and a 4096-point slot of 24 PRBs without a
+       datapath reset, the case's SINR and memory backpressure, and the
+       layer backpressure of the case left out, so every live beat is held
+       to the latency window
    * - ``top_mask_rule``
      - ``mask_rule``
      - a slot without an occasion whose PRB 2 mask differs is refused with
