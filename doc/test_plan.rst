@@ -698,9 +698,16 @@ fail), checks that the model flagged exactly ``C`` beats, and compares every
 beat, ``TAG_ERR`` included, with the model. The status bit and ``irq``
 checks are those of ``top_tag_error``. A probe with the expected beats of
 the same case without the fault (only the incomplete flags kept) failed on
-the eight faulted beats, and a float64 solve of the slice's share
-``A^-1 b`` against the quantized factor matched the change of the model's
-output on those REs to within 2e-4 of its size.
+the eight faulted beats.
+
+``model_tag_fault`` (``dv/unit/model/check_tag_fault.py``) checks the model's
+prediction on the same case. It runs the model with and without the fault
+and requires the incomplete flags on exactly the faulted REs, ``TAG_ERR``
+raised by ``2C``, ``INCOMPLETE`` unchanged, no other RE changed unless its
+PRB exponent moved, and the change of every faulted RE within 1e-3 (relative
+to its peak) of the float64 solve ``A^-1 b`` of the slice's matched-filter
+share ``b``, with ``A = L D L^H`` of the unchanged quantized factor. The worst
+of the eight REs was 1.7e-4.
 
 Top-level checker
 ~~~~~~~~~~~~~~~~~

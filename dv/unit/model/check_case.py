@@ -79,7 +79,10 @@ def main():
         print(f"check_case: {case.name}", flush=True)
         stimulus = channel.Stimulus(case)
         layout = run_case.slot_layout(case, stimulus)
-        model = esm_model.Model(run_case.model_inputs(case, stimulus, layout), log=lambda *_: None)
+        inputs = run_case.model_inputs(case, stimulus, layout)
+        if case.config.get("tag_fault"):
+            inputs.tag_faults = [case.config["tag_fault"]]
+        model = esm_model.Model(inputs, log=lambda *_: None)
         beats = model.run()
         problems = []
         if esm_options.case_options(case):
