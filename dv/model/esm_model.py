@@ -645,10 +645,10 @@ FFT_SIZES = {P.FFT_SIZE_1024: 1024, P.FFT_SIZE_2048: 2048, P.FFT_SIZE_4096: 4096
 GRAM_LINK_DELAY = P.LAT_DMP + P.LAT_CHE_H + P.LAT_MF_GRAM
 
 # Live RE latency L_N after T_s, less the readout slot 2k, and the window of every live beat
-# around it (specification, Live latency)
-LIVE_PIPELINE = 308
+# around it, as the specification gives them (Live latency) rather than from the design's
+# readout offsets
+LIVE_LATENCY = {1024: 2564, 2048: 4612, 4096: 8708}
 LATENCY_WINDOW = (-16, 15)
-LIVE_LATENCY = {n: offset + LIVE_PIPELINE for n, offset in READOUT_OFFSET.items()}
 
 
 class Inputs:

@@ -56,9 +56,19 @@ class esm_scoreboard;
   longint symbol_latency[int];
 
   // Latency window of every live symbol from the model, by symbol key: L_N and the deviation
-  // from T_s + L_N + 2k allowed to a beat. Held only without hold-off, reset or drops.
+  // from T_s + L_N + 2k allowed to a beat. Held only without hold-off or drops, and in a reset
+  // test only before the reset and in the slots kept after it.
   localparam longint LATENCY_WINDOW_MAX = 32;
   bit latency_held;
+  longint reset_cycle = -1;
+  int kept_slot = -1;
+  longint size_low[longint];
+  longint size_high[longint];
+  int size_held[longint];
+  int size_reported[longint];
+  bit backlog_symbol[int];
+  longint backlog_min;
+  longint backlog_max;
   longint window_latency[int];
   longint window_low[int];
   longint window_high[int];
@@ -367,8 +377,16 @@ class esm_scoreboard;
       longint latency;
       longint offset;
       int k;
-      if (beat.tuser[LTU_BACKLOG_BIT] || end_cycle < 0) continue;
+      if (end_cycle < 0) continue;
       latency = beat.cycle - end_cycle;
+
+      // Report backlog beats only
+      if (beat.tuser[LTU_BACKLOG_BIT]) begin
+        if (backlog_symbol.num() == 0 || latency < backlog_min) backlog_min = latency;
+        if (backlog_symbol.num() == 0 || latency > backlog_max) backlog_max = latency;
+        backlog_symbol[symbol_key(beat.tuser)] = 1;
+        continue;
+      end
       k = SC_PER_PRB * int'(beat.tuser[LTU_PRB_LSB+:PRB_W]) +
           int'(beat.tuser[LTU_SC_LSB+:SC_IN_PRB_W]);
       offset = latency - RE_PERIOD * k;
@@ -385,20 +403,38 @@ class esm_scoreboard;
   // Deviation of a live beat from T_s + L_N + 2k against the model's window
   function void check_window(esm_beat beat, longint offset);
     int key = symbol_key(beat.tuser);
+    int slot = cfg.slot_index(int'(beat.tuser[LTU_SLOT_LSB+:SLOT_W]));
+    bit held = latency_held &&
+        (reset_cycle < 0 || beat.cycle < reset_cycle || (kept_slot >= 0 && slot >= kept_slot));
     longint deviation;
     if (!window_latency.exists(key)) begin
-      if (latency_held) begin
+      if (held) begin
         error($sformatf("live beat of %s without a latency window", describe(beat.tuser)));
       end
       return;
     end
     deviation = offset - window_latency[key];
     window_beats++;
+
+    // Deviation by FFT size, through its L_N, of the beats held
+    if (!size_held.exists(window_latency[key])) begin
+      size_held[window_latency[key]] = 0;
+      size_reported[window_latency[key]] = 0;
+    end
+    if (!held) begin
+      size_reported[window_latency[key]]++;
+    end else begin
+      if (size_held[window_latency[key]] == 0 || deviation < size_low[window_latency[key]])
+        size_low[window_latency[key]] = deviation;
+      if (size_held[window_latency[key]] == 0 || deviation > size_high[window_latency[key]])
+        size_high[window_latency[key]] = deviation;
+      size_held[window_latency[key]]++;
+    end
     if (!deviation_min.exists(key) || deviation < deviation_min[key]) deviation_min[key] = deviation;
     if (!deviation_max.exists(key) || deviation > deviation_max[key]) deviation_max[key] = deviation;
     if (deviation >= window_low[key] && deviation <= window_high[key]) return;
     window_outside++;
-    if (latency_held) begin
+    if (held) begin
       error($sformatf(
             "beat of %s leaves %0d cycles from T_s + L_N + 2k (L_N %0d), outside %0d to %0d",
             describe(beat.tuser),
@@ -461,9 +497,20 @@ class esm_scoreboard;
     end
   endfunction
 
+  // Start of a reset sequence, after which beats of earlier slots are not held to their window
+  function void reset_started(longint cycle);
+    if (reset_cycle >= 0) return;
+    reset_cycle = cycle;
+    if (latency_held) begin
+      $display("scoreboard: reset from cycle %0d, later beats held only in the slots kept", cycle);
+    end
+  endfunction
+
   // Datapath or hard reset: end the open packet and forget the slots before keep_from_slot
   function void reset_marker(esm_beat marker);
     int discarded = 0;
+    reset_started(marker.cycle);
+    kept_slot = marker.keep_from_slot;
     if (current.size() > 0) begin
       int id = match(current[0].tuser);
       if (id < 0) begin
@@ -580,15 +627,33 @@ class esm_scoreboard;
       if (first || window_high[key] > window_to) window_to = window_high[key];
       first = 0;
     end
+    if (backlog_symbol.num() > 0) begin
+      $display("scoreboard: backlog RE latency from T_s over %0d backlog symbols: min %0d, max %0d cycles, not held",
+               backlog_symbol.num(), backlog_min, backlog_max);
+    end
     if (first) begin
       $display("scoreboard: no live beat measured against a latency window");
       return;
+    end
+
+    // Deviation by FFT size
+    foreach (size_held[latency]) begin
+      if (size_held[latency] > 0) begin
+        $display("scoreboard: L_N %0d, %0d live beats held: deviation min %0d, max %0d cycles, %0d reported only",
+                 latency, size_held[latency], size_low[latency], size_high[latency],
+                 size_reported[latency]);
+      end else begin
+        $display("scoreboard: L_N %0d, no live beat held, %0d reported only", latency,
+                 size_reported[latency]);
+      end
     end
     $display(
         "scoreboard: RE latency less T_s + L_N + 2k over %0d live symbols: min %0d, max %0d cycles, window %0d to %0d",
         deviation_min.num(), low, high, window_from, window_to);
     $display("scoreboard: %0d of %0d live beats outside the window, %s", window_outside,
-             window_beats, latency_held ? "checked" : "not held to it");
+             window_beats,
+             !latency_held ? "not held to it" :
+             reset_cycle >= 0 ? "checked before the reset and in the slots kept" : "checked");
   endfunction
 
   // STATUS bit of a counter name

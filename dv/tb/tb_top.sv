@@ -469,6 +469,7 @@ module tb_top;
     end
     if (sink.force_stall && layer.tvalid === 1'b1) cover_hits.hit("dp_reset_sink_stalled");
     played_start = radio_model.played;
+    board.reset_started(longint'(sys.cycle));
     host.write_ok(REG_DP_CTRL, 32'(1) << REG_DP_REQUEST_BIT);
     after_write = radio_model.played;
     $display("tb_top: datapath reset requested, response by cycle %0d", sys.cycle);
@@ -561,6 +562,7 @@ module tb_top;
     logic [31:0] data;
 
     stall_sink();
+    board.reset_started(longint'(sys.cycle));
     hard_reset(8);
     option_env.hard_reset();
     sys.rst_n = 1'b1;
@@ -919,7 +921,7 @@ module tb_top;
     board.flush_allowed = test == "soft_reset";
     board.latency_limit = latency_limit;
     board.spread_limit = spread_limit;
-    board.latency_held = sink.mode == "none" && test == "normal" && !board.drops_allowed;
+    board.latency_held = sink.mode == "none" && !board.drops_allowed;
     if (!board.load_window()) $fatal(1, "tb_top: FAIL, the latency windows cannot be read");
     if (board.strict_order) $display("tb_top: live and backlog packets in the model's order");
     else $display("tb_top: live and backlog packets each in order, interleaving free");
