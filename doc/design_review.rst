@@ -124,7 +124,8 @@ First review
        the faulty one.
      - minor
      - Every slice is compared with the scheduler's delayed copy.
-     - ``comb_random_s1`` (mismatch on slice 0), ``comb_formal``
+     - ``comb_random_s1`` (mismatch on slice 0), ``comb_formal``,
+       ``top_tag_error_live`` (live slice 6 faulted, the other shares kept)
    * - DR-15
      - One-symbol occasions at symbols 12, 13 and 0 rewrite an H bank before
        a legal export under backpressure has finished.

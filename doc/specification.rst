@@ -380,7 +380,8 @@ masks, allocations and data. The beats of a PRB do not leave exactly two
 cycles apart, because the detection engine holds the PRB's 12 REs to find
 its exponent and then sends one beat per cycle, so the beats of a PRB leave
 up to 11 cycles off the two-cycle grid. Backlog beats and symbols
-cut by a drop or a datapath reset are not bound by the window. At 4096
+cut by a drop, a datapath reset or the hard reset are not bound by the
+window. At 4096
 points with 273 PRBs the last beat is due in ``T_s + 15,258`` and leaves by
 ``T_s + 15,273``, inside the 17,700-cycle budget.
 

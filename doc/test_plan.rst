@@ -603,16 +603,26 @@ of the test.
 
 The model writes ``expected_latency.txt`` into the case folder, one line per
 live data symbol with beats: slot number, symbol, ``L_N`` of the slot's FFT
-size and the window of the specification's live latency (-16 to 15 cycles
-around ``T_s + L_N + 2k``). The testbench fails when the file is missing or
-a line cannot be read. In every test without layer-stream backpressure, with
-``+test=normal`` and without ``+allow_drops``, each live beat must leave
-inside its symbol's window, and a live beat of a symbol without a line
-fails. Tests with backpressure or a reset test only report the deviation
-(``RE latency less T_s + L_N + 2k``) and the beats outside the window.
-Backlog beats are never measured. A probe of ``top_one_symbol`` with ``L_N``
-raised by 12 cycles in the file failed on 104 of its 624 beats. The rule
-applies by default to every
+size from the specification's table and the window of the specification's
+live latency (-16 to 15 cycles around ``T_s + L_N + 2k``). ``L_N`` is taken
+from that table, not from the design's readout offsets. The testbench fails
+when the file is missing or a line cannot be read.
+
+In every test without layer-stream backpressure and without
+``+allow_drops``, each live beat must leave inside its symbol's window, and a
+live beat of a symbol without a line fails. In a reset test the rule holds
+for the beats that leave before the reset sequence starts (the datapath reset
+request, or the hard reset after the sink stall) and for every beat of the
+slots kept after the reset. Beats of earlier slots that leave after that
+point are cut by the reset and only reported. Tests with layer backpressure
+only report the deviation (``RE latency less T_s + L_N + 2k``) and the beats
+outside the window. Backlog beats are never held to it. The testbench reports
+their latency from ``T_s`` and the number of backlog symbols. For each FFT
+size the testbench reports the lowest and highest deviation of the beats held
+and the number of beats only reported.
+
+A probe of ``top_one_symbol`` with ``L_N`` raised by 12 cycles in the file
+failed on 104 of its 624 beats. The rule applies by default to every
 top-level test and random case. Every version 3 random case, those at 4096
 points included, draws random backpressure on the layer stream, so those
 cases report their deviation and are not held to the window.
