@@ -328,27 +328,27 @@ run.
        equal to the events seen), not bit for bit.
    * - Latency limits
      - weakness
-     - Every top-level test without backpressure on the layer stream, reset
-       or ``+allow_drops`` holds each live beat to the window of the
+     - Every top-level test without backpressure on the layer stream or
+       ``+allow_drops`` holds each live beat to the window of the
        specification's live latency, ``T_s + L_N + 2k`` from -16 to +15
-       cycles, which the model writes into the case folder. ``L_N - R_N``
-       (308) is the design's pipeline latency as measured by
+       cycles, with ``L_N`` from the specification's table. A reset test
+       holds the beats before the reset and those of the slots kept after
+       it. ``L_N - R_N`` (308) was set from the design's latency measured by
        ``top_one_symbol`` and ``top_cadence2`` (302 to 313 cycles), because
        the detection engine's document does not give the latency of its
-       output queue and arbiter, so the window is not derived from the unit
-       schedules. Tests with backpressure, the reset tests and backlog beats
-       only report their deviation, and every random case of
-       ``dv/tests.list`` draws layer backpressure, so only
+       output queue and arbiter, so the window bounds the variation of the
+       latency across tests but its centre is not an independent
+       prediction. ``make test`` over the 85 top-level tests other than
+       ``top_one_symbol_vl`` held 55 of them to the window, every held beat
+       6 cycles before to 5 after its due cycle at 1024, 2048 and 4096
+       points. Twenty-two tests draw layer backpressure and only report (the
+       random cases up to 12 cycles late, the hold-off tests up to 66,865
+       cycles), and eight calibration tests have no live symbol. Every other
+       case of the random slot generator draws layer backpressure, so only
        ``top_random_v3_4096_s9_ready`` holds random masks and allocations
-       to the window. Of the top-level tests, ``top_one_symbol``,
-       ``top_two_symbol``, ``top_mask_changes``, ``top_cadence2``,
-       ``top_tag_error``, ``top_tag_error_live`` and
-       ``top_random_v3_4096_s9_ready`` were run held to the window (every
-       live beat 6 cycles before to 5 after its due cycle), and
-       ``top_holdoff_budget`` and ``top_random_v3_4096_s7`` reporting it. The
-       other top-level tests, ``top_full_4096`` included, have not been run
-       with it. The absolute limit of 17,700 cycles and the spread limit of
-       32 stay plusargs of ``top_full_4096``, and the spread that
+       to the window, with one seed. ``top_one_symbol_vl`` was not run with
+       the window. The absolute limit of 17,700 cycles and the spread limit
+       of 32 stay plusargs of ``top_full_4096``, and the spread that
        ``+spread_limit`` checks (latency less ``2k``) mixes the readout
        offsets of different FFT sizes in a case of several sizes (6,155
        cycles in ``top_random_v3_4096_s9_ready``), so it is only meaningful

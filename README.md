@@ -127,7 +127,7 @@ compares every output beat and counter with the model.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Latency, 4096 points, 273 PRBs, 16 layers, last beat after the symbol's last sample | at most 17,700 cycles | 15,252 cycles | `make test TESTS=top_full_4096` |
-| Latency spread across REs and symbols | at most 32 cycles | 11 cycles; every live beat 6 cycles before to 5 after `T_s + L_N + 2k` in seven top-level tests without layer backpressure, at 1024, 2048 and 4096 points | `make test TESTS=top_full_4096`; `make test TESTS='^(top_one_symbol\|top_cadence2\|top_random_v3_4096_s9_ready)$'` |
+| Latency spread across REs and symbols | at most 32 cycles | 11 cycles; every live beat 6 cycles before to 5 after `T_s + L_N + 2k` in the 55 top-level tests held to the window, at 1024, 2048 and 4096 points | `make test TESTS=top_full_4096`; `make test TESTS=^top_` |
 | Factor readiness, 16 layers | at most 2,500 cycles | 1,196 cycles (from the issue of the PRB's last pilot RE) | `make test TESTS=top_full_4096` |
 | Detection accuracy, condition number 1,000, 35 dB SNR, worst layer, bit-true model against float64 | at least 40 dB below signal | 64.3 dB | `make test TESTS=model_accuracy_cond1000_35` |
 | Detection accuracy, i.i.d. and correlated channels, 10 to 35 dB SNR | at least 40 dB | 74.9 dB or better | `make test TESTS=model_accuracy` |
