@@ -129,13 +129,15 @@ run.
      - ``esm_top.v`` is about 1,000 lines of instances, wires and tie-offs
        with no logic of its own, and is not split. Every other RTL file
        holds fewer than 600 lines of code.
-   * - Common-mode corner cases
+   * - Shift clamp of the common-mode factor
      - weakness
-     - No calibration unit test reaches the zero denominator of the
-       common-mode factor (``alpha`` of 1), a saturated ``alpha``, a
-       saturated ``v_i`` in the common-mode pass or a clamped shift of
-       ``alpha``. A fault in these branches would survive the unit tests.
-       The bit-true model holds them, but no test data reaches them.
+     - ``cal_common_mode_s8`` reaches the clamp of the shift of ``alpha``
+       at 75 only with a shift of 77, and a shift above 75 gives ``alpha``
+       of 0 with or without the clamp, so the test shows the value that the
+       clamp leaves and not the clamp itself. The lower clamp at -25 cannot
+       be reached, because the sums of the common-mode pass keep the shift
+       at -23 or more. The four ``cal_`` cover points are counted by the
+       bit-true model on the test's stimulus and not in the unit.
    * - Calibration against the true chains
      - weakness
      - The converged float64 solution itself is 0.17 degrees and 0.098 dB

@@ -120,7 +120,14 @@ The cases of the calibration change map to these tests:
 * the common-mode correction after every sweep: every calibration unit test
   compares the window and the export reads with the bit-true model, and
   ``cal_model_scan`` measures the model against the converged float64
-  solution.
+  solution;
+* the corner branches of the common-mode correction (a zero denominator, a
+  saturated ``alpha``, a saturated ``v_i`` and a clamped shift of ``alpha``):
+  ``cal_common_mode_s8``, four runs with a few antennas and chosen
+  responses, one per branch. Its checker fails unless the model takes the
+  branch that each run was built for, and, for the first three, unless
+  replacing the branch by a plain alternative (``alpha`` of 0, wrapping
+  instead of saturating) would change the expected corrections.
 
 Cover points
 ------------
@@ -145,6 +152,14 @@ The testbench counts three kinds of point:
 * the flags of the layer beats that the sink accepts, the counters it reads
   at the end and the state of the sink when it requests a datapath reset;
 * the code of every ``COMMIT_STATUS`` it reads after a commit.
+
+The calibration unit checker (``dv/unit/cal/check_cal.py``) writes a
+``cover.txt`` of its own with the four ``cal_`` points, the corner branches
+of the common-mode correction that the bit-true model took on the test's
+stimulus. The unit itself is not probed, so such a point counts a branch
+whose outcome the test then compared bit for bit in the window and the
+export reads. ``make coverage`` merges the cover file of every passing test
+that leaves one, the top-level tests and these unit tests alike.
 
 The table names for each point the test designed to hit it. A slot point is
 hit by every test that plays such a slot, and the table gives one of them.
@@ -228,6 +243,18 @@ hit by every test that plays such a slot, and the table gives one of them.
    * - ``commit_code_19``
      - the same
      - ``top_mask_rule``
+   * - ``cal_alpha_zero_den``
+     - the common-mode denominator of a sweep is zero and ``alpha`` is 1
+     - ``cal_common_mode_s8``
+   * - ``cal_alpha_sat``
+     - ``alpha`` saturates to int24
+     - ``cal_common_mode_s8``
+   * - ``cal_common_v_sat``
+     - a ``v_i`` of a common-mode pass saturates to int25
+     - ``cal_common_mode_s8``
+   * - ``cal_alpha_shift_clamp``
+     - the shift of ``alpha`` is clamped
+     - ``cal_common_mode_s8``
 
 Line and branch coverage
 ------------------------

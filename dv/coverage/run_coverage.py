@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Line and branch coverage of the RTL over the tests that run under Verilator, and the test
-plan's cover points over the top-level tests that ran."""
+plan's cover points over the top-level tests and the unit tests with a cover file that ran."""
 
 import argparse
 import fnmatch
@@ -49,8 +49,24 @@ def read_top_tests():
     return tests
 
 
+def read_unit_cover_tests():
+    # Unit tests whose output folder holds a cover file from their checker
+    tests = []
+    for line in TEST_LIST.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, command = line.split(None, 1)
+        match = re.search(r"\bOUT=(\S+)", command)
+        if match and not re.search(r"\bTB=tb_top\b", command) and \
+                (ROOT / match.group(1) / "cover.txt").exists():
+            tests.append((name, ROOT / match.group(1)))
+    return tests
+
+
 def cover_points():
-    """Merge the cover point counts of the top-level tests that passed; a list of failures."""
+    """Merge the cover point counts of the top-level tests and of the unit tests with a cover
+    file that passed; a list of failures."""
     points = {}
     for number, line in enumerate(COVER_POINTS.read_text().splitlines(), 1):
         line = line.strip()
@@ -62,7 +78,7 @@ def cover_points():
         points[fields[0]] = {"hits": 0, "tests": []}
     counted, skipped = [], []
     problems = []
-    for name, out in read_top_tests():
+    for name, out in read_top_tests() + read_unit_cover_tests():
         path = out / "cover.txt"
         if not path.exists():
             skipped.append(f"{name} (no cover file, not run)")
@@ -86,14 +102,14 @@ def cover_points():
                 points[fields[0]]["tests"].append(name)
 
     # Report every point with the tests that hit it
-    report = [f"Cover points over {len(counted)} passing top-level tests", ""]
+    report = [f"Cover points over {len(counted)} passing top-level and unit tests", ""]
     report.append(f"{'point':<26} {'hits':>8}  tests")
     for point, entry in points.items():
         tests = ", ".join(entry["tests"][:4]) + (" ..." if len(entry["tests"]) > 4 else "")
         report.append(f"{point:<26} {entry['hits']:>8}  {tests or 'NOT HIT'}")
     if skipped:
         report.append("")
-        report.append("Top-level tests not counted:")
+        report.append("Tests not counted:")
         report.extend(f"  {item}" for item in skipped)
     text = "\n".join(report)
     print(text)

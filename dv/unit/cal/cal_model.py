@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Bit-true model of the calibration solve, written from doc/units/esm_cal.rst."""
 
+from collections import Counter
+
 import numpy as np
 
 NUM_ANT = 64
@@ -46,6 +48,15 @@ def round_shift(x, s):
 def sat(x, bits):
     top = (1 << (bits - 1)) - 1
     return max(-top - 1, min(top, x))
+
+
+def out_of_range(x, bits):
+    return not -(1 << (bits - 1)) <= x < (1 << (bits - 1))
+
+
+def wrap(x, bits):
+    x &= (1 << bits) - 1
+    return x - (1 << bits) if x >> (bits - 1) else x
 
 
 def bitlen(x):
@@ -189,10 +200,16 @@ def magnitude_bits(re, im):
     return max(bitlen(abs(re)), bitlen(abs(im)))
 
 
-def common_factor(num, den):
-    """Common-mode factor alpha (int24, 18 fraction bits) from the exact sums."""
+def common_factor(num, den, events=None, variant=None):
+    """Common-mode factor alpha (int24, 18 fraction bits) from the exact sums. events counts the
+    corner branches taken, and variant replaces one branch by a plain alternative, which shows
+    whether a test depends on that branch."""
+    events = events if events is not None else Counter()
     (nre, nim), (dre, dim) = num, den
     if dre == 0 and dim == 0:
+        events["alpha_zero_den"] += 1
+        if variant == "zero_den_alpha_0":
+            return 0, 0
         return 1 << B_FRAC, 0
     sd = max(magnitude_bits(dre, dim) - ALPHA_PIVOT_BITS, 0)
     sn = max(magnitude_bits(nre, nim) - ALPHA_PIVOT_BITS, 0)
@@ -203,16 +220,28 @@ def common_factor(num, den):
     rm = recip(floor_shift(m, max(pm - D_PRE_BITS, 0)))
     gre = nnre * dnre + nnim * dnim
     gim = nnim * dnre - nnre * dnim
-    shift = max(ALPHA_S_MIN, min(ALPHA_S_MAX, ALPHA_SHIFT_BIAS + pm + sd - sn))
-    return sat(round_shift(gre * rm, shift), ALPHA_W), sat(round_shift(gim * rm, shift), ALPHA_W)
+    raw = ALPHA_SHIFT_BIAS + pm + sd - sn
+    shift = max(ALPHA_S_MIN, min(ALPHA_S_MAX, raw))
+    if shift != raw:
+        events["alpha_shift_clamp"] += 1
+        if variant == "shift_unclamped":
+            shift = raw
+    are = round_shift(gre * rm, shift)
+    aim = round_shift(gim * rm, shift)
+    if out_of_range(are, ALPHA_W) or out_of_range(aim, ALPHA_W):
+        events["alpha_sat"] += 1
+        if variant == "alpha_wrap":
+            return wrap(are, ALPHA_W), wrap(aim, ALPHA_W)
+    return sat(are, ALPHA_W), sat(aim, ALPHA_W)
 
 
 def sweep_count(count):
     return DEFAULT_SWEEPS if count == 0 else count
 
 
-def solve_band(pre, ref, count):
+def solve_band(pre, ref, count, events=None, variant=None):
     """Start passes A and B, then the sweeps: b values and the saturation flags."""
+    events = events if events is not None else Counter()
     denom, qre, qim, start, phase1 = (pre[k] for k in ("denom", "qre", "qim", "start", "phase1"))
     bre = [1 << B_FRAC] * NUM_ANT
     bim = [0] * NUM_ANT
@@ -265,13 +294,18 @@ def solve_band(pre, ref, count):
                     continue
                 yre += qre[i, j] * bre[j] - qim[i, j] * bim[j]
                 yim += qre[i, j] * bim[j] + qim[i, j] * bre[j]
-            are = bre[i] - sat(round_shift(yre, Q_FRAC), V_W)
-            aim = bim[i] - sat(round_shift(yim, Q_FRAC), V_W)
+            vre = round_shift(yre, Q_FRAC)
+            vim = round_shift(yim, Q_FRAC)
+            if out_of_range(vre, V_W) or out_of_range(vim, V_W):
+                events["common_v_sat"] += 1
+            limit = wrap if variant == "common_v_wrap" else sat
+            are = bre[i] - limit(vre, V_W)
+            aim = bim[i] - limit(vim, V_W)
             num[0] += bre[i] * qre[i, ref] + bim[i] * qim[i, ref]
             num[1] += bre[i] * qim[i, ref] - bim[i] * qre[i, ref]
             den[0] += bre[i] * are + bim[i] * aim
             den[1] += bre[i] * aim - bim[i] * are
-        alpha_re, alpha_im = common_factor(num, den)
+        alpha_re, alpha_im = common_factor(num, den, events, variant)
         for i in rows:
             ore = round_shift(alpha_re * bre[i] - alpha_im * bim[i], B_FRAC)
             oim = round_shift(alpha_re * bim[i] + alpha_im * bre[i], B_FRAC)
@@ -316,9 +350,10 @@ def excluded_pairs(resp, mask):
     return count
 
 
-def solve(resp, mask, ref, count, previous):
+def solve(resp, mask, ref, count, previous, events=None, variant=None):
     """New correction buffer (8 x 64 packed words) from the responses and the current buffer,
-    the flags, the excluded count, the b values per subband and the saturated corrections."""
+    the flags, the excluded count, the b values per subband and the saturated corrections.
+    events, when given, counts the corner branches of the common-mode correction."""
     xmax = run_max_exponents(resp)
     flags = flagged_antennas(resp, mask)
     out = [[pack_cor(COR_UNITY, 0)] * NUM_ANT for _ in range(8)]
@@ -326,7 +361,7 @@ def solve(resp, mask, ref, count, previous):
     saturated = [[False] * NUM_ANT for _ in range(8)]
     for band in range(resp.subbands):
         pre = precompute(resp, mask, band, xmax, ref)
-        bre, bim, bsat, start_values = solve_band(pre, ref, count)
+        bre, bim, bsat, start_values = solve_band(pre, ref, count, events, variant)
         bvals.append((bre, bim, start_values))
         for i in range(NUM_ANT):
             if flags[i]:

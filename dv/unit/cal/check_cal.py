@@ -6,6 +6,8 @@ import json
 import os
 import sys
 
+from collections import Counter
+
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -21,6 +23,17 @@ SATURATED_WORD = 1043
 BUFFER_BIT = 25
 SOLVED_BIT = 26
 SKIPPED_BIT = 27
+
+# Corner branches of the common-mode correction: cover point, and the model variant that takes
+# a plain alternative instead, which must change the expected corrections when the branch decides
+# them. The unclamped shift of alpha gives the same alpha wherever the clamp acts, so that branch
+# has none.
+BRANCHES = {
+    "alpha_zero_den": ("cal_alpha_zero_den", "zero_den_alpha_0"),
+    "alpha_sat": ("cal_alpha_sat", "alpha_wrap"),
+    "common_v_sat": ("cal_common_v_sat", "common_v_wrap"),
+    "alpha_shift_clamp": ("cal_alpha_shift_clamp", None),
+}
 
 
 def responses(run, words):
@@ -82,6 +95,8 @@ def main():
     enforce = stimulus.get("accuracy", True)
     sat_expected = 0
     skip_expected = 0
+    branch_total = Counter()
+    errors = 0
 
     # Expected state after reset, then after every run that is not abandoned
     def snapshot(export_buffer):
@@ -121,16 +136,44 @@ def main():
         # Every run starts with a write of CAL_CTRL, which clears SKIPPED
         skipped = run.get("early", 0) > 0
         skip_expected += run.get("early", 0)
+        branches = Counter()
         out, flags, excluded, _, saturated = cm.solve(resp, mask, run["ref"], run["sweeps"],
-                                                      buffers[current])
-        same, _ = cm.float_solve(resp, mask, run["ref"], run["sweeps"])
-        converged, _ = cm.float_solve(resp, mask, run["ref"])
+                                                      buffers[current], branches)
+        branch_total.update(branches)
+        taken = ", ".join(f"{name} {branches[name]}" for name in BRANCHES if branches[name])
+        print(f"check_cal: run {index}, common-mode branches taken by the model: {taken or 'none'}")
+
+        # Every branch the run was built for must be taken and must decide the corrections
+        for name in run.get("reach", []):
+            if not branches[name]:
+                print(f"check_cal: run {index} does not reach the branch {name}")
+                errors += 1
+                continue
+            variant = BRANCHES[name][1]
+            if variant is None:
+                continue
+            other = cm.solve(resp, mask, run["ref"], run["sweeps"], buffers[current],
+                             variant=variant)[0]
+            changed = sum(other[band][ant] != out[band][ant] for band in range(8)
+                          for ant in range(cm.NUM_ANT))
+            print(f"check_cal: run {index}, {name}: the variant {variant} would change "
+                  f"{changed} corrections")
+            if not changed:
+                print(f"check_cal: run {index}, the branch {name} decides no correction")
+                errors += 1
+        # A case built for the corner branches can divide by zero in float64
+        with np.errstate(divide="ignore", invalid="ignore"):
+            same, _ = cm.float_solve(resp, mask, run["ref"], run["sweeps"])
+            converged, _ = cm.float_solve(resp, mask, run["ref"])
         for band in range(run["subbands"]):
             for ant in range(cm.NUM_ANT):
                 if flags[ant]:
                     continue
                 sat_expected += int(saturated[band][ant])
                 got = to_complex(out[band][ant])
+                values = (got, same[band][ant], converged[band][ant])
+                if not enforce and not all(np.isfinite(v) and v != 0 for v in values):
+                    continue
                 worst_phase = max(worst_phase, abs(np.angle(got / same[band][ant], deg=True)))
                 worst_mag = max(worst_mag, abs(20 * np.log10(abs(got) / abs(same[band][ant]))))
                 want = converged[band][ant]
@@ -160,7 +203,6 @@ def main():
              "saturated": [False] * 64}
     expected.append(snapshot(0))
 
-    errors = 0
     background = os.path.join(args.dir, "background.txt")
     checked = 0
     with open(background) as handle:
@@ -238,8 +280,14 @@ def main():
             print(f"check_cal: accuracy target missed ({PHASE_LIMIT_DEG} degrees, {MAG_LIMIT_DB} dB)")
             errors += 1
         else:
-            print("check_cal: this case saturates a correction on purpose, so the accuracy "
-                  "target is reported and not applied")
+            print("check_cal: this case saturates corrections or takes corner branches on "
+                  "purpose, so the accuracy target is reported and not applied")
+
+    # Cover points: the branches that the model took on the stimulus of a passing test
+    with open(os.path.join(args.dir, "cover.txt"), "w") as cover:
+        cover.write(f"result {'fail' if errors else 'pass'}\n")
+        for name, (point, _) in BRANCHES.items():
+            cover.write(f"{point} {branch_total[name]}\n")
     if errors:
         print(f"check_cal: FAIL, {errors} mismatches")
         return 1

@@ -17,7 +17,10 @@ GROUPS = 16
 # export does: nothing special, hold the current buffer through the run, release it while the
 # solve waits, or not wait for the solve at all. A run's early symbols are played as soon as
 # ENABLE is set, before the run is armed. A case's boost raises the transmit chains of the named
-# antennas by that many dB.
+# antennas by that many dB. A run with links has no channel of its own: it receives only the
+# listed responses (transmitter, receiver, level in dB and, where given, phase in degrees, else a
+# random one), without noise, and every antenna outside active is masked. Its reach names the
+# corner branches of the common-mode correction that its solve must take.
 CASES = {
     "basic": {
         "level": 2.0 ** 34, "snr_db": 40.0, "runs": [
@@ -63,6 +66,37 @@ CASES = {
              "bad": [[3, k] for k in range(16) if k != 4] + [[4, k] for k in range(16) if k != 3],
              "abort_group": -1, "abort_kind": 0, "lock": "none"},
         ]},
+    "common_mode": {
+        "level": 2.0 ** 24, "snr_db": 40.0, "accuracy": False, "runs": [
+            # The reference transmits nothing, so the common-mode denominator is zero
+            {"groups": 16, "subbands": 2, "sweeps": 3, "ref": 0, "sb_prbs": 137, "active": [0, 4, 8],
+             "links": [[4, 8, -20], [8, 4, 0], [4, 0, -6], [8, 0, 0]], "reach": ["alpha_zero_den"],
+             "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "none"},
+            # A strong pair weakly tied to the reference, with starts 46 dB apart, saturates alpha
+            {"groups": 16, "subbands": 2, "sweeps": 3, "ref": 0, "sb_prbs": 137, "active": [0, 4, 8],
+             "links": [[4, 8, 0], [8, 4, 0], [0, 4, -20], [4, 0, 6], [0, 8, -20], [8, 0, -40]],
+             "reach": ["alpha_sat"], "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "none"},
+            # Antenna 4 sends 40 dB above what it receives from 8, so its row sum exceeds the
+            # range of v once 8 has settled near its own reference ratio of about 3
+            {"groups": 16, "subbands": 2, "sweeps": 3, "ref": 0, "sb_prbs": 137, "active": [0, 4, 8],
+             "links": [[8, 4, 0], [4, 8, 40], [0, 8, 60], [8, 0, 69.5], [0, 4, -40], [4, 0, -40]],
+             "reach": ["common_v_sat"], "bad": [], "abort_group": -1, "abort_kind": 0,
+             "lock": "none"},
+            # Links found by a search of the model: the first common-mode sum has a numerator
+            # about 2^-25 of its denominator, so the shift of alpha exceeds 75
+            {"groups": 16, "subbands": 1, "sweeps": 1, "ref": 0, "sb_prbs": 273,
+             "active": [0, 1, 4, 8, 12, 16],
+             "links": [[0, 4, -36.6, 54], [0, 8, 1.5, 97], [0, 12, -36.7, 334], [0, 16, 28.2, 174],
+                       [4, 0, 11.0, 120], [4, 8, 27.7, 230], [4, 12, 34.7, 178], [4, 16, 38.1, 316],
+                       [4, 1, -9.1, 165], [8, 0, 14.6, 168], [8, 4, -30.9, 263], [8, 12, -19.8, 151],
+                       [8, 16, 18.6, 117], [8, 1, -38.1, 196], [12, 0, -1.0, 314], [12, 4, 8.0, 255],
+                       [12, 8, -1.7, 337], [12, 16, -0.9, 338], [12, 1, -25.0, 15],
+                       [16, 0, -33.9, 349], [16, 4, 38.2, 265], [16, 8, 7.7, 248],
+                       [16, 12, -12.3, 97], [16, 1, -35.0, 44], [1, 4, 28.6, 62], [1, 8, 12.4, 165],
+                       [1, 12, -7.4, 175], [1, 16, 37.9, 28]],
+             "reach": ["alpha_shift_clamp"], "bad": [], "abort_group": -1, "abort_kind": 0,
+             "lock": "none"},
+        ]},
     "half_groups": {
         "level": 2.0 ** 45, "snr_db": 35.0, "runs": [
             {"groups": 8, "subbands": 1, "sweeps": 15, "ref": 22, "sb_prbs": 273, "mask": [],
@@ -97,10 +131,29 @@ def channel(rng, subbands, level, snr_db, boost=None):
     return tx, rx, bands
 
 
+def link_bands(rng, links, subbands, level):
+    """Responses of a run with links only, one draw of the random phases per subband."""
+    bands = []
+    for _ in range(subbands):
+        resp = np.zeros((NUM_ANT, NUM_ANT), dtype=complex)
+        for link in links:
+            tx, rx, gain_db = link[:3]
+            phase = np.deg2rad(link[3]) if len(link) > 3 else 2 * np.pi * rng.random()
+            resp[tx, rx] = level * 10 ** (gain_db / 20) * np.exp(1j * phase)
+        bands.append(resp)
+    return bands
+
+
+def run_mask(run):
+    if "active" in run:
+        return [ant for ant in range(NUM_ANT) if ant not in run["active"]]
+    return run["mask"]
+
+
 def run_words(rng, run, bands, level):
     """Read-back words of every group the run reads back: (g, k, w, ok, exp, lanes)."""
     bad = {tuple(pair) for pair in run["bad"]}
-    mask = set(run["mask"])
+    mask = set(run_mask(run))
     words = []
     last_group = run["groups"] if run["abort_group"] < 0 else run["abort_group"] + 1
     for g in range(last_group):
@@ -142,6 +195,11 @@ def main():
     case = CASES[args.case]
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
+
+    # Remove the cover file of an earlier run, which only a passing check writes again
+    cover = os.path.join(args.out, "cover.txt")
+    if os.path.exists(cover):
+        os.remove(cover)
     print(f"gen_cal: case {args.case}, seed {args.seed}, {len(case['runs'])} runs")
     max_bands = max(run["subbands"] for run in case["runs"])
     _, _, bands = channel(rng, max_bands, case["level"], case["snr_db"], case.get("boost"))
@@ -150,7 +208,12 @@ def main():
     with open(os.path.join(args.out, "config.txt"), "w") as config:
         config.write(f"{len(case['runs'])}\n")
         for index, run in enumerate(case["runs"]):
-            words = run_words(rng, run, bands, case["level"])
+            if "links" in run:
+                run = dict(run, mask=run_mask(run))
+                run_bands = link_bands(rng, run["links"], run["subbands"], case["level"])
+            else:
+                run_bands = bands
+            words = run_words(rng, run, run_bands, case["level"])
             mask = sum(1 << ant for ant in run["mask"])
             lock = {"none": 0, "hold": 1, "release": 2, "nowait": 3}[run["lock"]]
             config.write(f"{run['groups']} {run['subbands']} {run['sweeps']} {run['ref']} "
