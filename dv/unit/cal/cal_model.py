@@ -128,6 +128,11 @@ def phase1_antennas(resp, mask, ref):
     return [i // 4 != ref // 4 and pair_valid(resp, mask, i, ref) for i in range(NUM_ANT)]
 
 
+def solve_fails(resp, mask, ref):
+    """A solve fails when no antenna outside the reference's group has a valid pair with it."""
+    return not any(phase1_antennas(resp, mask, ref))
+
+
 def q_entry(resp, band, xk, i, j, rec, dlen):
     """One normalized entry for the pair (i, j) with the given reciprocal and bit length."""
     m1re, m1im, x1 = (int(v) for v in resp.value(i, j, band))

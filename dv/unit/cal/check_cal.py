@@ -23,6 +23,9 @@ SATURATED_WORD = 1043
 BUFFER_BIT = 25
 SOLVED_BIT = 26
 SKIPPED_BIT = 27
+NO_ANCHOR_BIT = 28
+# Run position and BUSY, which move while the next run plays during a dump
+MOVING_STATUS = (0x7F << 16) | (1 << 24)
 
 # Corner branches of the common-mode correction: cover point, and the model variant that takes
 # a plain alternative instead, which must change the expected corrections when the branch decides
@@ -91,6 +94,8 @@ def main():
     shown = {"valid": np.zeros((16, 16), dtype=bool), "flags": [False] * 64, "excluded": 0,
              "saturated": [False] * 64}
     skipped = False
+    no_anchor = False
+    prerun_expected = {}
     expected = []
     enforce = stimulus.get("accuracy", True)
     sat_expected = 0
@@ -112,12 +117,12 @@ def main():
         window[FLAGGED_WORD] = flags & 0xFFFFFFFF
         window[FLAGGED_WORD + 1] = flags >> 32
         window[STATUS_WORD] = (shown["excluded"] | (current << BUFFER_BIT) | (int(solved) << SOLVED_BIT)
-                               | (int(skipped) << SKIPPED_BIT))
+                               | (int(skipped) << SKIPPED_BIT) | (int(no_anchor) << NO_ANCHOR_BIT))
         saturated = sum(1 << ant for ant in range(64) if shown["saturated"][ant])
         window[SATURATED_WORD] = saturated & 0xFFFFFFFF
         window[SATURATED_WORD + 1] = saturated >> 32
         export = [buffers[export_buffer][e // 64][e % 64] for e in range(512)]
-        return window, export_buffer, export
+        return window, export_buffer, export, 0
 
     expected.append(snapshot(0))
     states = [expected[0][0]]
@@ -133,9 +138,27 @@ def main():
             continue
         resp = responses(run, entry["words"])
         mask = [ant in run["mask"] for ant in range(cm.NUM_ANT)]
-        # Every run starts with a write of CAL_CTRL, which clears SKIPPED
-        skipped = run.get("early", 0) > 0
-        skip_expected += run.get("early", 0)
+        # Every run starts with a write of CAL_CTRL, which clears SKIPPED and the position, and
+        # its early symbols and every one up to the next position 0 are skipped
+        length = 4 * (16 if run["groups"] == 0 or run["groups"] > 16 else run["groups"])
+        early = run.get("early", 0)
+        prerun = -(-early // length) * length
+        skipped = prerun > 0
+        skip_expected += prerun
+        if prerun:
+            prerun_expected[index] = prerun
+
+        # A solve whose reference has no valid pair outside its group fails
+        if cm.solve_fails(resp, mask, run["ref"]):
+            excluded = cm.excluded_pairs(resp, mask)
+            no_anchor = True
+            shown = {"valid": resp.valid.copy(), "flags": [True] * 64, "excluded": excluded,
+                     "saturated": [False] * 64}
+            if run["lock"] != "nowait":
+                expected.append(snapshot(current))
+            print(f"check_cal: run {index}, no antenna outside the reference's group pairs with "
+                  f"it, so the solve fails, {excluded} excluded pairs, buffer {current}")
+            continue
         branches = Counter()
         out, flags, excluded, _, saturated = cm.solve(resp, mask, run["ref"], run["sweeps"],
                                                       buffers[current], branches)
@@ -184,12 +207,15 @@ def main():
         current ^= 1
         buffers[current] = out
         solved = True
+        no_anchor = False
         any_saturated = [any(saturated[band][ant] for band in range(8)) for ant in range(64)]
         shown = {"valid": resp.valid.copy(), "flags": flags, "excluded": excluded,
                  "saturated": any_saturated}
         export_buffer = previous if run["lock"] == "hold" else current
         states.append(snapshot(current)[0])
-        if run["lock"] != "nowait":
+        if run["lock"] == "overlap":
+            expected.append(snapshot(export_buffer)[:3] + (MOVING_STATUS,))
+        elif run["lock"] != "nowait":
             expected.append(snapshot(export_buffer))
         print(f"check_cal: run {index}, {sum(flags)} flagged, {excluded} excluded pairs, "
               f"buffer {current}")
@@ -199,6 +225,7 @@ def main():
     current = 0
     solved = False
     skipped = False
+    no_anchor = False
     shown = {"valid": np.zeros((16, 16), dtype=bool), "flags": [False] * 64, "excluded": 0,
              "saturated": [False] * 64}
     expected.append(snapshot(0))
@@ -220,7 +247,7 @@ def main():
     if checked == 0:
         print("check_cal: no host read during runs and solves")
         errors += 1
-    for dump, (window, export_buffer, export) in enumerate(expected):
+    for dump, (window, export_buffer, export, moving) in enumerate(expected):
         window_path = os.path.join(args.dir, f"window_{dump}.txt")
         export_path = os.path.join(args.dir, f"export_{dump}.txt")
         if not os.path.exists(window_path) or not os.path.exists(export_path):
@@ -233,6 +260,10 @@ def main():
             print(f"check_cal: dump {dump} is short")
             errors += 1
             continue
+        if moving:
+            print(f"check_cal: dump {dump} is taken while the next run plays, so CAL_STATUS "
+                  f"bits {moving:08x} are not compared")
+            got_window[STATUS_WORD] &= ~moving
         bad = [w for w in range(WINDOW_WORDS) if got_window[w] != window[w]]
         for w in bad[:8]:
             print(f"check_cal: dump {dump} window word {w}: got {got_window[w]:08x}, "
@@ -258,6 +289,15 @@ def main():
             fields = line.split()
             if len(fields) == 2 and fields[0] in ("skips", "saturated"):
                 counts[fields[0]] = int(fields[1])
+            elif len(fields) == 3 and fields[0] == "prerun":
+                counts[("prerun", int(fields[1]))] = int(fields[2])
+    for index, want in prerun_expected.items():
+        got = counts.get(("prerun", index))
+        if got != want:
+            print(f"check_cal: run {index} armed after {got} skipped symbols, expected {want}")
+            errors += 1
+        else:
+            print(f"check_cal: run {index} armed at position 0 after {want} skipped symbols")
     for name, want in (("skips", skip_expected), ("saturated", sat_expected)):
         if name not in counts:
             print(f"check_cal: events.txt has no {name} line")

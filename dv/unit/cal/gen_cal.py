@@ -15,8 +15,9 @@ GROUPS = 16
 # shortest real symbol, 1024 points at cadence 1). Each run lists groups, subbands, sweeps, reference, subband size, masked
 # antennas, pairs (group, slice) read back with the ok flag clear, the abort point and what the
 # export does: nothing special, hold the current buffer through the run, release it while the
-# solve waits, or not wait for the solve at all. A run's early symbols are played as soon as
-# ENABLE is set, before the run is armed. A case's boost raises the transmit chains of the named
+# solve waits, not wait for the solve at all, or dump the solve's result while the next run
+# plays. A run's early symbols are played as soon as CAL_CTRL is written, before the run is armed,
+# and the testbench plays further skipped symbols up to the next position 0. A case's boost raises the transmit chains of the named
 # antennas by that many dB. A run with links has no channel of its own: it receives only the
 # listed responses (transmitter, receiver, level in dB and, where given, phase in degrees, else a
 # random one), without noise, and every antenna outside active is masked. Its reach names the
@@ -96,6 +97,42 @@ CASES = {
                        [1, 12, -7.4, 175], [1, 16, 37.9, 28]],
              "reach": ["alpha_shift_clamp"], "bad": [], "abort_group": -1, "abort_kind": 0,
              "lock": "none"},
+        ]},
+    "no_anchor": {
+        "level": 2.0 ** 34, "snr_db": 40.0, "runs": [
+            {"groups": 16, "subbands": 2, "sweeps": 0, "ref": 9, "sb_prbs": 137, "mask": [5],
+             "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "none"},
+            # The reference's group does not transmit, so its solve fails
+            {"groups": 8, "subbands": 2, "sweeps": 0, "ref": 40, "sb_prbs": 137, "mask": [5],
+             "bad": [[3, 7]], "abort_group": -1, "abort_kind": 0, "lock": "none"},
+            # The reference's group is read back failed in every slice, so its solve fails
+            {"groups": 16, "subbands": 2, "sweeps": 0, "ref": 9, "sb_prbs": 137, "mask": [5],
+             "bad": [[2, k] for k in range(16)], "abort_group": -1, "abort_kind": 0,
+             "lock": "none"},
+            {"groups": 16, "subbands": 2, "sweeps": 4, "ref": 9, "sb_prbs": 137, "mask": [5],
+             "bad": [[12, k] for k in range(16)], "abort_group": -1, "abort_kind": 0,
+             "lock": "none"},
+        ]},
+    "fields": {
+        # The second run's symbols, with another reference, mask, sweeps, S and SB_PRBS, arrive
+        # while the first run's solve runs
+        "level": 2.0 ** 30, "snr_db": 40.0, "symbol_gap": 4400, "runs": [
+            {"groups": 16, "subbands": 8, "sweeps": 15, "ref": 33, "sb_prbs": 35, "mask": [2],
+             "bad": [[5, 9]], "abort_group": -1, "abort_kind": 0, "lock": "overlap"},
+            {"groups": 2, "subbands": 3, "sweeps": 1, "ref": 4, "sb_prbs": 91, "mask": [9, 50],
+             "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "none"},
+        ]},
+    "position": {
+        # The third run is requested while the second run's solve waits, and that solve starts
+        # in the middle of a group cycle, so the run arms only at the next position 0
+        "level": 2.0 ** 30, "snr_db": 40.0, "symbol_gap": 4400, "runs": [
+            {"groups": 16, "subbands": 8, "sweeps": 15, "ref": 33, "sb_prbs": 35, "mask": [2],
+             "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "nowait"},
+            {"groups": 2, "subbands": 1, "sweeps": 1, "ref": 5, "sb_prbs": 273, "mask": [2],
+             "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "nowait"},
+            {"groups": 2, "subbands": 2, "sweeps": 2, "ref": 6, "sb_prbs": 137, "mask": [2],
+             "bad": [[1, 3]], "abort_group": -1, "abort_kind": 0, "lock": "none", "early": 44,
+             "start_mid_cycle": True},
         ]},
     "half_groups": {
         "level": 2.0 ** 45, "snr_db": 35.0, "runs": [
@@ -178,6 +215,24 @@ def run_words(rng, run, bands, level):
     return words
 
 
+def solve_fails(run):
+    """Whether the run's solve has no antenna outside the reference's group with a valid pair
+    with the reference, so that it fails."""
+    mask = set(run_mask(run))
+    bad = {tuple(pair) for pair in run["bad"]}
+    last_group = run["groups"] if run["abort_group"] < 0 else run["abort_group"] + 1
+
+    def valid(g, k):
+        return g < last_group and (g, k) not in bad
+
+    ref = run["ref"]
+    for ant in range(NUM_ANT):
+        g, k = ant // 4, ref // 4
+        if g != k and ant not in mask and ref not in mask and valid(g, k) and valid(k, g):
+            return False
+    return True
+
+
 def pack_lanes(lanes):
     data = 0
     for lane in range(4):
@@ -215,18 +270,21 @@ def main():
                 run_bands = bands
             words = run_words(rng, run, run_bands, case["level"])
             mask = sum(1 << ant for ant in run["mask"])
-            lock = {"none": 0, "hold": 1, "release": 2, "nowait": 3}[run["lock"]]
+            lock = {"none": 0, "hold": 1, "release": 2, "nowait": 3, "overlap": 4}[run["lock"]]
+            fails = int(run["abort_group"] < 0 and solve_fails(run))
             config.write(f"{run['groups']} {run['subbands']} {run['sweeps']} {run['ref']} "
                          f"{run['sb_prbs']} {mask >> 32:08x} {mask & 0xFFFFFFFF:08x} "
                          f"{run['abort_group']} {run['abort_kind']} {lock} "
-                         f"{case.get('symbol_gap', 400)} {run.get('early', 0)}\n")
+                         f"{case.get('symbol_gap', 400)} {run.get('early', 0)} {fails} "
+                         f"{int(run.get('start_mid_cycle', False))}\n")
             with open(os.path.join(args.out, f"words_{index}.txt"), "w") as out:
                 for g, k, w, ok, x, lanes in words:
                     out.write(f"{g} {k} {w} {ok} {x} {pack_lanes(lanes):064x}\n")
             record["runs"].append({"run": run, "words": [list(map(int, (g, k, w, ok, x))) +
                                                          [list(map(int, lanes))]
                                                          for g, k, w, ok, x, lanes in words]})
-            print(f"gen_cal: run {index}, {len(words)} words")
+            print(f"gen_cal: run {index}, {len(words)} words"
+                  f"{', its solve must fail' if fails else ''}")
     with open(os.path.join(args.out, "stimulus.json"), "w") as out:
         json.dump(record, out)
 

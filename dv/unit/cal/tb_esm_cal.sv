@@ -19,6 +19,9 @@ module tb_esm_cal;
   localparam int WINDOW_WORDS = 2048;
   localparam int REGISTER_WORD = 1024;
   localparam int ENTRIES = 512;
+  localparam int STATUS_WORD = 1042;
+  localparam int NO_ANCHOR_BIT = 28;
+  localparam int POLL_CYCLES = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -128,6 +131,8 @@ module tb_esm_cal;
     int lock_mode;
     int symbol_gap;
     int early;
+    int fails;
+    int start_mid_cycle;
   } run_t;
 
 
@@ -153,6 +158,7 @@ module tb_esm_cal;
   int event_file;
   int skip_count = 0;
   int sat_count = 0;
+  bit corrections_only = 1'b0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -186,11 +192,15 @@ module tb_esm_cal;
     if (handle == 0) $fatal(1, "tb_esm_cal: cannot open %s/config.txt", dir);
     fields = $fscanf(handle, "%d\n", count);
     for (int index = 0; index < count; index++) begin
-      fields = $fscanf(handle, "%d %d %d %d %d %h %h %d %d %d %d %d\n", run.groups, run.subbands,
-                       run.sweeps, run.ref_ant, run.sb_prbs, mask_hi, mask_lo,
-                       run.abort_group, run.abort_kind, run.lock_mode, run.symbol_gap, run.early);
-      if (fields != 12) $fatal(1, "tb_esm_cal: config line %0d has %0d fields", index, fields);
+      fields = $fscanf(handle, "%d %d %d %d %d %h %h %d %d %d %d %d %d %d\n", run.groups,
+                       run.subbands, run.sweeps, run.ref_ant, run.sb_prbs, mask_hi, mask_lo,
+                       run.abort_group, run.abort_kind, run.lock_mode, run.symbol_gap, run.early,
+                       run.fails, run.start_mid_cycle);
+      if (fields != 14) $fatal(1, "tb_esm_cal: config line %0d has %0d fields", index, fields);
       run.mask = {mask_hi, mask_lo};
+      // A failed solve changes the reports without CAL_DONE, so only corrections are checked
+      // in the background
+      if (run.fails) corrections_only = 1'b1;
       runs.push_back(run);
     end
     $fclose(handle);
@@ -363,8 +373,8 @@ module tb_esm_cal;
     forever begin
       repeat ($urandom_range(20, 80)) @(posedge clk);
       if (background_on && !host_in_use) begin
-        word = ($urandom_range(0, 7) == 0) ? REGISTER_WORD + $urandom_range(0, 17) :
-            $urandom_range(0, REGISTER_WORD - 1);
+        word = ($urandom_range(0, 7) == 0 && !corrections_only) ?
+            REGISTER_WORD + $urandom_range(0, 17) : $urandom_range(0, REGISTER_WORD - 1);
         solves_seen = done_count;
         host_read(word, data);
         $fdisplay(background_file, "%0d %0d %0d %08x", solves_seen, done_count, word, data);
@@ -427,13 +437,35 @@ module tb_esm_cal;
     background_on = 1'b1;
   endtask
 
+  // Dump the result of a solve while the next run plays
+  task automatic dump_when_solved(input int index, input int target);
+    int start_cycle = cycle;
+    while (done_count < target) begin
+      @(posedge clk);
+      if (cycle - start_cycle > RUN_WATCHDOG) begin
+        fail($sformatf("run %0d: no solve within %0d cycles", index, RUN_WATCHDOG));
+        return;
+      end
+    end
+    $display("tb_esm_cal: cycle %0d, run %0d solved while the next run plays", cycle, index);
+    repeat (4) @(posedge clk);
+    if (int'(cal_cor_sb_prbs) != runs[index].sb_prbs) fail($sformatf("subband size %0d", cal_cor_sb_prbs));
+    dump_all(int'(cal_cor_buf), 1'b0);
+  endtask
+
   // Play one run, return whether a solve is expected
   task automatic play_run(input int index);
     run_t run;
     int last_symbol;
     int start_cycle;
     int skips_before;
+    int cycle_length;
+    int played;
+    int solves_before;
+    int done_position;
+    logic [31:0] status;
     run = runs[index];
+    cycle_length = (run.groups == 0 || run.groups > 16) ? 64 : 4 * run.groups;
     read_words(index);
     current_run = index;
     run_first_request = requests;
@@ -445,21 +477,33 @@ module tb_esm_cal;
     @(posedge clk);
     reg_cal_ctrl_write <= 1'b0;
     start_cycle = cycle;
-    // Symbols that arrive while a completed run's solve waits are skipped and counted
-    if (run.early > 0) begin
-      skips_before = skip_count;
-      if (cal_run_active) fail($sformatf("run %0d armed while a solve waits", index));
-      for (int number = 0; number < run.early; number++) begin
-        cal_symbol(number % SYM_PER_SLOT);
-        repeat (run.symbol_gap) @(posedge clk);
-        if (cal_run_active) fail($sformatf("run %0d armed before the waiting solve started", index));
+    // Skip the early symbols and every further one up to the next position 0
+    skips_before = skip_count;
+    solves_before = done_count;
+    done_position = -1;
+    played = 0;
+    while (played < run.early || played % cycle_length != 0) begin
+      if (cal_run_active) begin
+        fail($sformatf("run %0d armed at position %0d", index, played % cycle_length));
+        break;
       end
-      if (skip_count - skips_before != run.early) begin
-        fail($sformatf("run %0d: %0d of %0d early symbols counted as skipped", index,
-                       skip_count - skips_before, run.early));
+      cal_symbol(played % SYM_PER_SLOT);
+      repeat (run.symbol_gap) @(posedge clk);
+      played++;
+      if (done_position < 0 && done_count != solves_before) done_position = played % cycle_length;
+    end
+    if (played > 0) begin
+      if (skip_count - skips_before != played) begin
+        fail($sformatf("run %0d: %0d of %0d symbols before the run counted as skipped", index,
+                       skip_count - skips_before, played));
       end
-      $display("tb_esm_cal: cycle %0d, run %0d: %0d symbols skipped while a solve waits", cycle,
-               index, skip_count - skips_before);
+      $display("tb_esm_cal: cycle %0d, run %0d: %0d symbols skipped before position 0, the solve before ended before position %0d",
+               cycle, index, skip_count - skips_before, done_position);
+      $fdisplay(event_file, "prerun %0d %0d", index, played);
+    end
+    if (run.start_mid_cycle && done_position <= 0) begin
+      fail($sformatf("run %0d: the solve before did not end inside a group cycle (position %0d)",
+                     index, done_position));
     end
     while (!(cal_run_active && cal_run_step == 0)) begin
       @(posedge clk);
@@ -506,7 +550,38 @@ module tb_esm_cal;
       if (done_count > done_expected) fail($sformatf("run %0d finished a solve after it was abandoned", index));
       return;
     end
+    if (run.fails) begin
+      // A failed solve ends without CAL_DONE and clears BUSY
+      if (run.lock_mode == 3) begin
+        $display("tb_esm_cal: cycle %0d, run %0d complete, its solve must fail and is not awaited", cycle, index);
+        return;
+      end
+      background_on = 1'b0;
+      while (host_in_use) @(posedge clk);
+      solves_before = done_count;
+      forever begin
+        repeat (POLL_CYCLES) @(posedge clk);
+        host_read(STATUS_WORD, status);
+        if (!status[REG_CAL_BUSY_BIT]) break;
+        if (cycle - start_cycle > RUN_WATCHDOG) begin
+          fail($sformatf("run %0d: its solve never ended", index));
+          return;
+        end
+      end
+      if (done_count != solves_before) fail($sformatf("run %0d: a solve without an anchor pulsed CAL_DONE", index));
+      if (!status[NO_ANCHOR_BIT]) fail($sformatf("run %0d: NO_ANCHOR clear after a failed solve", index));
+      $display("tb_esm_cal: cycle %0d, run %0d: its solve ended without an anchor", cycle, index);
+      dump_all(int'(cal_cor_buf), 1'b0);
+      return;
+    end
     done_expected++;
+    if (run.lock_mode == 4) begin
+      fork
+        dump_when_solved(index, done_expected);
+      join_none
+      $display("tb_esm_cal: cycle %0d, run %0d complete, the next run plays while it solves", cycle, index);
+      return;
+    end
     if (run.lock_mode == 3) begin
       $display("tb_esm_cal: cycle %0d, run %0d complete, its solve is not awaited", cycle, index);
       return;
