@@ -284,7 +284,7 @@ known-issues list.
      - serious
      - Proposed: fail such a solve, flag every antenna, keep the current
        buffer and report it in ``CAL_STATUS``. Not built.
-     - pending
+     - ``cal_no_anchor_s9``, ``cal_back_to_back_s5``, ``top_cal_no_anchor``
    * - CR-7
      - Symbols skipped while a solve waits do not advance the run position,
        so the next run arms on whatever calibration symbol follows, and a
@@ -293,7 +293,8 @@ known-issues list.
      - serious
      - Proposed: keep a calibration symbol position modulo ``4 G`` that also
        advances on skipped symbols, and arm only at position 0. Not built.
-     - pending
+     - ``cal_position_s11``, ``cal_back_to_back_s5``, ``top_cal_position``,
+       ``top_cal_skip``
    * - CR-8
      - The reference, mask, sweeps, ``S`` and ``SB_PRBS`` are read from the
        descriptor of the run, and the next run can arm about 3,400 cycles
@@ -302,7 +303,7 @@ known-issues list.
      - serious
      - Proposed: copy the five fields into the solve at its start. Not
        built, and not yet checked against the RTL.
-     - pending
+     - ``cal_fields_s10``, ``top_cal_fields``
    * - CR-9
      - The unit document says the precompute never meets the next run's
        readback. After a waiting solve starts, a readback request can come
@@ -339,7 +340,10 @@ known-issues list.
        abandons, is not stated.
      - minor
      - Switch the reports with the buffer at ``CAL_DONE``. Not done.
-     - pending
+     - ``cal_no_anchor_s9`` (reports of failed and completed solves),
+       ``cal_ref0_clear_s2`` (a solve abandoned by a datapath reset, with
+       background reads of the reports); no test abandons a solve with a
+       saturated correction
    * - CR-14
      - The row pipeline's stage list counts a complex multiply as one stage.
        The wait it sizes is still safe.

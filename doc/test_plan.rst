@@ -117,6 +117,20 @@ The cases of the calibration change map to these tests:
 * the correction range and its saturation flag: ``cal_saturate_s7`` and the
   export unit tests with random int20 corrections;
 * a run requested while a solve waits, both orders: ``cal_back_to_back_s5``;
+* a solve whose reference has no valid pair outside its group fails:
+  ``cal_no_anchor_s9`` (a reference in a group that does not transmit, and
+  one whose group is read back failed, then a completed solve that clears
+  ``NO_ANCHOR``), ``cal_back_to_back_s5`` (a waiting run of one group) and
+  ``top_cal_no_anchor``;
+* the calibration symbol position: ``cal_position_s11`` (a run requested
+  while a solve waits, whose solve ends inside a group cycle, armed at the
+  next position 0 with its groups in order), ``cal_back_to_back_s5``,
+  ``top_cal_position`` and ``top_cal_skip``, with ``top_cal_wait_run`` for
+  the other order;
+* the fields that a solve copies at its start: ``cal_fields_s10`` (the next
+  run's symbols with another reference, mask, sweeps, ``S`` and
+  ``SB_PRBS`` arrive during a solve, which is read back while that run
+  plays) and ``top_cal_fields``;
 * the common-mode correction after every sweep: every calibration unit test
   compares the window and the export reads with the bit-true model, and
   ``cal_model_scan`` measures the model against the converged float64
@@ -853,15 +867,32 @@ Tests
    * - ``top_cal_skip``
      - ``cal_skip``
      - runs of two groups, eight subbands and 5 sweeps. The second run
-       completes while the first solve sweeps, and the calibration symbols
-       that follow before its solve starts are skipped: ``CNT_CAL_SKIP``,
-       ``CAL_STATUS.SKIPPED`` and the run position. The first symbol after
-       the waiting solve started begins the third run
+       completes while the first solve sweeps, and its solve starts at
+       position 2, so the symbols up to the next position 0 are skipped:
+       ``CNT_CAL_SKIP``, ``CAL_STATUS.SKIPPED`` and the position of the
+       third run, which is left open
    * - ``top_cal_wait_run``
      - ``cal_wait_run``
      - as ``top_cal_skip`` without a symbol inside the wait: the next run's
        first symbol comes after the waiting solve started and is accumulated
        normally, nothing is skipped
+   * - ``top_cal_position``
+     - ``cal_position``
+     - as ``top_cal_skip`` over five slots with 4 sweeps: a run completes
+       while a solve sweeps and waits, the next run is requested while
+       that solve waits, starts at position 2 and is skipped up to position
+       0, and the run after the skip completes, so its corrections show the
+       group order. A second skip ends the case at position 5
+   * - ``top_cal_no_anchor``
+     - ``cal_no_anchor``
+     - four groups with reference 20, whose group does not transmit: the
+       solve fails, ``CAL_STATUS.NO_ANCHOR``, every antenna flagged, the
+       corrections stay at 1.0 and ``CAL_DONE`` does not count
+   * - ``top_cal_fields``
+     - ``cal_fields``
+     - three runs whose slots carry other references, masks, sweeps,
+       ``S`` and ``SB_PRBS``, each run's symbols arriving while the solve
+       before it runs, so every solve must keep the fields it copied
    * - ``top_export_occasions``
      - ``export_occasions``
      - several occasions, region ring wrapping, image and exponent entries

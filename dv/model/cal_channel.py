@@ -115,23 +115,29 @@ class CalChannel:
 
 
 def run_schedule(case, settings):
-    """(group, step, run) of every calibration symbol, keyed by (slot index, symbol), for runs back
-    to back. A symbol listed as skipped sends group 0 in step 0 and takes no run position, with run
-    None."""
+    """(group, step, run) of every calibration symbol, keyed by (slot index, symbol). Every symbol
+    takes the next calibration symbol position, so the radio keeps its group cycle. A symbol listed
+    as skipped still sends its group, with run None, and the run numbers count the cycles that
+    are accumulated."""
     schedule = {}
     length = 4 * settings.run_groups()
     skipped = {tuple(symbol) for symbol in settings.skipped}
     n = 0
+    runs = 0
+    lost = False
     for slot_index in range(len(case.slot_numbers)):
         for s in range(P.SYM_PER_SLOT):
             if case.symbol_types[s] != P.SYMT_CAL:
                 continue
-            if (slot_index, s) in skipped:
-                schedule[(slot_index, s)] = (0, 0, None)
-                continue
             position = n % length
-            schedule[(slot_index, s)] = (position // 4, position % 4, n // length)
+            if position == 0:
+                lost = False
+            if (slot_index, s) in skipped:
+                lost = True
+            schedule[(slot_index, s)] = (position // 4, position % 4, None if lost else runs)
             n += 1
+            if position == length - 1 and not lost:
+                runs += 1
     return schedule
 
 

@@ -21,6 +21,8 @@ CAL_FLAGGED = (0x09040, 0x09044)
 CAL_STATUS = 0x09048
 CAL_SATURATED = (0x0904C, 0x09050)
 CAL_WINDOW_END = 0x0A000
+# CAL_STATUS.NO_ANCHOR, named in the register map include from the failed solve on
+CAL_NO_ANCHOR_BIT = getattr(R, "REG_CAL_NO_ANCHOR_BIT", 28)
 
 
 # Slice accumulation
@@ -213,6 +215,29 @@ def solve_window(desc):
     return (9 * cycles) // 10, (11 * cycles) // 10
 
 
+def failed_solve_window(desc):
+    """A failed solve runs no start and no sweep: it ends between its start and the end of a
+    precompute of every subband, a tenth either side."""
+    return 0, (11 * 1793 * desc["cal_subband"]) // 10 + 1024
+
+
+def run_valid(run):
+    """Valid bits of a run's readback: valid[g][k] is the ok flag of slice k's words of group g."""
+    valid = [[False] * P.NUM_SLICES for _ in range(P.NUM_SLICES)]
+    for g, slices in run["words"].items():
+        for k, entries in enumerate(slices):
+            valid[g][k] = bool(entries[0][2]) if entries else False
+    return valid
+
+
+def cal_anchor_exists(run, desc):
+    """Whether an antenna outside the reference's group forms a valid pair with the reference."""
+    valid = run_valid(run)
+    masked = [bool(m) for m in desc["ant_mask"]]
+    ref = desc["cal_ref"]
+    return any(i // 4 != ref // 4 and pair_valid(valid, masked, i, ref) for i in range(P.NUM_ANT))
+
+
 def solve_bound(desc):
     """Cycles from the end of a run's last symbol by which a solve that did not wait is finished."""
     return readback_window(desc)[1] + solve_window(desc)[1]
@@ -241,6 +266,8 @@ class OptionModel:
         self.cor_sb_prbs = 0
         self.solved = False
         self.solves = []
+        self.ended = []
+        self.no_anchor = False
         self.runs = []
         self.skipped = []
         self.saturated_count = 0
@@ -252,9 +279,11 @@ class OptionModel:
     def run_calibration(self):
         """Accumulate, read back and solve every completed run, in time order.
 
-        A run that completes while the solve before it still runs leaves its solve waiting, and
-        every calibration symbol that arrives before the waiting solve starts is skipped. Returns
-        the solves as ("solve", earliest finish, latest finish, run).
+        Every calibration symbol advances the symbol position p modulo 4 G, accumulated or
+        skipped. A run arms only at p = 0 and only once the solve of the run before it has started,
+        so a run that completes while the solve before it still runs leaves its solve waiting and
+        the symbols up to the first p = 0 after that solve starts are skipped. Returns the solves
+        as ("solve", earliest finish, latest finish, run).
         """
         model, settings = self.model, self.cal
         length = 4 * settings.run_groups()
@@ -263,37 +292,35 @@ class OptionModel:
                    for _ in range(P.NUM_SLICES)]
         run = None
         events = []
-        waiting = None
-        armed_after = None
+        pending = None
         finish = None
         for readout in model.readouts:
             if readout["kind"] != P.KIND_CAL:
                 continue
             slot_index, s = readout["slot"], readout["sym"]
 
-            # Skip symbols until the waiting solve has started
-            if waiting is not None:
-                if readout["rs"] < waiting[0]:
-                    self.log(f"options: calibration symbol at slot {slot_index} symbol {s} skipped, "
-                             f"the waiting solve starts from cycle {waiting[0]}")
-                    self.skipped.append((slot_index, s))
-                    continue
-                if readout["rs"] <= waiting[1]:
-                    raise ValueError(f"calibration symbol at slot {slot_index} symbol {s} (cycle "
-                                     f"{readout['rs']}) arrives inside the start window {waiting[0]} to "
-                                     f"{waiting[1]} of a waiting solve")
-                waiting = None
-            if position == 0 and armed_after is not None and readout["rs"] <= armed_after:
-                raise ValueError(f"calibration symbol at slot {slot_index} symbol {s} arrives before the "
-                                 f"solve of the run before it can have started; not modelled")
+            # Arm at position 0 once the solve of the last completed run has started
+            if position == 0 and run is None:
+                if pending is not None and readout["rs"] <= pending[1]:
+                    if readout["rs"] >= pending[0]:
+                        raise ValueError(f"calibration symbol at slot {slot_index} symbol {s} (cycle "
+                                         f"{readout['rs']}) arrives inside the start window {pending[0]} "
+                                         f"to {pending[1]} of the solve before it")
+                else:
+                    pending = None
+                    run = {"words": {}, "symbols": [], "first": (slot_index, s)}
+            if run is None:
+                self.log(f"options: calibration symbol at slot {slot_index} symbol {s} skipped at "
+                         f"position {position}, the solve before starts from cycle {pending[0]}")
+                self.skipped.append((slot_index, s))
+                position = (position + 1) % length
+                continue
 
             info = model.slot_info[slot_index]
             desc = info["desc"]
             n_sb = desc["cal_subband"]
             sb_prbs = desc["cal_sb_prbs"]
             group, step = divmod(position, 4)
-            if position == 0:
-                run = {"words": {}, "symbols": [], "first": (slot_index, s)}
             run["symbols"].append((slot_index, s, group, step))
             k = np.arange(info["n_sc"])
             subband_of_k = (k // 12) // max(sb_prbs, 1)
@@ -316,20 +343,23 @@ class OptionModel:
             done = readout["end"] + R.CAL_ADVANCE_DELAY
             readback = readback_window(desc)
             start = (done + readback[0], done + readback[1])
+            waited = False
             if finish is not None and start[0] <= finish[1]:
                 if start[1] >= finish[0]:
                     raise ValueError(f"the run ending at slot {slot_index} symbol {s} completes too close "
                                      f"to the end of the solve before it to tell whether it waits")
                 start = finish
-                waiting = start
-            shortest, longest = solve_window(desc)
+                waited = True
+            fails = not cal_anchor_exists(run, desc)
+            shortest, longest = failed_solve_window(desc) if fails else solve_window(desc)
             finish = (start[0] + shortest, start[1] + longest)
-            armed_after = start[1]
+            pending = start
             run.update(desc=desc, end=done, last=(slot_index, s), start=start, finish=finish,
-                       waited=waiting is not None)
+                       waited=waited, fails=fails)
             self.runs.append(run)
             events.append(("solve", finish[0], finish[1], run))
-        if position:
+            run = None
+        if run is not None:
             self.log(f"options: a calibration run is left open at run symbol {position}")
         if self.skipped:
             self.log(f"options: {len(self.skipped)} calibration symbols skipped")
@@ -337,16 +367,24 @@ class OptionModel:
         return events
 
     def solve(self, run):
-        """Corrections of a run written into the buffer that becomes current."""
+        """Corrections of a run written into the buffer that becomes current. A solve whose
+        reference has no valid pair outside its group fails: it changes the reports alone."""
         desc = run["desc"]
-        valid = [[False] * P.NUM_SLICES for _ in range(P.NUM_SLICES)]
-        for g, slices in run["words"].items():
-            for k, entries in enumerate(slices):
-                valid[g][k] = bool(entries[0][2]) if entries else False
+        valid = run_valid(run)
         masked = [bool(m) for m in desc["ant_mask"]]
+        if run["fails"]:
+            _, _, excluded = cal_pairs(valid, masked, list(run["words"]))
+            result = {"flagged": [True] * P.NUM_ANT, "excluded": excluded, "sweeps": 0,
+                      "saturated": [[False] * R.CAL_MAX_SUBBANDS for _ in range(P.NUM_ANT)]}
+            run.update(valid=valid, masked=masked, result=result)
+            self.ended.append(run)
+            self.no_anchor = True
+            return
         solver = self.solver or cal_solve
         result = solver(run["words"], valid, masked, desc, self.corrections)
         run.update(valid=valid, masked=masked, result=result)
+        self.ended.append(run)
+        self.no_anchor = False
         self.corrections = [list(row) for row in result["cor"]]
         self.saturated_count += sum(sum(row) for row in result["saturated"])
         self.cor_sb_prbs = desc["cal_sb_prbs"]
@@ -423,8 +461,8 @@ class OptionModel:
                 re, im = self.corrections[i][b]
                 reads.append((address, re & 0xFFFFFFFF, f"CAL_COR_I_{i}_{b}"))
                 reads.append((address + 4, im & 0xFFFFFFFF, f"CAL_COR_Q_{i}_{b}"))
-        last = self.solves[-1]["result"] if self.solves else None
-        valid = self.solves[-1]["valid"] if self.solves else [[False] * 16 for _ in range(16)]
+        last = self.ended[-1]["result"] if self.ended else None
+        valid = self.ended[-1]["valid"] if self.ended else [[False] * 16 for _ in range(16)]
         for g in range(P.NUM_SLICES):
             word = sum(int(valid[g][k]) << k for k in range(P.NUM_SLICES))
             reads.append((CAL_VALID_BASE + 4 * g, word, f"CAL_VALID_{g}"))
@@ -438,6 +476,7 @@ class OptionModel:
         status |= (len(self.solves) % 2) << R.REG_CAL_BUFFER_BIT
         status |= int(self.solved) << R.REG_CAL_SOLVED_ANY_BIT
         status |= int(bool(self.skipped)) << R.REG_CAL_SKIPPED_BIT
+        status |= int(self.no_anchor) << CAL_NO_ANCHOR_BIT
         reads.append((CAL_STATUS, status, "CAL_STATUS"))
         for half in range(2):
             word = sum(int(saturated[32 * half + i]) << i for i in range(32))

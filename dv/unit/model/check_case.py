@@ -88,6 +88,11 @@ def main():
             expected_solves = case.expect.get("cal_solves")
             if expected_solves is not None and len(options.solves) != expected_solves:
                 problems.append(f"{len(options.solves)} calibration solves, expected {expected_solves}")
+            expected_failed = case.expect.get("cal_failed", 0)
+            failed = sum(1 for run in options.ended if run["fails"])
+            if case.config.get("calibration") and failed != expected_failed:
+                problems.append(f"{failed} calibration solves failed without an anchor, expected "
+                                f"{expected_failed}")
             skipped = [list(symbol) for symbol in options.skipped]
             expected_skipped = case.config.get("calibration", {}).get("skipped", [])
             if case.config.get("calibration") and skipped != expected_skipped:
