@@ -113,7 +113,11 @@ run.
        top-level test runs under Verilator. ``tag_error`` is hit only by
        ``top_tag_error``, which forces the tag of a slice whose antennas are
        all masked, so a tag error on a slice that carries data is not run at
-       the top level, and the test runs in the simulator only.
+       the top level, and the test runs in the simulator only. The four
+       ``cal_`` points of the common-mode correction were added after that
+       run, and ``make coverage`` has not been run with them. Only
+       ``python3 dv/coverage/run_coverage.py --points-only`` was run, after
+       ``cal_common_mode_s8`` alone, and it counted each of them.
    * - Verilator top-level build time
      - weakness
      - Verilator refuses to build ``esm_slice`` as a hierarchical block,

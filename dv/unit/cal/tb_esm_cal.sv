@@ -160,17 +160,18 @@ module tb_esm_cal;
   int sat_count = 0;
   bit corrections_only = 1'b0;
 
+  // Count events only out of reset, where the unit's outputs are defined
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (evt_cal_done) begin
+    if (rst_n && evt_cal_done) begin
       done_count <= done_count + 1;
       $fdisplay(event_file, "%0d done buf %0d", cycle, cal_cor_buf);
     end
-    if (evt_cal_skip) begin
+    if (rst_n && evt_cal_skip) begin
       skip_count <= skip_count + 1;
       $fdisplay(event_file, "%0d skip", cycle);
     end
-    if (evt_cal_sat) begin
+    if (rst_n && evt_cal_sat) begin
       sat_count <= sat_count + 1;
       $fdisplay(event_file, "%0d sat", cycle);
     end
@@ -200,7 +201,7 @@ module tb_esm_cal;
       run.mask = {mask_hi, mask_lo};
       // A failed solve changes the reports without CAL_DONE, so only corrections are checked
       // in the background
-      if (run.fails) corrections_only = 1'b1;
+      if (run.fails != 0) corrections_only = 1'b1;
       runs.push_back(run);
     end
     $fclose(handle);
@@ -501,7 +502,7 @@ module tb_esm_cal;
                cycle, index, skip_count - skips_before, done_position);
       $fdisplay(event_file, "prerun %0d %0d", index, played);
     end
-    if (run.start_mid_cycle && done_position <= 0) begin
+    if (run.start_mid_cycle != 0 && done_position <= 0) begin
       fail($sformatf("run %0d: the solve before did not end inside a group cycle (position %0d)",
                      index, done_position));
     end
@@ -550,7 +551,7 @@ module tb_esm_cal;
       if (done_count > done_expected) fail($sformatf("run %0d finished a solve after it was abandoned", index));
       return;
     end
-    if (run.fails) begin
+    if (run.fails != 0) begin
       // A failed solve ends without CAL_DONE and clears BUSY
       if (run.lock_mode == 3) begin
         $display("tb_esm_cal: cycle %0d, run %0d complete, its solve must fail and is not awaited", cycle, index);
