@@ -142,11 +142,9 @@ def main():
         # its early symbols and every one up to the next position 0 are skipped
         length = 4 * (16 if run["groups"] == 0 or run["groups"] > 16 else run["groups"])
         early = run.get("early", 0)
-        prerun = -(-early // length) * length
-        skipped = prerun > 0
-        skip_expected += prerun
-        if prerun:
-            prerun_expected[index] = prerun
+        skipped = early > 0
+        if early:
+            prerun_expected[index] = (early, length)
 
         # A solve whose reference has no valid pair outside its group fails
         if cm.solve_fails(resp, mask, run["ref"]):
@@ -289,10 +287,19 @@ def main():
             fields = line.split()
             if len(fields) == 2 and fields[0] in ("skips", "saturated"):
                 counts[fields[0]] = int(fields[1])
-            elif len(fields) == 3 and fields[0] == "prerun":
-                counts[("prerun", int(fields[1]))] = int(fields[2])
-    for index, want in prerun_expected.items():
-        got = counts.get(("prerun", index))
+            elif len(fields) == 4 and fields[0] == "prerun":
+                counts[("prerun", int(fields[1]))] = (int(fields[2]), int(fields[3]))
+
+    # A run arms at the first position 0 after the waiting solve starts, which follows the end
+    # of the solve before it, or after its early symbols when that solve ends later
+    for index, (early, length) in prerun_expected.items():
+        if ("prerun", index) not in counts:
+            print(f"check_cal: events.txt has no prerun line for run {index}")
+            errors += 1
+            continue
+        got, ended = counts[("prerun", index)]
+        want = -(-(ended if ended >= 0 else early) // length) * length
+        skip_expected += want
         if got != want:
             print(f"check_cal: run {index} armed after {got} skipped symbols, expected {want}")
             errors += 1

@@ -463,7 +463,7 @@ module tb_esm_cal;
     int cycle_length;
     int played;
     int solves_before;
-    int done_position;
+    int done_played;
     logic [31:0] status;
     run = runs[index];
     cycle_length = (run.groups == 0 || run.groups > 16) ? 64 : 4 * run.groups;
@@ -478,33 +478,36 @@ module tb_esm_cal;
     @(posedge clk);
     reg_cal_ctrl_write <= 1'b0;
     start_cycle = cycle;
-    // Skip the early symbols and every further one up to the next position 0
+    // Skip the early symbols and every further one up to the next position 0. A solve that
+    // ends among them lets the waiting solve start, so the run may arm at an earlier position 0.
     skips_before = skip_count;
     solves_before = done_count;
-    done_position = -1;
+    done_played = -1;
     played = 0;
-    while (played < run.early || played % cycle_length != 0) begin
-      if (cal_run_active) begin
+    forever begin
+      if (played % cycle_length == 0) begin
+        if (cal_run_active || played >= run.early) break;
+      end else if (cal_run_active) begin
         fail($sformatf("run %0d armed at position %0d", index, played % cycle_length));
         break;
       end
       cal_symbol(played % SYM_PER_SLOT);
       repeat (run.symbol_gap) @(posedge clk);
       played++;
-      if (done_position < 0 && done_count != solves_before) done_position = played % cycle_length;
+      if (done_played < 0 && done_count != solves_before) done_played = played;
     end
     if (played > 0) begin
       if (skip_count - skips_before != played) begin
         fail($sformatf("run %0d: %0d of %0d symbols before the run counted as skipped", index,
                        skip_count - skips_before, played));
       end
-      $display("tb_esm_cal: cycle %0d, run %0d: %0d symbols skipped before position 0, the solve before ended before position %0d",
-               cycle, index, skip_count - skips_before, done_position);
-      $fdisplay(event_file, "prerun %0d %0d", index, played);
+      $display("tb_esm_cal: cycle %0d, run %0d: %0d symbols skipped, the solve before ended after %0d of them",
+               cycle, index, skip_count - skips_before, done_played);
+      $fdisplay(event_file, "prerun %0d %0d %0d", index, played, done_played);
     end
-    if (run.start_mid_cycle != 0 && done_position <= 0) begin
-      fail($sformatf("run %0d: the solve before did not end inside a group cycle (position %0d)",
-                     index, done_position));
+    if (run.start_mid_cycle != 0 && (done_played < 0 || done_played % cycle_length == 0)) begin
+      fail($sformatf("run %0d: the solve before did not end inside a group cycle (after %0d symbols)",
+                     index, done_played));
     end
     while (!(cal_run_active && cal_run_step == 0)) begin
       @(posedge clk);
