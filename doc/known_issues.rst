@@ -154,15 +154,6 @@ run.
        so at 10 dB with reference 2 they are now 2.09 dB from the true
        chains in magnitude, where the plain sweeps left them 0.90 dB away.
        The requirement's target is stated against float64.
-   * - Calibration with an unpaired reference
-     - weakness
-     - When no solved row pairs with the reference (for example when the
-       reference's slice is read back as failed), the numerator of the
-       common-mode factor is zero, so ``alpha`` is 0 and every solved
-       correction of the subband is written as 0 after the first sweep. A
-       probe of the bit-true model with every pair of the reference's group
-       invalid showed this. The specification does not say what a
-       solve with a flagged reference must write, and no test covers it.
    * - Calibration review findings
      - weakness
      - The review of the calibration change (the design review's CR-6 to
@@ -195,10 +186,28 @@ run.
    * - Calibration run during a solve
      - weakness
      - A run that completes while the previous solve still sweeps waits for
-       it, and the calibration symbols that arrive meanwhile are skipped and
-       counted in ``CNT_CAL_SKIP`` with ``CAL_STATUS.SKIPPED`` set
-       (``cal_back_to_back_s5`` and ``top_cal_skip``). Short runs back to back with many sweeps
-       therefore still lose symbols, though never without a trace.
+       it, and the calibration symbols that arrive meanwhile, and then every
+       one up to the next position 0, are skipped and counted in
+       ``CNT_CAL_SKIP`` with ``CAL_STATUS.SKIPPED`` set
+       (``cal_back_to_back_s5``, ``cal_position_s11``, ``top_cal_skip`` and
+       ``top_cal_position``). Short runs back to back with many sweeps
+       therefore still lose symbols, up to a whole group cycle after the
+       waiting solve starts, though never without a trace.
+   * - Arming position in the calibration unit test
+     - weakness
+     - The unit testbench does not know when a waiting solve starts. It
+       takes the ``CAL_DONE`` of the solve before it as that start and
+       expects the run to arm at the first position 0 after it, so a start
+       that came late by a whole symbol would not be noticed.
+       ``cal_position_s11`` checks that this ``CAL_DONE`` falls inside a
+       group cycle, so that the skips up to position 0 are exercised.
+   * - Field copies of the solve
+     - weakness
+     - ``cal_fields_s10`` and ``top_cal_fields``, in which the next run's
+       symbols bring another reference, mask, sweeps, ``S`` and ``SB_PRBS``
+       while a solve runs, passed on the RTL from before the field copies
+       were specified as well as on the RTL with them, so no test has been
+       seen to fail on a solve that takes a later descriptor's fields.
    * - Solve timing in the model
      - weakness
      - The model knows the length of a solve only to a tenth, because the
