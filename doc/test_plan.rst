@@ -75,7 +75,9 @@ tests for the rules that the top-level tests reach only rarely.
        sweeps, the distance from the converged float64 solution, saturated
        corrections and their count, symbols skipped while a solve waits and
        the next run armed after it, the correction lock, run and solve
-       aborts, the 2,048-word host window, random initial state
+       aborts (by ``ENABLE``, by a write of ``CAL_CTRL`` and by a datapath
+       reset), the stale report of kept corrections, the readback guard, the
+       2,048-word host window, random initial state
    * - Readback multiplexer and export
      - image and exponent entries, ring, bursts, SLVERR, the overtaking case
        of DR-15 under memory backpressure, a dropped waiting occasion, flush
@@ -131,6 +133,26 @@ The cases of the calibration change map to these tests:
   run's symbols with another reference, mask, sweeps, ``S`` and
   ``SB_PRBS`` arrive during a solve, which is read back while that run
   plays) and ``top_cal_fields``;
+* writes of ``CAL_CTRL`` and datapath resets around a solve:
+  ``cal_control_s12``, four runs. A solve with saturated corrections is
+  abandoned by a datapath reset about 256 cycles before its ``CAL_DONE``
+  and must count none of them, a completed solve gets a datapath reset
+  right after its ``CAL_DONE`` and must still count all of them, a write of
+  ``CAL_CTRL`` at position 4 abandons a run, whose broadcast must return to
+  step 0 and buffer 0, and ``ENABLE`` is set by a write in the cycle of a symbol's
+  first RE, so that symbol is skipped and counted with ``SKIPPED`` set,
+  and the run arms after it at position 0. Every write at the start of a
+  run that finds a run armed at position 0 must leave it armed;
+* the reference of kept corrections: ``cal_back_to_back_s5`` and
+  ``cal_control_s12`` flag antennas whose corrections an earlier solve made
+  against another reference, and the window's ``CAL_STALE0`` and
+  ``CAL_STALE1`` are compared with the model, as is every window word;
+* the readback guard: ``cal_guard_s13`` plays symbols 3,316 cycles apart,
+  so the first readback request of a run that arms as an eight-subband
+  solve starts comes before that solve's precompute ends. The checker
+  requires the request within 64 cycles of the precompute's end by the
+  schedule of the unit document (1,793 cycles per subband from four cycles
+  after the last response word) and both solves to match the model;
 * the common-mode correction after every sweep: every calibration unit test
   compares the window and the export reads with the bit-true model, and
   ``cal_model_scan`` measures the model against the converged float64
@@ -168,11 +190,19 @@ The testbench counts three kinds of point:
 * the code of every ``COMMIT_STATUS`` it reads after a commit.
 
 The calibration unit checker (``dv/unit/cal/check_cal.py``) writes a
-``cover.txt`` of its own with the four ``cal_`` points, the corner branches
-of the common-mode correction that the bit-true model took on the test's
-stimulus. The unit itself is not probed, so such a point counts a branch
-whose outcome the test then compared bit for bit in the window and the
-export reads. ``make coverage`` merges the cover file of every passing test
+``cover.txt`` of its own with the ``cal_`` points. Four of them are the
+corner branches of the common-mode correction that the bit-true model took
+on the test's stimulus. The unit itself is not probed, so such a point
+counts a branch whose outcome the test then compared bit for bit in the
+window and the export reads. A one-line fault in the unit that breaks each
+of the four branches (``alpha`` of 0 for a zero denominator, no
+saturation of ``alpha``, no saturation of ``v_i`` in the common-mode pass,
+and the upper clamp of the shift moved from 75 to 60) was applied to a copy
+of the tree, and ``cal_common_mode_s8`` failed with every one of them. The
+other three points are counted from the testbench's events: a symbol
+skipped in the cycle of a write of ``CAL_CTRL``, an abandoned solve that the
+model shows to have saturated corrections, and a readback request held to
+the end of the precompute. ``make coverage`` merges the cover file of every passing test
 that leaves one, the top-level tests and these unit tests alike.
 
 The table names for each point the test designed to hit it. A slot point is
@@ -269,6 +299,16 @@ hit by every test that plays such a slot, and the table gives one of them.
    * - ``cal_alpha_shift_clamp``
      - the shift of ``alpha`` is clamped
      - ``cal_common_mode_s8``
+   * - ``cal_ctrl_skip``
+     - a calibration symbol skipped in the cycle of the write that sets
+       ``ENABLE``
+     - ``cal_control_s12``
+   * - ``cal_abort_saturated``
+     - a solve with saturated corrections abandoned by a datapath reset
+     - ``cal_control_s12``
+   * - ``cal_readback_guard``
+     - a readback request held until the precompute before it ends
+     - ``cal_guard_s13``
 
 Line and branch coverage
 ------------------------

@@ -20,6 +20,7 @@ VALID_WORD = 1024
 FLAGGED_WORD = 1040
 STATUS_WORD = 1042
 SATURATED_WORD = 1043
+STALE_WORD = 1045
 BUFFER_BIT = 25
 SOLVED_BIT = 26
 SKIPPED_BIT = 27
@@ -37,6 +38,12 @@ BRANCHES = {
     "common_v_sat": ("cal_common_v_sat", "common_v_wrap"),
     "alpha_shift_clamp": ("cal_alpha_shift_clamp", None),
 }
+# Cover points of the run control, counted from the testbench's events and the model
+CONTROL_POINTS = ("cal_ctrl_skip", "cal_abort_saturated", "cal_readback_guard")
+PRECOMPUTE_CYCLES = 1793
+SOLVE_START_DELAY = 4
+ADVANCE_DELAY = 64
+GUARD_TOLERANCE = 64
 
 
 def responses(run, words):
@@ -95,12 +102,18 @@ def main():
              "saturated": [False] * 64}
     skipped = False
     no_anchor = False
+    # Reference of each antenna's corrections in the current buffer, None while no solve
+    # computed them, and the antennas reported stale
+    owner = [None] * 64
+    stale = [False] * 64
     prerun_expected = {}
     expected = []
     enforce = stimulus.get("accuracy", True)
     sat_expected = 0
     skip_expected = 0
     branch_total = Counter()
+    control_total = Counter()
+    ctrl_skip_runs = []
     errors = 0
 
     # Expected state after reset, then after every run that is not abandoned
@@ -121,6 +134,9 @@ def main():
         saturated = sum(1 << ant for ant in range(64) if shown["saturated"][ant])
         window[SATURATED_WORD] = saturated & 0xFFFFFFFF
         window[SATURATED_WORD + 1] = saturated >> 32
+        stale_bits = sum(1 << ant for ant in range(64) if stale[ant])
+        window[STALE_WORD] = stale_bits & 0xFFFFFFFF
+        window[STALE_WORD + 1] = stale_bits >> 32
         export = [buffers[export_buffer][e // 64][e % 64] for e in range(512)]
         return window, export_buffer, export, 0
 
@@ -135,6 +151,22 @@ def main():
         run = entry["run"]
         if run["abort_group"] >= 0:
             print(f"check_cal: run {index} abandoned, no solve expected")
+            # A solve abandoned by a datapath reset must have saturated corrections to show
+            # that it counts none
+            if run["abort_kind"] == 2 and "abort_before_done" in run:
+                resp = responses(run, entry["words"])
+                mask = [ant in run["mask"] for ant in range(cm.NUM_ANT)]
+                _, flags, _, _, saturated = cm.solve(resp, mask, run["ref"], run["sweeps"],
+                                                     buffers[current])
+                lost = sum(saturated[band][ant] for band in range(run["subbands"])
+                           for ant in range(cm.NUM_ANT) if not flags[ant])
+                print(f"check_cal: run {index}, the abandoned solve has {lost} saturated "
+                      f"corrections, none of which may count")
+                if lost:
+                    control_total["cal_abort_saturated"] += 1
+                else:
+                    print(f"check_cal: run {index} has no saturated correction to lose")
+                    errors += 1
             continue
         resp = responses(run, entry["words"])
         mask = [ant in run["mask"] for ant in range(cm.NUM_ANT)]
@@ -145,6 +177,12 @@ def main():
         skipped = early > 0
         if early:
             prerun_expected[index] = (early, length)
+        # A symbol whose first RE comes with the write that sets ENABLE is skipped, and the
+        # write leaves SKIPPED set
+        if run.get("ctrl_skip"):
+            skipped = True
+            skip_expected += 1
+            ctrl_skip_runs.append(index)
 
         # A solve whose reference has no valid pair outside its group fails
         if cm.solve_fails(resp, mask, run["ref"]):
@@ -206,6 +244,14 @@ def main():
         buffers[current] = out
         solved = True
         no_anchor = False
+        # A flagged antenna keeps corrections that an earlier solve made against its own
+        # reference, and every other antenna takes this solve's reference
+        stale = [flags[ant] and owner[ant] is not None and owner[ant] != run["ref"]
+                 for ant in range(64)]
+        owner = [owner[ant] if flags[ant] else run["ref"] for ant in range(64)]
+        if any(stale):
+            print(f"check_cal: run {index}, stale antennas "
+                  f"{[ant for ant in range(64) if stale[ant]]}")
         any_saturated = [any(saturated[band][ant] for band in range(8)) for ant in range(64)]
         shown = {"valid": resp.valid.copy(), "flags": flags, "excluded": excluded,
                  "saturated": any_saturated}
@@ -224,6 +270,7 @@ def main():
     solved = False
     skipped = False
     no_anchor = False
+    stale = [False] * 64
     shown = {"valid": np.zeros((16, 16), dtype=bool), "flags": [False] * 64, "excluded": 0,
              "saturated": [False] * 64}
     expected.append(snapshot(0))
@@ -289,6 +336,49 @@ def main():
                 counts[fields[0]] = int(fields[1])
             elif len(fields) == 4 and fields[0] == "prerun":
                 counts[("prerun", int(fields[1]))] = (int(fields[2]), int(fields[3]))
+            elif len(fields) == 4 and fields[0] in ("request", "delivered", "symbol_end"):
+                counts.setdefault((fields[0], int(fields[1]), int(fields[2])), int(fields[3]))
+            elif len(fields) == 3 and fields[0] == "ctrlskip":
+                counts[("ctrlskip", int(fields[1]))] = int(fields[2])
+
+    # Exactly the symbol that meets the write is skipped, and the run arms after it
+    for index in ctrl_skip_runs:
+        got = counts.get(("ctrlskip", index))
+        if got != 1:
+            print(f"check_cal: run {index}: {got} symbols skipped in the cycle of the write, "
+                  f"expected 1")
+            errors += 1
+        else:
+            print(f"check_cal: run {index}: the symbol in the cycle of the write was skipped")
+            control_total["cal_ctrl_skip"] += 1
+
+    # The first request of a guard run waits for the end of the precompute before it, which
+    # starts four cycles after the previous run's last response word
+    for index, entry in enumerate(stimulus["runs"]):
+        run = entry["run"]
+        if not run.get("guard"):
+            continue
+        before = stimulus["runs"][index - 1]["run"]
+        keys = (("delivered", index - 1, before["groups"] - 1), ("symbol_end", index, 0),
+                ("request", index, 0))
+        if any(key not in counts for key in keys):
+            print(f"check_cal: run {index}: events.txt lacks the times of the guard check")
+            errors += 1
+            continue
+        delivered, symbol_end, request = (counts[key] for key in keys)
+        precompute_end = delivered + SOLVE_START_DELAY + PRECOMPUTE_CYCLES * before["subbands"]
+        advance = symbol_end + ADVANCE_DELAY
+        print(f"check_cal: run {index}: group 0 advanced at cycle {advance}, the precompute "
+              f"before it ends at about {precompute_end}, request at {request}")
+        if precompute_end <= advance + GUARD_TOLERANCE:
+            print(f"check_cal: run {index}: the request does not meet the precompute")
+            errors += 1
+        elif abs(request - precompute_end) > GUARD_TOLERANCE:
+            print(f"check_cal: run {index}: the request is {request - precompute_end} cycles "
+                  f"from the end of the precompute, expected within {GUARD_TOLERANCE}")
+            errors += 1
+        else:
+            control_total["cal_readback_guard"] += 1
 
     # A run arms at the first position 0 after the waiting solve starts, which follows the end
     # of the solve before it, or after its early symbols when that solve ends later
@@ -335,6 +425,8 @@ def main():
         cover.write(f"result {'fail' if errors else 'pass'}\n")
         for name, (point, _) in BRANCHES.items():
             cover.write(f"{point} {branch_total[name]}\n")
+        for point in CONTROL_POINTS:
+            cover.write(f"{point} {control_total[point]}\n")
     if errors:
         print(f"check_cal: FAIL, {errors} mismatches")
         return 1

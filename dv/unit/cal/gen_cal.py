@@ -21,7 +21,12 @@ GROUPS = 16
 # antennas by that many dB. A run with links has no channel of its own: it receives only the
 # listed responses (transmitter, receiver, level in dB and, where given, phase in degrees, else a
 # random one), without noise, and every antenna outside active is masked. Its reach names the
-# corner branches of the common-mode correction that its solve must take.
+# corner branches of the common-mode correction that its solve must take. An abort of kind 2
+# comes abort_before_done cycles before the solve's end by the schedule of the unit document when
+# that is given, and kind 3 is a write of CAL_CTRL. A run with ctrl_skip starts with ENABLE clear
+# and sets it by a write in the cycle of a symbol's first RE, clear_after_done gives a datapath
+# reset right after its CAL_DONE, and guard marks a run whose first readback request the guard
+# must hold until the precompute of the solve before it ends.
 CASES = {
     "basic": {
         "level": 2.0 ** 34, "snr_db": 40.0, "runs": [
@@ -134,12 +139,49 @@ CASES = {
              "bad": [[1, 3]], "abort_group": -1, "abort_kind": 0, "lock": "none", "early": 44,
              "start_mid_cycle": True},
         ]},
+    "control": {
+        # Antennas 21 and 50 transmit 60 dB hot, so their corrections saturate in every subband
+        "level": 2.0 ** 30, "snr_db": 40.0, "boost": {21: 60.0, 50: 60.0}, "accuracy": False,
+        "runs": [
+            # A datapath reset after the saturated corrections are written and before CAL_DONE
+            {"groups": 16, "subbands": 4, "sweeps": 2, "ref": 9, "sb_prbs": 68, "mask": [5],
+             "bad": [], "abort_group": 15, "abort_kind": 2, "abort_before_done": 256,
+             "lock": "none"},
+            {"groups": 16, "subbands": 4, "sweeps": 2, "ref": 9, "sb_prbs": 68, "mask": [5],
+             "bad": [[3, 7]], "abort_group": -1, "abort_kind": 0, "lock": "none",
+             "clear_after_done": True},
+            # A write of CAL_CTRL at position 4 abandons the run
+            {"groups": 16, "subbands": 2, "sweeps": 1, "ref": 9, "sb_prbs": 137, "mask": [5],
+             "bad": [], "abort_group": 0, "abort_kind": 3, "lock": "none"},
+            # ENABLE is set by a write in the cycle of a symbol's first RE. Antenna 33, masked now,
+            # keeps a correction solved against reference 9, so it is stale
+            {"groups": 16, "subbands": 2, "sweeps": 1, "ref": 13, "sb_prbs": 137, "mask": [5, 33],
+             "bad": [[12, 2]], "abort_group": -1, "abort_kind": 0, "lock": "none",
+             "ctrl_skip": True},
+        ]},
+    "guard": {
+        # Symbols 3,316 cycles apart, as 1024 points at cadence 1 with few PRBs: the second run
+        # arms as the first run's eight-subband solve starts, so its first readback request comes
+        # before that precompute ends
+        "level": 2.0 ** 30, "snr_db": 40.0, "symbol_gap": 3300, "runs": [
+            {"groups": 2, "subbands": 8, "sweeps": 1, "ref": 2, "sb_prbs": 34, "mask": [],
+             "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "overlap"},
+            {"groups": 2, "subbands": 8, "sweeps": 1, "ref": 6, "sb_prbs": 34, "mask": [13],
+             "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "none", "guard": True},
+        ]},
     "half_groups": {
         "level": 2.0 ** 45, "snr_db": 35.0, "runs": [
             {"groups": 8, "subbands": 1, "sweeps": 15, "ref": 22, "sb_prbs": 273, "mask": [],
              "bad": [[4, 1]], "abort_group": -1, "abort_kind": 0, "lock": "none"},
         ]},
 }
+
+
+def solve_cycles(subbands, sweeps):
+    """Solve length by the schedule of the unit document, from its start to CAL_DONE."""
+    count = sweeps if sweeps else 8
+    return (1793 * subbands + (689 * (count + 2) + 621 * count + 130) * subbands
+            + 128 * (8 - subbands))
 
 
 def word_exponent(values):
@@ -272,11 +314,18 @@ def main():
             mask = sum(1 << ant for ant in run["mask"])
             lock = {"none": 0, "hold": 1, "release": 2, "nowait": 3, "overlap": 4}[run["lock"]]
             fails = int(run["abort_group"] < 0 and solve_fails(run))
+            # The testbench waits from the last response word, and the solve starts four cycles
+            # after it
+            abort_delay = 0
+            if "abort_before_done" in run:
+                abort_delay = solve_cycles(run["subbands"], run["sweeps"]) + 4 - run["abort_before_done"]
             config.write(f"{run['groups']} {run['subbands']} {run['sweeps']} {run['ref']} "
                          f"{run['sb_prbs']} {mask >> 32:08x} {mask & 0xFFFFFFFF:08x} "
                          f"{run['abort_group']} {run['abort_kind']} {lock} "
                          f"{case.get('symbol_gap', 400)} {run.get('early', 0)} {fails} "
-                         f"{int(run.get('start_mid_cycle', False))}\n")
+                         f"{int(run.get('start_mid_cycle', False))} {abort_delay} "
+                         f"{int(run.get('ctrl_skip', False))} "
+                         f"{int(run.get('clear_after_done', False))}\n")
             with open(os.path.join(args.out, f"words_{index}.txt"), "w") as out:
                 for g, k, w, ok, x, lanes in words:
                     out.write(f"{g} {k} {w} {ok} {x} {pack_lanes(lanes):064x}\n")

@@ -133,6 +133,9 @@ module tb_esm_cal;
     int early;
     int fails;
     int start_mid_cycle;
+    int abort_delay;
+    int ctrl_skip;
+    int clear_after_done;
   } run_t;
 
 
@@ -193,11 +196,12 @@ module tb_esm_cal;
     if (handle == 0) $fatal(1, "tb_esm_cal: cannot open %s/config.txt", dir);
     fields = $fscanf(handle, "%d\n", count);
     for (int index = 0; index < count; index++) begin
-      fields = $fscanf(handle, "%d %d %d %d %d %h %h %d %d %d %d %d %d %d\n", run.groups,
+      fields = $fscanf(handle, "%d %d %d %d %d %h %h %d %d %d %d %d %d %d %d %d %d\n", run.groups,
                        run.subbands, run.sweeps, run.ref_ant, run.sb_prbs, mask_hi, mask_lo,
                        run.abort_group, run.abort_kind, run.lock_mode, run.symbol_gap, run.early,
-                       run.fails, run.start_mid_cycle);
-      if (fields != 14) $fatal(1, "tb_esm_cal: config line %0d has %0d fields", index, fields);
+                       run.fails, run.start_mid_cycle, run.abort_delay, run.ctrl_skip,
+                       run.clear_after_done);
+      if (fields != 17) $fatal(1, "tb_esm_cal: config line %0d has %0d fields", index, fields);
       run.mask = {mask_hi, mask_lo};
       // A failed solve changes the reports without CAL_DONE, so only corrections are checked
       // in the background
@@ -256,6 +260,7 @@ module tb_esm_cal;
     case (rsp_state)
       0: begin
         if (cal_rb_req && rst_n) begin
+          $fdisplay(event_file, "request %0d %0d %0d", current_run, requests - run_first_request, cycle);
           rsp_group <= requests - run_first_request;
           if (int'(cal_rb_req_buf) != (requests - run_first_request) % 2) begin
             fail($sformatf("request %0d buffer %0d", requests - run_first_request, cal_rb_req_buf));
@@ -303,6 +308,7 @@ module tb_esm_cal;
             rsp_state <= 0;
             readbacks_done <= readbacks_done + 1;
             last_delivery <= cycle;
+            $fdisplay(event_file, "delivered %0d %0d %0d", current_run, rsp_group, cycle);
             $display("tb_esm_cal: cycle %0d, readback of group %0d delivered", cycle, rsp_group);
           end
         end
@@ -464,6 +470,7 @@ module tb_esm_cal;
     int played;
     int solves_before;
     int done_played;
+    bit armed_before;
     logic [31:0] status;
     run = runs[index];
     cycle_length = (run.groups == 0 || run.groups > 16) ? 64 : 4 * run.groups;
@@ -473,10 +480,41 @@ module tb_esm_cal;
     run_first_readback = readbacks_done;
     set_descriptor(run);
     reg_cal_groups <= run.groups[REG_CAL_GROUPS_W-1:0];
-    reg_cal_enable <= 1'b1;
-    reg_cal_ctrl_write <= 1'b1;
-    @(posedge clk);
-    reg_cal_ctrl_write <= 1'b0;
+    if (run.ctrl_skip != 0) begin
+      // Disarm by clearing ENABLE, then set it by a write in the cycle of a symbol's first RE,
+      // which skips that symbol and leaves the position at 0
+      skips_before = skip_count;
+      reg_cal_enable <= 1'b0;
+      reg_cal_ctrl_write <= 1'b1;
+      @(posedge clk);
+      reg_cal_ctrl_write <= 1'b0;
+      repeat (200) @(posedge clk);
+      if (cal_run_active) fail($sformatf("run %0d: a run is armed with ENABLE clear", index));
+      reg_cal_enable <= 1'b1;
+      reg_cal_ctrl_write <= 1'b1;
+      fork
+        begin
+          @(posedge clk);
+          reg_cal_ctrl_write <= 1'b0;
+        end
+      join_none
+      cal_symbol(0);
+      repeat (run.symbol_gap) @(posedge clk);
+      $display("tb_esm_cal: cycle %0d, run %0d: %0d symbols skipped in the cycle of the write",
+               cycle, index, skip_count - skips_before);
+      $fdisplay(event_file, "ctrlskip %0d %0d", index, skip_count - skips_before);
+    end else begin
+      armed_before = cal_run_active;
+      reg_cal_enable <= 1'b1;
+      reg_cal_ctrl_write <= 1'b1;
+      @(posedge clk);
+      reg_cal_ctrl_write <= 1'b0;
+      // A run armed at position 0 with no symbol in flight stays armed through the write
+      repeat (8) begin
+        @(posedge clk);
+        if (armed_before && !cal_run_active) fail($sformatf("run %0d: a write of CAL_CTRL disarmed a run at position 0", index));
+      end
+    end
     start_cycle = cycle;
     // Skip the early symbols and every further one up to the next position 0. A solve that
     // ends among them lets the waiting solve start, so the run may arm at an earlier position 0.
@@ -529,6 +567,7 @@ module tb_esm_cal;
         fail($sformatf("run %0d: readback of group %0d late for symbol %0d", index, number / 4 - 2, number));
       end
       cal_symbol(number % SYM_PER_SLOT);
+      if (number % 4 == 3) $fdisplay(event_file, "symbol_end %0d %0d %0d", index, number / 4, cycle);
       repeat (run.symbol_gap) @(posedge clk);
     end
     while (readbacks_done - run_first_readback < last_symbol / 4 + 1) begin
@@ -539,10 +578,22 @@ module tb_esm_cal;
       end
     end
     if (run.abort_group >= 0) begin
-      if (run.abort_kind == 2) repeat (SOLVE_ABORT_DELAY) @(posedge clk);
+      if (run.abort_kind == 2) repeat (run.abort_delay > 0 ? run.abort_delay : SOLVE_ABORT_DELAY) @(posedge clk);
       $display("tb_esm_cal: cycle %0d, run %0d abandoned after group %0d by %s", cycle, index,
-               run.abort_group, run.abort_kind == 1 ? "clearing ENABLE" : "a datapath reset");
-      if (run.abort_kind != 1) begin
+               run.abort_group, run.abort_kind == 1 ? "clearing ENABLE" :
+               run.abort_kind == 3 ? "a write of CAL_CTRL" : "a datapath reset");
+      if (run.abort_kind == 3) begin
+        // The write clears the position, so the run restarts at run symbol 0 in buffer 0
+        reg_cal_ctrl_write <= 1'b1;
+        @(posedge clk);
+        reg_cal_ctrl_write <= 1'b0;
+        repeat (2) @(posedge clk);
+        if (cal_run_active && (cal_run_step != 0 || cal_run_buf != 0)) begin
+          fail($sformatf("run %0d: a write of CAL_CTRL at position %0d kept the run, step %0d buffer %0d",
+                         index, 4 * run.abort_group + 4, cal_run_step, cal_run_buf));
+        end
+        repeat (CLEAR_CYCLES) @(posedge clk);
+      end else if (run.abort_kind != 1) begin
         reg_dp_clear <= 1'b1;
         repeat (CLEAR_CYCLES) @(posedge clk);
         reg_dp_clear <= 1'b0;
@@ -606,6 +657,14 @@ module tb_esm_cal;
     end
     $display("tb_esm_cal: cycle %0d, run %0d solved, %0d cycles after its last response word",
              cycle, index, cycle - last_delivery);
+    if (run.clear_after_done != 0) begin
+      // A datapath reset during the saturation count of a completed solve must not stop it
+      @(posedge clk);
+      $display("tb_esm_cal: cycle %0d, datapath reset after the solve of run %0d", cycle, index);
+      reg_dp_clear <= 1'b1;
+      repeat (CLEAR_CYCLES) @(posedge clk);
+      reg_dp_clear <= 1'b0;
+    end
     repeat (4) @(posedge clk);
     if (int'(cal_cor_sb_prbs) != run.sb_prbs) fail($sformatf("subband size %0d", cal_cor_sb_prbs));
     if (!cal_cor_solved) fail("solved flag clear after a solve");
