@@ -20,6 +20,7 @@ CAL_VALID_BASE = 0x09000
 CAL_FLAGGED = (0x09040, 0x09044)
 CAL_STATUS = 0x09048
 CAL_SATURATED = (0x0904C, 0x09050)
+CAL_STALE = (0x09054, 0x09058)
 CAL_WINDOW_END = 0x0A000
 # CAL_STATUS.NO_ANCHOR, named in the register map include from the failed solve on
 CAL_NO_ANCHOR_BIT = getattr(R, "REG_CAL_NO_ANCHOR_BIT", 28)
@@ -481,11 +482,27 @@ class OptionModel:
         for half in range(2):
             word = sum(int(saturated[32 * half + i]) << i for i in range(32))
             reads.append((CAL_SATURATED[half], word, f"CAL_SATURATED{half}"))
-        for address in (CAL_SATURATED[1] + 4, CAL_WINDOW_END - 4):
+        stale = self.stale_antennas()
+        for half in range(2):
+            word = sum(int(stale[32 * half + i]) << i for i in range(32))
+            reads.append((CAL_STALE[half], word, f"CAL_STALE{half}"))
+        for address in (CAL_STALE[1] + 4, CAL_WINDOW_END - 4):
             reads.append((address, 0, f"CAL_UNUSED_{address:05X}"))
         reads.append((R.REG_CNT_CAL_SKIP, len(self.skipped), "CNT_CAL_SKIP"))
         reads.append((R.REG_CNT_CAL_SAT, self.saturated_count, "CNT_CAL_SAT"))
         return reads
+
+    def stale_antennas(self):
+        """Antennas flagged by the last completed solve whose kept corrections an earlier solve
+        computed against another reference."""
+        owner = [None] * P.NUM_ANT
+        stale = [False] * P.NUM_ANT
+        for run in self.solves:
+            flagged = run["result"]["flagged"]
+            ref = run["desc"]["cal_ref"]
+            stale = [flagged[i] and owner[i] is not None and owner[i] != ref for i in range(P.NUM_ANT)]
+            owner = [owner[i] if flagged[i] else ref for i in range(P.NUM_ANT)]
+        return stale
 
     def summary(self):
         """What the options did, for summary.json."""
