@@ -220,6 +220,15 @@ def main():
             if not changed:
                 print(f"check_cal: run {index}, the branch {name} decides no correction")
                 errors += 1
+        # A silent reference must leave every solved correction at 0
+        if run.get("silent"):
+            solved_words = {out[band][ant] for band in range(run["subbands"])
+                            for ant in range(cm.NUM_ANT) if not flags[ant] and ant != run["ref"]}
+            print(f"check_cal: run {index}, silent reference, solved corrections "
+                  f"{sorted(f'{word:010x}' for word in solved_words)}")
+            if solved_words != {0}:
+                print(f"check_cal: run {index} does not write 0 for a silent reference")
+                errors += 1
         # A case built for the corner branches can divide by zero in float64
         with np.errstate(divide="ignore", invalid="ignore"):
             same, _ = cm.float_solve(resp, mask, run["ref"], run["sweeps"])

@@ -169,6 +169,15 @@ CASES = {
             {"groups": 2, "subbands": 8, "sweeps": 1, "ref": 6, "sb_prbs": 34, "mask": [13],
              "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "none", "guard": True},
         ]},
+    "silent_ref": {
+        # The reference's pairs are read back valid but carry nothing, so the common-mode
+        # numerator is zero and every solved correction becomes 0
+        "level": 2.0 ** 24, "snr_db": 40.0, "accuracy": False, "runs": [
+            {"groups": 16, "subbands": 2, "sweeps": 2, "ref": 0, "sb_prbs": 137,
+             "active": [0, 4, 8, 12],
+             "links": [[4, 8, 0], [8, 4, -3], [4, 12, -6], [12, 4, 2], [8, 12, 1], [12, 8, -2]],
+             "silent": True, "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "none"},
+        ]},
     "half_groups": {
         "level": 2.0 ** 45, "snr_db": 35.0, "runs": [
             {"groups": 8, "subbands": 1, "sweeps": 15, "ref": 22, "sb_prbs": 273, "mask": [],
