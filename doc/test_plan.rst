@@ -147,6 +147,9 @@ The cases of the calibration change map to these tests:
   ``cal_control_s12`` flag antennas whose corrections an earlier solve made
   against another reference, and the window's ``CAL_STALE0`` and
   ``CAL_STALE1`` are compared with the model, as is every window word;
+* a reference whose pairs are read back valid but carry nothing:
+  ``cal_silent_ref_s14``, whose checker also requires the model to write
+  every solved correction as 0 (see the known-issues list);
 * the readback guard: ``cal_guard_s13`` plays symbols 3,316 cycles apart,
   so the first readback request of a run that arms as an eight-subband
   solve starts comes before that solve's precompute ends. The checker
