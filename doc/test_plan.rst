@@ -151,8 +151,9 @@ The cases of the calibration change map to these tests:
   ``cal_silent_ref_s14``, whose checker also requires the model to write
   every solved correction as 0 (see the known-issues list);
 * the readback guard: ``cal_guard_s13`` plays symbols 3,316 cycles apart,
-  so the first readback request of a run that arms as an eight-subband
-  solve starts comes before that solve's precompute ends. The checker
+  shorter than the shortest real symbol (about 4,400 cycles), so the first
+  readback request of a run that arms as an eight-subband solve starts
+  comes about 2,000 cycles before that solve's precompute ends. The checker
   requires the request within 64 cycles of the precompute's end by the
   schedule of the unit document (1,793 cycles per subband from four cycles
   after the last response word) and both solves to match the model;

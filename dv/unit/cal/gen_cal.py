@@ -160,9 +160,9 @@ CASES = {
              "ctrl_skip": True},
         ]},
     "guard": {
-        # Symbols 3,316 cycles apart, as 1024 points at cadence 1 with few PRBs: the second run
-        # arms as the first run's eight-subband solve starts, so its first readback request comes
-        # before that precompute ends
+        # Symbols 3,316 cycles apart, shorter than the shortest real symbol, so that the first
+        # readback request of the second run, which arms as the first run's eight-subband solve
+        # starts, comes about 2,000 cycles before that precompute ends
         "level": 2.0 ** 30, "snr_db": 40.0, "symbol_gap": 3300, "runs": [
             {"groups": 2, "subbands": 8, "sweeps": 1, "ref": 2, "sb_prbs": 34, "mask": [],
              "bad": [], "abort_group": -1, "abort_kind": 0, "lock": "overlap"},
