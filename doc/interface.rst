@@ -305,7 +305,8 @@ Control registers
      - ``CAL_CTRL``
      - 0 ENABLE, 8 SOLVED (read-only, set by a calibration solution, cleared
        by any write of this register), 20:16 GROUPS (transmitting groups of
-       a calibration run, 1 to 16, 0 counts as 16)
+       a calibration run, 1 to 16, 0 counts as 16). Any write clears the
+       calibration symbol position and abandons a run in progress.
      - 0
      - read-write
    * - ``0x034``
@@ -361,27 +362,35 @@ The calibration unit answers reads of the window at ``REG_CAL_BASE`` within
    * - ``0x09000 + 4g``
      - ``CAL_VALID_BASE``
      - bit ``k``: the pair of transmitting group ``g`` and receiving slice
-       ``k`` was valid in the last solve
+       ``k`` was valid in the last solve that ended
    * - ``0x09040``, ``0x09044``
      - ``CAL_FLAGGED0``, ``CAL_FLAGGED1``
      - antennas 0 to 31 and 32 to 63, bit set: the antenna was masked or had
-       no valid pair in the last solve and kept its previous correction
+       no valid pair in the last solve that ended and kept its previous
+       correction (all ones after a failed solve)
    * - ``0x09048``
      - ``CAL_STATUS``
-     - 15:0 EXCLUDED (antenna pairs left out of the last solve for an
-       invalid direction), 22:16 RUN_SYMBOL (calibration symbols of the run
-       in progress), 24 BUSY (a solve is running), 25 BUFFER (current
-       correction buffer), 26 SOLVED_ANY (a solve has finished since the hard
-       reset), 27 SKIPPED (a calibration symbol was skipped because a
-       completed run's solve was waiting, cleared by the next write of
-       ``CAL_CTRL``)
+     - 15:0 EXCLUDED (antenna pairs left out of the last solve that ended
+       for an invalid direction), 22:16 RUN_SYMBOL (the calibration symbol
+       position ``p``, 0 to ``4 G - 1``), 24 BUSY (a completed run waits for
+       its solve, or a solve is running), 25 BUFFER (current correction
+       buffer), 26 SOLVED_ANY (a solve has completed since the hard reset),
+       27 SKIPPED (a calibration symbol was skipped, cleared by the next
+       write of ``CAL_CTRL``), 28 NO_ANCHOR (the last solve that ended
+       failed because the reference had no valid pair, cleared when a solve
+       completes)
    * - ``0x0904C``, ``0x09050``
      - ``CAL_SATURATED0``, ``CAL_SATURATED1``
      - antennas 0 to 31 and 32 to 63, bit set: a correction of the antenna
-       saturated in some subband of the last solve
+       saturated in some subband of the last solve that ended (zero after a
+       failed solve)
 
 The window has ``REG_CAL_WINDOW_WORDS`` (2,048) words, from ``0x08000`` to
-``0x09FFC``.
+``0x09FFC``. The valid bits, ``CAL_FLAGGED0``, ``CAL_FLAGGED1``,
+``CAL_SATURATED0``, ``CAL_SATURATED1`` and EXCLUDED change together when a
+solve ends, and a solve that a datapath reset abandons leaves them as they
+were. The calibration section of the specification gives the skip rule and
+the failed solve.
 
 Event counters and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -450,13 +459,13 @@ units that the build leaves out read as zero.
    * - ``0x130``
      - ``CNT_CAL_SKIP``
      - none
-     - calibration symbol skipped because a completed run's solve was
-       waiting (full build)
+     - calibration symbol skipped: it began with ``CAL_CTRL.ENABLE`` set and
+       no run armed (full build)
    * - ``0x134``
      - ``CNT_CAL_SAT``
      - none
-     - saturated correction written, once per antenna and subband (full
-       build)
+     - saturated correction of a completed solve, once per antenna and
+       subband, counted one per cycle from ``CAL_DONE`` (full build)
    * - ``0x200 + 4s``
      - ``CNT_MISALIGN_BASE``, slice ``s``
      - 0
@@ -772,6 +781,9 @@ Requests that meet
      - the bit stays set
    * - a calibration solution and a write of ``CAL_CTRL``
      - SOLVED is set
+   * - a skipped calibration symbol and a write of ``CAL_CTRL``
+     - the skip is counted, SKIPPED stays set and the symbol does not
+       advance the calibration symbol position
    * - a host read of the calibration window and a correction read of the
        export
      - the export reads, and the host read waits (the answer still comes

@@ -711,31 +711,49 @@ together per subband, so both directions of every antenna pair are measured
 over the same subcarriers and a path or chain delay does not turn into a
 phase error of the correction.
 
-A calibration run starts at the first calibration symbol after
-``CAL_CTRL.ENABLE`` is set, or after the previous run ends. It has
-``4 G`` calibration symbols, where ``G`` is ``CAL_CTRL.GROUPS`` (1 to 16, 0
-counts as 16). Run symbol ``n`` is transmitted by group ``n / 4`` in its step
-``u = n % 4``. Calibration symbols while ``ENABLE`` is clear are ignored, and
-clearing ``ENABLE`` abandons a run.
+The unit keeps a calibration symbol position ``p`` modulo ``4 G``, where
+``G`` is ``CAL_CTRL.GROUPS`` (1 to 16, 0 counts as 16). Symbol ``p`` of this
+cycle is transmitted by group ``p / 4`` in its step ``u = p % 4``. Any write
+of ``CAL_CTRL`` clears ``p``, and so do the hard reset and the datapath
+reset. Every calibration symbol that begins while ``CAL_CTRL.ENABLE`` is set
+advances ``p`` by one when it ends, whether it was accumulated or skipped. A
+symbol that is in flight at a write of ``CAL_CTRL`` (one whose first RE comes
+in the write's cycle included) leaves ``p`` at 0. Calibration symbols while
+``ENABLE`` is clear are ignored and do not advance ``p``.
 
-A run is armed only when no completed run's solve is waiting for the previous
-solve. A calibration symbol that arrives while ``ENABLE`` is set and no run can
-be armed for that reason is skipped: it is not accumulated, it counts once in
-``CNT_CAL_SKIP``, and ``CAL_STATUS.SKIPPED`` is set until the next write of
-``CAL_CTRL``. The first calibration symbol after the waiting solve has started
-arms a new run as its run symbol 0. A run is never accumulated while an
-older solve waits.
+A calibration run is armed only at ``p = 0``, while ``ENABLE`` is set, no
+calibration symbol is in flight and no completed run's solve waits. A
+completed run waits from its last symbol until its solve starts (see below).
+The run then takes the ``4 G`` symbols ``p = 0`` to ``4 G - 1``, so run
+symbol ``n`` is always symbol ``n`` of the group cycle. A calibration symbol
+is accumulated when a run is armed at its first RE. A calibration symbol that
+begins while ``ENABLE`` is set and no run is armed is skipped: it is not
+accumulated, it counts once in ``CNT_CAL_SKIP``, and ``CAL_STATUS.SKIPPED`` is
+set until the next write of ``CAL_CTRL``. A skip in the cycle of a write of
+``CAL_CTRL`` is counted and leaves ``SKIPPED`` set. Because a run arms only
+at ``p = 0``, every symbol after a skip up to the next ``p = 0`` is skipped
+too, so a skip never shifts the group order. A run is never accumulated while
+an older solve waits.
 
-The calibration unit keeps the run position and broadcasts the step, the
-accumulation buffer (the group's parity) and an active flag to the slices. It advances them
-``CAL_ADVANCE_DELAY`` (64) cycles after the last calibration RE of a symbol
-was issued, so they are constant while any RE of a symbol is in flight.
+Clearing ``ENABLE`` abandons a run in progress, and so does any other write
+of ``CAL_CTRL``, because it clears ``p``. A run whose last symbol has ended is
+complete and is no longer affected by a write that leaves ``ENABLE`` set.
+
+The calibration unit broadcasts the step, the accumulation buffer (the
+group's parity) and an active flag to the slices. A symbol ends, and
+``p`` and the broadcast advance, ``CAL_ADVANCE_DELAY`` (64) cycles after the
+last calibration RE of the symbol was issued, so they are constant while any
+RE of a symbol is in flight.
 
 The subbands come from the descriptor's ``D_CAL`` register: ``S`` subbands
 (1 to 8) of ``SB_PRBS`` PRBs each, the last one possibly shorter, so PRB
 ``p`` is in subband ``p / SB_PRBS``. They, the reference antenna, the number
 of sweeps and the antenna mask must stay the same through a run. The solve
-uses the descriptor of the run's last calibration symbol.
+uses the descriptor of the run's last calibration symbol: when the solve
+starts, the unit copies these five fields (reference antenna, antenna mask,
+number of sweeps, ``S`` and ``SB_PRBS``) from that descriptor into the solve
+and uses only the copies until the solve ends, so a descriptor that becomes
+active while the solve runs changes nothing in it.
 
 Each slice accumulates, in every calibration symbol of an active run, one
 complex sum per transmitting antenna ``a`` of the group, receiving antenna
@@ -808,6 +826,20 @@ steps, with ``b_R = 1`` held throughout.
    about the reference's share of each row (about 1/60) per sweep, and the
    correction removes that common error at once.
 
+Before the start, the unit checks ``P``. When ``P`` is empty (the
+reference has no valid pair with any eligible antenna outside its group), the
+solve fails as a whole. No start or sweep runs, no correction is written and
+the correction buffer is not switched, so the current corrections stay current
+and the export keeps using them. ``CAL_DONE`` does not pulse,
+``CNT_CAL_DONE`` and ``CNT_CAL_SAT`` do not count and ``CAL_CTRL.SOLVED`` is
+not set. ``CAL_STATUS.NO_ANCHOR`` is set by such a failed solve and cleared
+when a later solve completes, or by the hard reset. A failed solve reports
+every antenna flagged (``CAL_FLAGGED0`` and ``CAL_FLAGGED1`` all ones) and
+none saturated (``CAL_SATURATED0`` and ``CAL_SATURATED1`` zero), and its
+valid bits and ``CAL_STATUS.EXCLUDED`` as a completed solve would. The failed
+solve ends normally, so a waiting solve starts after it and the next run arms
+as after a completed solve.
+
 The numerics are those of the calibration unit's document. After the default
 sweeps, every correction must be within 0.5 degrees and 0.05 dB of the
 float64 least-squares solution of the same responses, that is, the fixed point
@@ -830,17 +862,29 @@ ratios of up to about +-24 dB against the reference. A correction whose I or
 Q saturates in that conversion, or whose ``b`` saturated during the start or
 the sweeps, is saturated: its antenna's bit is set in ``CAL_SATURATED0`` or
 ``CAL_SATURATED1`` for the last solve (OR over the subbands), and each
-saturated correction (antenna and subband) counts once in ``CNT_CAL_SAT``
-when it is written. A flagged antenna keeps its previous correction and is
-never counted as saturated.
+saturated correction (antenna and subband) counts once in ``CNT_CAL_SAT``. A
+flagged antenna keeps its previous correction and is never counted as
+saturated.
 
 The corrections are double-buffered: a solve writes the buffer that is not
-current and then makes it current, so an export never mixes two solutions. While an
-export holds the other buffer, the write waits. A finished solve pulses
-``CAL_DONE``, which counts, sets the sticky status bit and ``CAL_CTRL.SOLVED``.
-Before the first solve every correction reads as 1.0. A datapath reset
-abandons a run or a solve in progress and keeps the current corrections, and
-the hard reset returns every correction to 1.0.
+current and then makes it current, so an export never mixes two solutions.
+While an export holds the other buffer, the write waits. A completed solve
+pulses ``CAL_DONE`` in the cycle in which it switches the buffer, which
+counts in ``CNT_CAL_DONE``, sets the sticky status bit and
+``CAL_CTRL.SOLVED``. Before the first solve every correction reads as 1.0. A
+datapath reset abandons a run or a solve in progress and keeps the current
+corrections, and the hard reset returns every correction to 1.0.
+
+The reports of a solve are the valid bits of the calibration window,
+``CAL_FLAGGED0`` and ``CAL_FLAGGED1``, ``CAL_SATURATED0`` and
+``CAL_SATURATED1`` and ``CAL_STATUS.EXCLUDED``. They show the last solve that
+ended and change together in the cycle in which a solve ends: with
+``CAL_DONE`` for a completed solve, and when a failed solve ends. The
+saturated corrections of a solve count in ``CNT_CAL_SAT`` only when it
+completes, one per cycle from the cycle of ``CAL_DONE`` (at most 512
+cycles), and a datapath reset after ``CAL_DONE`` does not stop that count. A
+solve that a datapath reset abandons changes none of the reports and counts
+nothing. The hard reset clears the reports.
 
 Export
 ~~~~~~

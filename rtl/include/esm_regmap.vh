@@ -152,6 +152,7 @@ localparam integer REG_CAL_BUSY_BIT = 24;
 localparam integer REG_CAL_BUFFER_BIT = 25;
 localparam integer REG_CAL_SOLVED_ANY_BIT = 26;
 localparam integer REG_CAL_SKIPPED_BIT = 27;
+localparam integer REG_CAL_NO_ANCHOR_BIT = 28;
 
 // Event counters
 localparam [19:0] REG_CNT_STROBE_ERR = 20'h00100;
