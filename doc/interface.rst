@@ -306,7 +306,7 @@ Control registers
      - 0 ENABLE, 8 SOLVED (read-only, set by a calibration solution, cleared
        by any write of this register), 20:16 GROUPS (transmitting groups of
        a calibration run, 1 to 16, 0 counts as 16). Any write clears the
-       calibration symbol position and abandons a run in progress.
+       calibration symbol position and abandons a run that has begun.
      - 0
      - read-write
    * - ``0x034``

@@ -735,9 +735,12 @@ at ``p = 0``, every symbol after a skip up to the next ``p = 0`` is skipped
 too, so a skip never shifts the group order. A run is never accumulated while
 an older solve waits.
 
-Clearing ``ENABLE`` abandons a run in progress, and so does any other write
-of ``CAL_CTRL``, because it clears ``p``. A run whose last symbol has ended is
-complete and is no longer affected by a write that leaves ``ENABLE`` set.
+Clearing ``ENABLE`` abandons a run in progress. Any other write of
+``CAL_CTRL`` abandons it too when the write finds ``p`` above 0 or a
+calibration symbol in flight, because it clears ``p``. A run that is armed at
+``p = 0`` and has not begun a symbol stays armed. A run whose last symbol has
+ended is complete, and from then on only a datapath reset stops it or its
+solve.
 
 The calibration unit broadcasts the step, the accumulation buffer (the
 group's parity) and an active flag to the slices. A symbol ends, and
