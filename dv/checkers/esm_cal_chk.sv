@@ -30,7 +30,14 @@ module esm_cal_chk (
     input logic evt_cal_skip,
     input logic evt_cal_sat,
     input logic reg_cal_enable,
-    input logic solve_busy
+    input logic solve_busy,
+    input logic solve_fail,
+    input logic solve_cor_valid,
+    input logic no_anchor,
+    input logic [63:0] shown_flagged,
+    input logic [63:0] shown_saturated,
+    input logic [15:0] shown_excluded,
+    input logic [255:0] shown_valid
 );
 
   localparam int HOST_LIMIT = 32;
@@ -125,10 +132,10 @@ module esm_cal_chk (
   assert property (disable iff (!rst_n || reg_dp_clear) evt_cal_skip |-> !cal_run_active && reg_cal_enable)
   else $error("esm_cal_chk: calibration symbol skipped while a run is armed or ENABLE is clear");
 
-  // A saturated correction is reported only while a solve writes its corrections
-  assert_sat_in_solve :
-  assert property (disable iff (!rst_n || reg_dp_clear) evt_cal_sat |-> solve_busy)
-  else $error("esm_cal_chk: saturation reported outside a solve");
+  // Saturated corrections are counted in one burst that begins with the done pulse
+  assert_sat_after_done :
+  assert property (evt_cal_sat |-> evt_cal_done || $past(evt_cal_sat))
+  else $error("esm_cal_chk: saturation counted outside the burst of a completed solve");
 
   // A solve keeps its results until its buffer is current
   logic switch_pending_q;
@@ -143,6 +150,44 @@ module esm_cal_chk (
   assert property (disable iff (!rst_n || reg_dp_clear)
                    solve_start |-> !(switch_pending_q && !evt_cal_done) && !solve_done)
   else $error("esm_cal_chk: solve started before the previous solve's buffer switch");
+
+  assert_switch_after_done :
+  assert property (evt_cal_done |-> switch_pending_q || $past(solve_done))
+  else $error("esm_cal_chk: buffer switched without a completed solve");
+
+  // A failed solve writes no correction and switches no buffer
+  logic wrote_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wrote_q <= 1'b0;
+    else if (solve_start) wrote_q <= 1'b0;
+    else if (solve_cor_valid) wrote_q <= 1'b1;
+  end
+
+  assert_fail_no_write :
+  assert property (solve_fail |-> !wrote_q && !solve_cor_valid)
+  else $error("esm_cal_chk: a failed solve wrote a correction");
+
+  assert_fail_no_switch :
+  assert property (solve_fail |-> !solve_done && !switch_pending_q && !evt_cal_done)
+  else $error("esm_cal_chk: a failed solve switches a buffer");
+
+  assert_fail_ends :
+  assert property (solve_fail |=> !solve_busy)
+  else $error("esm_cal_chk: a failed solve does not end");
+
+  // The reports change only when a solve ends, and NO_ANCHOR follows its outcome
+  assert_reports_at_end :
+  assert property (!$stable({shown_flagged, shown_saturated, shown_excluded, shown_valid}) |->
+                   evt_cal_done || $past(solve_fail))
+  else $error("esm_cal_chk: solve reports changed while no solve ended");
+
+  assert_fail_reports :
+  assert property (solve_fail |=> no_anchor && (shown_flagged == '1) && (shown_saturated == '0))
+  else $error("esm_cal_chk: failed solve not reported");
+
+  assert_done_clears_no_anchor :
+  assert property (evt_cal_done |-> !no_anchor)
+  else $error("esm_cal_chk: NO_ANCHOR set after a completed solve");
 
 endmodule
 
@@ -176,7 +221,14 @@ bind esm_cal esm_cal_chk u_esm_cal_chk (
     .evt_cal_skip(run_skip),
     .evt_cal_sat(evt_cal_sat),
     .reg_cal_enable(reg_cal_enable),
-    .solve_busy(solve_busy)
+    .solve_busy(solve_busy),
+    .solve_fail(solve_fail),
+    .solve_cor_valid(solve_cor_valid),
+    .no_anchor(no_anchor_q),
+    .shown_flagged(shown_flagged_q),
+    .shown_saturated(shown_saturated_q),
+    .shown_excluded(shown_excluded_q),
+    .shown_valid(shown_valid_q)
 );
 
 // Run control
@@ -188,12 +240,28 @@ module esm_cal_run_chk (
     input logic advance,
     input logic cal_run_active,
     input logic [1:0] cal_run_step,
-    input logic cal_run_buf
+    input logic cal_run_buf,
+    input logic reg_cal_ctrl_write,
+    input logic [5:0] pos,
+    input logic [5:0] last_pos
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || reg_dp_clear);
+
+  // A run arms only at position 0, and the position moves only at a symbol's end or a write
+  assert_arm_at_zero :
+  assert property ($rose(cal_run_active) |-> (pos == '0))
+  else $error("esm_cal_run_chk: run armed away from position 0");
+
+  assert_position_moves :
+  assert property (!$stable(pos) |-> $past(advance || reg_cal_ctrl_write || reg_dp_clear))
+  else $error("esm_cal_run_chk: position changed outside a symbol end or a CAL_CTRL write");
+
+  assert_position_range :
+  assert property (pos <= last_pos)
+  else $error("esm_cal_run_chk: position beyond the group cycle");
 
   // The broadcast holds while a calibration symbol is in flight
   assert_broadcast_stable :
@@ -211,7 +279,10 @@ bind esm_cal_run esm_cal_run_chk u_esm_cal_run_chk (
     .advance(advance),
     .cal_run_active(cal_run_active),
     .cal_run_step(cal_run_step),
-    .cal_run_buf(cal_run_buf)
+    .cal_run_buf(cal_run_buf),
+    .reg_cal_ctrl_write(reg_cal_ctrl_write),
+    .pos(pos_q),
+    .last_pos(last_pos_q)
 );
 
 // Correction RAM
@@ -296,4 +367,44 @@ bind esm_cal_sweep esm_cal_sweep_chk #(
     .cm_factor_wait(cm_factor_wait),
     .cm_scaling(cm_scaling),
     .cm_alpha_valid(cm_alpha_valid)
+);
+
+// Solve sequencer
+module esm_cal_solve_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_dp_clear,
+    input logic idle,
+    input logic [255:0] valid,
+    input logic [767:0] xmax,
+    input logic [63:0] mask,
+    input logic [5:0] ref_ant,
+    input logic [3:0] sweeps,
+    input logic [3:0] subbands,
+    input logic [8:0] sb_prbs
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || reg_dp_clear);
+
+  // The solve uses only the copies taken at its start
+  assert_copies_stable :
+  assert property (!idle |=> idle || $stable({valid, xmax, mask, ref_ant, sweeps, subbands, sb_prbs}))
+  else $error("esm_cal_solve_chk: a copied field changed during a solve");
+
+endmodule
+
+bind esm_cal_solve esm_cal_solve_chk u_esm_cal_solve_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_dp_clear(reg_dp_clear),
+    .idle(state_q == ST_IDLE),
+    .valid(valid_q),
+    .xmax(xmax_q),
+    .mask(mask_q),
+    .ref_ant(ref_q),
+    .sweeps(sweeps_q),
+    .subbands(subbands_q),
+    .sb_prbs(sb_prbs_q)
 );

@@ -64,6 +64,7 @@ module esm_cal (
   localparam integer ADDR_W = 12;
   localparam integer WORD_W = 11;
   localparam integer COR_PART_W = COR_W / 2;
+  localparam integer SAT_COUNT_W = 10;
   localparam [WORD_W-1:0] W_VALID = REG_CAL_VALID_BASE[12:2];
   localparam [WORD_W-1:0] W_FLAGGED0 = REG_CAL_FLAGGED0[12:2];
   localparam [WORD_W-1:0] W_FLAGGED1 = REG_CAL_FLAGGED1[12:2];
@@ -144,11 +145,13 @@ module esm_cal (
   wire solve_busy;
   wire solve_resp_busy;
   wire solve_done;
+  wire solve_fail;
   wire [PAIRS-1:0] solve_valid;
   wire [NUM_ANT-1:0] solve_flagged;
   wire [NUM_ANT-1:0] solve_saturated;
   wire [REG_CAL_EXCLUDED_W-1:0] solve_excluded;
   wire [DESC_SB_PRBS_W-1:0] solve_sb_prbs;
+  wire cor_switch;
   wire cor_switched;
   wire cor_busy;
   wire host_rd_valid;
@@ -191,6 +194,7 @@ module esm_cal (
       .reg_desc1(reg_desc1),
       .reg_cal_enable(reg_cal_enable),
       .reg_cal_groups(reg_cal_groups),
+      .reg_cal_ctrl_write(reg_cal_ctrl_write),
       .sch_re_valid(sch_re_valid),
       .sch_re_tag(sch_re_tag),
       .sch_re_ctl(sch_re_ctl),
@@ -282,6 +286,7 @@ module esm_cal (
       .solve_busy(solve_busy),
       .solve_resp_busy(solve_resp_busy),
       .solve_done(solve_done),
+      .solve_fail(solve_fail),
       .solve_valid(solve_valid),
       .solve_flagged(solve_flagged),
       .solve_saturated(solve_saturated),
@@ -301,6 +306,7 @@ module esm_cal (
       .cor_ready(cor_ready),
       .solve_done(solve_done),
       .solve_sb_prbs(solve_sb_prbs),
+      .cor_switch(cor_switch),
       .cor_switched(cor_switched),
       .cor_busy(cor_busy),
       .exp_cor_rd_en(exp_cor_rd_en),
@@ -319,11 +325,14 @@ module esm_cal (
       .cal_cor_sb_prbs(cal_cor_sb_prbs)
   );
 
-  // Keep the results of the last solve
+  // Keep the results of the last solve that ended
+  // They are taken at the edge that switches the buffer or ends a failed solve. A failed solve
+  // shows every antenna flagged and none saturated.
   reg [PAIRS-1:0] shown_valid_q;
   reg [NUM_ANT-1:0] shown_flagged_q;
   reg [NUM_ANT-1:0] shown_saturated_q;
   reg [REG_CAL_EXCLUDED_W-1:0] shown_excluded_q;
+  reg no_anchor_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -331,12 +340,38 @@ module esm_cal (
       shown_flagged_q <= {NUM_ANT{1'b0}};
       shown_saturated_q <= {NUM_ANT{1'b0}};
       shown_excluded_q <= {REG_CAL_EXCLUDED_W{1'b0}};
-    end else if (cor_switched) begin
+    end else if (cor_switch || solve_fail) begin
       shown_valid_q <= solve_valid;
-      shown_flagged_q <= solve_flagged;
-      shown_saturated_q <= solve_saturated;
+      shown_flagged_q <= solve_fail ? {NUM_ANT{1'b1}} : solve_flagged;
+      shown_saturated_q <= solve_fail ? {NUM_ANT{1'b0}} : solve_saturated;
       shown_excluded_q <= solve_excluded;
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) no_anchor_q <= 1'b0;
+    else if (solve_fail) no_anchor_q <= 1'b1;
+    else if (cor_switch) no_anchor_q <= 1'b0;
+  end
+
+  // Count the saturated corrections of a solve when its buffer becomes current
+  // The count goes out one pulse per cycle from the done pulse. A datapath reset drops the count
+  // of an unfinished solve but not the pulses of a finished one.
+  wire sat_written = solve_cor_sat && solve_cor_valid && cor_ready;
+  reg [SAT_COUNT_W-1:0] sat_held_q;
+  reg [SAT_COUNT_W-1:0] sat_drain_q;
+  wire [SAT_COUNT_W-1:0] sat_left = cor_switched ? sat_held_q : sat_drain_q;
+  wire sat_pulse = (sat_left != {SAT_COUNT_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sat_held_q <= {SAT_COUNT_W{1'b0}};
+    else if (reg_dp_clear || solve_start) sat_held_q <= {SAT_COUNT_W{1'b0}};
+    else if (sat_written) sat_held_q <= sat_held_q + 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sat_drain_q <= {SAT_COUNT_W{1'b0}};
+    else sat_drain_q <= sat_left - {{(SAT_COUNT_W - 1) {1'b0}}, sat_pulse};
   end
 
   // Hold the skip status until the next write of CAL_CTRL
@@ -371,6 +406,7 @@ module esm_cal (
     status_word[REG_CAL_BUFFER_BIT] = cal_cor_buf;
     status_word[REG_CAL_SOLVED_ANY_BIT] = cal_cor_solved;
     status_word[REG_CAL_SKIPPED_BIT] = skipped_q;
+    status_word[REG_CAL_NO_ANCHOR_BIT] = no_anchor_q;
     if ((reg_cal_rd_word & ~11'd15) == W_VALID) begin
       window_word = {16'd0, shown_valid_q[reg_cal_rd_word[3:0]*NUM_SLICES+:NUM_SLICES]};
     end else if (reg_cal_rd_word == W_FLAGGED0) begin
@@ -414,6 +450,6 @@ module esm_cal (
       {{(32 - COR_PART_W) {host_part[COR_PART_W-1]}}, host_part};
   assign evt_cal_done = cor_switched;
   assign evt_cal_skip = skip_pulse_q;
-  assign evt_cal_sat = solve_cor_sat && solve_cor_valid && cor_ready;
+  assign evt_cal_sat = sat_pulse;
 
 endmodule

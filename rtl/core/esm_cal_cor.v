@@ -12,6 +12,7 @@ module esm_cal_cor (
     cor_ready,
     solve_done,
     solve_sb_prbs,
+    cor_switch,
     cor_switched,
     cor_busy,
     exp_cor_rd_en,
@@ -55,6 +56,7 @@ module esm_cal_cor (
   output cor_ready;
   input solve_done;
   input [DESC_SB_PRBS_W-1:0] solve_sb_prbs;
+  output cor_switch;
   output cor_switched;
   output cor_busy;
   input exp_cor_rd_en;
@@ -83,6 +85,7 @@ module esm_cal_cor (
   reg switched_q;
 
   wire target = ~current_q;
+  wire switch_now = finish_q && (state_q == WR_IDLE) && !solve_cor_valid;
   wire target_locked = exp_cor_lock && (exp_cor_lock_buf == target);
   wire export_on_target = exp_cor_rd_en && (exp_cor_rd_buf == target);
 
@@ -162,7 +165,7 @@ module esm_cal_cor (
 
       // Make the written buffer current once the last entry is in
       if (solve_done) finish_q <= 1'b1;
-      if (finish_q && (state_q == WR_IDLE) && !solve_cor_valid) begin
+      if (switch_now) begin
         finish_q <= 1'b0;
         switched_q <= 1'b1;
         current_q <= target;
@@ -230,6 +233,7 @@ module esm_cal_cor (
   end
 
   assign cor_ready = (state_q == WR_IDLE);
+  assign cor_switch = switch_now && !reg_dp_clear;
   assign cor_switched = switched_q;
   // Count the done pulse as busy so that the next solve starts after the switch
   assign cor_busy = (state_q != WR_IDLE) || finish_q || solve_done;

@@ -8,6 +8,7 @@ module esm_cal_run (
     reg_desc1,
     reg_cal_enable,
     reg_cal_groups,
+    reg_cal_ctrl_write,
     sch_re_valid,
     sch_re_tag,
     sch_re_ctl,
@@ -78,6 +79,7 @@ module esm_cal_run (
   /* verilator lint_on UNUSEDSIGNAL */
   input reg_cal_enable;
   input [REG_CAL_GROUPS_W-1:0] reg_cal_groups;
+  input reg_cal_ctrl_write;
   input sch_re_valid;
   output cal_run_active;
   output [CAL_STEP_W-1:0] cal_run_step;
@@ -112,9 +114,10 @@ module esm_cal_run (
 
   reg armed_q;
   reg [POS_W-1:0] pos_q;
-  reg [REG_CAL_GROUPS_W-1:0] groups_q;
+  reg [POS_W-1:0] last_pos_q;
   reg symbol_busy_q;
   reg symbol_counted_q;
+  reg symbol_seen_q;
   reg [DELAY_W-1:0] delay_q;
   reg complete_wait_q;
   reg request_q;
@@ -154,15 +157,37 @@ module esm_cal_run (
   wire [DESC_SUBBAND_W-1:0] re_subbands = re_desc[DESC_CAL_SUBBAND_LSB+:DESC_SUBBAND_W];
 
   // Find the advance and the end of the run
+  // The position p counts every calibration symbol that begins with ENABLE set, modulo 4 G, and
+  // a run arms only at p = 0. A skip therefore never shifts the group order of a later run.
   wire advance = (delay_q == {{(DELAY_W - 1) {1'b0}}, 1'b1});
+  wire advance_pos = advance && symbol_seen_q;
   wire advance_run = advance && symbol_counted_q && armed_q;
-  wire groups_full = (groups_q == {REG_CAL_GROUPS_W{1'b0}}) || (groups_q > NUM_SLICES[REG_CAL_GROUPS_W-1:0]);
-  wire [REG_CAL_GROUPS_W-1:0] groups_used = groups_full ? NUM_SLICES[REG_CAL_GROUPS_W-1:0] : groups_q;
-  wire [POS_W+1:0] last_pos = {1'b0, groups_used, 2'b00} - 1'b1;
+  wire pos_last = (pos_q == last_pos_q);
   wire group_done = advance_run && (pos_q[1:0] == 2'b11);
-  wire run_done = advance_run && ({2'b00, pos_q} == last_pos);
-  wire abandon = armed_q && !reg_cal_enable;
-  wire arm = !armed_q && !complete_wait_q && reg_cal_enable && !symbol_busy_q && !solve_hold;
+  wire run_done = advance_run && pos_last;
+  // A write of CAL_CTRL abandons a run that has begun, and one armed at p = 0 stays armed
+  wire run_begun = (pos_q != {POS_W{1'b0}}) || symbol_busy_q;
+  wire abandon = armed_q && (!reg_cal_enable || (reg_cal_ctrl_write && run_begun));
+  wire arm_ready = !armed_q && (pos_q == {POS_W{1'b0}}) && !complete_wait_q && reg_cal_enable &&
+      !symbol_busy_q && !solve_hold;
+
+  // Keep a symbol that begins in the arming cycle out of the run
+  // It is skipped, so it moves p past 0 and the run waits for the next group cycle. The valid
+  // bits and exponents are cleared without this term, which keeps the RE decode off their
+  // enables.
+  wire arm = arm_ready && !cal_re;
+
+  // Register the last position of the group cycle
+  // GROUPS changes only with a write of CAL_CTRL, which clears p, so the cycle of delay is safe.
+  wire groups_full = (reg_cal_groups == {REG_CAL_GROUPS_W{1'b0}}) ||
+      (reg_cal_groups > NUM_SLICES[REG_CAL_GROUPS_W-1:0]);
+  wire [POS_W-1:0] last_pos = groups_full ? {POS_W{1'b1}} :
+      ({reg_cal_groups[POS_W-3:0], 2'b00} - 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_pos_q <= {POS_W{1'b1}};
+    else last_pos_q <= last_pos;
+  end
 
   // Skip a symbol that begins while no run is armed
   // A symbol whose first RE comes in the arming cycle is skipped too: it is not counted in the
@@ -177,9 +202,9 @@ module esm_cal_run (
     if (!rst_n) begin
       armed_q <= 1'b0;
       pos_q <= {POS_W{1'b0}};
-      groups_q <= {REG_CAL_GROUPS_W{1'b0}};
       symbol_busy_q <= 1'b0;
       symbol_counted_q <= 1'b0;
+      symbol_seen_q <= 1'b0;
       delay_q <= {DELAY_W{1'b0}};
       complete_wait_q <= 1'b0;
     end else if (reg_dp_clear) begin
@@ -187,44 +212,48 @@ module esm_cal_run (
       pos_q <= {POS_W{1'b0}};
       symbol_busy_q <= 1'b0;
       symbol_counted_q <= 1'b0;
+      symbol_seen_q <= 1'b0;
       delay_q <= {DELAY_W{1'b0}};
       complete_wait_q <= 1'b0;
     end else begin
       // Track the calibration symbol in flight
-      if (cal_re && !symbol_busy_q) begin
+      if (symbol_first) begin
         symbol_busy_q <= 1'b1;
         symbol_counted_q <= armed_q && reg_cal_enable;
-        if (armed_q && (pos_q == {POS_W{1'b0}})) groups_q <= reg_cal_groups;
+        symbol_seen_q <= reg_cal_enable;
       end
       if (cal_re_last) delay_q <= ADVANCE_LOAD;
       else if (delay_q != {DELAY_W{1'b0}}) delay_q <= delay_q - 1'b1;
       if (advance) begin
         symbol_busy_q <= 1'b0;
         symbol_counted_q <= 1'b0;
+        symbol_seen_q <= 1'b0;
       end
 
-      // Advance, finish or abandon the run
+      // Drop the symbol in flight from the position at a write of CAL_CTRL
+      if (reg_cal_ctrl_write) symbol_seen_q <= 1'b0;
+
+      // Advance the position
+      if (reg_cal_ctrl_write) pos_q <= {POS_W{1'b0}};
+      else if (advance_pos) pos_q <= pos_last ? {POS_W{1'b0}} : pos_q + 1'b1;
+
+      // Arm, finish or abandon the run
       if (abandon) begin
         armed_q <= 1'b0;
-        pos_q   <= {POS_W{1'b0}};
       end else if (run_done) begin
         armed_q <= 1'b0;
-        pos_q <= {POS_W{1'b0}};
         complete_wait_q <= 1'b1;
-      end else if (advance_run) begin
-        pos_q <= pos_q + 1'b1;
       end else if (arm) begin
         armed_q <= 1'b1;
-        pos_q   <= {POS_W{1'b0}};
       end
-      if (complete_wait_q && (!reg_cal_enable || complete_q)) begin
+      if (complete_wait_q && complete_q) begin
         complete_wait_q <= 1'b0;
       end
     end
   end
 
   // Request the readback once the precompute has left the response RAM, hold until the grant
-  wire readback_abandon = readback_busy_q && (abandon || (complete_wait_q && !reg_cal_enable));
+  wire readback_abandon = readback_busy_q && abandon;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,7 +296,7 @@ module esm_cal_run (
       if (rsp_valid_s1 && rsp_last_s1) begin
         readback_busy_q <= 1'b0;
         readback_drop_q <= 1'b0;
-        complete_s2 <= complete_wait_q && reg_cal_enable;
+        complete_s2 <= complete_wait_q;
       end
     end
   end
@@ -347,7 +376,7 @@ module esm_cal_run (
     if (!rst_n) begin
       valid_q <= {PAIRS{1'b0}};
       for (entry = 0; entry < X_ENTRIES; entry = entry + 1) xmax_q[entry] <= {X_W{1'b0}};
-    end else if (arm && !reg_dp_clear) begin
+    end else if (arm_ready && !reg_dp_clear) begin
       valid_q <= {PAIRS{1'b0}};
       for (entry = 0; entry < X_ENTRIES; entry = entry + 1) xmax_q[entry] <= {X_W{1'b0}};
     end else begin

@@ -26,6 +26,7 @@ module esm_cal_solve (
     solve_busy,
     solve_resp_busy,
     solve_done,
+    solve_fail,
     solve_valid,
     solve_flagged,
     solve_saturated,
@@ -81,6 +82,7 @@ module esm_cal_solve (
   output solve_busy;
   output solve_resp_busy;
   output solve_done;
+  output solve_fail;
   output [PAIRS-1:0] solve_valid;
   output [NUM_ANT-1:0] solve_flagged;
   output [NUM_ANT-1:0] solve_saturated;
@@ -99,6 +101,7 @@ module esm_cal_solve (
   reg [NUM_ANT-1:0] nonzero_q[0:CAL_MAX_SUBBANDS-1];
   reg [ANT_W:0] unity_q;
   reg done_q;
+  reg no_anchor_q;
   reg pre_start_q;
   reg sweep_start_q;
 
@@ -164,7 +167,11 @@ module esm_cal_solve (
           end
         end
         ST_PRE: begin
-          if (pre_done) begin
+          // End a solve without an anchor after the first precompute, before any start or sweep
+          if (pre_done && no_anchor_q) begin
+            band_q  <= {(CAL_SB_W + 1) {1'b0}};
+            state_q <= ST_IDLE;
+          end else if (pre_done) begin
             nonzero_q[band_q[CAL_SB_W-1:0]] <= pre_nonzero;
             if (last_band) begin
               band_q <= {(CAL_SB_W + 1) {1'b0}};
@@ -246,6 +253,14 @@ module esm_cal_solve (
       phase1[other] = (other_group != ref_group) && !mask_q[other] && !mask_q[ref_q] &&
           valid_q[{other_group, ref_group}] && valid_q[{ref_group, other_group}];
     end
+  end
+
+  // Fail the solve when no antenna starts from its pair with the reference
+  // The flag settles in the cycle after the copies are taken, long before the first precompute
+  // ends.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) no_anchor_q <= 1'b0;
+    else no_anchor_q <= ~|phase1;
   end
 
   wire [3:0] scan_g = scan_q[7:4];
@@ -366,6 +381,8 @@ module esm_cal_solve (
   assign solve_busy = (state_q != ST_IDLE) || pre_busy || sw_busy;
   assign solve_resp_busy = (state_q == ST_PRE) || (state_q == ST_PRE_WAIT) || pre_busy;
   assign solve_done = done_q;
+  // The failed solve's reports are taken at the edge that ends it
+  assign solve_fail = (state_q == ST_PRE) && pre_done && no_anchor_q && !reg_dp_clear;
   assign solve_valid = valid_q;
   assign solve_flagged = flagged;
   assign solve_excluded = excluded_q;
