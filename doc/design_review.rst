@@ -206,8 +206,8 @@ start has to route around. The figures of the first row are those that
 ``model_cal_accuracy`` gave for the old start. The changed plan was then
 reviewed like the two plans above, from the requirements and the plan alone,
 and its findings are CR-5 to CR-14. CR-5 was fixed before the change
-landed. The fixes of the others are not built yet and stand in the
-known-issues list.
+landed, and CR-6 to CR-10, CR-13 and CR-14 after it. CR-11 is not fixed and
+stands in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -282,42 +282,56 @@ known-issues list.
        clear). No antenna starts in phase 1, and the corrections are written
        with no anchor while ``CAL_DONE`` still pulses.
      - serious
-     - Proposed: fail such a solve, flag every antenna, keep the current
-       buffer and report it in ``CAL_STATUS``. Not built.
-     - pending
+     - A solve whose set ``P`` is empty fails after the precompute of
+       subband 0: no start, sweep or correction write, no buffer switch and
+       no ``CAL_DONE``. It reports every antenna flagged and none saturated
+       and sets ``CAL_STATUS.NO_ANCHOR`` (bit 28) until a solve completes.
+     - ``cal_no_anchor_s9``, ``cal_back_to_back_s5``, ``top_cal_no_anchor``
    * - CR-7
      - Symbols skipped while a solve waits do not advance the run position,
        so the next run arms on whatever calibration symbol follows, and a
        group's transmissions are accumulated as another group's with valid
        bits set.
      - serious
-     - Proposed: keep a calibration symbol position modulo ``4 G`` that also
-       advances on skipped symbols, and arm only at position 0. Not built.
-     - pending
+     - The unit keeps the position ``p`` modulo ``4 G``. Every calibration
+       symbol that begins with ``ENABLE`` set advances it, accumulated or
+       skipped, a write of ``CAL_CTRL`` and the resets clear it, and a run
+       arms only at ``p = 0``. ``esm_cal_run_chk`` checks the arming
+       position.
+     - ``cal_position_s11``, ``cal_back_to_back_s5``, ``top_cal_position``,
+       ``top_cal_skip``
    * - CR-8
      - The reference, mask, sweeps, ``S`` and ``SB_PRBS`` are read from the
        descriptor of the run, and the next run can arm about 3,400 cycles
        after a solve starts while a solve lasts up to about 180,000 cycles,
        so a new descriptor could change them mid-solve.
      - serious
-     - Proposed: copy the five fields into the solve at its start. Not
-       built, and not yet checked against the RTL.
-     - pending
+     - The RTL already copied the five fields, the valid bits and the row
+       exponents into the solve at its start and used only the copies. The
+       specification now states it, and ``esm_cal_solve_chk`` checks that the
+       copies hold through the solve.
+     - ``cal_fields_s10``, ``top_cal_fields``
    * - CR-9
      - The unit document says the precompute never meets the next run's
        readback. After a waiting solve starts, a readback request can come
        about 1,000 cycles before the precompute ends (1024 points, cadence
        1, 8 PRBs, 8 subbands). The guard holds it, so no data is lost.
      - minor
-     - Correct the document and cover the guard in a test. Not done.
-     - pending
+     - The unit document now gives the earliest readback of the next run,
+       about 1,100 cycles before an eight-subband precompute ends, and the
+       guard that holds it.
+     - none, no test reaches the guard (see the known-issues list)
    * - CR-10
      - The specification and the unit document state the skip condition
        differently (the arming cycle, the last group's readback), and a skip
        meeting a ``CAL_CTRL`` write has no stated outcome.
      - minor
-     - State one rule in the specification and the interface. Not done.
-     - pending
+     - The specification states one rule: a calibration symbol that begins
+       with ``ENABLE`` set and no run armed is skipped, and a skip in the
+       cycle of a write of ``CAL_CTRL`` is counted and leaves ``SKIPPED``
+       set. The interface refers to it, and the unit document follows it.
+     - ``cal_back_to_back_s5``, ``cal_position_s11`` (skips up to position
+       0); no test puts a skip in the cycle of a write
    * - CR-11
      - A flagged antenna keeps a correction solved against an older
        reference when the reference changes.
@@ -338,11 +352,18 @@ known-issues list.
        ``CNT_CAL_SAT`` counts corrections of a solve that a datapath reset
        abandons, is not stated.
      - minor
-     - Switch the reports with the buffer at ``CAL_DONE``. Not done.
-     - pending
+     - The reports change together when a solve ends, at the buffer switch
+       or at the end of a failed solve, and ``CNT_CAL_SAT`` counts a solve's
+       saturated corrections from ``CAL_DONE`` on, one per cycle, so a solve
+       that a datapath reset abandons changes none of them.
+     - ``cal_no_anchor_s9`` (reports of failed and completed solves),
+       ``cal_ref0_clear_s2`` (a solve abandoned by a datapath reset, with
+       background reads of the reports); no test abandons a solve with a
+       saturated correction
    * - CR-14
      - The row pipeline's stage list counts a complex multiply as one stage.
        The wait it sizes is still safe.
      - minor
-     - Correct the stage list. Not done.
-     - pending
+     - The unit document now counts the three stages of the complex
+       multiplier, 12 register stages from the Q RAM read to the ``b`` write.
+     - none, a statement of the unit document

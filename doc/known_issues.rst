@@ -148,25 +148,33 @@ run.
        so at 10 dB with reference 2 they are now 2.09 dB from the true
        chains in magnitude, where the plain sweeps left them 0.90 dB away.
        The requirement's target is stated against float64.
-   * - Calibration with an unpaired reference
+   * - Calibration with a silent reference
      - weakness
-     - When no solved row pairs with the reference (for example when the
-       reference's slice is read back as failed), the numerator of the
-       common-mode factor is zero, so ``alpha`` is 0 and every solved
-       correction of the subband is written as 0 after the first sweep. A
-       probe of the bit-true model with every pair of the reference's group
-       invalid showed this. The specification does not say what a
-       solve with a flagged reference must write, and no test covers it.
+     - A solve in which no eligible antenna has a valid pair with the
+       reference now fails and sets ``CAL_STATUS.NO_ANCHOR``. When the
+       reference's pairs are valid but carry no signal (a dead reference
+       antenna that is not masked), every phase-1 start denominator and
+       every ``Q_iR`` is zero, so the numerator of the common-mode factor is
+       zero, ``alpha`` is 0 and every solved correction of the subband is
+       written as 0 after the first sweep. This follows from the numerics
+       and was not probed, and no test covers it.
    * - Calibration review findings
      - weakness
-     - The review of the calibration change (the design review's CR-6 to
-       CR-14) found faults whose fixes are not built: a solve whose
-       reference has no valid pair writes unanchored corrections (CR-6),
-       skipped symbols shift the run position of later runs against the
-       radio's group order, so one group's responses can be taken as
-       another's (CR-7), the solve may not hold its descriptor fields for
-       its whole length (CR-8, not checked against the RTL), and five minor
-       points of documentation and reporting (CR-9 to CR-14).
+     - Of the design review's CR-6 to CR-14, CR-11 is not fixed: a flagged
+       antenna keeps a correction solved against an older reference when
+       the reference changes. No test reaches the readback guard of CR-9
+       (a readback request held until the precompute ends), and no test
+       puts a skip in the cycle of a write of ``CAL_CTRL`` (CR-10) or
+       abandons a solve after a saturated correction (CR-13).
+   * - Calibration symbol position
+     - weakness
+     - A write of ``CAL_CTRL`` clears the calibration symbol position and
+       abandons a run that has begun, also a write that is meant only to
+       clear ``SOLVED`` or ``SKIPPED``, so the host must write it only
+       between runs. Back-to-back runs lose the whole next group cycle when
+       the last group's readback or the solve's start comes after the next
+       calibration symbol's first RE. No test measures how close runs at
+       real symbol spacing come to that.
    * - Common-mode factor with an unconnected island
      - weakness
      - Rows that reach the reference through no chain of valid pairs still
@@ -191,8 +199,10 @@ run.
      - A run that completes while the previous solve still sweeps waits for
        it, and the calibration symbols that arrive meanwhile are skipped and
        counted in ``CNT_CAL_SKIP`` with ``CAL_STATUS.SKIPPED`` set
-       (``cal_back_to_back_s5`` and ``top_cal_skip``). Short runs back to back with many sweeps
-       therefore still lose symbols, though never without a trace.
+       (``cal_back_to_back_s5`` and ``top_cal_skip``), and so are the
+       following ones up to the next position 0 of the group cycle. Short
+       runs back to back with many sweeps therefore still lose symbols,
+       though never without a trace.
    * - Solve timing in the model
      - weakness
      - The model knows the length of a solve only to a tenth, because the

@@ -109,7 +109,8 @@ Ports
    * - ``reg_cal_ctrl_write``
      - in
      - 1
-     - a write of ``CAL_CTRL``, which clears ``CAL_STATUS.SKIPPED``
+     - a write of ``CAL_CTRL``, which clears the position ``p`` and
+       ``CAL_STATUS.SKIPPED`` and abandons a run that has begun
    * - ``reg_cal_rd_en``, ``reg_cal_rd_word``
      - in
      - 1, 11
@@ -121,7 +122,8 @@ Ports
    * - ``evt_cal_done``
      - out
      - 1
-     - one pulse per finished solve
+     - one pulse per completed solve, in the first cycle that shows its
+       buffer
    * - ``evt_cal_skip``
      - out
      - 1
@@ -130,58 +132,74 @@ Ports
    * - ``evt_cal_sat``
      - out
      - 1
-     - one pulse per saturated correction written
+     - one pulse per saturated correction of a completed solve, one per
+       cycle from the cycle of ``evt_cal_done``
 
 Run control
 -----------
 
-The unit is idle until you set ``CAL_CTRL.ENABLE`` (``reg_cal_enable``). It
-then arms a run: run
-position ``n = 0``, ``cal_run_active`` high, ``cal_run_step = 0`` and
-``cal_run_buf = 0``. Arming waits until no calibration symbol is in flight, so
-that a run never starts in the middle of a symbol. The first calibration
-symbol (an RE of kind ``KIND_CAL``) after arming is run symbol 0, and ``G`` is
-taken from ``reg_cal_groups`` at its first RE (0 and values above 16 count as
-16).
+The unit keeps the calibration symbol position ``p`` of the specification
+(``pos_q``) and the last position ``4 G - 1`` of the group cycle, registered
+from ``reg_cal_groups`` (0 and values above 16 count as 16). A calibration
+symbol is in flight from its first calibration RE (an RE of kind
+``KIND_CAL``) until ``CAL_ADVANCE_DELAY`` (64) cycles after the RE that
+carries ``RECTL_SYM_LAST_BIT``. At that cycle the symbol ends, and ``p``
+advances when ``reg_cal_enable`` was set at the symbol's first RE, from
+``4 G - 1`` back to 0. ``reg_cal_ctrl_write`` clears ``p`` and takes the
+symbol in flight out of the count, and ``reg_dp_clear`` clears ``p`` as well.
 
-A calibration symbol is in flight from its first calibration RE until
-``CAL_ADVANCE_DELAY`` (64) cycles after the RE that carries
-``RECTL_SYM_LAST_BIT``. At that cycle the run position advances and the
-broadcast changes to ``u = (n + 1) % 4`` and buffer ``((n + 1) / 4) % 2``.
-When the finished symbol had ``u = 3``, the unit requests the readback of
-group ``n / 4``. After symbol ``4 G - 1`` the run is complete:
-``cal_run_active`` drops, the solve starts four cycles after the last response
-word of the last group, and the unit arms the next run in the cycle after the
-solve started if ``reg_cal_enable`` is still set.
+A run is armed (``cal_run_active`` high) in a cycle in which ``p`` is 0,
+``reg_cal_enable`` is set, no symbol is in flight, no calibration RE arrives
+and no completed run waits for its last readback or for its solve to start. While
+the run is armed, ``p`` is its run position ``n``, and the broadcast is
+``cal_run_step = n % 4`` and ``cal_run_buf = (n / 4) % 2``. When a symbol with
+``u = 3`` ends, the unit requests the readback of group ``n / 4``. When symbol
+``4 G - 1`` ends, ``cal_run_active`` drops and the run is complete. Its solve
+starts four cycles after the last response word of the last group if no other
+solve runs, and the unit can arm the next run in the cycle after that, at the
+next ``p = 0``.
+
+A calibration symbol whose first RE arrives while ``reg_cal_enable`` is set
+and no run is armed is skipped: the slices do not accumulate it,
+``evt_cal_skip`` pulses once and ``CAL_STATUS.SKIPPED`` is set until
+``reg_cal_ctrl_write`` (a skip in the write's cycle still sets it). Arming is
+held off in a cycle that carries a calibration RE, so a symbol whose first RE
+comes in a cycle in which the run would otherwise arm is skipped, moves ``p``
+past 0, and the run is armed only at the start of the next group cycle. Every calibration symbol that begins while
+``reg_cal_enable`` is set is therefore either accumulated in full or skipped,
+and a skip never shifts the group order.
 
 For every calibration RE of the run the unit copies the descriptor fields it
 needs (antenna mask, reference antenna, sweeps, ``S`` and ``SB_PRBS``) from
-the bank that the tag names, so the solve uses the descriptor of the run's
-last calibration symbol.
+the bank that the tag names. The solve copies them again at its start,
+together with the valid bits and the row exponents, and uses only its own
+copies, so the solve uses the descriptor of the run's last calibration symbol
+even when the next run has begun.
 
-When you clear ``reg_cal_enable`` the run is abandoned: the broadcast goes idle at once
-and no solve follows. A request that was made keeps ``cal_rb_req`` up until
-its grant, as the handshake requires, and its response words are dropped.
-``reg_dp_clear`` abandons a run and any solve in the same way and also drops a
-pending request, because the multiplexer is cleared with it. The corrections
-and the current buffer are kept.
+When you clear ``reg_cal_enable`` the run is abandoned: the broadcast goes
+idle at once and no solve follows. ``reg_cal_ctrl_write`` abandons the run in
+the same way when ``p`` is above 0 or a symbol is in flight, and leaves a run
+that is armed at ``p = 0`` with no symbol in flight armed. A request that was
+made keeps ``cal_rb_req`` up until its grant, as the handshake requires, and
+its response words are dropped. ``reg_dp_clear`` abandons a run and any solve
+in the same way and also drops a pending request, because the multiplexer is
+cleared with it. The corrections and the current buffer are kept.
 
-Once a run is complete, clearing ``reg_cal_enable`` no longer affects it: its
-solve runs or waits as usual.
+Once the last symbol of a run has ended, neither ``reg_cal_enable`` nor
+``reg_cal_ctrl_write`` affects the run: the readback of its last group
+completes and its solve runs or waits as usual.
 
 A run that completes while the previous solve is still sweeping leaves its
 solve waiting, and while a solve waits no new run is armed, which keeps the
 waiting solve's responses from being overwritten. This only happens with
-short runs back to back and many sweeps (see the schedule below). A
-calibration symbol whose first RE arrives while ``reg_cal_enable`` is set and
-no run is armed is skipped: the slices do not accumulate it, ``evt_cal_skip``
-pulses once and ``CAL_STATUS.SKIPPED`` is set until ``reg_cal_ctrl_write``.
-A symbol whose first RE comes in the cycle in which the run is armed is
-skipped as well, so every calibration symbol that begins while
-``reg_cal_enable`` is set is either accumulated or skipped.
-With real symbol spacing a symbol finds no run armed only while a completed
-run's solve has not yet started. The first calibration symbol that begins
-after the waiting solve has started is run symbol 0 of a new run.
+short runs back to back and many sweeps (see the schedule below). The
+symbols that arrive meanwhile are skipped, and so are the following ones up
+to the next ``p = 0``. Back-to-back runs also need the last group's readback
+to finish and the solve to start before the next symbol begins, or the whole
+next group cycle is skipped. The readback takes ``64 S`` response cycles plus
+the wait for the grant and the gaps of the multiplexer, so this depends on the
+time from the end of one calibration symbol to the first RE of the next (see
+the limits below).
 
 Solve schedule
 --------------
@@ -250,18 +268,37 @@ without the common-mode correction), about 110,200 for ``S = 8`` with the
 default and about 183,600 for the largest case (``S = 8``, ``W = 15``). The
 response RAM is read only during the first ``1,793 S`` cycles (at most
 14,344), which the common-mode correction does not change. The next run's first readback
-comes at least four calibration symbols after the solve started, which is at
-least 17,424 cycles (1024 points, cadence 1, the shortest legal CP), so the
-precompute never meets a new run's readback. A run of 16 groups takes at
+request comes when its fourth symbol ends, which is three symbol periods and
+the REs of the fourth symbol after the solve started at the earliest, about
+13,200 cycles with 1024 points, cadence 1, the shortest legal CP and 8 PRBs.
+That can be about 1,100 cycles before an eight-subband precompute ends, and
+the guard of the readback section then holds the request until the
+precompute ends. A run of 16 groups takes at
 least 64 symbols (278,784 cycles), longer than the largest solve, so only
 runs of fewer groups can find the previous solve still running.
+
+A solve whose set ``P`` is empty (no eligible antenna outside the
+reference's group has a valid pair with the reference) fails. The flag is
+registered from the solve's copies in the cycle after the start and is read
+when the precompute of subband 0 ends, 1,793 cycles after the start. The
+solve then returns to idle without a start pass, a sweep or a correction
+write, and ``evt_cal_done`` does not pulse. In the cycle in which it ends, the
+reports take its valid bits and excluded pairs, every antenna flagged and none
+saturated, and ``CAL_STATUS.NO_ANCHOR`` is set. The next completed solve
+clears it.
 
 The wait before a group's first row lets the previous group's results reach
 the ``b`` registers, because the group's first row reads them in its last
 two cycles. The four rows within a group do not read each other's results.
-The row pipeline has 11 stages: the Q RAM read, the operand registers, the
-complex multiplier, the three adder levels, the row accumulator, the rounding
-to ``v``, the two halves of the product with ``rm`` and the shift to ``b``.
+The row pipeline tracks a row in 11 stages (``PIPE_STAGES``), and a term
+takes 12 register stages from its Q RAM read to the ``b`` write: the Q RAM
+read with the selection of the ``b`` operands, the three stages of the complex
+multiplier (operand registers, half products, their sum), the three adder
+levels, the row accumulator, the rounding to ``v``, the two halves of the
+product with ``rm``, their sum with the rounding bias, and the shift and
+saturation that write ``b``. A group's first row is issued only when no row
+is left in the pipeline, so it never reads a ``b`` that is still being
+computed.
 In the sweeps the scale is the identity, so a sweep gives the same ``b`` as a
 plain rounding.
 
@@ -271,9 +308,11 @@ Readback
 The request for group ``g`` carries ``cal_rb_req_buf = g % 2`` and
 ``cal_rb_req_words = 4 S``. It is raised in the cycle after the advance,
 unless the precompute of the previous run is still reading the response RAM,
-in which case it waits for the precompute to end. With real symbol lengths
-this never happens (see the schedule above), and the guard keeps a late
-readback from overwriting responses that are still being read. The multiplexer answers with ``4 S`` words from
+in which case it waits for the precompute to end. With eight subbands and few
+PRBs per symbol this can happen to group 0 of a run that arms right after a
+waiting solve starts (see the schedule above). The guard keeps the readback
+from overwriting responses that are still being read, and the delayed
+readback still completes long before group 2 starts accumulating. The multiplexer answers with ``4 S`` words from
 each slice ``k`` in order, slice 0 first. Word ``e = 4 b + a`` of slice ``k``
 holds the responses ``h(4 g + a -> 4 k + l)`` of subband ``b`` for ``l`` = 0
 to 3. The unit writes every word into the response RAM, and sets the valid
@@ -288,7 +327,8 @@ request is made while one is outstanding.
 
 While the words arrive, the unit keeps ``X[k][b]``, the largest exponent of a
 word that slice ``k`` received in subband ``b`` from another group with the ok
-flag set. It is cleared when a run is armed and used by the precompute. The
+flag set. It is cleared in every cycle in which a run could be armed and is used by
+the precompute. The
 largest exponent of a band's four words is folded into the table two cycles
 after the band's last word, and the run is reported complete one cycle after
 that, so the solve always sees the whole table.
@@ -523,9 +563,13 @@ is flagged.
 
 A correction is saturated when a saturation above acted on its ``b_i`` in a
 start pass, a sweep or a common-mode scaling, or when either component saturates in the conversion
-to 20 bits. An unflagged saturated correction pulses ``evt_cal_sat`` when it
-is written and sets its antenna's bit in ``CAL_SATURATED0`` or
-``CAL_SATURATED1`` of the solve.
+to 20 bits. An unflagged saturated correction counts once in the solve's saturation
+count and sets its antenna's bit in the solve's saturated set. When the
+solve's buffer becomes current, the set goes to ``CAL_SATURATED0`` and
+``CAL_SATURATED1`` and the count leaves as ``evt_cal_sat`` pulses, one per
+cycle from the cycle of ``evt_cal_done`` (at most 512). A datapath reset
+before the switch drops the count, and one after it does not stop the
+pulses.
 
 Accuracy
 ~~~~~~~~
@@ -590,26 +634,53 @@ clock by 75 ps by the estimate of the layout, with 261,336 cells, 40,338
 registers and 179,953 um2 (see the known-issues list). The correction's
 paths are not among the 15 worst.
 
+With the calibration symbol position, the failed solve and the saturation
+count of a completed solve, ``make synth UNIT=esm_cal`` met the clock by the
+estimate of the layout with 73 ps of slack, with 262,068 cells, 40,363
+registers, 180,068 um2 and 400 SRAM macros. The worst path is a product of
+the precompute's ``Q`` entries (``recip_c1`` to ``scaled_i_c2``). None of the
+new control paths is among the 12 paths that the estimate lists, and the
+worst path from an input port there (``reg_dp_clear`` to the solve's copies)
+has 200 ps. The RE decode is kept off the clear enables of the valid bits and
+exponents, which it would otherwise reach through the arming condition.
+
 Checkers
 --------
 
-``dv/checkers/esm_cal_chk.sv`` binds three checkers. ``esm_cal_chk`` checks
+``dv/checkers/esm_cal_chk.sv`` binds five checkers. ``esm_cal_chk`` checks
 the readback request (held with its fields until the grant, dropped by a
 datapath reset, never made while a readback is outstanding), assumes that the
 multiplexer grants only a request and sends calibration words only after a
 grant, assumes that the export reads only a buffer it holds and that the host
-makes one read at a time, checks that every host read is answered once within
-32 cycles, that the buffer, the solved flag and the subband size change only
-with ``evt_cal_done``, that the response RAM is never written during the
-precompute, that no run is armed while a solve waits and that a waiting solve
-starts no earlier than the previous solve's buffer switch, that a skipped
-symbol is reported only with ``reg_cal_enable`` set and no run armed, and
-that a saturated correction is reported only while a solve runs. ``esm_cal_run_chk`` checks that the broadcast does not change while
-a calibration symbol is in flight. ``esm_cal_cor_chk`` checks that the writer
-never writes the current buffer or a buffer that the export holds or reads.
-``esm_cal_sweep_chk`` checks that no row is in the pipeline while the rows
-are scaled by ``alpha``, that ``alpha`` arrives only while the sweep waits for
-it, and that it arrives within 64 cycles of that wait's start.
+makes one read at a time, and checks:
+
+* that every host read is answered once within 32 cycles;
+* that the buffer, the solved flag and the subband size change only with
+  ``evt_cal_done``, and ``evt_cal_done`` only after a completed solve;
+* that the response RAM is never written during the precompute;
+* that no run is armed while a solve waits, and that a waiting solve starts
+  no earlier than the previous solve's buffer switch;
+* that a skipped symbol is reported only with ``reg_cal_enable`` set and no
+  run armed;
+* that the ``evt_cal_sat`` pulses form one burst that begins with
+  ``evt_cal_done``;
+* that a failed solve has written no correction, switches no buffer and
+  ends, that it sets ``NO_ANCHOR`` with every antenna flagged and none
+  saturated, and that a completed solve clears ``NO_ANCHOR``;
+* that the valid bits, the flagged and saturated antennas and the excluded
+  pairs change only when a solve ends.
+
+``esm_cal_run_chk`` checks that the broadcast does not change while a
+calibration symbol is in flight, that a run is armed only at ``p = 0``, that
+``p`` changes only at the end of a symbol, a write of ``CAL_CTRL`` or a
+datapath reset, and that it never passes ``4 G - 1``. ``esm_cal_solve_chk``
+checks that the solve's copies of the valid bits, the row exponents and the
+five descriptor fields do not change while it runs. ``esm_cal_cor_chk``
+checks that the writer never writes the current buffer or a buffer that the
+export holds or reads. ``esm_cal_sweep_chk`` checks that no row is in the
+pipeline while the rows are scaled by ``alpha``, that ``alpha`` arrives only
+while the sweep waits for it, and that it arrives within 64 cycles of that
+wait's start.
 
 Tests
 -----
@@ -686,11 +757,17 @@ Limits
 
 * A run that ends while the previous solve is still sweeping waits, and no
   run is armed meanwhile. With runs of one group, eight subbands and many
-  sweeps, calibration symbols are therefore skipped. Each one is counted and
-  sets ``CAL_STATUS.SKIPPED``. A symbol that begins in the cycle in which a
-  run is armed is skipped as well, and the broadcast then turns active
-  within that symbol. The next symbol, run symbol 0, overwrites what the
-  slices accumulated from it.
+  sweeps, calibration symbols are therefore skipped, each one counted and
+  setting ``CAL_STATUS.SKIPPED``, and a run is armed only at the next
+  ``p = 0``, so up to ``4 G - 1`` further symbols are skipped after the wait.
+* A run whose last readback or solve start comes after the next symbol's
+  first RE loses the whole following group cycle. No test measures how close
+  back-to-back runs at real symbol spacing come to this.
+* A solve without an anchor holds the response RAM for the precompute of
+  subband 0 before it fails, which only delays a readback through the guard.
+* A write of ``CAL_CTRL`` during a run in progress abandons the run, also a
+  write that only clears ``SOLVED`` or ``SKIPPED``. Write it only between
+  runs, at ``p = 0``.
 * The export must lock a buffer before it reads it and must lock only the
   current buffer. The writer checks the lock before every write, but a lock
   taken on the target buffer after its writing began would see a partly
