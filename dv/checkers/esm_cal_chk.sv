@@ -37,7 +37,8 @@ module esm_cal_chk (
     input logic [63:0] shown_flagged,
     input logic [63:0] shown_saturated,
     input logic [15:0] shown_excluded,
-    input logic [255:0] shown_valid
+    input logic [255:0] shown_valid,
+    input logic sat_burst_left
 );
 
   localparam int HOST_LIMIT = 32;
@@ -137,6 +138,10 @@ module esm_cal_chk (
   assert property (evt_cal_sat |-> evt_cal_done || $past(evt_cal_sat))
   else $error("esm_cal_chk: saturation counted outside the burst of a completed solve");
 
+  assert_sat_burst_done :
+  assert property (evt_cal_done |-> !sat_burst_left)
+  else $error("esm_cal_chk: a solve completed before the previous saturation count was out");
+
   // A solve keeps its results until its buffer is current
   logic switch_pending_q;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -228,7 +233,8 @@ bind esm_cal esm_cal_chk u_esm_cal_chk (
     .shown_flagged(shown_flagged_q),
     .shown_saturated(shown_saturated_q),
     .shown_excluded(shown_excluded_q),
-    .shown_valid(shown_valid_q)
+    .shown_valid(shown_valid_q),
+    .sat_burst_left(sat_drain_q != '0)
 );
 
 // Run control

@@ -348,6 +348,7 @@ module esm_cal (
     end
   end
 
+  // Hold NO_ANCHOR from a failed solve until a solve completes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) no_anchor_q <= 1'b0;
     else if (solve_fail) no_anchor_q <= 1'b1;

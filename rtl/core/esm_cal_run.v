@@ -190,8 +190,8 @@ module esm_cal_run (
   end
 
   // Skip a symbol that begins while no run is armed
-  // A symbol whose first RE comes in the arming cycle is skipped too: it is not counted in the
-  // run, and the next symbol becomes run symbol 0.
+  // The skip advances p like an accumulated symbol, so the next run still starts at the first
+  // symbol of a group cycle.
   wire symbol_first = cal_re && !symbol_busy_q;
   assign run_skip = symbol_first && reg_cal_enable && !armed_q && !reg_dp_clear;
   wire [DESC_SUBBAND_W-1:0] subbands_used = (subbands_q > CAL_MAX_SUBBANDS[DESC_SUBBAND_W-1:0]) ?

@@ -381,7 +381,7 @@ module esm_cal_solve (
   assign solve_busy = (state_q != ST_IDLE) || pre_busy || sw_busy;
   assign solve_resp_busy = (state_q == ST_PRE) || (state_q == ST_PRE_WAIT) || pre_busy;
   assign solve_done = done_q;
-  // The failed solve's reports are taken at the edge that ends it
+  // Report the failure at the edge that ends the solve
   assign solve_fail = (state_q == ST_PRE) && pre_done && no_anchor_q && !reg_dp_clear;
   assign solve_valid = valid_q;
   assign solve_flagged = flagged;
