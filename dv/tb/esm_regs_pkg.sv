@@ -56,6 +56,8 @@ package esm_regs_pkg;
   localparam [19:0] REG_CAL_STATUS = 20'h09048;
   localparam [19:0] REG_CAL_SATURATED0 = 20'h0904C;
   localparam [19:0] REG_CAL_SATURATED1 = 20'h09050;
+  localparam [19:0] REG_CAL_STALE0 = 20'h09054;
+  localparam [19:0] REG_CAL_STALE1 = 20'h09058;
   localparam integer REG_CAL_WINDOW_WORDS = 2048;
   localparam integer REG_CAL_COR_ENTRIES = 512;
 
@@ -154,6 +156,7 @@ package esm_regs_pkg;
   localparam integer REG_CAL_BUFFER_BIT = 25;
   localparam integer REG_CAL_SOLVED_ANY_BIT = 26;
   localparam integer REG_CAL_SKIPPED_BIT = 27;
+  localparam integer REG_CAL_NO_ANCHOR_BIT = 28;
 
   // Event counters
   localparam [19:0] REG_CNT_STROBE_ERR = 20'h00100;
