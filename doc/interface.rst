@@ -384,13 +384,19 @@ The calibration unit answers reads of the window at ``REG_CAL_BASE`` within
      - antennas 0 to 31 and 32 to 63, bit set: a correction of the antenna
        saturated in some subband of the last solve that ended (zero after a
        failed solve)
+   * - ``0x09054``, ``0x09058``
+     - ``CAL_STALE0``, ``CAL_STALE1``
+     - antennas 0 to 31 and 32 to 63, bit set: the antenna's corrections in
+       the current buffer were solved against another reference than the
+       solve that made the buffer current
 
 The window has ``REG_CAL_WINDOW_WORDS`` (2,048) words, from ``0x08000`` to
 ``0x09FFC``. The valid bits, ``CAL_FLAGGED0``, ``CAL_FLAGGED1``,
 ``CAL_SATURATED0``, ``CAL_SATURATED1`` and EXCLUDED change together when a
-solve ends, and a solve that a datapath reset abandons leaves them as they
-were. The calibration section of the specification gives the skip rule and
-the failed solve.
+solve ends, ``CAL_STALE0`` and ``CAL_STALE1`` change with ``CAL_DONE``, and a
+solve that a datapath reset abandons leaves all of them as they were. The
+calibration section of the specification gives the skip rule, the failed
+solve and the reference of a kept correction.
 
 Event counters and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -782,8 +788,8 @@ Requests that meet
    * - a calibration solution and a write of ``CAL_CTRL``
      - SOLVED is set
    * - a skipped calibration symbol and a write of ``CAL_CTRL``
-     - the skip is counted, SKIPPED stays set and the symbol does not
-       advance the calibration symbol position
+     - as the skip rule of the specification's calibration section gives:
+       the skip is counted and SKIPPED stays set
    * - a host read of the calibration window and a correction read of the
        export
      - the export reads, and the host read waits (the answer still comes

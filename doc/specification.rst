@@ -724,16 +724,22 @@ in the write's cycle included) leaves ``p`` at 0. Calibration symbols while
 A calibration run is armed only at ``p = 0``, while ``ENABLE`` is set, no
 calibration symbol is in flight and no completed run's solve waits. A
 completed run waits from its last symbol until its solve starts (see below).
-The run then takes the ``4 G`` symbols ``p = 0`` to ``4 G - 1``, so run
-symbol ``n`` is always symbol ``n`` of the group cycle. A calibration symbol
-is accumulated when a run is armed at its first RE. A calibration symbol that
-begins while ``ENABLE`` is set and no run is armed is skipped: it is not
-accumulated, it counts once in ``CNT_CAL_SKIP``, and ``CAL_STATUS.SKIPPED`` is
-set until the next write of ``CAL_CTRL``. A skip in the cycle of a write of
-``CAL_CTRL`` is counted and leaves ``SKIPPED`` set. Because a run arms only
-at ``p = 0``, every symbol after a skip up to the next ``p = 0`` is skipped
-too, so a skip never shifts the group order. A run is never accumulated while
-an older solve waits.
+A symbol is in flight from the cycle of its first RE, so a run never arms in
+the cycle of a symbol's first RE. The run then takes the ``4 G`` symbols
+``p = 0`` to ``4 G - 1``, so run symbol ``n`` is always symbol ``n`` of the
+group cycle.
+
+One rule decides whether a symbol is accumulated or skipped, whatever keeps
+the run from arming. A calibration symbol is accumulated when a run is armed
+in the cycle of its first RE. A calibration symbol whose first RE comes while
+``ENABLE`` is set and no run is armed is skipped: it is not accumulated, it
+counts once in ``CNT_CAL_SKIP``, it advances ``p`` like an accumulated symbol,
+and ``CAL_STATUS.SKIPPED`` is set until the next write of ``CAL_CTRL``. A skip
+in the cycle of a write of ``CAL_CTRL`` is counted and leaves ``SKIPPED`` set,
+and because the symbol is in flight at the write, it leaves ``p`` at 0.
+Because a run arms only at ``p = 0``, every symbol after a skip up to the next
+``p = 0`` is skipped too, so a skip never shifts the group order. A run is
+never accumulated while an older solve waits.
 
 Clearing ``ENABLE`` abandons a run in progress. Any other write of
 ``CAL_CTRL`` abandons it too when the write finds ``p`` above 0 or a
@@ -857,6 +863,19 @@ An excluded pair is reported in ``CAL_STATUS``, and an antenna left with no
 valid pair keeps its previous correction and is flagged in ``CAL_FLAGGED0``
 and ``CAL_FLAGGED1``, as is a masked antenna. A masked or flagged antenna
 never enters a start, so a start path through it is routed around it.
+
+A kept correction still belongs to the reference ``R'`` of the solve that
+computed it, and the unit does not rescale it. It differs from the correction
+against the current reference ``R`` by the factor that the older solve gave
+``R``. Each correction of the current buffer therefore has a reference: a
+solved antenna's is the solve's ``R``, a flagged antenna's is the reference
+of the correction it keeps, and a correction of 1.0 that no solve computed
+has none. Bit ``i`` of ``CAL_STALE0`` and ``CAL_STALE1`` is set when antenna
+``i``'s corrections in the current buffer have a reference other than the
+``R`` of the solve that made the buffer current. The bits change with
+``CAL_DONE``. A failed solve and a datapath reset leave them as they are, and
+the hard reset clears them. You can mask a stale antenna or run the
+calibration again with the older reference.
 
 Corrections are int20 I and Q with 14 fraction bits (1.0 is ``2^14``, the
 range is -32 to ``32 - 2^-14``), taken from the int24 ``b`` with 18 fraction

@@ -54,6 +54,8 @@ localparam [19:0] REG_CAL_FLAGGED1 = 20'h09044;
 localparam [19:0] REG_CAL_STATUS = 20'h09048;
 localparam [19:0] REG_CAL_SATURATED0 = 20'h0904C;
 localparam [19:0] REG_CAL_SATURATED1 = 20'h09050;
+localparam [19:0] REG_CAL_STALE0 = 20'h09054;
+localparam [19:0] REG_CAL_STALE1 = 20'h09058;
 localparam integer REG_CAL_WINDOW_WORDS = 2048;
 localparam integer REG_CAL_COR_ENTRIES = 512;
 
