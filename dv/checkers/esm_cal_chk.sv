@@ -38,7 +38,11 @@ module esm_cal_chk (
     input logic [63:0] shown_saturated,
     input logic [15:0] shown_excluded,
     input logic [255:0] shown_valid,
-    input logic sat_burst_left
+    input logic sat_burst_left,
+    input logic cor_switch,
+    input logic [63:0] solve_flagged,
+    input logic [5:0] solve_ref,
+    input logic [63:0] stale
 );
 
   localparam int HOST_LIMIT = 32;
@@ -194,6 +198,19 @@ module esm_cal_chk (
   assert property (evt_cal_done |-> !no_anchor)
   else $error("esm_cal_chk: NO_ANCHOR set after a completed solve");
 
+  // The stale set changes with the buffer, from inputs that settled before the switch
+  assert_stale_at_done :
+  assert property (!$stable(stale) |-> evt_cal_done)
+  else $error("esm_cal_chk: stale antennas changed without a done pulse");
+
+  assert_stale_flagged :
+  assert property (evt_cal_done |-> (stale & ~shown_flagged) == '0)
+  else $error("esm_cal_chk: a solved antenna reported as stale");
+
+  assert_stale_settled :
+  assert property (cor_switch |-> $stable(solve_flagged) && $stable(solve_ref))
+  else $error("esm_cal_chk: buffer switched before the stale set settled");
+
 endmodule
 
 bind esm_cal esm_cal_chk u_esm_cal_chk (
@@ -234,7 +251,11 @@ bind esm_cal esm_cal_chk u_esm_cal_chk (
     .shown_saturated(shown_saturated_q),
     .shown_excluded(shown_excluded_q),
     .shown_valid(shown_valid_q),
-    .sat_burst_left(sat_drain_q != '0)
+    .sat_burst_left(sat_drain_q != '0),
+    .cor_switch(cor_switch),
+    .solve_flagged(solve_flagged),
+    .solve_ref(solve_ref),
+    .stale(stale_q)
 );
 
 // Run control
@@ -249,7 +270,10 @@ module esm_cal_run_chk (
     input logic cal_run_buf,
     input logic reg_cal_ctrl_write,
     input logic [5:0] pos,
-    input logic [5:0] last_pos
+    input logic [5:0] last_pos,
+    input logic request_due,
+    input logic cal_rb_req,
+    input logic solve_resp_busy
 );
 
   default clocking cb @(posedge clk);
@@ -275,6 +299,14 @@ module esm_cal_run_chk (
                    !$rose(cal_run_active))
   else $error("esm_cal_run_chk: run state changed within a calibration symbol");
 
+  // The readback guard holds a request until the precompute has left the response RAM
+  assert_guard_request :
+  assert property ($rose(cal_rb_req) |-> $past(!solve_resp_busy))
+  else $error("esm_cal_run_chk: readback requested while the precompute reads the response RAM");
+
+  cover_guard_holds :
+  cover property (request_due && solve_resp_busy);
+
 endmodule
 
 bind esm_cal_run esm_cal_run_chk u_esm_cal_run_chk (
@@ -288,7 +320,10 @@ bind esm_cal_run esm_cal_run_chk u_esm_cal_run_chk (
     .cal_run_buf(cal_run_buf),
     .reg_cal_ctrl_write(reg_cal_ctrl_write),
     .pos(pos_q),
-    .last_pos(last_pos_q)
+    .last_pos(last_pos_q),
+    .request_due(request_due_q),
+    .cal_rb_req(cal_rb_req),
+    .solve_resp_busy(solve_resp_busy)
 );
 
 // Correction RAM

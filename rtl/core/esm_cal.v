@@ -71,6 +71,8 @@ module esm_cal (
   localparam [WORD_W-1:0] W_STATUS = REG_CAL_STATUS[12:2];
   localparam [WORD_W-1:0] W_SATURATED0 = REG_CAL_SATURATED0[12:2];
   localparam [WORD_W-1:0] W_SATURATED1 = REG_CAL_SATURATED1[12:2];
+  localparam [WORD_W-1:0] W_STALE0 = REG_CAL_STALE0[12:2];
+  localparam [WORD_W-1:0] W_STALE1 = REG_CAL_STALE1[12:2];
 
   input clk;
   input rst_n;
@@ -150,6 +152,7 @@ module esm_cal (
   wire [NUM_ANT-1:0] solve_flagged;
   wire [NUM_ANT-1:0] solve_saturated;
   wire [REG_CAL_EXCLUDED_W-1:0] solve_excluded;
+  wire [ANT_W-1:0] solve_ref;
   wire [DESC_SB_PRBS_W-1:0] solve_sb_prbs;
   wire cor_switch;
   wire cor_switched;
@@ -291,6 +294,7 @@ module esm_cal (
       .solve_flagged(solve_flagged),
       .solve_saturated(solve_saturated),
       .solve_excluded(solve_excluded),
+      .solve_ref(solve_ref),
       .solve_sb_prbs(solve_sb_prbs)
   );
 
@@ -353,6 +357,43 @@ module esm_cal (
     if (!rst_n) no_anchor_q <= 1'b0;
     else if (solve_fail) no_anchor_q <= 1'b1;
     else if (cor_switch) no_anchor_q <= 1'b0;
+  end
+
+  // Track the reference of every antenna's corrections in the current buffer
+  // A flagged antenna keeps the reference of the words it keeps, and a word that no solve
+  // computed has none. The stale set of the running solve is registered, because its inputs
+  // hold from the cycle after the solve starts until long after the switch.
+  reg [ANT_W-1:0] word_ref_q[0:NUM_ANT-1];
+  reg [NUM_ANT-1:0] word_solved_q;
+  reg [NUM_ANT-1:0] stale_next_q;
+  reg [NUM_ANT-1:0] stale_q;
+  integer ant;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_next_q <= {NUM_ANT{1'b0}};
+    end else begin
+      for (ant = 0; ant < NUM_ANT; ant = ant + 1) begin
+        stale_next_q[ant] <= solve_flagged[ant] && word_solved_q[ant] &&
+            (word_ref_q[ant] != solve_ref);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_solved_q <= {NUM_ANT{1'b0}};
+      stale_q <= {NUM_ANT{1'b0}};
+      for (ant = 0; ant < NUM_ANT; ant = ant + 1) word_ref_q[ant] <= {ANT_W{1'b0}};
+    end else if (cor_switch) begin
+      stale_q <= stale_next_q;
+      for (ant = 0; ant < NUM_ANT; ant = ant + 1) begin
+        if (!solve_flagged[ant]) begin
+          word_solved_q[ant] <= 1'b1;
+          word_ref_q[ant] <= solve_ref;
+        end
+      end
+    end
   end
 
   // Count the saturated corrections of a solve when its buffer becomes current
@@ -420,6 +461,10 @@ module esm_cal (
       window_word = shown_saturated_q[31:0];
     end else if (reg_cal_rd_word == W_SATURATED1) begin
       window_word = shown_saturated_q[63:32];
+    end else if (reg_cal_rd_word == W_STALE0) begin
+      window_word = stale_q[31:0];
+    end else if (reg_cal_rd_word == W_STALE1) begin
+      window_word = stale_q[63:32];
     end else begin
       window_word = 32'd0;
     end

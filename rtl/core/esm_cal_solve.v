@@ -31,6 +31,7 @@ module esm_cal_solve (
     solve_flagged,
     solve_saturated,
     solve_excluded,
+    solve_ref,
     solve_sb_prbs
 );
 
@@ -87,6 +88,7 @@ module esm_cal_solve (
   output [NUM_ANT-1:0] solve_flagged;
   output [NUM_ANT-1:0] solve_saturated;
   output [REG_CAL_EXCLUDED_W-1:0] solve_excluded;
+  output [ANT_W-1:0] solve_ref;
   output [DESC_SB_PRBS_W-1:0] solve_sb_prbs;
 
   reg [2:0] state_q;
@@ -386,6 +388,7 @@ module esm_cal_solve (
   assign solve_valid = valid_q;
   assign solve_flagged = flagged;
   assign solve_excluded = excluded_q;
+  assign solve_ref = ref_q;
   assign solve_sb_prbs = sb_prbs_q;
 
 endmodule
