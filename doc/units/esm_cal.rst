@@ -18,8 +18,9 @@ subband in the Q RAM. The sweeps then need no division and no exponent
 handling: each row is one complex dot product of 64 terms, eight terms per
 cycle. The precompute also leaves each row's start value and start scale in
 the row's own-group word of the Q RAM, which the sweeps never use, so the two
-start passes run on the sweep datapath. The response RAM is free again once the precompute ends, long before
-the next run can overwrite it.
+start passes run on the sweep datapath. The response RAM is free again once
+the precompute ends. The next run's first readback can be due before that,
+and a guard holds it until then (see Readback).
 
 The precompute is ``esm_cal_pre``: it sequences the two passes, sums the
 denominators in pass 1 and takes their reciprocals. Its sub-module
@@ -251,8 +252,8 @@ hands each subband's 64 corrections to the writer of the correction RAM.
      - the rest of the row pipeline, the accumulation, the normalization,
        the 13-stage reciprocal unit and the products of ``alpha``
    * - Scaling, per subband and sweep
-     - 66
-     - one row per cycle through a two-stage complex multiplier
+     - 67
+     - one row per cycle through the three-stage complex multiplier
    * - Corrections, per subband
      - about 130
      - 64 entries at two cycles each, four for a flagged antenna
@@ -267,13 +268,15 @@ default ``W = 8``, measured by ``make test TESTS=cal_basic_s1`` (18,394
 without the common-mode correction), about 110,200 for ``S = 8`` with the
 default and about 183,600 for the largest case (``S = 8``, ``W = 15``). The
 response RAM is read only during the first ``1,793 S`` cycles (at most
-14,344), which the common-mode correction does not change. The next run's first readback
-request comes when its fourth symbol ends, which is three symbol periods and
-the REs of the fourth symbol after the solve started at the earliest, about
-13,200 cycles with 1024 points, cadence 1, the shortest legal CP and 8 PRBs.
-That can be about 1,100 cycles before an eight-subband precompute ends, and
-the guard of the readback section then holds the request until the
-precompute ends. A run of 16 groups takes at
+14,344), which the common-mode correction does not change. The next run can
+arm in the cycle after the solve starts, and its first readback request comes
+when its fourth symbol ends. That is three symbol periods, the REs of the
+fourth symbol and the 64 cycles of the advance after the solve started, at
+the earliest about 13,320 cycles with 1024 points, cadence 1, the shortest
+legal CP (4,356 cycles per symbol) and 8 PRBs (192 cycles of REs). The
+request can therefore come about 1,000 cycles before an eight-subband
+precompute ends, and the guard of the readback section then holds it until
+the precompute ends. A run of 16 groups takes at
 least 64 symbols (278,784 cycles), longer than the largest solve, so only
 runs of fewer groups can find the previous solve still running.
 
@@ -308,12 +311,13 @@ Readback
 The request for group ``g`` carries ``cal_rb_req_buf = g % 2`` and
 ``cal_rb_req_words = 4 S``. It is raised in the cycle after the advance,
 unless the precompute of the previous run is still reading the response RAM,
-in which case it waits for the precompute to end. With eight subbands and few
-PRBs per symbol this can happen to group 0 of a run that arms right after a
-waiting solve starts (see the schedule above). The guard keeps the readback
-from overwriting responses that are still being read, and the delayed
-readback still completes long before group 2 starts accumulating. The multiplexer answers with ``4 S`` words from
-each slice ``k`` in order, slice 0 first. Word ``e = 4 b + a`` of slice ``k``
+in which case it waits for the precompute to end. With eight subbands and
+few PRBs per symbol this can happen to group 0 of a run that arms right
+after a solve starts (see the schedule above). The guard keeps the readback
+from overwriting responses that are still being read, and the readback,
+delayed by about 1,000 cycles at most, still completes long before group 2
+starts accumulating. The multiplexer answers with ``4 S`` words from each
+slice ``k`` in order, slice 0 first. Word ``e = 4 b + a`` of slice ``k``
 holds the responses ``h(4 g + a -> 4 k + l)`` of subband ``b`` for ``l`` = 0
 to 3. The unit writes every word into the response RAM, and sets the valid
 bit of (group ``g``, slice ``k``) to the AND of the ok flags of that slice's
@@ -561,6 +565,16 @@ written. Subbands ``S`` to 7 are written with ``COR_UNITY``. The reference
 antenna's ``b`` stays ``2^18``, so its correction is ``COR_UNITY`` unless it
 is flagged.
 
+The unit keeps, for every antenna, the reference of its corrections in the
+current buffer and whether any solve computed them. When a completed solve
+switches the buffer, every antenna that it did not flag takes the solve's
+reference, and a flagged antenna keeps the reference it had. The stale set
+of the running solve (flagged, computed by an earlier solve, and with a
+reference other than the solve's) is registered in every cycle from the
+solve's copies, and at the switch it goes to ``CAL_STALE0`` and
+``CAL_STALE1``. The reference of a completed solve is never flagged, because
+a flagged reference leaves ``P`` empty.
+
 A correction is saturated when a saturation above acted on its ``b_i`` in a
 start pass, a sweep or a common-mode scaling, or when either component saturates in the conversion
 to 20 bits. An unflagged saturated correction counts once in the solve's saturation
@@ -668,12 +682,17 @@ makes one read at a time, and checks:
   ends, that it sets ``NO_ANCHOR`` with every antenna flagged and none
   saturated, and that a completed solve clears ``NO_ANCHOR``;
 * that the valid bits, the flagged and saturated antennas and the excluded
-  pairs change only when a solve ends.
+  pairs change only when a solve ends;
+* that the stale antennas change only with ``evt_cal_done``, are all
+  flagged, and come from inputs that held in the cycle before the switch.
 
 ``esm_cal_run_chk`` checks that the broadcast does not change while a
 calibration symbol is in flight, that a run is armed only at ``p = 0``, that
 ``p`` changes only at the end of a symbol, a write of ``CAL_CTRL`` or a
-datapath reset, and that it never passes ``4 G - 1``. ``esm_cal_solve_chk``
+datapath reset, that it never passes ``4 G - 1``, and that a readback request
+rises only after a cycle in which the precompute did not hold the response
+RAM. Its cover point ``cover_guard_holds`` marks a request that the guard
+holds. ``esm_cal_solve_chk``
 checks that the solve's copies of the valid bits, the row exponents and the
 five descriptor fields do not change while it runs. ``esm_cal_cor_chk``
 checks that the writer never writes the current buffer or a buffer that the
@@ -765,6 +784,9 @@ Limits
   back-to-back runs at real symbol spacing come to this.
 * A solve without an anchor holds the response RAM for the precompute of
   subband 0 before it fails, which only delays a readback through the guard.
+* A flagged antenna keeps its corrections unscaled when the reference
+  changes. They are reported in ``CAL_STALE0`` and ``CAL_STALE1``, and no test
+  of this unit checks them yet.
 * A write of ``CAL_CTRL`` during a run in progress abandons the run, also a
   write that only clears ``SOLVED`` or ``SKIPPED``. Write it only between
   runs, at ``p = 0``.
