@@ -206,8 +206,8 @@ start has to route around. The figures of the first row are those that
 ``model_cal_accuracy`` gave for the old start. The changed plan was then
 reviewed like the two plans above, from the requirements and the plan alone,
 and its findings are CR-5 to CR-14. CR-5 was fixed before the change
-landed, and CR-6 to CR-10, CR-13 and CR-14 after it. CR-11 is not fixed and
-stands in the known-issues list.
+landed, and CR-6 to CR-14 after it, CR-11 by a report rather than a rescale
+(see the known-issues list).
 
 .. list-table::
    :header-rows: 1
@@ -318,27 +318,41 @@ stands in the known-issues list.
        1, 8 PRBs, 8 subbands). The guard holds it, so no data is lost.
      - minor
      - The unit document now gives the earliest readback of the next run,
-       about 1,100 cycles before an eight-subband precompute ends, and the
-       guard that holds it.
-     - none, no test reaches the guard (see the known-issues list)
+       about 1,000 cycles before an eight-subband precompute ends, and the
+       guard that holds it. ``esm_cal_run_chk`` asserts that a request rises
+       only after a cycle in which the precompute left the response RAM, and
+       its cover point ``cover_guard_holds`` marks a request that the guard
+       holds.
+     - none, no test reaches the guard (see the known-issues list); the
+       assertion runs in every calibration test
    * - CR-10
      - The specification and the unit document state the skip condition
        differently (the arming cycle, the last group's readback), and a skip
        meeting a ``CAL_CTRL`` write has no stated outcome.
      - minor
-     - The specification states one rule: a calibration symbol that begins
-       with ``ENABLE`` set and no run armed is skipped, and a skip in the
-       cycle of a write of ``CAL_CTRL`` is counted and leaves ``SKIPPED``
-       set. The interface refers to it, and the unit document follows it.
+     - The specification states one rule: a calibration symbol whose first
+       RE comes with ``ENABLE`` set and no run armed is skipped and advances
+       ``p``, a run never arms in the cycle of a symbol's first RE, and a
+       skip in the cycle of a write of ``CAL_CTRL`` is counted, leaves
+       ``SKIPPED`` set and leaves ``p`` at 0. The interface refers to it, and
+       the unit document follows it.
      - ``cal_back_to_back_s5``, ``cal_position_s11`` (skips up to position
        0); no test puts a skip in the cycle of a write
    * - CR-11
      - A flagged antenna keeps a correction solved against an older
        reference when the reference changes.
      - minor
-     - Rescale kept words by the old correction of the new reference, or
-       flag it. Not built.
-     - pending
+     - A flagged antenna still keeps its correction unscaled. The unit keeps
+       the reference of every antenna's corrections in the current buffer,
+       and ``CAL_STALE0`` and ``CAL_STALE1`` (``0x09054``, ``0x09058``) name
+       the antennas whose reference is not that of the solve that made the
+       buffer current. They change with ``CAL_DONE``, and
+       ``esm_cal_chk`` checks that they change only then and name only
+       flagged antennas. A rescale was not built: it needs a complex
+       reciprocal of a correction per subband and a rounding on every kept
+       word, and the correction it divides by can itself be kept, saturated
+       or zero.
+     - none yet, no test checks ``CAL_STALE0`` and ``CAL_STALE1``
    * - CR-12
      - The specification said the export headroom of 5 keeps corrections up
        to 32 from saturating. A correction of 31.9 at -45 degrees with a
@@ -365,5 +379,7 @@ stands in the known-issues list.
        The wait it sizes is still safe.
      - minor
      - The unit document now counts the three stages of the complex
-       multiplier, 12 register stages from the Q RAM read to the ``b`` write.
+       multiplier, 12 register stages from the Q RAM read to the ``b`` write,
+       and gives the scaling by ``alpha`` the same three-stage multiplier and
+       67 cycles per subband and sweep (the schedule's sum already used 67).
      - none, a statement of the unit document

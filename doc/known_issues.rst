@@ -160,11 +160,14 @@ run.
        and was not probed, and no test covers it.
    * - Calibration review findings
      - weakness
-     - Of the design review's CR-6 to CR-14, CR-11 is not fixed: a flagged
-       antenna keeps a correction solved against an older reference when
-       the reference changes. No test reaches the readback guard of CR-9
-       (a readback request held until the precompute ends), and no test
-       puts a skip in the cycle of a write of ``CAL_CTRL`` (CR-10) or
+     - The fixes of the design review's CR-6 to CR-14 are built, but CR-11
+       only as a report: a flagged antenna still keeps a correction solved
+       against an older reference when the reference changes, and
+       ``CAL_STALE0`` and ``CAL_STALE1`` name it. No test checks those two
+       words yet. No test reaches the readback guard of CR-9 (a readback
+       request held until the precompute ends), which ``esm_cal_run_chk``
+       asserts and marks with the cover point ``cover_guard_holds``, and no
+       test puts a skip in the cycle of a write of ``CAL_CTRL`` (CR-10) or
        abandons a solve after a saturated correction (CR-13).
    * - Calibration symbol position
      - weakness
