@@ -166,7 +166,10 @@ run.
        ``CAL_STALE0`` and ``CAL_STALE1`` name it. No test checks those two
        words yet. No test reaches the readback guard of CR-9 (a readback
        request held until the precompute ends), which ``esm_cal_run_chk``
-       asserts and marks with the cover point ``cover_guard_holds``, and no
+       asserts and marks with the cover point ``cover_guard_holds``. A
+       display of that condition in a scratch copy of the checker stayed
+       silent in ``cal_back_to_back_s5``, whose runs keep one symbol
+       spacing, so the guard needs a run that starts off that spacing. No
        test puts a skip in the cycle of a write of ``CAL_CTRL`` (CR-10) or
        abandons a solve after a saturated correction (CR-13).
    * - Calibration symbol position

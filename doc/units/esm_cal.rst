@@ -276,7 +276,13 @@ the earliest about 13,320 cycles with 1024 points, cadence 1, the shortest
 legal CP (4,356 cycles per symbol) and 8 PRBs (192 cycles of REs). The
 request can therefore come about 1,000 cycles before an eight-subband
 precompute ends, and the guard of the readback section then holds it until
-the precompute ends. A run of 16 groups takes at
+the precompute ends. With the calibration symbols evenly spaced this does
+not happen: the previous run's last readback takes at least ``64 S`` cycles
+after its last symbol, so the next symbol begins about 3,600 cycles after the
+solve starts, less the time that readback waited for its grant. The guard is
+reached only when that readback waits more than about 2,500 cycles or the
+next run's first symbol comes off the previous run's spacing (in a later
+slot, for example). A run of 16 groups takes at
 least 64 symbols (278,784 cycles), longer than the largest solve, so only
 runs of fewer groups can find the previous solve still running.
 
