@@ -323,8 +323,8 @@ landed, and CR-6 to CR-14 after it, CR-11 by a report rather than a rescale
        only after a cycle in which the precompute left the response RAM, and
        its cover point ``cover_guard_holds`` marks a request that the guard
        holds.
-     - none, no test reaches the guard (see the known-issues list); the
-       assertion runs in every calibration test
+     - ``cal_guard_s13`` (a request that the guard holds for 2,100
+       cycles); the assertion runs in every calibration test
    * - CR-10
      - The specification and the unit document state the skip condition
        differently (the arming cycle, the last group's readback), and a skip
@@ -337,7 +337,8 @@ landed, and CR-6 to CR-14 after it, CR-11 by a report rather than a rescale
        ``SKIPPED`` set and leaves ``p`` at 0. The interface refers to it, and
        the unit document follows it.
      - ``cal_back_to_back_s5``, ``cal_position_s11`` (skips up to position
-       0); no test puts a skip in the cycle of a write
+       0), ``cal_control_s12`` (a skip in the cycle of the write that sets
+       ``ENABLE``)
    * - CR-11
      - A flagged antenna keeps a correction solved against an older
        reference when the reference changes.
@@ -352,7 +353,8 @@ landed, and CR-6 to CR-14 after it, CR-11 by a report rather than a rescale
        reciprocal of a correction per subband and a rounding on every kept
        word, and the correction it divides by can itself be kept, saturated
        or zero.
-     - none yet, no test checks ``CAL_STALE0`` and ``CAL_STALE1``
+     - ``cal_back_to_back_s5``, ``cal_control_s12``, ``top_cal_fields``
+       (the stale words of the window)
    * - CR-12
      - The specification said the export headroom of 5 keeps corrections up
        to 32 from saturating. A correction of 31.9 at -45 degrees with a
@@ -372,8 +374,9 @@ landed, and CR-6 to CR-14 after it, CR-11 by a report rather than a rescale
        that a datapath reset abandons changes none of them.
      - ``cal_no_anchor_s9`` (reports of failed and completed solves),
        ``cal_ref0_clear_s2`` (a solve abandoned by a datapath reset, with
-       background reads of the reports); no test abandons a solve with a
-       saturated correction
+       background reads of the reports), ``cal_control_s12`` (a datapath
+       reset before and one right after ``CAL_DONE`` of a solve with
+       saturated corrections)
    * - CR-14
      - The row pipeline's stage list counts a complex multiply as one stage.
        The wait it sizes is still safe.

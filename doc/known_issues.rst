@@ -163,15 +163,11 @@ run.
      - The fixes of the design review's CR-6 to CR-14 are built, but CR-11
        only as a report: a flagged antenna still keeps a correction solved
        against an older reference when the reference changes, and
-       ``CAL_STALE0`` and ``CAL_STALE1`` name it. No test checks those two
-       words yet. No test reaches the readback guard of CR-9 (a readback
-       request held until the precompute ends), which ``esm_cal_run_chk``
-       asserts and marks with the cover point ``cover_guard_holds``. A
-       display of that condition in a scratch copy of the checker stayed
-       silent in ``cal_back_to_back_s5``, whose runs keep one symbol
-       spacing, so the guard needs a run that starts off that spacing. No
-       test puts a skip in the cycle of a write of ``CAL_CTRL`` (CR-10) or
-       abandons a solve after a saturated correction (CR-13).
+       ``CAL_STALE0`` and ``CAL_STALE1`` name it. The readback guard of CR-9
+       is reached only by ``cal_guard_s13``, whose calibration symbols are
+       3,316 cycles apart. At the shortest real symbol (4,356 cycles) a run
+       that keeps the previous run's spacing does not reach it (see the
+       calibration unit's document, Solve schedule).
    * - Calibration symbol position
      - weakness
      - A write of ``CAL_CTRL`` clears the calibration symbol position and

@@ -664,6 +664,10 @@ worst path from an input port there (``reg_dp_clear`` to the solve's copies)
 has 200 ps. The RE decode is kept off the clear enables of the valid bits and
 exponents, which it would otherwise reach through the arming condition.
 
+The stale report of kept corrections (about 450 registers, and a registered
+comparison of six bits per antenna) came after that run and has not been
+synthesized.
+
 Checkers
 --------
 
