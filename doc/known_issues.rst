@@ -153,11 +153,10 @@ run.
      - A solve in which no eligible antenna has a valid pair with the
        reference now fails and sets ``CAL_STATUS.NO_ANCHOR``. When the
        reference's pairs are valid but carry no signal (a dead reference
-       antenna that is not masked), every phase-1 start denominator and
-       every ``Q_iR`` is zero, so the numerator of the common-mode factor is
-       zero, ``alpha`` is 0 and every solved correction of the subband is
-       written as 0 after the first sweep. This follows from the numerics
-       and was not probed, and no test covers it.
+       antenna that is not masked), every phase-1 start and every ``Q_iR``
+       is zero, and every solved correction is written as 0
+       (``cal_silent_ref_s14``). The solve completes, and no report marks
+       it.
    * - Calibration review findings
      - weakness
      - The fixes of the design review's CR-6 to CR-14 are built, but CR-11
