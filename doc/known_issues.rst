@@ -113,11 +113,13 @@ run.
        top-level test runs under Verilator. ``tag_error`` is hit only by
        ``top_tag_error``, which forces the tag of a slice whose antennas are
        all masked, so a tag error on a slice that carries data is not run at
-       the top level, and the test runs in the simulator only. The four
-       ``cal_`` points of the common-mode correction were added after that
+       the top level, and the test runs in the simulator only. The seven
+       ``cal_`` points of the calibration unit checker were added after that
        run, and ``make coverage`` has not been run with them. Only
        ``python3 dv/coverage/run_coverage.py --points-only`` was run, after
-       ``cal_common_mode_s8`` alone, and it counted each of them.
+       ``make test TESTS='^(cal_|model_cal|top_cal)'``, and it counted each
+       of them (the other points were not hit there, because their
+       top-level tests were not run).
    * - Verilator top-level build time
      - weakness
      - Verilator refuses to build ``esm_slice`` as a hierarchical block,
@@ -138,10 +140,15 @@ run.
      - ``cal_common_mode_s8`` reaches the clamp of the shift of ``alpha``
        at 75 only with a shift of 77, and a shift above 75 gives ``alpha``
        of 0 with or without the clamp, so the test shows the value that the
-       clamp leaves and not the clamp itself. The lower clamp at -25 cannot
-       be reached, because the sums of the common-mode pass keep the shift
-       at -23 or more. The four ``cal_`` cover points are counted by the
-       bit-true model on the test's stimulus and not in the unit.
+       clamp leaves and not the clamp itself. A copy of the unit with the
+       clamp moved to 60 failed the test, as did copies with ``alpha`` of 0
+       for a zero denominator, without the saturation of ``alpha`` and
+       without the saturation of ``v_i`` in the common-mode pass (one-line
+       faults applied as a probe, not rows of the fault table). The lower
+       clamp at -25 cannot be reached, because the sums of the common-mode
+       pass keep the shift at -23 or more. The four ``cal_`` cover points
+       of these branches are counted by the bit-true model on the test's
+       stimulus and not in the unit.
    * - Calibration against the true chains
      - weakness
      - The converged float64 solution itself is 0.17 degrees and 0.098 dB
@@ -154,16 +161,34 @@ run.
        so at 10 dB with reference 2 they are now 2.09 dB from the true
        chains in magnitude, where the plain sweeps left them 0.90 dB away.
        The requirement's target is stated against float64.
+   * - Calibration with a silent reference
+     - weakness
+     - A solve in which no eligible antenna has a valid pair with the
+       reference now fails and sets ``CAL_STATUS.NO_ANCHOR``. When the
+       reference's pairs are valid but carry no signal (a dead reference
+       antenna that is not masked), every phase-1 start and every ``Q_iR``
+       is zero, and every solved correction is written as 0
+       (``cal_silent_ref_s14``). The solve completes, and no report marks
+       it.
    * - Calibration review findings
      - weakness
-     - The review of the calibration change (the design review's CR-6 to
-       CR-14) found faults whose fixes are not built: a solve whose
-       reference has no valid pair writes unanchored corrections (CR-6),
-       skipped symbols shift the run position of later runs against the
-       radio's group order, so one group's responses can be taken as
-       another's (CR-7), the solve may not hold its descriptor fields for
-       its whole length (CR-8, not checked against the RTL), and five minor
-       points of documentation and reporting (CR-9 to CR-14).
+     - The fixes of the design review's CR-6 to CR-14 are built, but CR-11
+       only as a report: a flagged antenna still keeps a correction solved
+       against an older reference when the reference changes, and
+       ``CAL_STALE0`` and ``CAL_STALE1`` name it. The readback guard of CR-9
+       is reached only by ``cal_guard_s13``, whose calibration symbols are
+       3,316 cycles apart. At the shortest real symbol (4,356 cycles) a run
+       that keeps the previous run's spacing does not reach it (see the
+       calibration unit's document, Solve schedule).
+   * - Calibration symbol position
+     - weakness
+     - A write of ``CAL_CTRL`` clears the calibration symbol position and
+       abandons a run that has begun, also a write that is meant only to
+       clear ``SOLVED`` or ``SKIPPED``, so the host must write it only
+       between runs. Back-to-back runs lose the whole next group cycle when
+       the last group's readback or the solve's start comes after the next
+       calibration symbol's first RE. No test measures how close runs at
+       real symbol spacing come to that.
    * - Common-mode factor with an unconnected island
      - weakness
      - Rows that reach the reference through no chain of valid pairs still
