@@ -22,8 +22,6 @@ CAL_STATUS = 0x09048
 CAL_SATURATED = (0x0904C, 0x09050)
 CAL_STALE = (0x09054, 0x09058)
 CAL_WINDOW_END = 0x0A000
-# CAL_STATUS.NO_ANCHOR, named in the register map include from the failed solve on
-CAL_NO_ANCHOR_BIT = getattr(R, "REG_CAL_NO_ANCHOR_BIT", 28)
 
 
 # Slice accumulation
@@ -477,7 +475,7 @@ class OptionModel:
         status |= (len(self.solves) % 2) << R.REG_CAL_BUFFER_BIT
         status |= int(self.solved) << R.REG_CAL_SOLVED_ANY_BIT
         status |= int(bool(self.skipped)) << R.REG_CAL_SKIPPED_BIT
-        status |= int(self.no_anchor) << CAL_NO_ANCHOR_BIT
+        status |= int(self.no_anchor) << R.REG_CAL_NO_ANCHOR_BIT
         reads.append((CAL_STATUS, status, "CAL_STATUS"))
         for half in range(2):
             word = sum(int(saturated[32 * half + i]) << i for i in range(32))
