@@ -770,16 +770,56 @@ it reports their distance from the converged float64 solution.
    * - ``cal_back_to_back_s5``
      - symbols 4,400 cycles apart: a run of 16 groups with eight subbands
        and 15 sweeps, then runs of one and two groups; the second run's
-       solve waits for the first. Three calibration symbols of the third
-       run arrive while that solve waits and must be skipped and counted,
-       and its first symbol after the waiting solve started must arm it as
-       run symbol 0
+       solve waits for the first and then fails, because one group gives no
+       valid pair. Three calibration symbols of the third run arrive while
+       that solve waits and must be skipped and counted, and so must every
+       one up to the first position 0 after the waiting solve started, where
+       the run arms. The third solve flags antennas that the first solve
+       computed against another reference, so ``CAL_STALE0`` and
+       ``CAL_STALE1`` are set
    * - ``cal_saturate_s7``
      - two runs with the transmit chain of antenna 21 raised by 60 dB, so its
        corrections saturate: the saturated bits, the ``evt_cal_sat`` count
        and the window must match the model (the accuracy is only reported).
        In the second run groups 3 and 4 pair only with each other, so their
        phase-2 start set is empty and they start at 1
+   * - ``cal_common_mode_s8``
+     - four runs of a few antennas with chosen responses, one for each
+       corner branch of the common-mode correction: a zero denominator, a
+       saturated ``alpha``, a saturated ``v_i`` and a clamped shift of
+       ``alpha``. The checker requires the model to take the branch, and for
+       the first three that the branch decides some correction
+   * - ``cal_common_mode_vl``
+     - the same case with another seed, in Verilator with line and branch
+       coverage
+   * - ``cal_no_anchor_s9``
+     - a reference in a group that does not transmit (``GROUPS`` = 8) and a
+       reference whose group is read back failed: both solves fail with
+       ``NO_ANCHOR`` and keep the current buffer, then a completed solve
+       clears ``NO_ANCHOR``
+   * - ``cal_fields_s10``
+     - the next run's symbols, with another reference, mask, sweeps, ``S``
+       and ``SB_PRBS``, arrive while a solve of eight subbands and 15 sweeps
+       runs, and that solve's result is read while the run plays
+   * - ``cal_position_s11``
+     - a run requested while a solve waits, whose solve ends inside a group
+       cycle, so the symbols up to the next position 0 are skipped and the
+       run then takes its groups in order
+   * - ``cal_control_s12``
+     - a datapath reset shortly before ``CAL_DONE`` of a solve with
+       saturated corrections (none counted), a datapath reset right after
+       ``CAL_DONE`` (all counted), a write of ``CAL_CTRL`` at position 4
+       (run abandoned), ``ENABLE`` set by a write in the cycle of a symbol's
+       first RE (the symbol skipped, the run armed at position 0 after it),
+       and a flagged antenna that keeps a correction of another reference
+       (``CAL_STALE1``)
+   * - ``cal_guard_s13``
+     - symbols 3,316 cycles apart, shorter than real symbols: the second run
+       arms as the first run's eight-subband solve starts, and its first
+       readback request must wait for the end of that precompute
+   * - ``cal_silent_ref_s14``
+     - the reference's pairs are read back valid but carry nothing, so every
+       solved correction is written as 0
 
 Limits
 ------
@@ -795,8 +835,8 @@ Limits
 * A solve without an anchor holds the response RAM for the precompute of
   subband 0 before it fails, which only delays a readback through the guard.
 * A flagged antenna keeps its corrections unscaled when the reference
-  changes. They are reported in ``CAL_STALE0`` and ``CAL_STALE1``, and no test
-  of this unit checks them yet.
+  changes. They are reported in ``CAL_STALE0`` and ``CAL_STALE1``
+  (``cal_back_to_back_s5`` and ``cal_control_s12``).
 * A write of ``CAL_CTRL`` during a run in progress abandons the run, also a
   write that only clears ``SOLVED`` or ``SKIPPED``. Write it only between
   runs, at ``p = 0``.
