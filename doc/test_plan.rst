@@ -143,10 +143,12 @@ The cases of the calibration change map to these tests:
   first RE, so that symbol is skipped and counted with ``SKIPPED`` set,
   and the run arms after it at position 0. Every write at the start of a
   run that finds a run armed at position 0 must leave it armed;
-* the reference of kept corrections: ``cal_back_to_back_s5`` and
-  ``cal_control_s12`` flag antennas whose corrections an earlier solve made
-  against another reference, and the window's ``CAL_STALE0`` and
-  ``CAL_STALE1`` are compared with the model, as is every window word;
+* the reference of kept corrections: ``cal_back_to_back_s5``,
+  ``cal_control_s12`` and ``top_cal_fields`` (antenna 3) flag antennas
+  whose corrections an earlier solve made against another reference, and
+  ``CAL_STALE0`` and ``CAL_STALE1`` are compared with the model, as is
+  every window word. The other top-level calibration tests read them as
+  zero;
 * a reference whose pairs are read back valid but carry nothing:
   ``cal_silent_ref_s14``, whose checker also requires the model to write
   every solved correction as 0 (see the known-issues list);
