@@ -205,10 +205,10 @@ of the four branches (``alpha`` of 0 for a zero denominator, no
 saturation of ``alpha``, no saturation of ``v_i`` in the common-mode pass,
 and the upper clamp of the shift moved from 75 to 60) was applied to a copy
 of the tree, and ``cal_common_mode_s8`` failed with every one of them. The
-other three points are counted from the testbench's events: a symbol
-skipped in the cycle of a write of ``CAL_CTRL``, an abandoned solve that the
-model shows to have saturated corrections, and a readback request held to
-the end of the precompute. ``make coverage`` merges the cover file of every passing test
+other three points are counted by the checker from the testbench's events
+and the model: a symbol skipped in the cycle of a write of ``CAL_CTRL``, an
+abandoned solve that the model shows to have saturated corrections, and a
+readback request held to the end of the precompute. ``make coverage`` merges the cover file of every passing test
 that leaves one, the top-level tests and these unit tests alike.
 
 The table names for each point the test designed to hit it. A slot point is
