@@ -226,6 +226,17 @@ run.
        that came late by a whole symbol would not be noticed.
        ``cal_position_s11`` checks that this ``CAL_DONE`` falls inside a
        group cycle, so that the skips up to position 0 are exercised.
+   * - Datapath reset before a solve's end
+     - weakness
+     - ``cal_control_s12`` gives the datapath reset 256 cycles before the
+       ``CAL_DONE`` that the schedule of the unit document predicts, so that
+       the saturated corrections of the last subband are already written.
+       The ports do not show when a correction is written, so a change of
+       the schedule could move the reset before those writes without the
+       test noticing. On the RTL from before the saturation count moved to
+       ``CAL_DONE``, the test counted the 7 saturated corrections of the
+       abandoned solve (16 events against 9), so the reset did come after
+       them there.
    * - Field copies of the solve
      - weakness
      - ``cal_fields_s10`` and ``top_cal_fields``, in which the next run's
