@@ -118,6 +118,13 @@ run.
        The model places a tag fault on live symbols of the first slot only,
        so a tag error on a backlog RE or on a Gram word of a live slice is
        not run at the top level.
+       The seven
+       ``cal_`` points of the calibration unit checker were added after that
+       run, and ``make coverage`` has not been run with them. Only
+       ``python3 dv/coverage/run_coverage.py --points-only`` was run, after
+       ``make test TESTS='^(cal_|model_cal|top_cal)'``, and it counted each
+       of them (the other points were not hit there, because their
+       top-level tests were not run).
    * - Verilator top-level build time
      - weakness
      - Verilator refuses to build ``esm_slice`` as a hierarchical block,
@@ -133,13 +140,20 @@ run.
      - ``esm_top.v`` is about 1,000 lines of instances, wires and tie-offs
        with no logic of its own, and is not split. Every other RTL file
        holds fewer than 600 lines of code.
-   * - Common-mode corner cases
+   * - Shift clamp of the common-mode factor
      - weakness
-     - No calibration unit test reaches the zero denominator of the
-       common-mode factor (``alpha`` of 1), a saturated ``alpha``, a
-       saturated ``v_i`` in the common-mode pass or a clamped shift of
-       ``alpha``. A fault in these branches would survive the unit tests.
-       The bit-true model holds them, but no test data reaches them.
+     - ``cal_common_mode_s8`` reaches the clamp of the shift of ``alpha``
+       at 75 only with a shift of 77, and a shift above 75 gives ``alpha``
+       of 0 with or without the clamp, so the test shows the value that the
+       clamp leaves and not the clamp itself. A copy of the unit with the
+       clamp moved to 60 failed the test, as did copies with ``alpha`` of 0
+       for a zero denominator, without the saturation of ``alpha`` and
+       without the saturation of ``v_i`` in the common-mode pass (one-line
+       faults applied as a probe, not rows of the fault table). The lower
+       clamp at -25 cannot be reached, because the sums of the common-mode
+       pass keep the shift at -23 or more. The four ``cal_`` cover points
+       of these branches are counted by the bit-true model on the test's
+       stimulus and not in the unit.
    * - Calibration against the true chains
      - weakness
      - The converged float64 solution itself is 0.17 degrees and 0.098 dB
@@ -152,25 +166,34 @@ run.
        so at 10 dB with reference 2 they are now 2.09 dB from the true
        chains in magnitude, where the plain sweeps left them 0.90 dB away.
        The requirement's target is stated against float64.
-   * - Calibration with an unpaired reference
+   * - Calibration with a silent reference
      - weakness
-     - When no solved row pairs with the reference (for example when the
-       reference's slice is read back as failed), the numerator of the
-       common-mode factor is zero, so ``alpha`` is 0 and every solved
-       correction of the subband is written as 0 after the first sweep. A
-       probe of the bit-true model with every pair of the reference's group
-       invalid showed this. The specification does not say what a
-       solve with a flagged reference must write, and no test covers it.
+     - A solve in which no eligible antenna has a valid pair with the
+       reference now fails and sets ``CAL_STATUS.NO_ANCHOR``. When the
+       reference's pairs are valid but carry no signal (a dead reference
+       antenna that is not masked), every phase-1 start and every ``Q_iR``
+       is zero, and every solved correction is written as 0
+       (``cal_silent_ref_s14``). The solve completes, and no report marks
+       it.
    * - Calibration review findings
      - weakness
-     - The review of the calibration change (the design review's CR-6 to
-       CR-14) found faults whose fixes are not built: a solve whose
-       reference has no valid pair writes unanchored corrections (CR-6),
-       skipped symbols shift the run position of later runs against the
-       radio's group order, so one group's responses can be taken as
-       another's (CR-7), the solve may not hold its descriptor fields for
-       its whole length (CR-8, not checked against the RTL), and five minor
-       points of documentation and reporting (CR-9 to CR-14).
+     - The fixes of the design review's CR-6 to CR-14 are built, but CR-11
+       only as a report: a flagged antenna still keeps a correction solved
+       against an older reference when the reference changes, and
+       ``CAL_STALE0`` and ``CAL_STALE1`` name it. The readback guard of CR-9
+       is reached only by ``cal_guard_s13``, whose calibration symbols are
+       3,316 cycles apart. At the shortest real symbol (4,356 cycles) a run
+       that keeps the previous run's spacing does not reach it (see the
+       calibration unit's document, Solve schedule).
+   * - Calibration symbol position
+     - weakness
+     - A write of ``CAL_CTRL`` clears the calibration symbol position and
+       abandons a run that has begun, also a write that is meant only to
+       clear ``SOLVED`` or ``SKIPPED``, so the host must write it only
+       between runs. Back-to-back runs lose the whole next group cycle when
+       the last group's readback or the solve's start comes after the next
+       calibration symbol's first RE. No test measures how close runs at
+       real symbol spacing come to that.
    * - Common-mode factor with an unconnected island
      - weakness
      - Rows that reach the reference through no chain of valid pairs still
@@ -193,10 +216,39 @@ run.
    * - Calibration run during a solve
      - weakness
      - A run that completes while the previous solve still sweeps waits for
-       it, and the calibration symbols that arrive meanwhile are skipped and
-       counted in ``CNT_CAL_SKIP`` with ``CAL_STATUS.SKIPPED`` set
-       (``cal_back_to_back_s5`` and ``top_cal_skip``). Short runs back to back with many sweeps
-       therefore still lose symbols, though never without a trace.
+       it, and the calibration symbols that arrive meanwhile, and then every
+       one up to the next position 0, are skipped and counted in
+       ``CNT_CAL_SKIP`` with ``CAL_STATUS.SKIPPED`` set
+       (``cal_back_to_back_s5``, ``cal_position_s11``, ``top_cal_skip`` and
+       ``top_cal_position``). Short runs back to back with many sweeps
+       therefore still lose symbols, up to a whole group cycle after the
+       waiting solve starts, though never without a trace.
+   * - Arming position in the calibration unit test
+     - weakness
+     - The unit testbench does not know when a waiting solve starts. It
+       takes the ``CAL_DONE`` of the solve before it as that start and
+       expects the run to arm at the first position 0 after it, so a start
+       that came late by a whole symbol would not be noticed.
+       ``cal_position_s11`` checks that this ``CAL_DONE`` falls inside a
+       group cycle, so that the skips up to position 0 are exercised.
+   * - Datapath reset before a solve's end
+     - weakness
+     - ``cal_control_s12`` gives the datapath reset 256 cycles before the
+       ``CAL_DONE`` that the schedule of the unit document predicts, so that
+       the saturated corrections of the last subband are already written.
+       The ports do not show when a correction is written, so a change of
+       the schedule could move the reset before those writes without the
+       test noticing. On the RTL from before the saturation count moved to
+       ``CAL_DONE``, the test counted the 7 saturated corrections of the
+       abandoned solve (16 events against 9), so the reset did come after
+       them there.
+   * - Field copies of the solve
+     - weakness
+     - ``cal_fields_s10`` and ``top_cal_fields``, in which the next run's
+       symbols bring another reference, mask, sweeps, ``S`` and ``SB_PRBS``
+       while a solve runs, passed on the RTL from before the field copies
+       were specified as well as on the RTL with them, so no test has been
+       seen to fail on a solve that takes a later descriptor's fields.
    * - Solve timing in the model
      - weakness
      - The model knows the length of a solve only to a tenth, because the

@@ -75,7 +75,9 @@ tests for the rules that the top-level tests reach only rarely.
        sweeps, the distance from the converged float64 solution, saturated
        corrections and their count, symbols skipped while a solve waits and
        the next run armed after it, the correction lock, run and solve
-       aborts, the 2,048-word host window, random initial state
+       aborts (by ``ENABLE``, by a write of ``CAL_CTRL`` and by a datapath
+       reset), the stale report of kept corrections, the readback guard, the
+       2,048-word host window, random initial state
    * - Readback multiplexer and export
      - image and exponent entries, ring, bursts, SLVERR, the overtaking case
        of DR-15 under memory backpressure, a dropped waiting occasion, flush
@@ -117,10 +119,57 @@ The cases of the calibration change map to these tests:
 * the correction range and its saturation flag: ``cal_saturate_s7`` and the
   export unit tests with random int20 corrections;
 * a run requested while a solve waits, both orders: ``cal_back_to_back_s5``;
+* a solve whose reference has no valid pair outside its group fails:
+  ``cal_no_anchor_s9`` (a reference in a group that does not transmit, and
+  one whose group is read back failed, then a completed solve that clears
+  ``NO_ANCHOR``), ``cal_back_to_back_s5`` (a waiting run of one group) and
+  ``top_cal_no_anchor``;
+* the calibration symbol position: ``cal_position_s11`` (a run requested
+  while a solve waits, whose solve ends inside a group cycle, armed at the
+  next position 0 with its groups in order), ``cal_back_to_back_s5``,
+  ``top_cal_position`` and ``top_cal_skip``, with ``top_cal_wait_run`` for
+  the other order;
+* the fields that a solve copies at its start: ``cal_fields_s10`` (the next
+  run's symbols with another reference, mask, sweeps, ``S`` and
+  ``SB_PRBS`` arrive during a solve, which is read back while that run
+  plays) and ``top_cal_fields``;
+* writes of ``CAL_CTRL`` and datapath resets around a solve:
+  ``cal_control_s12``, four runs. A solve with saturated corrections is
+  abandoned by a datapath reset about 256 cycles before its ``CAL_DONE``
+  and must count none of them, a completed solve gets a datapath reset
+  right after its ``CAL_DONE`` and must still count all of them, a write of
+  ``CAL_CTRL`` at position 4 abandons a run, whose broadcast must return to
+  step 0 and buffer 0, and ``ENABLE`` is set by a write in the cycle of a symbol's
+  first RE, so that symbol is skipped and counted with ``SKIPPED`` set,
+  and the run arms after it at position 0. Every write at the start of a
+  run that finds a run armed at position 0 must leave it armed;
+* the reference of kept corrections: ``cal_back_to_back_s5``,
+  ``cal_control_s12`` and ``top_cal_fields`` (antenna 3) flag antennas
+  whose corrections an earlier solve made against another reference, and
+  ``CAL_STALE0`` and ``CAL_STALE1`` are compared with the model, as is
+  every window word. The other top-level calibration tests read them as
+  zero;
+* a reference whose pairs are read back valid but carry nothing:
+  ``cal_silent_ref_s14``, whose checker also requires the model to write
+  every solved correction as 0 (see the known-issues list);
+* the readback guard: ``cal_guard_s13`` plays symbols 3,316 cycles apart,
+  shorter than the shortest real symbol (about 4,400 cycles), so the first
+  readback request of a run that arms as an eight-subband solve starts
+  comes about 2,000 cycles before that solve's precompute ends. The checker
+  requires the request within 64 cycles of the precompute's end by the
+  schedule of the unit document (1,793 cycles per subband from four cycles
+  after the last response word) and both solves to match the model;
 * the common-mode correction after every sweep: every calibration unit test
   compares the window and the export reads with the bit-true model, and
   ``cal_model_scan`` measures the model against the converged float64
-  solution.
+  solution;
+* the corner branches of the common-mode correction (a zero denominator, a
+  saturated ``alpha``, a saturated ``v_i`` and a clamped shift of ``alpha``):
+  ``cal_common_mode_s8``, four runs with a few antennas and chosen
+  responses, one per branch. Its checker fails unless the model takes the
+  branch that each run was built for, and, for the first three, unless
+  replacing the branch by a plain alternative (``alpha`` of 0, wrapping
+  instead of saturating) would change the expected corrections.
 
 Cover points
 ------------
@@ -145,6 +194,22 @@ The testbench counts three kinds of point:
 * the flags of the layer beats that the sink accepts, the counters it reads
   at the end and the state of the sink when it requests a datapath reset;
 * the code of every ``COMMIT_STATUS`` it reads after a commit.
+
+The calibration unit checker (``dv/unit/cal/check_cal.py``) writes a
+``cover.txt`` of its own with the ``cal_`` points. Four of them are the
+corner branches of the common-mode correction that the bit-true model took
+on the test's stimulus. The unit itself is not probed, so such a point
+counts a branch whose outcome the test then compared bit for bit in the
+window and the export reads. A one-line fault in the unit that breaks each
+of the four branches (``alpha`` of 0 for a zero denominator, no
+saturation of ``alpha``, no saturation of ``v_i`` in the common-mode pass,
+and the upper clamp of the shift moved from 75 to 60) was applied to a copy
+of the tree, and ``cal_common_mode_s8`` failed with every one of them. The
+other three points are counted by the checker from the testbench's events
+and the model: a symbol skipped in the cycle of a write of ``CAL_CTRL``, an
+abandoned solve that the model shows to have saturated corrections, and a
+readback request held to the end of the precompute. ``make coverage`` merges the cover file of every passing test
+that leaves one, the top-level tests and these unit tests alike.
 
 The table names for each point the test designed to hit it. A slot point is
 hit by every test that plays such a slot, and the table gives one of them.
@@ -228,6 +293,28 @@ hit by every test that plays such a slot, and the table gives one of them.
    * - ``commit_code_19``
      - the same
      - ``top_mask_rule``
+   * - ``cal_alpha_zero_den``
+     - the common-mode denominator of a sweep is zero and ``alpha`` is 1
+     - ``cal_common_mode_s8``
+   * - ``cal_alpha_sat``
+     - ``alpha`` saturates to int24
+     - ``cal_common_mode_s8``
+   * - ``cal_common_v_sat``
+     - a ``v_i`` of a common-mode pass saturates to int25
+     - ``cal_common_mode_s8``
+   * - ``cal_alpha_shift_clamp``
+     - the shift of ``alpha`` is clamped
+     - ``cal_common_mode_s8``
+   * - ``cal_ctrl_skip``
+     - a calibration symbol skipped in the cycle of the write that sets
+       ``ENABLE``
+     - ``cal_control_s12``
+   * - ``cal_abort_saturated``
+     - a solve with saturated corrections abandoned by a datapath reset
+     - ``cal_control_s12``
+   * - ``cal_readback_guard``
+     - a readback request held until the precompute before it ends
+     - ``cal_guard_s13``
 
 Line and branch coverage
 ------------------------
@@ -888,15 +975,32 @@ Tests
    * - ``top_cal_skip``
      - ``cal_skip``
      - runs of two groups, eight subbands and 5 sweeps. The second run
-       completes while the first solve sweeps, and the calibration symbols
-       that follow before its solve starts are skipped: ``CNT_CAL_SKIP``,
-       ``CAL_STATUS.SKIPPED`` and the run position. The first symbol after
-       the waiting solve started begins the third run
+       completes while the first solve sweeps, and its solve starts at
+       position 2, so the symbols up to the next position 0 are skipped:
+       ``CNT_CAL_SKIP``, ``CAL_STATUS.SKIPPED`` and the position of the
+       third run, which is left open
    * - ``top_cal_wait_run``
      - ``cal_wait_run``
      - as ``top_cal_skip`` without a symbol inside the wait: the next run's
        first symbol comes after the waiting solve started and is accumulated
        normally, nothing is skipped
+   * - ``top_cal_position``
+     - ``cal_position``
+     - as ``top_cal_skip`` over five slots with 4 sweeps: a run completes
+       while a solve sweeps and waits, the next run is requested while
+       that solve waits, starts at position 2 and is skipped up to position
+       0, and the run after the skip completes, so its corrections show the
+       group order. A second skip ends the case at position 5
+   * - ``top_cal_no_anchor``
+     - ``cal_no_anchor``
+     - four groups with reference 20, whose group does not transmit: the
+       solve fails, ``CAL_STATUS.NO_ANCHOR``, every antenna flagged, the
+       corrections stay at 1.0 and ``CAL_DONE`` does not count
+   * - ``top_cal_fields``
+     - ``cal_fields``
+     - three runs whose slots carry other references, masks, sweeps,
+       ``S`` and ``SB_PRBS``, each run's symbols arriving while the solve
+       before it runs, so every solve must keep the fields it copied
    * - ``top_export_occasions``
      - ``export_occasions``
      - several occasions, region ring wrapping, image and exponent entries

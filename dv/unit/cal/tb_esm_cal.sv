@@ -19,6 +19,9 @@ module tb_esm_cal;
   localparam int WINDOW_WORDS = 2048;
   localparam int REGISTER_WORD = 1024;
   localparam int ENTRIES = 512;
+  localparam int STATUS_WORD = 1042;
+  localparam int NO_ANCHOR_BIT = 28;
+  localparam int POLL_CYCLES = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -128,6 +131,11 @@ module tb_esm_cal;
     int lock_mode;
     int symbol_gap;
     int early;
+    int fails;
+    int start_mid_cycle;
+    int abort_delay;
+    int ctrl_skip;
+    int clear_after_done;
   } run_t;
 
 
@@ -153,18 +161,20 @@ module tb_esm_cal;
   int event_file;
   int skip_count = 0;
   int sat_count = 0;
+  bit corrections_only = 1'b0;
 
+  // Count events only out of reset, where the unit's outputs are defined
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (evt_cal_done) begin
+    if (rst_n && evt_cal_done) begin
       done_count <= done_count + 1;
       $fdisplay(event_file, "%0d done buf %0d", cycle, cal_cor_buf);
     end
-    if (evt_cal_skip) begin
+    if (rst_n && evt_cal_skip) begin
       skip_count <= skip_count + 1;
       $fdisplay(event_file, "%0d skip", cycle);
     end
-    if (evt_cal_sat) begin
+    if (rst_n && evt_cal_sat) begin
       sat_count <= sat_count + 1;
       $fdisplay(event_file, "%0d sat", cycle);
     end
@@ -186,11 +196,16 @@ module tb_esm_cal;
     if (handle == 0) $fatal(1, "tb_esm_cal: cannot open %s/config.txt", dir);
     fields = $fscanf(handle, "%d\n", count);
     for (int index = 0; index < count; index++) begin
-      fields = $fscanf(handle, "%d %d %d %d %d %h %h %d %d %d %d %d\n", run.groups, run.subbands,
-                       run.sweeps, run.ref_ant, run.sb_prbs, mask_hi, mask_lo,
-                       run.abort_group, run.abort_kind, run.lock_mode, run.symbol_gap, run.early);
-      if (fields != 12) $fatal(1, "tb_esm_cal: config line %0d has %0d fields", index, fields);
+      fields = $fscanf(handle, "%d %d %d %d %d %h %h %d %d %d %d %d %d %d %d %d %d\n", run.groups,
+                       run.subbands, run.sweeps, run.ref_ant, run.sb_prbs, mask_hi, mask_lo,
+                       run.abort_group, run.abort_kind, run.lock_mode, run.symbol_gap, run.early,
+                       run.fails, run.start_mid_cycle, run.abort_delay, run.ctrl_skip,
+                       run.clear_after_done);
+      if (fields != 17) $fatal(1, "tb_esm_cal: config line %0d has %0d fields", index, fields);
       run.mask = {mask_hi, mask_lo};
+      // A failed solve changes the reports without CAL_DONE, so only corrections are checked
+      // in the background
+      if (run.fails != 0) corrections_only = 1'b1;
       runs.push_back(run);
     end
     $fclose(handle);
@@ -245,6 +260,7 @@ module tb_esm_cal;
     case (rsp_state)
       0: begin
         if (cal_rb_req && rst_n) begin
+          $fdisplay(event_file, "request %0d %0d %0d", current_run, requests - run_first_request, cycle);
           rsp_group <= requests - run_first_request;
           if (int'(cal_rb_req_buf) != (requests - run_first_request) % 2) begin
             fail($sformatf("request %0d buffer %0d", requests - run_first_request, cal_rb_req_buf));
@@ -292,6 +308,7 @@ module tb_esm_cal;
             rsp_state <= 0;
             readbacks_done <= readbacks_done + 1;
             last_delivery <= cycle;
+            $fdisplay(event_file, "delivered %0d %0d %0d", current_run, rsp_group, cycle);
             $display("tb_esm_cal: cycle %0d, readback of group %0d delivered", cycle, rsp_group);
           end
         end
@@ -363,8 +380,8 @@ module tb_esm_cal;
     forever begin
       repeat ($urandom_range(20, 80)) @(posedge clk);
       if (background_on && !host_in_use) begin
-        word = ($urandom_range(0, 7) == 0) ? REGISTER_WORD + $urandom_range(0, 17) :
-            $urandom_range(0, REGISTER_WORD - 1);
+        word = ($urandom_range(0, 7) == 0 && !corrections_only) ?
+            REGISTER_WORD + $urandom_range(0, 17) : $urandom_range(0, REGISTER_WORD - 1);
         solves_seen = done_count;
         host_read(word, data);
         $fdisplay(background_file, "%0d %0d %0d %08x", solves_seen, done_count, word, data);
@@ -427,39 +444,108 @@ module tb_esm_cal;
     background_on = 1'b1;
   endtask
 
+  // Dump the result of a solve while the next run plays
+  task automatic dump_when_solved(input int index, input int target);
+    int start_cycle = cycle;
+    while (done_count < target) begin
+      @(posedge clk);
+      if (cycle - start_cycle > RUN_WATCHDOG) begin
+        fail($sformatf("run %0d: no solve within %0d cycles", index, RUN_WATCHDOG));
+        return;
+      end
+    end
+    $display("tb_esm_cal: cycle %0d, run %0d solved while the next run plays", cycle, index);
+    repeat (4) @(posedge clk);
+    if (int'(cal_cor_sb_prbs) != runs[index].sb_prbs) fail($sformatf("subband size %0d", cal_cor_sb_prbs));
+    dump_all(int'(cal_cor_buf), 1'b0);
+  endtask
+
   // Play one run, return whether a solve is expected
   task automatic play_run(input int index);
     run_t run;
     int last_symbol;
     int start_cycle;
     int skips_before;
+    int cycle_length;
+    int played;
+    int solves_before;
+    int done_played;
+    bit armed_before;
+    logic [31:0] status;
     run = runs[index];
+    cycle_length = (run.groups == 0 || run.groups > 16) ? 64 : 4 * run.groups;
     read_words(index);
     current_run = index;
     run_first_request = requests;
     run_first_readback = readbacks_done;
     set_descriptor(run);
     reg_cal_groups <= run.groups[REG_CAL_GROUPS_W-1:0];
-    reg_cal_enable <= 1'b1;
-    reg_cal_ctrl_write <= 1'b1;
-    @(posedge clk);
-    reg_cal_ctrl_write <= 1'b0;
-    start_cycle = cycle;
-    // Symbols that arrive while a completed run's solve waits are skipped and counted
-    if (run.early > 0) begin
+    if (run.ctrl_skip != 0) begin
+      // Disarm by clearing ENABLE, then set it by a write in the cycle of a symbol's first RE,
+      // which skips that symbol and leaves the position at 0
       skips_before = skip_count;
-      if (cal_run_active) fail($sformatf("run %0d armed while a solve waits", index));
-      for (int number = 0; number < run.early; number++) begin
-        cal_symbol(number % SYM_PER_SLOT);
-        repeat (run.symbol_gap) @(posedge clk);
-        if (cal_run_active) fail($sformatf("run %0d armed before the waiting solve started", index));
+      reg_cal_enable <= 1'b0;
+      reg_cal_ctrl_write <= 1'b1;
+      @(posedge clk);
+      reg_cal_ctrl_write <= 1'b0;
+      repeat (200) @(posedge clk);
+      if (cal_run_active) fail($sformatf("run %0d: a run is armed with ENABLE clear", index));
+      reg_cal_enable <= 1'b1;
+      reg_cal_ctrl_write <= 1'b1;
+      fork
+        begin
+          @(posedge clk);
+          reg_cal_ctrl_write <= 1'b0;
+        end
+      join_none
+      cal_symbol(0);
+      repeat (run.symbol_gap) @(posedge clk);
+      $display("tb_esm_cal: cycle %0d, run %0d: %0d symbols skipped in the cycle of the write",
+               cycle, index, skip_count - skips_before);
+      $fdisplay(event_file, "ctrlskip %0d %0d", index, skip_count - skips_before);
+    end else begin
+      armed_before = cal_run_active;
+      reg_cal_enable <= 1'b1;
+      reg_cal_ctrl_write <= 1'b1;
+      @(posedge clk);
+      reg_cal_ctrl_write <= 1'b0;
+      // A run armed at position 0 with no symbol in flight stays armed through the write
+      repeat (8) begin
+        @(posedge clk);
+        if (armed_before && !cal_run_active) fail($sformatf("run %0d: a write of CAL_CTRL disarmed a run at position 0", index));
       end
-      if (skip_count - skips_before != run.early) begin
-        fail($sformatf("run %0d: %0d of %0d early symbols counted as skipped", index,
-                       skip_count - skips_before, run.early));
+    end
+    start_cycle = cycle;
+    // Skip the early symbols and every further one up to the next position 0. A solve that
+    // ends among them lets the waiting solve start, so the run may arm at an earlier position 0.
+    skips_before = skip_count;
+    solves_before = done_count;
+    done_played = -1;
+    played = 0;
+    forever begin
+      if (played % cycle_length == 0) begin
+        if (cal_run_active || played >= run.early) break;
+      end else if (cal_run_active) begin
+        fail($sformatf("run %0d armed at position %0d", index, played % cycle_length));
+        break;
       end
-      $display("tb_esm_cal: cycle %0d, run %0d: %0d symbols skipped while a solve waits", cycle,
-               index, skip_count - skips_before);
+      cal_symbol(played % SYM_PER_SLOT);
+      repeat (run.symbol_gap) @(posedge clk);
+      played++;
+      if (done_played < 0 && done_count != solves_before) done_played = played;
+    end
+    if (played > 0) begin
+      if (skip_count - skips_before != played) begin
+        fail($sformatf("run %0d: %0d of %0d symbols before the run counted as skipped", index,
+                       skip_count - skips_before, played));
+      end
+      $display("tb_esm_cal: cycle %0d, run %0d: %0d symbols skipped, the solve before ended after %0d of them",
+               cycle, index, skip_count - skips_before, done_played);
+      $fdisplay(event_file, "prerun %0d %0d %0d", index, played, done_played);
+    end
+    if (run.start_mid_cycle != 0 && (done_played < 0 || done_played % cycle_length == 0)) begin
+      fail($sformatf("run %0d: the solve before did not end inside a group cycle (after %0d symbols)",
+                     index, done_played));
     end
     while (!(cal_run_active && cal_run_step == 0)) begin
       @(posedge clk);
@@ -481,6 +567,7 @@ module tb_esm_cal;
         fail($sformatf("run %0d: readback of group %0d late for symbol %0d", index, number / 4 - 2, number));
       end
       cal_symbol(number % SYM_PER_SLOT);
+      if (number % 4 == 3) $fdisplay(event_file, "symbol_end %0d %0d %0d", index, number / 4, cycle);
       repeat (run.symbol_gap) @(posedge clk);
     end
     while (readbacks_done - run_first_readback < last_symbol / 4 + 1) begin
@@ -491,10 +578,22 @@ module tb_esm_cal;
       end
     end
     if (run.abort_group >= 0) begin
-      if (run.abort_kind == 2) repeat (SOLVE_ABORT_DELAY) @(posedge clk);
+      if (run.abort_kind == 2) repeat (run.abort_delay > 0 ? run.abort_delay : SOLVE_ABORT_DELAY) @(posedge clk);
       $display("tb_esm_cal: cycle %0d, run %0d abandoned after group %0d by %s", cycle, index,
-               run.abort_group, run.abort_kind == 1 ? "clearing ENABLE" : "a datapath reset");
-      if (run.abort_kind != 1) begin
+               run.abort_group, run.abort_kind == 1 ? "clearing ENABLE" :
+               run.abort_kind == 3 ? "a write of CAL_CTRL" : "a datapath reset");
+      if (run.abort_kind == 3) begin
+        // The write clears the position, so the run restarts at run symbol 0 in buffer 0
+        reg_cal_ctrl_write <= 1'b1;
+        @(posedge clk);
+        reg_cal_ctrl_write <= 1'b0;
+        repeat (2) @(posedge clk);
+        if (cal_run_active && (cal_run_step != 0 || cal_run_buf != 0)) begin
+          fail($sformatf("run %0d: a write of CAL_CTRL at position %0d kept the run, step %0d buffer %0d",
+                         index, 4 * run.abort_group + 4, cal_run_step, cal_run_buf));
+        end
+        repeat (CLEAR_CYCLES) @(posedge clk);
+      end else if (run.abort_kind != 1) begin
         reg_dp_clear <= 1'b1;
         repeat (CLEAR_CYCLES) @(posedge clk);
         reg_dp_clear <= 1'b0;
@@ -506,7 +605,38 @@ module tb_esm_cal;
       if (done_count > done_expected) fail($sformatf("run %0d finished a solve after it was abandoned", index));
       return;
     end
+    if (run.fails != 0) begin
+      // A failed solve ends without CAL_DONE and clears BUSY
+      if (run.lock_mode == 3) begin
+        $display("tb_esm_cal: cycle %0d, run %0d complete, its solve must fail and is not awaited", cycle, index);
+        return;
+      end
+      background_on = 1'b0;
+      while (host_in_use) @(posedge clk);
+      solves_before = done_count;
+      forever begin
+        repeat (POLL_CYCLES) @(posedge clk);
+        host_read(STATUS_WORD, status);
+        if (!status[REG_CAL_BUSY_BIT]) break;
+        if (cycle - start_cycle > RUN_WATCHDOG) begin
+          fail($sformatf("run %0d: its solve never ended", index));
+          return;
+        end
+      end
+      if (done_count != solves_before) fail($sformatf("run %0d: a solve without an anchor pulsed CAL_DONE", index));
+      if (!status[NO_ANCHOR_BIT]) fail($sformatf("run %0d: NO_ANCHOR clear after a failed solve", index));
+      $display("tb_esm_cal: cycle %0d, run %0d: its solve ended without an anchor", cycle, index);
+      dump_all(int'(cal_cor_buf), 1'b0);
+      return;
+    end
     done_expected++;
+    if (run.lock_mode == 4) begin
+      fork
+        dump_when_solved(index, done_expected);
+      join_none
+      $display("tb_esm_cal: cycle %0d, run %0d complete, the next run plays while it solves", cycle, index);
+      return;
+    end
     if (run.lock_mode == 3) begin
       $display("tb_esm_cal: cycle %0d, run %0d complete, its solve is not awaited", cycle, index);
       return;
@@ -527,6 +657,14 @@ module tb_esm_cal;
     end
     $display("tb_esm_cal: cycle %0d, run %0d solved, %0d cycles after its last response word",
              cycle, index, cycle - last_delivery);
+    if (run.clear_after_done != 0) begin
+      // A datapath reset during the saturation count of a completed solve must not stop it
+      @(posedge clk);
+      $display("tb_esm_cal: cycle %0d, datapath reset after the solve of run %0d", cycle, index);
+      reg_dp_clear <= 1'b1;
+      repeat (CLEAR_CYCLES) @(posedge clk);
+      reg_dp_clear <= 1'b0;
+    end
     repeat (4) @(posedge clk);
     if (int'(cal_cor_sb_prbs) != run.sb_prbs) fail($sformatf("subband size %0d", cal_cor_sb_prbs));
     if (!cal_cor_solved) fail("solved flag clear after a solve");
