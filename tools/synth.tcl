@@ -3,7 +3,7 @@
 # Words, each name=value: top, out, sdc, lists (file lists), params
 # (name=value pairs joined by commas), cells and macros (Liberty files),
 # dont_use (cell patterns), keep (modules built once and kept as modules),
-# threads, effort, paths.
+# figures (name value pairs of the layout estimate), threads, effort, paths.
 
 array set opt {
   top ""
@@ -15,6 +15,7 @@ array set opt {
   macros ""
   dont_use ""
   keep ""
+  figures ""
   threads 1
   effort medium
   paths 10
@@ -84,6 +85,11 @@ if {$opt(keep) ne ""} {
 set_design_rules -same_polarity
 read_sdc $opt(sdc)
 
+# Set the layout estimate, for example to keep buffer trees in the netlist
+if {$opt(figures) ne ""} {
+  set_layout_estimate -figures $opt(figures)
+}
+
 # Build and report
 synthesize -effort $opt(effort)
 file mkdir $opt(out)
@@ -95,20 +101,3 @@ report_estimate -path_count 4 > $opt(out)/estimate.txt
 report_cell_usage > $opt(out)/cells.txt
 report_memories > $opt(out)/memories.txt
 write_netlist $opt(out)/netlist.v
-
-# List the slack of each port and the load of each input, for a timing model
-report_checks -from [all_inputs -no_clocks] -to [all_outputs] -format end -path_count 100000 > $opt(out)/through.txt
-set channel [open $opt(out)/ports.txt w]
-foreach clock [all_clocks] {
-  puts $channel "# clock [get_full_name $clock] period [get_property $clock period]"
-}
-puts $channel "# port direction slack_ps load_ff"
-foreach port [all_inputs] {
-  set net [get_nets -quiet -of_objects $port]
-  set load [expr {$net eq "" ? 0.0 : [get_property $net capacitance]}]
-  puts $channel "[get_full_name $port] input [get_property $port slack_max] $load"
-}
-foreach port [all_outputs] {
-  puts $channel "[get_full_name $port] output [get_property $port slack_max] 0.0"
-}
-close $channel

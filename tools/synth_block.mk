@@ -13,19 +13,20 @@ include tools/synth.mk
 # Folders, memory ceiling of each run (virtual memory, kB) and threads
 SYN_BLOCK_ROOT ?= build/synth/units
 SYN_BLOCK_TOP ?= build/synth/$(BUILD)/block
-SYN_BLOCK_MEMORY ?= 16000000
+SYN_BLOCK_MEMORY ?= 8000000
 SYN_BLOCK_THREADS ?= 4
 SYN_BLOCK_INLINE ?= esm_rst_sync
 
-# Endpoints that the top reports, enough for every pin of every unit
+# Endpoints that the timing of the top lists, enough for every pin of every unit
 SYN_BLOCK_TOP_PATHS ?= 200000
 
-# Port budgets of the constraints, which the unit models take over
-SYN_BLOCK_PERIOD ?= 2034
-SYN_BLOCK_PORT_DELAY ?= 1017
-SYN_BLOCK_PORT_LOAD ?= 4
-SYN_BLOCK_BUFFER_LIB ?= $(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
-SYN_BLOCK_BUFFER ?= BUFx4f_ASAP7_75t_R
+# Buffer trees of wide nets stay in the unit netlists, which the static
+# timing analyzer times as they are
+SYN_BLOCK_FIGURES ?= pin_trees 4 hand_over 0
+
+# Static timing analyzer, which writes the unit models and times esm_top
+STA ?= sta
+SYN_BLOCK_STA_LIBS = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
 
 SYN_BLOCK_UNITS_MK = $(SYN_BLOCK_TOP)/units.mk
 
@@ -44,7 +45,7 @@ $(SYN_BLOCK_UNITS_MK): $(BUILD_LIST) $(MACRO_STUBS) tools/synth_units.py rtl/top
 SYN_BLOCK_DIRS = $(foreach unit,$(SYN_BLOCKS),$(SYN_BLOCK_DIR_$(unit)))
 SYN_BLOCK_MODELS = $(addsuffix /model.lib,$(SYN_BLOCK_DIRS))
 SYN_BLOCK_LIBS = "cells=$(SYN_CELL_LIBS)" "dont_use=$(SYN_DONT_USE)" threads=$(SYN_BLOCK_THREADS) \
-	effort=$(SYN_EFFORT) paths=$(SYN_PATHS) sdc=$(SYN_SDC) "lists=$(BUILD_LIST) $(MACRO_STUBS)"
+	"figures=$(SYN_BLOCK_FIGURES)" effort=$(SYN_EFFORT) paths=$(SYN_PATHS) sdc=$(SYN_SDC) "lists=$(BUILD_LIST) $(MACRO_STUBS)"
 
 # Report every unit and esm_top, and fail if any misses the clock
 all: $(SYN_BLOCK_TOP)/esm_top/summary.txt
@@ -64,24 +65,38 @@ $(SYN_BLOCK_NETLISTS): %/netlist.v: $(SYN_SDC) tools/synth.tcl
 	  "macros=$(SYN_MACRO_LIBS)" $(SYN_BLOCK_LIBS) ) > $*/synth.log 2>&1 || \
 	  { rm -f $@; tail -n 20 $*/synth.log; echo "synth: $$unit did not complete"; exit 1; }
 
-# Summarize the unit and write its model
-$(SYN_BLOCK_MODELS): %/model.lib: %/netlist.v tools/synth_model.py tools/synth_summary.py
+# Summarize the unit and write its timing model with the static timing analyzer
+$(SYN_BLOCK_MODELS): %/model.lib: %/netlist.v syn/sta_model.tcl tools/synth_summary.py
 	@unit=$$(basename $* | sed 's/\..*//'); \
 	python3 tools/synth_summary.py $* $$unit --macros "$(MACRO_NAMES)" > $*/summary.log; \
 	test $$? -le 1 || { cat $*/summary.log; exit 1; }; \
 	grep -E "synth: (estimate_slack_ps|cells|wall_s|peak_memory_mb) " $*/summary.log; \
-	python3 tools/synth_model.py $* $$unit --period $(SYN_BLOCK_PERIOD) \
-	  --port-delay $(SYN_BLOCK_PORT_DELAY) --unit-load $(SYN_BLOCK_PORT_LOAD) \
-	  --buffer-lib $(SYN_BLOCK_BUFFER_LIB) --buffer-cell $(SYN_BLOCK_BUFFER)
+	rm -f $@; \
+	( ulimit -v $(SYN_BLOCK_MEMORY); \
+	  STA_TOP=$$unit STA_NETLIST=$< STA_SDC=$(SYN_SDC) STA_OUT=$@ STA_LIBS="$(SYN_BLOCK_STA_LIBS)" \
+	  /usr/bin/time -f "model of $$unit: %e s, peak %M kB" -o $*/model.time \
+	  $(STA) -no_splash -exit syn/sta_model.tcl ) > $*/model.log 2>&1 && test -s $@ || \
+	  { rm -f $@; tail -n 20 $*/model.log; echo "synth: no model of $$unit"; exit 1; }; \
+	grep -E "^(sta|worst slack)" $*/model.log; cat $*/model.time
 
-# Synthesize esm_top with the units as cells of their models
-$(SYN_BLOCK_TOP)/esm_top/summary.txt: $(SYN_BLOCK_MODELS) $(SYN_BLOCK_TOP_SOURCES) $(SYN_SDC) tools/synth.tcl
+# Synthesize esm_top with the units as cells of their models, then time it
+$(SYN_BLOCK_TOP)/esm_top/summary.txt: $(SYN_BLOCK_MODELS) $(SYN_BLOCK_TOP_SOURCES) $(SYN_SDC) tools/synth.tcl \
+	syn/sta_block.tcl
 	@echo "synth: $(BUILD) build, esm_top with $(words $(SYN_BLOCKS)) unit models, $$(date +%T), into $(@D)"
 	@mkdir -p $(@D); rm -f $@
 	@( ulimit -v $(SYN_BLOCK_MEMORY); \
 	  gatesyn --run-record $(@D)/run.json tools/synth.tcl top=esm_top out=$(@D) \
-	  "macros=$(SYN_MACRO_LIBS) $(SYN_BLOCK_MODELS)" $(SYN_BLOCK_LIBS) paths=$(SYN_BLOCK_TOP_PATHS) ) \
+	  "macros=$(SYN_MACRO_LIBS) $(SYN_BLOCK_MODELS)" $(SYN_BLOCK_LIBS) ) \
 	  > $(@D)/synth.log 2>&1 || \
 	  { tail -n 20 $(@D)/synth.log; echo "synth: esm_top did not complete"; exit 1; }
 	@python3 tools/synth_summary.py $(@D) esm_top --macros "$(MACRO_NAMES)" > $(@D)/summary.log; \
 	  test $$? -le 1 || { cat $(@D)/summary.log; exit 1; }
+	@echo "synth: timing esm_top with the unit models, $$(date +%T)"
+	@mkdir -p $(@D)/sta; rm -f $(@D)/sta/slack.txt
+	@( ulimit -v $(SYN_BLOCK_MEMORY); \
+	  STA_NETLIST=$(@D)/netlist.v STA_SDC=$(SYN_SDC) STA_OUT=$(@D)/sta STA_PATHS=$(SYN_BLOCK_TOP_PATHS) \
+	  STA_LIBS="$(SYN_BLOCK_STA_LIBS) $(SYN_BLOCK_MODELS)" \
+	  /usr/bin/time -f "timing of esm_top: %e s, peak %M kB" -o $(@D)/sta/sta.time \
+	  $(STA) -no_splash -exit syn/sta_block.tcl ) > $(@D)/sta/sta.log 2>&1 || \
+	  { rm -f $@; tail -n 20 $(@D)/sta/sta.log; echo "synth: esm_top was not timed"; exit 1; }
+	@cat $(@D)/sta/sta.time

@@ -17,7 +17,8 @@ HEADROOM = re.compile(r"a build for speed would have some (?P<headroom>\d+) ps t
 CRITICAL = re.compile(r"the latest path runs from (?P<start>\S+) to (?P<end>\S+?)(?: in module (?P<module>\S+))?[;,]")
 LATEST = re.compile(r"^Path from (?P<start>\S+) to (?P<end>\S+): .*slack (?P<slack>-?[\d.]+)$")
 MISS = re.compile(r"missed by (?P<miss>[\d.]+) ps")
-ENDPOINT = re.compile(r"^Endpoint (?P<end>\S+), slack (?P<slack>-?[\d.]+), from (?P<start>\S+)$")
+STA_SLACK = re.compile(r"^worst slack (?P<kind>max|min) (?P<slack>-?[\d.]+)$")
+STA_ENDPOINT = re.compile(r"^(?P<start>\S+) (?P<end>\S+) (?P<slack>-?[\d.]+)$")
 
 
 def fail(message):
@@ -33,6 +34,12 @@ def read_summary(path):
         key, _, value = line.partition(" ")
         fields.setdefault(key, value)
     return fields
+
+
+def read_lines(path):
+    if not path.is_file():
+        fail(f"{path} is missing")
+    return path.read_text().splitlines()
 
 
 def block(args):
@@ -66,26 +73,49 @@ def block(args):
         "area_um2": own_area + sum(places[n] * float(u["area_um2"]) for n, (_, u) in units.items()),
     }
 
-    rows = [("unit", "places", "slack_ps", "cells", "registers", "macros", "area_um2", "wall_s", "peak_mb")]
-    for name, (_, unit) in units.items():
-        rows.append((name, str(places[name]), unit["estimate_slack_ps"], unit["cells"], unit["registers"],
-                     unit["sram_macros"], unit["area_um2"], unit["wall_s"], unit["peak_memory_mb"]))
-    rows.append(("esm_top (own logic and paths between units)", "1", top["estimate_slack_ps"], str(own_cells),
-                 top["registers"], top["sram_macros"], f"{own_area:.1f}", top["wall_s"], top["peak_memory_mb"]))
-    missed = [row[0] for row in rows[1:] if float(row[2]) < 0]
+    # Take each unit's own worst slack in the static timing analyzer from its model run
+    unit_sta = {}
+    for name, (folder, _) in units.items():
+        for line in read_lines(folder / "model.log"):
+            match = STA_SLACK.match(line)
+            if match and match["kind"] == "max":
+                unit_sta[name] = f"{float(match['slack']):.1f}"
+        if name not in unit_sta:
+            fail(f"{folder}/model.log gives no worst slack max")
 
-    # Sort the endpoints of the top under ideal clocks by where they start and end
+    rows = [("unit", "places", "slack_ps", "sta_slack_ps", "cells", "registers", "macros", "area_um2",
+             "wall_s", "peak_mb")]
+    for name, (_, unit) in units.items():
+        rows.append((name, str(places[name]), unit["estimate_slack_ps"], unit_sta[name], unit["cells"],
+                     unit["registers"], unit["sram_macros"], unit["area_um2"], unit["wall_s"],
+                     unit["peak_memory_mb"]))
+    rows.append(("esm_top (own logic and paths between units)", "1", top["estimate_slack_ps"], "-",
+                 str(own_cells), top["registers"], top["sram_macros"], f"{own_area:.1f}", top["wall_s"],
+                 top["peak_memory_mb"]))
+    missed = [row[0] for row in rows[1:] if float(row[2]) < 0 or (row[3] != "-" and float(row[3]) < 0)]
+
+    # Read the worst slacks of the static timing analyzer at the top
+    sta = args.out / "esm_top" / "sta"
+    slacks = {}
+    for line in read_lines(sta / "slack.txt"):
+        match = STA_SLACK.match(line)
+        if match:
+            slacks[match["kind"]] = float(match["slack"])
+    for kind in ("max", "min"):
+        if kind not in slacks:
+            fail(f"{sta}/slack.txt gives no worst slack {kind}")
+
+    # Sort the worst path to each endpoint by where it starts and ends
     instances = set()
-    for line in (args.out / "esm_top" / "netlist.v").read_text().splitlines():
+    for line in read_lines(args.out / "esm_top" / "netlist.v"):
         fields = line.split()
         if len(fields) >= 2 and fields[0] in units:
-            instances.add(fields[1].lstrip("\\"))
+            instances.add(fields[1].replace("\\", ""))
     classes = {}
-    endpoints = (args.out / "esm_top" / "endpoints.txt").read_text().splitlines()
-    for line in endpoints:
-        match = ENDPOINT.match(line)
+    for number, line in enumerate(read_lines(sta / "endpoints.txt"), 1):
+        match = STA_ENDPOINT.match(line.replace("\\", ""))
         if not match:
-            continue
+            fail(f"{sta}/endpoints.txt:{number}: unparsed line: {line}")
         start_unit = match["start"].rpartition("/")[0] in instances
         end_unit = match["end"].rpartition("/")[0] in instances
         start_port = "/" not in match["start"]
@@ -97,7 +127,9 @@ def block(args):
         if kind not in classes or slack < classes[kind][0]:
             classes[kind] = (slack, f"{match['start']} -> {match['end']}")
     if "unit_to_unit" not in classes:
-        fail(f"{args.out}/esm_top/endpoints.txt names no path between units")
+        fail(f"{sta}/endpoints.txt names no path between units")
+    if slacks["max"] < 0:
+        missed.append("esm_top (static timing analysis)")
 
     summary = [f"build {args.build}"]
     summary += ["table " + " | ".join(row) for row in rows]
@@ -108,7 +140,11 @@ def block(args):
         f"total_area_um2 {totals['area_um2']:.1f}",
         f"top_critical_path {top['critical_path']}",
     ]
-    summary += [f"top_ideal_worst_{kind} {slack:.1f} {path}" for kind, (slack, path) in sorted(classes.items())]
+    summary += [
+        f"top_sta_setup_slack_ps {slacks['max']:.1f}",
+        f"top_sta_hold_slack_ps {slacks['min']:.1f}",
+    ]
+    summary += [f"top_sta_worst_{kind} {slack:.1f} {path}" for kind, (slack, path) in sorted(classes.items())]
     summary += [
         f"clock {'missed by ' + ', '.join(missed) if missed else 'met'}",
     ]
