@@ -10,10 +10,12 @@ UNIT :=
 PARAMS :=
 include tools/synth.mk
 
-# Folders, memory ceiling of each run (virtual memory, kB) and threads
+# Folders, memory ceilings of each synthesis and each timing run (virtual
+# memory, kB) and threads
 SYN_BLOCK_ROOT ?= build/synth/units
 SYN_BLOCK_TOP ?= build/synth/$(BUILD)/block
 SYN_BLOCK_MEMORY ?= 8000000
+SYN_BLOCK_STA_MEMORY ?= 10000000
 SYN_BLOCK_THREADS ?= 4
 SYN_BLOCK_INLINE ?= esm_rst_sync
 
@@ -72,7 +74,7 @@ $(SYN_BLOCK_MODELS): %/model.lib: %/netlist.v syn/sta_model.tcl tools/synth_summ
 	test $$? -le 1 || { cat $*/summary.log; exit 1; }; \
 	grep -E "synth: (estimate_slack_ps|cells|wall_s|peak_memory_mb) " $*/summary.log; \
 	rm -f $@; \
-	( ulimit -v $(SYN_BLOCK_MEMORY); \
+	( ulimit -v $(SYN_BLOCK_STA_MEMORY); \
 	  STA_TOP=$$unit STA_NETLIST=$< STA_SDC=$(SYN_SDC) STA_OUT=$@ STA_LIBS="$(SYN_BLOCK_STA_LIBS)" \
 	  /usr/bin/time -f "model of $$unit: %e s, peak %M kB" -o $*/model.time \
 	  $(STA) -no_splash -exit syn/sta_model.tcl ) > $*/model.log 2>&1 && test -s $@ || \
@@ -93,7 +95,7 @@ $(SYN_BLOCK_TOP)/esm_top/summary.txt: $(SYN_BLOCK_MODELS) $(SYN_BLOCK_TOP_SOURCE
 	  test $$? -le 1 || { cat $(@D)/summary.log; exit 1; }
 	@echo "synth: timing esm_top with the unit models, $$(date +%T)"
 	@mkdir -p $(@D)/sta; rm -f $(@D)/sta/slack.txt
-	@( ulimit -v $(SYN_BLOCK_MEMORY); \
+	@( ulimit -v $(SYN_BLOCK_STA_MEMORY); \
 	  STA_NETLIST=$(@D)/netlist.v STA_SDC=$(SYN_SDC) STA_OUT=$(@D)/sta STA_PATHS=$(SYN_BLOCK_TOP_PATHS) \
 	  STA_LIBS="$(SYN_BLOCK_STA_LIBS) $(SYN_BLOCK_MODELS)" \
 	  /usr/bin/time -f "timing of esm_top: %e s, peak %M kB" -o $(@D)/sta/sta.time \
