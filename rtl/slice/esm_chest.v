@@ -1,13 +1,13 @@
 // Channel estimator
 
-module esm_chest #(
-    parameter integer SLICE_INDEX = 0
-) (
+module esm_chest (
     clk,
     rst_n,
     reg_dp_clear,
     reg_desc0,
     reg_desc1,
+    reg_slice_mask0,
+    reg_slice_mask1,
     dmp_pilot_valid,
     dmp_pilot_y,
     dmp_pilot_exp,
@@ -53,6 +53,8 @@ module esm_chest #(
   input wire reg_dp_clear;
   input wire [DESC_W-1:0] reg_desc0;
   input wire [DESC_W-1:0] reg_desc1;
+  input wire [ANT_PER_SLICE-1:0] reg_slice_mask0;
+  input wire [ANT_PER_SLICE-1:0] reg_slice_mask1;
 
   // Pilot REs
   input wire dmp_pilot_valid;
@@ -174,7 +176,7 @@ module esm_chest #(
 
   // Descriptor of the occasion
   wire [DESC_W-1:0] desc = occ_bank_q ? reg_desc1 : reg_desc0;
-  wire [ANT_PER_SLICE-1:0] occ_ant_mask = desc[DESC_ANT_MASK_LSB+ANT_PER_SLICE*SLICE_INDEX+:ANT_PER_SLICE];
+  wire [ANT_PER_SLICE-1:0] occ_ant_mask = occ_bank_q ? reg_slice_mask1 : reg_slice_mask0;
   wire [COEF_BITS-1:0] occ_coef = desc[DESC_SMOOTH_LSB+:COEF_BITS];
   wire occ_ok = last_ok_q && (!occ_two_q || hold_ok_q);
 

@@ -1,8 +1,6 @@
 // Port ingest
 
-module esm_ingest #(
-    parameter integer SLICE_INDEX = 0
-) (
+module esm_ingest (
     clk,
     rst_n,
     reg_dp_clear,
@@ -17,8 +15,10 @@ module esm_ingest #(
     sch_sym_cadence,
     sch_sym_dbank,
     sch_sym_type,
-    reg_desc0,
-    reg_desc1,
+    reg_slice_gain0,
+    reg_slice_gain1,
+    reg_slice_mask0,
+    reg_slice_mask1,
     reg_intake_stop,
     ing_valid,
     ing_data,
@@ -53,11 +53,10 @@ module esm_ingest #(
   input [CADENCE_W-1:0] sch_sym_cadence;
   input sch_sym_dbank;
   input [SYMT_W-1:0] sch_sym_type;
-  // Only the gain and mask fields of the slice are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  input [DESC_W-1:0] reg_desc0;
-  input [DESC_W-1:0] reg_desc1;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input [ANT_PER_SLICE*GAIN_W-1:0] reg_slice_gain0;
+  input [ANT_PER_SLICE*GAIN_W-1:0] reg_slice_gain1;
+  input [ANT_PER_SLICE-1:0] reg_slice_mask0;
+  input [ANT_PER_SLICE-1:0] reg_slice_mask1;
   input reg_intake_stop;
   output reg ing_valid;
   output reg [CPLX_W-1:0] ing_data;
@@ -312,11 +311,9 @@ module esm_ingest #(
         sym_last_q <= cur_cp_end_s0 + body_len_s0 - 1'b1;
         sym_meta_q <= {cur_size_s0, cur_num_s0, cur_slot_s0};
         for (ant = 0; ant < ANT_PER_SLICE; ant = ant + 1) begin
-          gain_q[ant] <= cur_bank_s0 ?
-              reg_desc1[DESC_GAIN_LSB+(ANT_PER_SLICE*SLICE_INDEX+ant)*GAIN_W+:GAIN_W] :
-              reg_desc0[DESC_GAIN_LSB+(ANT_PER_SLICE*SLICE_INDEX+ant)*GAIN_W+:GAIN_W];
-          mask_q[ant] <= cur_bank_s0 ? reg_desc1[DESC_ANT_MASK_LSB+ANT_PER_SLICE*SLICE_INDEX+ant] :
-              reg_desc0[DESC_ANT_MASK_LSB+ANT_PER_SLICE*SLICE_INDEX+ant];
+          gain_q[ant] <= cur_bank_s0 ? reg_slice_gain1[ant*GAIN_W+:GAIN_W] :
+              reg_slice_gain0[ant*GAIN_W+:GAIN_W];
+          mask_q[ant] <= cur_bank_s0 ? reg_slice_mask1[ant] : reg_slice_mask0[ant];
         end
       end
     end

@@ -1,8 +1,6 @@
 // Antenna slice
 
-module esm_slice #(
-    parameter integer SLICE_INDEX = 0
-) (
+module esm_slice (
     clk,
     rst_n,
     reg_dp_clear,
@@ -12,6 +10,10 @@ module esm_slice #(
     s_tvalid,
     reg_desc0,
     reg_desc1,
+    reg_slice_gain0,
+    reg_slice_gain1,
+    reg_slice_mask0,
+    reg_slice_mask1,
     sch_sym_valid,
     sch_sym_num,
     sch_sym_slot,
@@ -70,6 +72,12 @@ module esm_slice #(
   // Descriptor banks
   input wire [DESC_W-1:0] reg_desc0;
   input wire [DESC_W-1:0] reg_desc1;
+
+  // Gain and mask fields of the slice's own antennas in each bank
+  input wire [ANT_PER_SLICE*GAIN_W-1:0] reg_slice_gain0;
+  input wire [ANT_PER_SLICE*GAIN_W-1:0] reg_slice_gain1;
+  input wire [ANT_PER_SLICE-1:0] reg_slice_mask0;
+  input wire [ANT_PER_SLICE-1:0] reg_slice_mask1;
 
   // Symbol windows
   input wire sch_sym_valid;
@@ -185,15 +193,15 @@ module esm_slice #(
   wire                       cac_rd_ok;
 
   // Ingest
-  esm_ingest #(
-      .SLICE_INDEX(SLICE_INDEX)
-  ) u_ingest (
+  esm_ingest u_ingest (
       .clk              (clk),
       .rst_n            (rst_n),
       .reg_dp_clear     (reg_dp_clear),
       .reg_intake_stop  (reg_intake_stop),
-      .reg_desc0        (reg_desc0),
-      .reg_desc1        (reg_desc1),
+      .reg_slice_gain0  (reg_slice_gain0),
+      .reg_slice_gain1  (reg_slice_gain1),
+      .reg_slice_mask0  (reg_slice_mask0),
+      .reg_slice_mask1  (reg_slice_mask1),
       .s_tdata          (s_tdata),
       .s_tuser          (s_tuser),
       .s_tvalid         (s_tvalid),
@@ -270,14 +278,14 @@ module esm_slice #(
   );
 
   // Channel estimator
-  esm_chest #(
-      .SLICE_INDEX(SLICE_INDEX)
-  ) u_chest (
+  esm_chest u_chest (
       .clk             (clk),
       .rst_n           (rst_n),
       .reg_dp_clear    (reg_dp_clear),
       .reg_desc0       (reg_desc0),
       .reg_desc1       (reg_desc1),
+      .reg_slice_mask0 (reg_slice_mask0),
+      .reg_slice_mask1 (reg_slice_mask1),
       .dmp_pilot_valid (dmp_pilot_valid),
       .dmp_pilot_y     (dmp_pilot_y),
       .dmp_pilot_exp   (dmp_pilot_exp),

@@ -633,9 +633,17 @@ module esm_top (
   genvar slice;
   generate
     for (slice = 0; slice < NUM_SLICES; slice = slice + 1) begin : g_slice
-      esm_slice #(
-          .SLICE_INDEX(slice)
-      ) u_slice (
+      // Select the slice's own gain and mask fields of each bank
+      wire [ANT_PER_SLICE*GAIN_W-1:0] reg_slice_gain0 =
+          reg_desc0[DESC_GAIN_LSB+slice*ANT_PER_SLICE*GAIN_W+:ANT_PER_SLICE*GAIN_W];
+      wire [ANT_PER_SLICE*GAIN_W-1:0] reg_slice_gain1 =
+          reg_desc1[DESC_GAIN_LSB+slice*ANT_PER_SLICE*GAIN_W+:ANT_PER_SLICE*GAIN_W];
+      wire [ANT_PER_SLICE-1:0] reg_slice_mask0 =
+          reg_desc0[DESC_ANT_MASK_LSB+slice*ANT_PER_SLICE+:ANT_PER_SLICE];
+      wire [ANT_PER_SLICE-1:0] reg_slice_mask1 =
+          reg_desc1[DESC_ANT_MASK_LSB+slice*ANT_PER_SLICE+:ANT_PER_SLICE];
+
+      esm_slice u_slice (
           .clk              (clk),
           .rst_n            (rst_sync_n),
           .reg_dp_clear     (reg_dp_clear),
@@ -645,6 +653,10 @@ module esm_top (
           .s_tvalid         (ant_tvalid[slice]),
           .reg_desc0        (reg_desc0),
           .reg_desc1        (reg_desc1),
+          .reg_slice_gain0  (reg_slice_gain0),
+          .reg_slice_gain1  (reg_slice_gain1),
+          .reg_slice_mask0  (reg_slice_mask0),
+          .reg_slice_mask1  (reg_slice_mask1),
           .sch_sym_valid    (sch_sym_valid),
           .sch_sym_num      (sch_sym_num),
           .sch_sym_slot     (sch_sym_slot),

@@ -22,7 +22,7 @@ RECTL_MASK, RECTL_BOUNDARY, RECTL_PRB_FIRST, RECTL_PRB_LAST, RECTL_SYM_LAST = 58
 DESC_W = 3247
 DESC_COMB4, DESC_TCODE_EN = 26, 27
 DESC_COMB_OFF, DESC_FCODE, DESC_TCODE, DESC_ANT_MASK, DESC_SMOOTH = 303, 335, 351, 367, 1455
-SLICE_INDEX = 5
+SLICE = 5
 N_PRB = 10
 GAP = 700
 CLEAR_PRB = 5
@@ -123,7 +123,7 @@ def main():
             value |= o << (DESC_COMB_OFF + 2 * layer)
             value |= f << (DESC_FCODE + layer)
             value |= t << (DESC_TCODE + layer)
-        full_ant_mask = (scenario["ant_mask"] << (4 * SLICE_INDEX)) | 0x3 << 60
+        full_ant_mask = (scenario["ant_mask"] << (4 * SLICE)) | 0x3 << 60
         value |= full_ant_mask << DESC_ANT_MASK
         for e in range(16):
             for tap in range(7):
@@ -221,7 +221,7 @@ def main():
         handle.write(f"{clear_cycle:08x}\n")
         handle.write(f"{CLEAR_CYCLES:08x}\n")
     with open(os.path.join(args.out, "chest_stim.json"), "w") as handle:
-        json.dump(dict(slice_index=SLICE_INDEX, occasions=occasions, desc=[hex(d) for d in desc],
+        json.dump(dict(slice_index=SLICE, occasions=occasions, desc=[hex(d) for d in desc],
                        clear_cycle=clear_cycle, cleared_slot=cleared_slot), handle)
     print(f"gen_chest: {len(scenarios)} occasions, {len(records)} pilot REs, datapath reset in cycle"
           f" {clear_cycle}, last cycle {cycle}")

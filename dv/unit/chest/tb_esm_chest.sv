@@ -8,7 +8,7 @@ module tb_esm_chest;
   `include "esm_desc.vh"
   `include "esm_timing.vh"
 
-  localparam integer SLICE_INDEX = 5;
+  localparam integer SLICE = 5;
   localparam integer RECORD_W = 320;
   localparam integer MAX_RECORDS = 4096;
   localparam integer WATCHDOG = 40000;
@@ -19,6 +19,8 @@ module tb_esm_chest;
   logic reg_dp_clear = 1'b0;
   logic [DESC_W-1:0] reg_desc0 = '0;
   logic [DESC_W-1:0] reg_desc1 = '0;
+  logic [ANT_PER_SLICE-1:0] reg_slice_mask0;
+  logic [ANT_PER_SLICE-1:0] reg_slice_mask1;
   logic dmp_pilot_valid = 1'b0;
   logic [ANT_PER_SLICE*CPLX_W-1:0] dmp_pilot_y = '0;
   logic [ANT_PER_SLICE*FFT_EXP_W-1:0] dmp_pilot_exp = '0;
@@ -51,14 +53,18 @@ module tb_esm_chest;
 
   always #1 clk = ~clk;
 
-  esm_chest #(
-      .SLICE_INDEX(SLICE_INDEX)
-  ) u_dut (
+  // Select the masks of the slice under test, as esm_top does
+  assign reg_slice_mask0 = reg_desc0[DESC_ANT_MASK_LSB+SLICE*ANT_PER_SLICE+:ANT_PER_SLICE];
+  assign reg_slice_mask1 = reg_desc1[DESC_ANT_MASK_LSB+SLICE*ANT_PER_SLICE+:ANT_PER_SLICE];
+
+  esm_chest u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .reg_dp_clear(reg_dp_clear),
       .reg_desc0(reg_desc0),
       .reg_desc1(reg_desc1),
+      .reg_slice_mask0(reg_slice_mask0),
+      .reg_slice_mask1(reg_slice_mask1),
       .dmp_pilot_valid(dmp_pilot_valid),
       .dmp_pilot_y(dmp_pilot_y),
       .dmp_pilot_exp(dmp_pilot_exp),

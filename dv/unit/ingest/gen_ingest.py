@@ -10,7 +10,7 @@ import os
 
 import numpy as np
 
-SLICE_INDEX = 5
+SLICE = 5
 SKEW = 64
 MERGE_GAP = 130
 LATENCY = 4
@@ -309,7 +309,7 @@ def main():
              [int(g) for g in rng.integers(0x1000, 0xC000, size=4)]]
     gains[0][3] = 0xFFFF
     masks = [[0, 0, 0, 0], [0, 0, 1, 0]]
-    print(f"gen_ingest: seed {args.seed}, slice {SLICE_INDEX}, gains {gains}, masks {masks}")
+    print(f"gen_ingest: seed {args.seed}, slice {SLICE}, gains {gains}, masks {masks}")
 
     stim, notes = build(rng)
     expect = model(stim, gains, masks)

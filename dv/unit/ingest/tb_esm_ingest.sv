@@ -33,6 +33,10 @@ module tb_esm_ingest;
   logic [SYMT_W-1:0] sch_sym_type = '0;
   logic [DESC_W-1:0] reg_desc0;
   logic [DESC_W-1:0] reg_desc1;
+  logic [ANT_PER_SLICE*GAIN_W-1:0] reg_slice_gain0;
+  logic [ANT_PER_SLICE*GAIN_W-1:0] reg_slice_gain1;
+  logic [ANT_PER_SLICE-1:0] reg_slice_mask0;
+  logic [ANT_PER_SLICE-1:0] reg_slice_mask1;
   logic reg_intake_stop = 1'b0;
   logic ing_valid;
   logic [CPLX_W-1:0] ing_data;
@@ -46,9 +50,13 @@ module tb_esm_ingest;
   logic [ANT_PER_SLICE-1:0] evt_sat;
   logic evt_reset_discard;
 
-  esm_ingest #(
-      .SLICE_INDEX(SLICE)
-  ) u_dut (
+  // Select the fields of the slice under test, as esm_top does
+  assign reg_slice_gain0 = reg_desc0[DESC_GAIN_LSB+SLICE*ANT_PER_SLICE*GAIN_W+:ANT_PER_SLICE*GAIN_W];
+  assign reg_slice_gain1 = reg_desc1[DESC_GAIN_LSB+SLICE*ANT_PER_SLICE*GAIN_W+:ANT_PER_SLICE*GAIN_W];
+  assign reg_slice_mask0 = reg_desc0[DESC_ANT_MASK_LSB+SLICE*ANT_PER_SLICE+:ANT_PER_SLICE];
+  assign reg_slice_mask1 = reg_desc1[DESC_ANT_MASK_LSB+SLICE*ANT_PER_SLICE+:ANT_PER_SLICE];
+
+  esm_ingest u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .reg_dp_clear(reg_dp_clear),
@@ -63,8 +71,10 @@ module tb_esm_ingest;
       .sch_sym_cadence(sch_sym_cadence),
       .sch_sym_dbank(sch_sym_dbank),
       .sch_sym_type(sch_sym_type),
-      .reg_desc0(reg_desc0),
-      .reg_desc1(reg_desc1),
+      .reg_slice_gain0(reg_slice_gain0),
+      .reg_slice_gain1(reg_slice_gain1),
+      .reg_slice_mask0(reg_slice_mask0),
+      .reg_slice_mask1(reg_slice_mask1),
       .reg_intake_stop(reg_intake_stop),
       .ing_valid(ing_valid),
       .ing_data(ing_data),
