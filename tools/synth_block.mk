@@ -14,8 +14,8 @@ include tools/synth.mk
 # memory, kB) and threads
 SYN_BLOCK_ROOT ?= build/synth/units
 SYN_BLOCK_TOP ?= build/synth/$(BUILD)/block
-SYN_BLOCK_MEMORY ?= 8000000
-SYN_BLOCK_STA_MEMORY ?= 10000000
+SYN_BLOCK_MEMORY ?= 16000000
+SYN_BLOCK_STA_MEMORY ?= 16000000
 SYN_BLOCK_THREADS ?= 4
 SYN_BLOCK_INLINE ?= esm_rst_sync
 
