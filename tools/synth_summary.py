@@ -55,17 +55,19 @@ def block(args):
     if not cells_path.is_file():
         fail(f"{cells_path} is missing")
     places = {}
+    model_area = 0.0
     for line in cells_path.read_text().splitlines():
         fields = line.split()
         if len(fields) == 3 and fields[2] in units and fields[0].isdigit():
             places[fields[2]] = int(fields[0])
+            model_area += float(fields[1])
     for name in units:
         if name not in places:
             fail(f"esm_top places no {name}")
 
-    # Take the unit cells out of the top's own figures
+    # Take the unit cells out of the top's own figures, at the area of their models
     own_cells = int(top["cells"]) - sum(places.values())
-    own_area = float(top["area_um2"]) - sum(places[n] * float(u["area_um2"]) for n, (_, u) in units.items())
+    own_area = float(top["area_um2"]) - model_area
     totals = {
         "cells": own_cells + sum(places[n] * int(u["cells"]) for n, (_, u) in units.items()),
         "registers": int(top["registers"]) + sum(places[n] * int(u["registers"]) for n, (_, u) in units.items()),
