@@ -26,23 +26,36 @@ run.
      - weakness
      - ``make synth UNIT=esm_sinr`` (34 engines) meets 2,034 ps with 1 ps of
        slack on a weight-norm part product of an engine, with the final
-       sources and the port constraints against the virtual port clock, and
-       so does its run in ``make synth``. With the earlier port constraints
-       the same array missed by 10 ps, the best of two attempts (-242 ps
-       before the array was registered in groups and the engine's complex
-       multiplier split into 24 x 8 parts). One engine alone keeps 20 ps,
-       so the margin of the array is the wire length that the estimate
-       counts inside its engines, and it is not firm.
+       sources and the port constraints against the virtual port clock. Its
+       run in ``make synth``, which builds the buffer trees of wide nets
+       into the netlist, misses by 7 ps on the same product, so the target
+       fails (see "Whole block" in the synthesis README). With the earlier
+       port constraints the same array missed by 10 ps, the best of two
+       attempts (-242 ps before the array was registered in groups and the
+       engine's complex multiplier split into 24 x 8 parts). One engine
+       alone keeps 20 ps, so the margin of the array is the wire length
+       that the estimate counts inside its engines, and it is not firm.
+   * - Clock of esm_top in the full build
+     - missed target
+     - ``make synth`` times ``esm_top`` in OpenSTA with the unit models and
+       misses 2,034 ps by 16 ps on ``reg_dp_clear``, from ``esm_regs`` to
+       ``esm_sinr``. The net goes from one output of ``esm_regs`` to 24
+       unit inputs (304 fF) and has no buffer in the top netlist, because
+       the synthesis of ``esm_top`` leaves it to layout, even with a limit
+       on the load or fan-out of every net. The timing analyzer then
+       extends the model's drive table, which ends at 92 fF, to 1,166 ps.
+       The base build (``make synth BUILD=base``, 20 inputs) keeps 400 ps
+       on the same net. The next path between units keeps 883 ps.
    * - Timing of the whole block
      - weakness
-     - The bottom-up synthesis times each unit alone and the paths between
-       units through Liberty models made from each unit's netlist under
-       ideal clocks. Slices 1 to 15 take the model of slice 0, a path
-       through a unit is modeled from the latest input of each output only,
-       and a port whose netlist timing misses its budget is taken at the
-       budget. No flat timing of the whole netlist, layout, clock tree,
-       hold check, reset recovery check, equivalence check or gate-level
-       simulation of the whole block has been run. A flat
+     - The bottom-up synthesis times each unit alone, and OpenSTA times
+       the paths between units with the models that its
+       ``write_timing_model`` writes of each unit netlist. OpenSTA times
+       under ideal clocks with the pin loads of the cells and no wires, so
+       its slacks are larger than the synthesis estimate would give. No
+       timing of the whole netlist with wires, layout, clock tree, hold
+       check at the fast corner, reset recovery check, equivalence check or
+       gate-level simulation of the whole block has been run. A flat
        synthesis (``make synth UNIT=esm_top``) runs out of memory on this
        machine (see the synthesis README).
    * - Word order of the SINR reader
