@@ -45,9 +45,9 @@ run.
        on the load or fan-out of every net. The timing analyzer then
        extends the model's drive table, which ends at 92 fF, to 1,166 ps.
        The unit constraints put 4 fF on every output, so ``esm_regs``
-       drives the port with a two-input AND gate of the smallest size but
-       one. The base build (``make synth BUILD=base``, 20 inputs) keeps 400 ps
-       on the same net. The next path between units keeps 883 ps.
+       drives the port with the smallest two-input AND gate. The base
+       build (``make synth BUILD=base``, 20 inputs) keeps 400 ps on the
+       same net. The next path between units keeps 883 ps.
    * - Timing of the whole block
      - weakness
      - The bottom-up synthesis times each unit alone, and OpenSTA times
