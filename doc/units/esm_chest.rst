@@ -68,6 +68,11 @@ Ports
      - descriptor banks. A PRB uses the bank of its tag's ``dbank`` bit,
        which must hold its fields from the first pilot RE of the occasion
        until the last H word of its last PRB.
+   * - ``reg_slice_mask0``, ``reg_slice_mask1``
+     - in
+     - ``ANT_PER_SLICE``
+     - antenna mask bits of the slice's antennas in bank 0 and 1, read with
+       the bank of the occasion
    * - ``dmp_pilot_valid``
      - in
      - 1
@@ -298,8 +303,10 @@ The notation follows the numerics document. ``C`` is the comb (4 with
 ``comb4`` set, else 2), ``n_p`` the number of pairs per PRB (2 for comb 4,
 3 for comb 2), and ``(o_l, f_l, t_l)`` the comb offset, frequency code and
 time code of layer ``l`` in the descriptor bank of the PRB. Antenna ``a`` of
-the slice is array antenna ``4 SLICE_INDEX + a``, and it is counted when its
-antenna mask bit is clear (a set bit masks the antenna).
+slice ``s`` is array antenna ``4 s + a``, and it is counted when its
+antenna mask bit ``DESC_ANT_MASK_LSB + 4 s + a`` is clear (a set bit masks
+the antenna). ``esm_top`` selects the four mask bits of each bank for the
+slice (``reg_slice_mask0``, ``reg_slice_mask1``).
 
 Products
 ~~~~~~~~

@@ -9,9 +9,10 @@ interleaved 0 to 3. The port has no TREADY and the unit never stalls it. A
 symbol that cannot be matched is dropped and counted, and the FFT then sees
 no sample of it.
 
-The slice parameter ``SLICE_INDEX`` (0 to 15) selects the slice's four
-antennas ``4 SLICE_INDEX + a`` (``a`` = 0 to 3) in the descriptor's gain and
-antenna mask tables.
+The unit has no parameter. ``esm_top`` selects the gains and antenna mask
+bits of slice ``s`` (array antennas ``4 s + a``, ``a`` = 0 to 3) from both
+descriptor banks and passes them to the slice, so every slice is the same
+module.
 
 Ports
 -----
@@ -64,10 +65,15 @@ Ports
      - in
      - 1, ``SYMT_W``
      - descriptor bank and symbol type of the window
-   * - ``reg_desc0``, ``reg_desc1``
+   * - ``reg_slice_gain0``, ``reg_slice_gain1``
      - in
-     - ``DESC_W``
-     - descriptor banks (gain and antenna mask fields are read)
+     - ``ANT_PER_SLICE*GAIN_W``
+     - gains of the slice's antennas in descriptor bank 0 and 1, antenna
+       ``a`` in bits ``16 a + 15`` to ``16 a``
+   * - ``reg_slice_mask0``, ``reg_slice_mask1``
+     - in
+     - ``ANT_PER_SLICE``
+     - antenna mask bits of the slice's antennas in bank 0 and 1
    * - ``reg_intake_stop``
      - in
      - 1
@@ -228,11 +234,12 @@ as 1024.
 Numerics
 --------
 
-The gain ``g`` of antenna ``a`` (uint16, 14 fraction bits) is field
-``DESC_GAIN_LSB + 16 (4 SLICE_INDEX + a)`` of the descriptor bank of the
-symbol's window, and the mask bit is ``DESC_ANT_MASK_LSB + 4 SLICE_INDEX +
-a``. Both are read in the cycle in which the symbol is matched and held for
-the symbol. For every body sample ``x`` (int16 I and Q):
+The gain ``g`` of antenna ``a`` of slice ``s`` (uint16, 14 fraction bits)
+is field ``DESC_GAIN_LSB + 16 (4 s + a)`` of the descriptor bank of the
+symbol's window, and the mask bit is ``DESC_ANT_MASK_LSB + 4 s + a``.
+``esm_top`` selects both for the slice, and the unit reads them from the
+port of the window's bank in the cycle in which the symbol is matched and
+holds them for the symbol. For every body sample ``x`` (int16 I and Q):
 
 .. list-table::
    :header-rows: 1
