@@ -1,5 +1,8 @@
 `verilator_config
 
+// Verilate and compile the slice once for its sixteen instances
+hier_block -module "esm_slice"
+
 // Keep the repeated units out of line, so that settle and reset code is generated once per module
 no_inline -module "esm_fft"
 no_inline -module "esm_demap"
