@@ -24,7 +24,7 @@ def read_vsim_tests():
     tests = []
     for line in TEST_LIST.read_text().splitlines():
         line = line.strip()
-        if not line or line.startswith("#"):
+        if not line or line.startswith(("#", "@")):
             continue
         name, command = line.split(None, 1)
         if re.search(r"\bmake\s+(-s\s+)?vsim\b", command):
@@ -40,7 +40,7 @@ def read_top_tests():
     tests = []
     for line in TEST_LIST.read_text().splitlines():
         line = line.strip()
-        if not line or line.startswith("#"):
+        if not line or line.startswith(("#", "@")):
             continue
         name, command = line.split(None, 1)
         match = re.search(r"\bOUT=(\S+)", command)
