@@ -116,14 +116,23 @@ run.
        the top level, and the test runs in the simulator only.
    * - Verilator top-level build time
      - weakness
-     - Verilator refuses to build ``esm_slice`` as a hierarchical block,
-       because every block is verilated with the testbench files, which
-       contain delays, and the sixteen slices differ in ``SLICE_INDEX``.
-       ``top_one_symbol_vl`` took 12 minutes beside six other tests in
-       ``make coverage``, but 28 minutes in a clean CI run beside seven
-       simulations, against 24 to 29 minutes before, because the
-       verilation step runs on one core. The clean ``bash .ci/run`` took 69
-       minutes on 8 cores, against the aim of half an hour.
+     - The top testbench builds ``esm_slice`` as one hierarchical block,
+       which halves the generated C++ (89 MB against 188 MB) and cut the
+       processor time of build and run from 572 s (flat, three jobs) to
+       427 s (two cores). ``VSIM_COVERAGE=1 make test
+       TESTS=top_one_symbol_vl`` on two cores shared with other jobs took
+       904 s, of which 834 s were the build (591 s for the compile
+       of the top) and 69 s the run. With three jobs on six shared cores
+       (``make vsim`` on the command of the test) the hierarchical build took
+       961 s and the flat build 858 s, at different loads, so no gain in
+       wall-clock time has been shown on an idle machine. The verilation of
+       the top still runs on one core and took about 200 s. A full ``bash
+       .ci/run`` has not been run with the hierarchical build. The block
+       build relies on ``dv/verilator/hier_verilator.sh``, which works around
+       two limits of Verilator 5.052: it verilates the block without the
+       testbench files, whose delays a block build refuses, and it keeps the
+       block's model alive after its final process, because the coverage
+       file is written later and the run crashed without it.
    * - Size of esm_top.v
      - weakness
      - ``esm_top.v`` is about 1,000 lines of instances, wires and tie-offs

@@ -282,55 +282,91 @@ Verilator build of the top testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``top_one_symbol_vl`` builds with ``-f dv/verilator/tb_top.f``. The
-configuration keeps the repeated units out of line, counts no coverage in
-the tables and the SRAM models, splits the generated C++ into 32 groups that
-compile in parallel, and compiles the run-time code with ``-O1`` and the
-settle and reset code without optimization.
+configuration builds ``esm_slice`` as one hierarchical block, keeps the
+repeated units out of line, counts no coverage in the tables and the SRAM
+models, splits the generated C++ into 32 groups that compile in parallel,
+and compiles the run-time code with ``-O1`` and the settle and reset code
+without optimization.
 
-The figures below were measured with ``make vsim`` on the command of
-``top_one_symbol_vl`` with ``VSIM_JOBS=4``, both on the same RTL, while the
-machine carried a load of 35 to 50 from other jobs. Wall-clock times under
-such a load say little, so the processor time is given for each step.
+The slice is verilated and compiled once, as a library, and the top model
+holds sixteen instances of it. This works because every slice is the same
+module: ``esm_top`` selects each slice's gains and antenna mask bits from the
+descriptor banks and passes them in through ports, and no slice parameter
+remains. Verilator verilates a block with every file of the command line and
+refuses a block build with ``--timing`` when one of them contains a delay,
+which ``tb_top.sv`` and the testbench package do. The launcher
+``dv/verilator/hier_verilator.sh`` therefore verilates each block without
+the files of ``dv/tb`` and passes the verilation of the top through
+unchanged. The checkers that are bound inside the slice are compiled into
+the block. The launcher also keeps each block's model alive after its final
+process. The generated wrapper deletes the model there, and the coverage
+file is written after the final processes, so the run crashed while it
+wrote the slice's counters.
+
+Coverage is counted as before. The points inside the slice carry the
+hierarchy ``tb_top.dut.g_slice[*]``, and a point is covered when any of the
+sixteen instances reached it. The flat and the hierarchical build of
+``top_one_symbol_vl`` gave the same 3,836 design points and hit the same
+ones (only the hit counts of 11 branches of continuous assignments differ,
+because such a count depends on how often the expression is evaluated),
+and ``make coverage
+COVERAGE_REUSE=1`` gave the same figure for every unit with either file,
+97.4% of lines and 95.3% of branches in total.
+
+The figures below were measured with ``VSIM_COVERAGE=1 make test
+TESTS=top_one_symbol_vl`` and with ``make vsim`` on the command of that
+test, on the same RTL. Other jobs shared the cores in every run (a load
+average of 38 to 58 on eight cores), so the wall-clock times are upper
+bounds. The two-core run got 47% of one core on average.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 40 20 20 20
 
    * - Step
-     - Earlier configuration
-     - Current configuration
+     - Flat, 3 jobs on 6 shared cores
+     - Hierarchical, 3 jobs on 6 shared cores
+     - Hierarchical, ``make test`` on 2 shared cores
    * - Generated C++
-     - 225 MB in 415 files
-     - 180 MB in 432 files
-   * - Verilation, processor time
-     - 164 s
-     - 155 s
-   * - C++ compile, processor time
-     - about 23 min
-     - about 16 min
-   * - Run of the test, processor time
-     - 219 s
-     - 181 s
-   * - Wall-clock time, 4 jobs, loaded machine
-     - 85 min
-     - 48 min
+     - 188 MB in 498 files
+     - 80 MB in 288 files, and 8.8 MB in 116 files for the slice
+     - the same
+   * - Verilation of the slice
+     - none
+     - 9 s
+     - 13 s
+   * - Verilation of the top
+     - 177 s
+     - 197 s, beside the compile of the slice
+     - 205 s, beside the compile of the slice (155 s)
+   * - C++ compile and link of the top
+     - 669 s
+     - 738 s
+     - 591 s
+   * - Whole build
+     - 858 s
+     - 961 s
+     - 834 s
+   * - Run of the test
+     - 84 s
+     - 176 s
+     - 69 s
+   * - Processor time of build and run
+     - 572 s
+     - not taken
+     - 427 s
 
-Verilation is mostly single-threaded and the run is single-threaded, so on
-eight free cores the build and run should take about 2.6 min of
-verilation, 2 min of compile and 3 min of run, near 8 minutes in all. That
-estimate has not been measured on an idle machine. With ``VSIM_JOBS=8`` on
-the loaded machine, ``top_one_symbol_vl`` took 29 min (``run_tests``). When
-neither the sources nor the options have changed, Verilator skips the
+The wall-clock times of the two runs with three jobs were taken at
+different loads (the load fell from 40 to 20 during the flat run), and they
+do not show that the hierarchical build is faster. The processor time,
+which depends far less on the load, fell by a quarter, and the generated
+C++ by half. The verilation of the top and the compile of the slice overlap,
+so the build is bounded by the verilation of the top followed by the compile
+of the top.
+
+When neither the sources nor the options have changed, Verilator skips the
 verilation and ``make`` the compile, so a second run takes only the run
 time.
-
-The hierarchical mode of Verilator cannot be used for the slices. Each
-hierarchical block is verilated with every file of the command line, and
-Verilator refuses a block build when any of them contains a delay
-(``--lib-create with --timing and delays``), which both ``tb_top.sv`` and the
-testbench package do. Because ``SLICE_INDEX`` selects descriptor bits in
-``esm_ingest`` and ``esm_chest``, the sixteen slices would also be sixteen
-different blocks, with no code shared between them.
 
 Results
 ~~~~~~~
@@ -474,9 +510,8 @@ The model's document describes the generator.
 Replace ``sim`` with ``vsim`` to run the same test in Verilator.
 ``top_one_symbol_vl`` does so with the build settings of ``dv/verilator``,
 and ``make coverage`` merges its line and branch coverage with that of the
-unit tests that run under Verilator. The build and run took 12 minutes
-beside six other tests (``make coverage``) and 25 minutes beside seven
-simulations in a clean CI run (``make test``).
+unit tests that run under Verilator. Its build and run times are given in
+the section on the Verilator build of the top testbench.
 
 Testbench
 ~~~~~~~~~
