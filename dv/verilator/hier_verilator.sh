@@ -5,6 +5,16 @@ set -euo pipefail
 
 # Pass the verilation of the top straight through
 if [ "$#" -ne 2 ] || [ "$1" != "-f" ] || ! grep -q -- "--hierarchical-child" "$2"; then
+  # Touch the top's makefile first. When the sources were touched but not changed, Verilator
+  # skips the top and leaves its makefile older than the new block wrapper, and the build that
+  # it starts then calls this launcher again, without end.
+  if [ "$#" -eq 2 ] && [ "$1" = "-f" ]; then
+    directory=$(sed -n 's/^-Mdir \([^ ]*\) *$/\1/p' "$2")
+    prefix=$(sed -n 's/^--prefix \([^ ]*\) *$/\1/p' "$2")
+    if [ -n "$directory" ] && [ -n "$prefix" ] && [ -f "$directory/$prefix.mk" ]; then
+      touch "$directory/$prefix.mk"
+    fi
+  fi
   exec verilator "$@"
 fi
 
@@ -40,8 +50,11 @@ verilator -f "$block"
 directory=$(sed -n 's/^-Mdir \([^ ]*\) *$/\1/p' "$arguments")
 library=$(sed -n 's/^ *--lib-create \([^ ]*\) *$/\1/p' "$arguments")
 wrapper="$directory/$library.cpp"
-test "$(grep -c '^ *delete handlep__V;$' "$wrapper")" -eq 1 ||
-  { echo "hier_verilator: no single model delete in $wrapper" >&2; exit 1; }
-sed -i 's/^\( *\)delete handlep__V;$/\1\/\/ model kept until exit, see dv\/verilator\/hier_verilator.sh/' "$wrapper"
+kept="model kept until exit, see dv\/verilator\/hier_verilator.sh"
+sed -i "s/^\( *\)delete handlep__V;\$/\1\/\/ $kept/" "$wrapper"
+if grep -q 'delete handlep__V' "$wrapper" || ! grep -q 'model kept until exit' "$wrapper"; then
+  echo "hier_verilator: the model delete of $wrapper was not found in its expected form" >&2
+  exit 1
+fi
 echo "hier_verilator: $library model kept until exit"
 touch "$done_mark"
