@@ -126,13 +126,17 @@ run.
        (``make vsim`` on the command of the test) the hierarchical build took
        961 s and the flat build 858 s, at different loads, so no gain in
        wall-clock time has been shown on an idle machine. The verilation of
-       the top still runs on one core and took about 200 s. A full ``bash
+       the top still runs on one core. It took about 200 s in these runs and
+       35 s in a later rebuild at a lower load. A full ``bash
        .ci/run`` has not been run with the hierarchical build. The block
        build relies on ``dv/verilator/hier_verilator.sh``, which works around
-       two limits of Verilator 5.052: it verilates the block without the
-       testbench files, whose delays a block build refuses, and it keeps the
+       three limits of Verilator 5.052. It verilates the block without the
+       testbench files, whose delays a block build refuses. It keeps the
        block's model alive after its final process, because the coverage
-       file is written later and the run crashed without it.
+       file is written later and the run crashed without it. It touches the
+       top's makefile before the top is verilated, because a rebuild after
+       the sources had been touched but not changed called the launcher
+       again without end.
    * - Size of esm_top.v
      - weakness
      - ``esm_top.v`` is about 1,000 lines of instances, wires and tie-offs

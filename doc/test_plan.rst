@@ -301,7 +301,11 @@ unchanged. The checkers that are bound inside the slice are compiled into
 the block. The launcher also keeps each block's model alive after its final
 process. The generated wrapper deletes the model there, and the coverage
 file is written after the final processes, so the run crashed while it
-wrote the slice's counters.
+wrote the slice's counters. Before the launcher passes the top through, it
+touches the top's makefile. When the sources have been touched but not
+changed, Verilator can leave that makefile older than the new block wrapper,
+and the build that the top's verilation starts then called the launcher
+again until Verilator stopped it at 17 levels.
 
 Coverage is counted as before. The points inside the slice carry the
 hierarchy ``tb_top.dut.g_slice[*]``, and a point is covered when any of the
