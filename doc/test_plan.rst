@@ -313,9 +313,8 @@ sixteen instances reached it. The flat and the hierarchical build of
 ``top_one_symbol_vl`` gave the same 3,836 design points and hit the same
 ones (only the hit counts of 11 branches of continuous assignments differ,
 because such a count depends on how often the expression is evaluated),
-and ``make coverage
-COVERAGE_REUSE=1`` gave the same figure for every unit with either file,
-97.4% of lines and 95.3% of branches in total.
+and ``make coverage COVERAGE_REUSE=1`` gave the same figure for every unit
+with either file, 97.4% of lines and 95.3% of branches in total.
 
 The figures below were measured with ``VSIM_COVERAGE=1 make test
 TESTS=top_one_symbol_vl`` and with ``make vsim`` on the command of that
