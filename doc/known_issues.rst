@@ -125,9 +125,11 @@ run.
        of the top) and 69 s the run. With three jobs on six shared cores
        (``make vsim`` on the command of the test) the hierarchical build took
        961 s and the flat build 858 s, at different loads, so no gain in
-       wall-clock time has been shown on an idle machine. The verilation of
-       the top still runs on one core. It took about 200 s in these runs and
-       35 s in a later rebuild at a lower load. A full ``bash
+       wall-clock time has been shown under equal load. A hierarchical
+       build from an empty folder at a load of 3 to 16 took 117 s with three
+       jobs, and its run 69 s. The verilation of the top still runs on one
+       core. It took about 200 s in the loaded runs and 25 s in that one. A
+       full ``bash
        .ci/run`` has not been run with the hierarchical build. The block
        build relies on ``dv/verilator/hier_verilator.sh``, which works around
        three limits of Verilator 5.052. It verilates the block without the

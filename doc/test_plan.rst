@@ -359,9 +359,13 @@ bounds. The two-core run got 47% of one core on average.
      - not taken
      - 427 s
 
-The wall-clock times of the two runs with three jobs were taken at
-different loads (the load fell from 40 to 20 during the flat run), and they
-do not show that the hierarchical build is faster. The processor time,
+A last hierarchical build from an empty folder, with three jobs on six
+cores at a load of 3 to 16, took 117 s (4 s for the slice's verilation, 25 s
+for the top's and 81 s for the compile of the top), and its run 69 s. The
+load changes the figures several times over. The wall-clock times of the two
+runs with three jobs in the table were taken at different loads (the load
+fell from 40 to 20 during the flat run), and they do not show that the
+hierarchical build is faster. The processor time,
 which depends far less on the load, fell by a quarter, and the generated
 C++ by half. The verilation of the top and the compile of the slice overlap,
 so the build is bounded by the verilation of the top followed by the compile
