@@ -117,28 +117,23 @@ run.
    * - Verilator top-level build time
      - weakness
      - The top testbench builds ``esm_slice`` as one hierarchical block,
-       which halves the generated C++ (89 MB against 188 MB) and cut the
-       processor time of build and run from 572 s (flat, three jobs) to
-       427 s (two cores). ``VSIM_COVERAGE=1 make test
-       TESTS=top_one_symbol_vl`` on two cores shared with other jobs took
-       904 s, of which 834 s were the build (591 s for the compile
-       of the top) and 69 s the run. With three jobs on six shared cores
-       (``make vsim`` on the command of the test) the hierarchical build took
-       961 s and the flat build 858 s, at different loads, so no gain in
-       wall-clock time has been shown under equal load. A hierarchical
-       build from an empty folder at a load of 3 to 16 took 117 s with three
-       jobs, and its run 69 s. The verilation of the top still runs on one
-       core. It took about 200 s in the loaded runs and 25 s in that one. A
-       full ``bash
-       .ci/run`` has not been run with the hierarchical build. The block
-       build relies on ``dv/verilator/hier_verilator.sh``, which works around
-       three limits of Verilator 5.052. It verilates the block without the
-       testbench files, whose delays a block build refuses. It keeps the
-       block's model alive after its final process, because the coverage
-       file is written later and the run crashed without it. It touches the
-       top's makefile before the top is verilated, because a rebuild after
-       the sources had been touched but not changed called the launcher
-       again without end.
+       which halves the generated C++ (89 MB against 188 MB). From an empty
+       folder, with three jobs on six cores at a low load, the build of
+       ``top_one_symbol_vl`` took 117 s against 205 s for the flat build,
+       and the run 69 s against 84 s (``make vsim`` on the command of the
+       test). ``VSIM_COVERAGE=1 make test TESTS=top_one_symbol_vl`` on two
+       cores shared with other jobs took 904 s, of which 834 s were the
+       build (591 s for the compile of the top) and 69 s the run. The
+       verilation of the top still runs on one core (25 s at a low load,
+       about 200 s in the loaded runs). A full ``bash .ci/run`` has not
+       been run with the hierarchical build. The block build relies on
+       ``dv/verilator/hier_verilator.sh``, which works around three limits
+       of Verilator 5.052. It verilates the block without the testbench
+       files, whose delays a block build refuses. It keeps the block's model
+       alive after its final process, because the coverage file is written
+       later and the run crashed without it. It touches the top's makefile
+       before the top is verilated, because a rebuild after the sources had
+       been touched but not changed called the launcher again without end.
    * - Size of esm_top.v
      - weakness
      - ``esm_top.v`` is about 1,000 lines of instances, wires and tie-offs
