@@ -387,9 +387,9 @@ more from an empty folder, with three jobs on six cores at a load of 2 to
 
 The hierarchical build takes 43% less time than the flat build, and its
 run 18% less. In the loaded runs the processor time of build and run fell by
-a quarter and the generated C++ by half. The verilation of the top and the compile of the slice overlap,
-so the build is bounded by the verilation of the top followed by the compile
-of the top.
+a quarter and the generated C++ by half. The verilation of the top and the
+compile of the slice overlap, so the build is bounded by the verilation of
+the top followed by the compile of the top.
 
 When neither the sources nor the options have changed, Verilator skips the
 verilation and ``make`` the compile, so a second run takes only the run
