@@ -1,6 +1,8 @@
 // Register file checker
 
-module esm_regs_chk (
+module esm_regs_chk #(
+    parameter int CLEAR_COPIES = 19
+) (
     input logic clk,
     input logic rst_n,
     input logic awvalid,
@@ -30,6 +32,8 @@ module esm_regs_chk (
     input logic reg_intake_stop,
     input logic reg_flush_req,
     input logic reg_dp_clear,
+    input logic dp_clear_state,
+    input logic [CLEAR_COPIES-1:0] dp_clear_copies,
     input logic sch_prb_rd_en,
     input logic [8:0] sch_prb_rd_addr,
     input logic sch_pilot_rd_en,
@@ -156,9 +160,17 @@ module esm_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ##1 irq == $past(|(status & irq_mask)));
 
+  // Every copy of the clear flag follows the clear state in the same cycle
+  a_dp_clear_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_clear_copies == {CLEAR_COPIES{dp_clear_state}})
+  else $error("a copy of the datapath clear differs from the clear state");
+
 endmodule
 
-bind esm_regs esm_regs_chk u_esm_regs_chk (
+bind esm_regs esm_regs_chk #(
+    .CLEAR_COPIES(NUM_SLICES + 3)
+) u_esm_regs_chk (
     .clk(clk),
     .rst_n(rst_n),
     .awvalid(s_axil_awvalid),
@@ -188,6 +200,8 @@ bind esm_regs esm_regs_chk u_esm_regs_chk (
     .reg_intake_stop(reg_intake_stop),
     .reg_flush_req(reg_flush_req),
     .reg_dp_clear(reg_dp_clear),
+    .dp_clear_state(dp_state_q == DP_CLEAR),
+    .dp_clear_copies({reg_dp_clear, reg_dp_clear_slice, reg_dp_clear_core, reg_dp_clear_option}),
     .sch_prb_rd_en(sch_prb_rd_en),
     .sch_prb_rd_addr(sch_prb_rd_addr),
     .sch_pilot_rd_en(sch_pilot_rd_en),

@@ -62,6 +62,9 @@ module esm_regs (
     sinr_quiet,
     exp_quiet,
     reg_dp_clear,
+    reg_dp_clear_slice,
+    reg_dp_clear_core,
+    reg_dp_clear_option,
     reg_cal_enable,
     reg_cal_groups,
     reg_cal_ctrl_write,
@@ -152,7 +155,11 @@ module esm_regs (
   input det_quiet;
   input sinr_quiet;
   input exp_quiet;
+  // Datapath clear, one copy for each group of units
   output reg_dp_clear;
+  output [NUM_SLICES-1:0] reg_dp_clear_slice;
+  output reg_dp_clear_core;
+  output reg_dp_clear_option;
   output reg_cal_enable;
   output [REG_CAL_GROUPS_W-1:0] reg_cal_groups;
   output reg_cal_ctrl_write;
@@ -211,6 +218,12 @@ module esm_regs (
   wire [DP_STATE_W-1:0] dp_state_q;
   wire [DP_COUNT_W-1:0] dp_count_q;
   wire dp_done_q;
+  wire dp_clear_next;
+  // Keep the copies of the clear flag apart, which synthesis would join as equal
+  (* keep *) reg dp_clear_sched_q;
+  (* keep *) reg [NUM_SLICES-1:0] dp_clear_slice_q;
+  (* keep *) reg dp_clear_core_q;
+  (* keep *) reg dp_clear_option_q;
 
   wire [REG_DATA_W-1:0] opt_rd_data;
 
@@ -360,7 +373,8 @@ module esm_regs (
       .swap_q         (swap_q),
       .dp_state_q     (dp_state_q),
       .dp_count_q     (dp_count_q),
-      .dp_done_q      (dp_done_q)
+      .dp_done_q      (dp_done_q),
+      .dp_clear_next  (dp_clear_next)
   );
 
   assign reg_active_bank = active_q;
@@ -374,7 +388,29 @@ module esm_regs (
 
   assign reg_intake_stop = !dp_idle;
   assign reg_flush_req = !dp_idle;
-  assign reg_dp_clear = (dp_state_q == DP_CLEAR);
+
+  // Register the clear flag once for each group of units
+  // The flag goes to every unit of the block, a load too large for one driver at
+  // the clock. Each copy loads the next-state decode, so it equals the clear
+  // state in every cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dp_clear_sched_q  <= 1'b0;
+      dp_clear_slice_q  <= {NUM_SLICES{1'b0}};
+      dp_clear_core_q   <= 1'b0;
+      dp_clear_option_q <= 1'b0;
+    end else begin
+      dp_clear_sched_q  <= dp_clear_next;
+      dp_clear_slice_q  <= {NUM_SLICES{dp_clear_next}};
+      dp_clear_core_q   <= dp_clear_next;
+      dp_clear_option_q <= dp_clear_next;
+    end
+  end
+
+  assign reg_dp_clear = dp_clear_sched_q;
+  assign reg_dp_clear_slice = dp_clear_slice_q;
+  assign reg_dp_clear_core = dp_clear_core_q;
+  assign reg_dp_clear_option = dp_clear_option_q;
 
   // Option control registers
   esm_regs_opt u_opt (

@@ -26,7 +26,8 @@ module esm_regs_bank (
     swap_q,
     dp_state_q,
     dp_count_q,
-    dp_done_q
+    dp_done_q,
+    dp_clear_next
 );
 
   // Include files are shared by every unit, so most of their names go unused here
@@ -77,6 +78,7 @@ module esm_regs_bank (
   output reg [DP_STATE_W-1:0] dp_state_q;
   output reg [DP_COUNT_W-1:0] dp_count_q;
   output reg dp_done_q;
+  output dp_clear_next;
 
   reg dp_quiet_q;
 
@@ -138,6 +140,10 @@ module esm_regs_bank (
 
   // Run the datapath reset sequence
   wire all_quiet = det_quiet && (sinr_quiet || (OPT_SINR == 0)) && (exp_quiet || (OPT_EXPORT == 0));
+
+  // Decode the clear state of the next cycle, for registered copies of the clear flag
+  assign dp_clear_next = ((dp_state_q == DP_STOP) && dp_quiet_q) ||
+      ((dp_state_q == DP_CLEAR) && !dp_finish);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -255,9 +255,12 @@ module esm_top (
   wire reg_intake_stop;
   wire reg_flush_req;
   wire reg_dp_clear;
+  wire [NUM_SLICES-1:0] reg_dp_clear_slice;
+  wire reg_dp_clear_core;
 
   // Option controls, which a build without the options leaves unread
   /* verilator lint_off UNUSEDSIGNAL */
+  wire reg_dp_clear_option;
   wire reg_cal_enable;
   wire [REG_CAL_GROUPS_W-1:0] reg_cal_groups;
   wire reg_cal_rd_en;
@@ -560,6 +563,9 @@ module esm_top (
       .sinr_quiet         (sinr_quiet),
       .exp_quiet          (exp_quiet),
       .reg_dp_clear       (reg_dp_clear),
+      .reg_dp_clear_slice (reg_dp_clear_slice),
+      .reg_dp_clear_core  (reg_dp_clear_core),
+      .reg_dp_clear_option(reg_dp_clear_option),
       .reg_cal_enable     (reg_cal_enable),
       .reg_cal_groups     (reg_cal_groups),
       .reg_cal_ctrl_write (reg_cal_ctrl_write),
@@ -646,7 +652,7 @@ module esm_top (
       esm_slice u_slice (
           .clk              (clk),
           .rst_n            (rst_sync_n),
-          .reg_dp_clear     (reg_dp_clear),
+          .reg_dp_clear     (reg_dp_clear_slice[slice]),
           .reg_intake_stop  (reg_intake_stop),
           .s_tdata          (ant_tdata[slice*CPLX_W+:CPLX_W]),
           .s_tuser          (ant_tuser[slice*5+:5]),
@@ -696,7 +702,7 @@ module esm_top (
   esm_comb u_comb (
       .clk                (clk),
       .rst_n              (rst_sync_n),
-      .reg_dp_clear       (reg_dp_clear),
+      .reg_dp_clear       (reg_dp_clear_core),
       .mf_link_all        (mf_link_all),
       .sch_cmb_valid      (sch_cmb_valid),
       .sch_cmb_tag        (sch_cmb_tag),
@@ -726,7 +732,7 @@ module esm_top (
   esm_ldl u_ldl (
       .clk                (clk),
       .rst_n              (rst_sync_n),
-      .reg_dp_clear       (reg_dp_clear),
+      .reg_dp_clear       (reg_dp_clear_core),
       .reg_desc0          (reg_desc0),
       .reg_desc1          (reg_desc1),
       .cmb_gram_valid     (cmb_gram_valid),
@@ -764,7 +770,7 @@ module esm_top (
   esm_det u_det (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .reg_dp_clear     (reg_dp_clear),
+      .reg_dp_clear     (reg_dp_clear_core),
       .sch_pf_valid     (sch_pf_valid),
       .sch_pf_tag       (sch_pf_tag),
       .det_fac_rd_en    (det_fac_rd_en),
@@ -799,7 +805,7 @@ module esm_top (
       esm_sinr u_sinr (
           .clk              (clk),
           .rst_n            (rst_sync_n),
-          .reg_dp_clear     (reg_dp_clear),
+          .reg_dp_clear     (reg_dp_clear_option),
           .reg_flush_req    (reg_flush_req),
           .ldl_ready_start  (ldl_ready_start),
           .ldl_ready_bank   (ldl_ready_bank),
@@ -844,7 +850,7 @@ module esm_top (
       esm_cal u_cal (
           .clk               (clk),
           .rst_n             (rst_sync_n),
-          .reg_dp_clear      (reg_dp_clear),
+          .reg_dp_clear      (reg_dp_clear_option),
           .reg_desc0         (reg_desc0),
           .reg_desc1         (reg_desc1),
           .reg_cal_enable    (reg_cal_enable),
@@ -913,7 +919,7 @@ module esm_top (
       esm_rbmux u_rbmux (
           .clk             (clk),
           .rst_n           (rst_sync_n),
-          .reg_dp_clear    (reg_dp_clear),
+          .reg_dp_clear    (reg_dp_clear_option),
           .cal_rb_req      (cal_rb_req),
           .cal_rb_req_buf  (cal_rb_req_buf),
           .cal_rb_req_words(cal_rb_req_words),
@@ -967,7 +973,7 @@ module esm_top (
       esm_export u_export (
           .clk              (clk),
           .rst_n            (rst_sync_n),
-          .reg_dp_clear     (reg_dp_clear),
+          .reg_dp_clear     (reg_dp_clear_option),
           .reg_flush_req    (reg_flush_req),
           .reg_exp_enable   (reg_exp_enable),
           .reg_exp_base     (reg_exp_base),

@@ -66,6 +66,9 @@ module tb_esm_regs;
   logic sinr_quiet = 1'b1;
   logic exp_quiet = 1'b1;
   logic reg_dp_clear;
+  logic [NUM_SLICES-1:0] reg_dp_clear_slice;
+  logic reg_dp_clear_core;
+  logic reg_dp_clear_option;
   logic reg_cal_enable;
   logic [REG_CAL_GROUPS_W-1:0] reg_cal_groups;
   logic reg_cal_rd_en;
@@ -146,6 +149,9 @@ module tb_esm_regs;
       .sinr_quiet(sinr_quiet),
       .exp_quiet(exp_quiet),
       .reg_dp_clear(reg_dp_clear),
+      .reg_dp_clear_slice(reg_dp_clear_slice),
+      .reg_dp_clear_core(reg_dp_clear_core),
+      .reg_dp_clear_option(reg_dp_clear_option),
       .reg_cal_enable(reg_cal_enable),
       .reg_cal_groups(reg_cal_groups),
       .reg_cal_ctrl_write(reg_cal_ctrl_write),
@@ -1185,6 +1191,8 @@ module tb_esm_regs;
     check("dp_clear start", 32'(clear_start), 32'(quiet_cycle + 2));
     repeat (16) begin
       check("dp_clear high", 32'(reg_dp_clear), 1);
+      check("dp_clear copies high",
+            32'(&{reg_dp_clear_slice, reg_dp_clear_core, reg_dp_clear_option}), 1);
       check("intake stop during clear", 32'(reg_intake_stop && reg_flush_req), 1);
       @(posedge clk);
     end
@@ -1197,6 +1205,8 @@ module tb_esm_regs;
     rready  = 1'b1;
     @(posedge clk);
     check("dp_clear low after 16 cycles", 32'(reg_dp_clear), 0);
+    check("dp_clear copies low after 16 cycles",
+          32'(|{reg_dp_clear_slice, reg_dp_clear_core, reg_dp_clear_option}), 0);
     check("intake stop low after the sequence", 32'(reg_intake_stop || reg_flush_req), 0);
     check("arready in the first cycle after the datapath reset", 32'(arready), 1);
     @(negedge clk);
