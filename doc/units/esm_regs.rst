@@ -133,7 +133,20 @@ Ports
    * - ``reg_dp_clear``
      - out
      - 1
-     - synchronous clear of the datapath, 16 cycles
+     - synchronous clear of the datapath, 16 cycles, to the scheduler
+   * - ``reg_dp_clear_slice``
+     - out
+     - ``NUM_SLICES``
+     - the same clear, one bit for each slice
+   * - ``reg_dp_clear_core``
+     - out
+     - 1
+     - the same clear, to ``esm_comb``, ``esm_ldl`` and ``esm_det``
+   * - ``reg_dp_clear_option``
+     - out
+     - 1
+     - the same clear, to ``esm_sinr``, ``esm_cal``, ``esm_rbmux`` and
+       ``esm_export`` (unconnected in the base build)
    * - ``reg_cal_enable``, ``reg_exp_enable``
      - out
      - 1, 1
@@ -421,6 +434,13 @@ are set, and ``reg_intake_stop`` and ``reg_flush_req`` fall. With all three
 levels high from the start, ``reg_dp_clear`` is high from ``P + 3`` to
 ``P + 18`` and DONE reads 1 from ``P + 19``. Strobes swap nothing while
 ``reg_intake_stop`` is high.
+
+The clear goes to every unit of the block, which is too large a load for
+one driver at the clock. Each of the clear outputs therefore comes from a
+register of its own, which loads the decode of the next sequence state, so
+all of them equal the clear state in every cycle. The register copies are
+marked to be kept, because synthesis would otherwise join them as equal
+registers.
 
 Verification
 ------------
