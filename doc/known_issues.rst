@@ -23,31 +23,29 @@ run.
        (185,330 from 129,839) and 8% more area. Runs of nearly the same text differ by
        tens of picoseconds, and the layout has not been run.
    * - Clock margin of esm_sinr
-     - weakness
-     - ``make synth UNIT=esm_sinr`` (34 engines) meets 2,034 ps with 1 ps of
-       slack on a weight-norm part product of an engine, with the final
-       sources and the port constraints against the virtual port clock. Its
-       run in ``make synth``, which builds the buffer trees of wide nets
-       into the netlist, misses by 7 ps on the same product, so the target
-       fails (see "Whole block" in the synthesis README). With the earlier
-       port constraints the same array missed by 10 ps, the best of two
-       attempts (-242 ps before the array was registered in groups and the
-       engine's complex multiplier split into 24 x 8 parts). One engine
-       alone keeps 20 ps, so the margin of the array is the wire length
-       that the estimate counts inside its engines, and it is not firm.
-   * - Clock of esm_top in the full build
      - missed target
-     - ``make synth`` times ``esm_top`` in OpenSTA with the unit models and
-       misses 2,034 ps by 16 ps on ``reg_dp_clear``, from ``esm_regs`` to
-       ``esm_sinr``. The net goes from one output of ``esm_regs`` to 24
-       unit inputs (304 fF) and has no buffer in the top netlist, because
-       the synthesis of ``esm_top`` leaves it to layout, even with a limit
-       on the load or fan-out of every net. The timing analyzer then
-       extends the model's drive table, which ends at 92 fF, to 1,166 ps.
-       The unit constraints put 4 fF on every output, so ``esm_regs``
-       drives the port with the smallest two-input AND gate. The base
-       build (``make synth BUILD=base``, 20 inputs) keeps 400 ps on the
-       same net. The next path between units keeps 883 ps.
+     - ``make synth`` synthesizes ``esm_sinr`` 42 ps short of 2,034 ps in its
+       estimate, with the buffer trees of wide nets built into the netlist, on
+       the weight-norm part product of an engine (``n6_norm_q`` to
+       ``n7_part_q``), so the target fails. ``make synth UNIT=esm_sinr``, which
+       leaves the buffer trees to layout, misses by 7 ps on the same product.
+       The earlier figures (7 ps short in ``make synth`` on the square part
+       product, ``n2_re_q`` to ``n3_re_part_q``, and 1 ps of slack alone) came
+       from the sources before the named widths, which were proved equal to
+       these. A second attempt synthesized three changes of the engine that
+       keep its pipeline depth as the unit step of ``make synth`` does, and
+       none was kept: a register of its own for the multiplier slices of the
+       squares missed by 42 ps on that register, a copy of each multiplicand
+       for every part product missed by 32 ps on the square part product (the
+       best figure, with 14,858 more registers), and square parts of 16 x 8
+       bits with copies of the weight missed by 48 ps on the adder of the
+       weight-norm parts. Synthesis sizes each engine until it meets the clock
+       by a few picoseconds alone, and the estimate of the whole array then
+       adds the longer wires, so the worst path moves between the products of
+       the engine from one text to the next. With the earlier port constraints
+       the same array missed by 10 ps (-242 ps before the array was registered
+       in groups and the engine's complex multiplier split into 24 x 8 parts).
+       One engine alone keeps 20 ps.
    * - Timing of the whole block
      - weakness
      - The bottom-up synthesis times each unit alone, and OpenSTA times
