@@ -1348,3 +1348,50 @@ argument:
   checks themselves. The reference bank state enters ``COMMITTED`` at the
   OKAY response of the commit write, so a swap while that write is open is
   accepted if the response is OKAY.
+
+Run time in CI
+--------------
+
+``bash .ci/run`` starts ``make lint elab`` in the background and runs the
+tests, the proofs and the planted faults from one job pool
+(``make test CHECKS=formal,mutants``). The ``@formal`` and ``@mutants``
+lines of ``dv/tests.list`` mark where the proofs and the planted faults join
+the queue, after the two longest tests, so that no core waits while a long
+job runs alone. ``make test`` runs as many jobs at a time as ``nproc``
+reports. The coverage step then merges the files that the Verilator tests
+wrote in the same run (``make coverage COVERAGE_REUSE=1``) and builds
+nothing again.
+
+Three things keep a top-level test short:
+
+* The simulator compiles the top testbench once per build and keeps the
+  image in ``build/sim_cache`` (``SIM_CACHE``). The top-level lines leave
+  ``SEED`` at its default and pass their seed as ``+seed``, so that the
+  image is shared. A test that starts from a random state has an image of
+  its own.
+* ``dv/model/run_case.py`` runs the model of a case once and keeps its
+  files in ``build/model_cache``, keyed by the case, the options and the
+  model's sources, so that the other tests of the same case copy them. The
+  model of a CI case takes 1.5 to 3.6 s, so this saves little.
+  ``random_case.py run`` does not use the cache, because it patches the
+  stimulus for the port gaps of its case.
+* The model keeps its linear algebra on one thread
+  (``OPENBLAS_NUM_THREADS=1``), so that parallel tests do not compete for
+  cores.
+
+No test was merged into another. The tests that share a case or a
+testbench were compared and each checks something that the others do not:
+
+* Each ``_vl`` test runs a unit test or ``top_one_symbol`` under Verilator,
+  with another seed where it is a unit test. Verilator is the only simulator
+  that counts line and branch coverage, and the simulator runs are the
+  four-state runs, so both are kept.
+* The top-level tests that play the same case differ in what they do to
+  it: a datapath or hard reset at a set point, hold-off or random
+  backpressure on the layer stream, backpressure on the AXI4 memory, the
+  base build, or a random initial state. Each of these checks an outcome
+  (drops, counters, closing beats, reset values) that the plain run of the
+  case does not reach.
+* The nine ``model_accuracy_`` tests are one condition each (channel kind
+  and SNR) of the accuracy target. Each runs in about 2 s, and keeping them
+  apart reports the failing condition by name.
