@@ -135,8 +135,8 @@ compares every output beat and counter with the model.
 | Calibration corrections after the default 8 sweeps against the converged float64 solution, 16 groups, 10 to 35 dB, chains over +-6 dB, reference in group 0 and group 2 | within 0.5 degrees and 0.05 dB | 0.0324 degrees, 0.0042 dB | `make test TESTS=model_cal_accuracy` |
 | Float64 sweeps from the start that reach the calibration target, same conditions | at most the default of 8 | 4 with the common-mode correction (217 without) | `make test TESTS=model_cal_sweeps` |
 | SINR unit rate, 16 layers | one PRB per 24 cycles | 23.13 cycles per PRB | `make test TESTS=sinr_rate_s4` |
-| Clock, 491.52 MHz, slow corner, every unit synthesized alone | no negative slack | met by every unit, worst +1 ps (`esm_regs`, `esm_sinr`) | `make synth UNIT=...` |
-| Clock of the whole block, bottom-up (units, then `esm_top` with unit timing models) | no negative slack | met: full build +41 ps at the top, 9.61 million cells, 1.73 million registers, 11,999 SRAM macros, 5.39 mm2; base build +79 ps, 8.08 million cells | `make synth`, `make synth BUILD=base` |
+| Clock, 491.52 MHz, slow corner, every unit synthesized alone | no negative slack | missed by `esm_sinr`, -7 ps on the current sources; every other unit met in its own run on the sources before the named widths, worst +1 ps (`esm_regs`) | `make synth UNIT=...` |
+| Clock of the whole block, bottom-up (units, then `esm_top` timed by the timing analyzer with the models that its `write_timing_model` writes of each unit) | no negative slack | full build missed: `esm_top` +207 ps, but `esm_sinr` -42 ps in its own run; 9.65 million cells, 1.73 million registers, 11,999 SRAM macros, 5.39 mm2. Base build met: `esm_top` +330 ps, worst unit +2 ps, 8.08 million cells | `make synth`, `make synth BUILD=base` |
 | Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl`, and the test plan's cover points over the top-level tests | at least 90%, every cover point hit | 97.4% of lines, 95.3% of branches, 61 of 61 cover points | `make coverage` |
 | Layout of units alone at WC and BC: every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all checks pass | 7 of 10 units laid out pass every check (esm_sched in its second layout, after its port-to-port path was removed); esm_regs (-178 ps setup, -143 ps hold) misses; the SINR engine (337) and the four-engine SINR array (339) end with router DRC violations; 21 units not laid out (see `syn/README.rst`, Layout) | `make pnr UNIT=...` |
 | Unit netlists in `top_one_symbol`, and started from X | pass, every control output known after reset | 12 unit netlists pass `top_one_symbol`; 14 leave reset with every control output known; the `esm_top` netlist not run | `make gls UNIT=...` |
