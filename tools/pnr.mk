@@ -22,10 +22,11 @@ PNR_UTILIZATION ?= 0.4
 PNR_EQ_BUDGET ?= 3600
 PNR_CONFIG ?= syn/layout/config.mk
 PNR_FLOW_HOME ?= $(FLOW_HOME)
+PNR_MACRO_LEFS = $(addprefix $(PNR_FLOW_HOME)/platforms/asap7/lef/,$(addsuffix .lef,$(MACRO_NAMES)))
 
 # Each unit: synthesis with inner stages, layout, equivalence of the routed netlist
 PNR_ENV = PNR_CELL_LIBS="$(SYN_CELL_LIBS)" PNR_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
-	PNR_MACRO_NAMES="$(MACRO_NAMES)" \
+	PNR_MACRO_NAMES="$(MACRO_NAMES)" PNR_MACRO_LEFS="$(PNR_MACRO_LEFS)" \
 	PNR_DONT_USE="$(SYN_DONT_USE)" PNR_SDC=$(SYN_SDC) \
 	PNR_LISTS="$(BUILD_LIST) $(MACRO_STUBS)" PNR_CONFIG=$(PNR_CONFIG) \
 	PNR_FLOW_HOME=$(PNR_FLOW_HOME) PNR_CORES=$(PNR_CORES) \

@@ -2,7 +2,7 @@
 # Layout of one unit
 #
 # Usage: tools/pnr.sh UNIT PARAMS OUT
-# Environment: PNR_CELL_LIBS, PNR_MACRO_LIBS, PNR_MACRO_NAMES, PNR_DONT_USE, PNR_SDC,
+# Environment: PNR_CELL_LIBS, PNR_MACRO_LIBS, PNR_MACRO_NAMES, PNR_MACRO_LEFS, PNR_DONT_USE, PNR_SDC,
 # PNR_LISTS, PNR_CONFIG, PNR_FLOW_HOME, PNR_CORES, PNR_UTILIZATION, PNR_EQ_BUDGET, and
 # PNR_STOP=synthesis to stop after synthesis, PNR_FROM=equivalence to check an earlier
 # layout again.
@@ -54,6 +54,7 @@ run_layout() {
   step "floorplan"
   area_words=$(python3 syn/layout/floorplan.py "$out/syn/netlist.v" "$unit" \
     $(printf -- "--lib %s " $PNR_CELL_LIBS $PNR_MACRO_LIBS) \
+    $(printf -- "--lef %s " $PNR_MACRO_LEFS) \
     --utilization "$PNR_UTILIZATION") || fail "floorplan could not be sized"
   eval "area=($area_words)"
 
