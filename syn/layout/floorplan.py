@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Size a square die for a gate netlist from its cell area and port count."""
+"""Size a square die for a gate netlist from its cell area, port count and macro sizes."""
 
 import argparse
 import gzip
@@ -12,6 +12,8 @@ CELL = re.compile(r"^\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)")
 AREA = re.compile(r"^\s*area\s*:\s*([\d.eE+-]+)")
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?([^;]+);")
 INSTANCE = re.compile(r"^\s*([\w$]+)\s+(\\\S+|[\w$.\[\]]+)\s*\(")
+LEF_MACRO = re.compile(r"^\s*MACRO\s+(\S+)")
+LEF_SIZE = re.compile(r"^\s*SIZE\s+([\d.]+)\s+BY\s+([\d.]+)")
 
 
 def fail(message):
@@ -36,10 +38,29 @@ def read_areas(paths):
     return areas
 
 
+def read_sizes(paths):
+    sizes = {}
+    for path in paths:
+        macro = None
+        for line in Path(path).read_text().splitlines():
+            match = LEF_MACRO.match(line)
+            if match:
+                macro = match.group(1)
+                continue
+            match = LEF_SIZE.match(line)
+            if match and macro:
+                sizes[macro] = (float(match.group(1)), float(match.group(2)))
+                macro = None
+        if macro:
+            fail(f"no SIZE for macro {macro} in {path}")
+    return sizes
+
+
 def read_netlist(path, top, areas):
     port_bits = 0
     area = 0.0
     missing = set()
+    masters = set()
     inside = False
     for line in Path(path).read_text().splitlines():
         if line.startswith("module "):
@@ -60,11 +81,12 @@ def read_netlist(path, top, areas):
         match = INSTANCE.match(line)
         if match and match.group(1) not in ("assign", "wire", "module"):
             master = match.group(1)
+            masters.add(master)
             if master in areas:
                 area += areas[master]
             else:
                 missing.add(master)
-    return port_bits, area, missing
+    return port_bits, area, missing, masters
 
 
 def main():
@@ -72,6 +94,8 @@ def main():
     parser.add_argument("netlist")
     parser.add_argument("top")
     parser.add_argument("--lib", action="append", default=[])
+    parser.add_argument("--lef", action="append", default=[], help="LEF of a macro")
+    parser.add_argument("--halo", type=float, default=2.0, help="um kept clear around a macro")
     parser.add_argument("--utilization", type=float, default=0.4)
     parser.add_argument("--pin-pitch", type=float, default=0.048, help="um per pin on an edge")
     parser.add_argument("--margin", type=float, default=2.0, help="um between die and core")
@@ -79,7 +103,7 @@ def main():
 
     # Sum the cell area and count the port bits
     areas = read_areas(args.lib)
-    port_bits, area, missing = read_netlist(args.netlist, args.top, areas)
+    port_bits, area, missing, masters = read_netlist(args.netlist, args.top, areas)
     if missing:
         fail(f"no Liberty area for {' '.join(sorted(missing)[:5])}")
     if area <= 0 or port_bits == 0:
@@ -89,10 +113,15 @@ def main():
     area_side = math.sqrt(area / args.utilization)
     pin_side = 1.25 * port_bits * args.pin_pitch / 4 + 2 * args.margin
     core_side = max(area_side, pin_side - 2 * args.margin)
+
+    # Fit the longest side of every macro with its halo on both sides
+    sizes = read_sizes(args.lef)
+    macro_side = max((max(sizes[master]) for master in masters if master in sizes), default=0.0)
+    core_side = max(core_side, macro_side + 2 * args.halo)
     core_side = math.ceil(core_side)
     die_side = core_side + 2 * args.margin
     print(f"floorplan: {args.top} {area:.1f} um2 of cells, {port_bits} port bits, "
-          f"core {core_side} um square", file=sys.stderr)
+          f"longest macro side {macro_side:g} um, core {core_side} um square", file=sys.stderr)
     margin = args.margin
     print(f"DIE_AREA='0 0 {die_side:g} {die_side:g}' "
           f"CORE_AREA='{margin:g} {margin:g} {core_side + margin:g} {core_side + margin:g}'")
