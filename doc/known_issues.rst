@@ -72,12 +72,19 @@ run.
        (see the synthesis README, Layout).
    * - Layout of esm_regs
      - missed target
-     - ``make pnr UNIT=esm_regs`` misses setup at WC by 178 ps on the pilot
-       table read to ``reg_pilot_rd_data`` and hold at BC by 143 ps on the
-       descriptor outputs, both at ports timed against the port clock over
-       a clock tree that spans about 230 ps on the 347 um die, and a
-       register path by 19 ps at WC. One layout attempt; the second, on a
-       smaller die, has not been run.
+     - Two layouts, both with every net routed, no router DRC violation and
+       the routed netlist proved equal to the RTL, miss timing. The best
+       figures are -178.1 ps of setup at WC on the pilot table read to
+       ``reg_pilot_rd_data`` (``make pnr UNIT=esm_regs``, 347 um core) and
+       -129.5 ps of hold at BC on the host read data ``s_axil_rdata``
+       (``make pnr UNIT=esm_regs PNR_UTILIZATION=0.6 PNR_CORES=2``, 280 um
+       core, which misses setup by 207.0 ps on the same pilot read and by
+       107.9 ps from ``sch_prb_rd_en`` to the PRB table's written flag).
+       About 195 ps of each port miss is the spread of the port clock over
+       the two corners, and the rest is logic. The pilot read takes 12 ps
+       more than its half period even without that spread. No register
+       stage was added to it, because the specification has the table
+       RAMs answer one cycle after the request.
    * - Layout of the SINR engine and array
      - missed target
      - ``make pnr UNIT=esm_sinr_engine PNR_UTILIZATION=0.3`` leaves 337
@@ -90,13 +97,16 @@ run.
        attempt).
    * - Port clock of the unit layouts
      - weakness
-     - Each unit layout times its ports against a virtual clock that takes
-       the earliest arrival of the unit's own clock tree for a launch and
-       the latest for a capture, over both corners at once. On the large
-       dies that the port counts need, the tree spans 100 ps to 230 ps, so
-       port paths read worse than in a whole-block layout with one tree,
-       and the misses of ``esm_sched`` and ``esm_regs`` are partly this
-       spread.
+     - Each unit layout times its ports against a virtual clock with one
+       latency for both corners, from the earliest arrival of the unit's
+       own clock tree at BC to the latest at WC. The tree of ``esm_regs``
+       has 35 ps of skew at WC, yet its port clock spans 191 ps to 384 ps,
+       so every port path reads about 195 ps worse than in a whole-block
+       layout with one tree, and a smaller die does not help. The misses of
+       ``esm_sched`` and ``esm_regs`` are partly this spread. In
+       ``esm_regs`` the hold repair also stopped at its buffer limit. A
+       constraint mode per corner would give each corner its own port
+       latency, and the layout settings do not set that up yet.
    * - Reduced count of esm_ldl
      - not run
      - The LDL^H array has no layout at a reduced engine count, because its

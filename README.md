@@ -138,7 +138,7 @@ compares every output beat and counter with the model.
 | Clock, 491.52 MHz, slow corner, every unit synthesized alone | no negative slack | met by every unit, worst +1 ps (`esm_regs`, `esm_sinr`) | `make synth UNIT=...` |
 | Clock of the whole block, bottom-up (units, then `esm_top` with unit timing models) | no negative slack | met: full build +41 ps at the top, 9.61 million cells, 1.73 million registers, 11,999 SRAM macros, 5.39 mm2; base build +79 ps, 8.08 million cells | `make synth`, `make synth BUILD=base` |
 | Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl`, and the test plan's cover points over the top-level tests | at least 90%, every cover point hit | 97.4% of lines, 95.3% of branches, 61 of 61 cover points | `make coverage` |
-| Layout of units alone at WC and BC: every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all checks pass | 7 of 10 units laid out pass every check (esm_sched in its second layout, after its port-to-port path was removed); esm_regs (-178 ps setup, -143 ps hold) misses; the SINR engine (337) and the four-engine SINR array (339) end with router DRC violations; 21 units not laid out (see `syn/README.rst`, Layout) | `make pnr UNIT=...` |
+| Layout of units alone at WC and BC: every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all checks pass | 7 of 10 units laid out pass every check (esm_sched in its second layout, after its port-to-port path was removed); esm_regs misses in two layouts (best -178 ps setup, -129 ps hold); the SINR engine (337) and the four-engine SINR array (339) end with router DRC violations; 21 units not laid out (see `syn/README.rst`, Layout) | `make pnr UNIT=...` |
 | Unit netlists in `top_one_symbol`, and started from X | pass, every control output known after reset | 12 unit netlists pass `top_one_symbol`; 14 leave reset with every control output known; the `esm_top` netlist not run | `make gls UNIT=...` |
 
 The accuracy figures compare the bit-true model with the float64 reference,
