@@ -414,8 +414,9 @@ request that will still read that bank:
        ``LAT_DMP + 4`` (10) cycles after an RE of the bank, in which the
        calibration accumulator takes its fields at the demapper output, and
        for ``LAT_DMP + LAT_CHE_H + 16`` (166) cycles after a pilot RE of the
-       bank, in which the estimator takes its fields; also while a demapper
-       pilot output or an estimator H word of the bank is valid
+       bank, in which the estimator takes its fields; also in the cycle
+       after a demapper pilot output or an estimator H word of the bank is
+       valid (a registered bit, which the spans already cover)
    * - LDL^H engine
      - a Gram word of the bank arrives (the normalizer copies the fields)
    * - calibration unit

@@ -93,13 +93,28 @@ module esm_slice_bank (
     end
   end
 
-  // Report a bank while a window, an RE or an H word of it is in the slice
+  // Register the bank of each pilot and H word
+  // The spans already cover every word (the bound checker asserts it), so the registered bits only
+  // hold a bank for one cycle past its last word, and no input of the unit reaches an output.
   wire pilot_bank = dmp_pilot_tag[TAG_DBANK_BIT];
   wire h_bank = che_h_tag[TAG_DBANK_BIT];
+  reg [1:0] word_busy_q;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_busy_q <= 2'b00;
+    end else if (reg_dp_clear) begin
+      word_busy_q <= 2'b00;
+    end else begin
+      word_busy_q[0] <= dmp_pilot_valid && !pilot_bank || che_h_valid && !h_bank;
+      word_busy_q[1] <= dmp_pilot_valid && pilot_bank || che_h_valid && h_bank;
+    end
+  end
+
+  // Report a bank while a window, an RE or an H word of it is in the slice
   assign slice_dbank_busy[0] = (window_q[0] != {SPAN_W{1'b0}}) || (re_q[0] != {SPAN_W{1'b0}}) ||
-      (pilot_q[0] != {SPAN_W{1'b0}}) || dmp_pilot_valid && !pilot_bank || che_h_valid && !h_bank;
+      (pilot_q[0] != {SPAN_W{1'b0}}) || word_busy_q[0];
   assign slice_dbank_busy[1] = (window_q[1] != {SPAN_W{1'b0}}) || (re_q[1] != {SPAN_W{1'b0}}) ||
-      (pilot_q[1] != {SPAN_W{1'b0}}) || dmp_pilot_valid && pilot_bank || che_h_valid && h_bank;
+      (pilot_q[1] != {SPAN_W{1'b0}}) || word_busy_q[1];
 
 endmodule
