@@ -4,7 +4,7 @@
 PNR_UNITS ?= \
 	esm_ingest esm_rbslice esm_rbmux esm_sched esm_demap esm_calacc esm_slice_bank \
 	esm_export esm_regs esm_fft esm_chest esm_mf esm_comb \
-	esm_cal_run esm_cal_solve esm_cal_cor \
+	esm_cal_run esm_cal_pre esm_cal_sweep esm_cal_cor \
 	esm_det_output esm_det_align esm_det_factor \
 	esm_det_queue:DEPTH=129,WIDTH=569,COUNT_W=8 esm_det_queue:DEPTH=160,WIDTH=569,COUNT_W=8 \
 	esm_det_delay:DELAY=120,WIDTH=64,DEPTH=128 esm_det_delay:DELAY=248,WIDTH=43,DEPTH=256 \
