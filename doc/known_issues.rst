@@ -95,6 +95,32 @@ run.
        PARAMS=ENGINES=4,ENGINE_W=2`` left 339, 31 of them shorts, which
        the extraction refuses, so that layout reached no timing check (one
        attempt).
+   * - Layout of the detection tag delay line
+     - missed target
+     - ``make pnr UNIT=esm_det_delay PARAMS=DELAY=248,WIDTH=43,DEPTH=256
+       PNR_UTILIZATION=0.2 PNR_CORES=2`` leaves 81 router DRC violations
+       (metal, corner and end-of-line spacing, no short), all on M4 along
+       the right edge of one of its two ``fakeram7_128x64`` macros, the best
+       of two attempts (102 with 17 shorts at 40% utilization). It meets
+       setup and hold at both corners and its routed netlist is proved
+       equal to the RTL.
+   * - Port paths of sub-unit layouts
+     - missed target
+     - The sub-units below pass a value from an input port to an output
+       port through logic. The half-period port budgets of ``esm.sdc``
+       leave such a path no time when the sub-unit is laid out alone,
+       whereas inside the parent unit it has the whole period and the
+       parent's synthesis meets the clock. Each layout misses setup on
+       that path alone, and hold only where the spread of the port clock
+       adds to it. Every other check passes. The RTL of these units was
+       left as it is, so each has one attempt:
+
+       * ``esm_cal_cor``, ``solve_done`` to ``cor_busy``: setup -164.6 ps
+         at WC and -119.5 ps at BC, hold -1.1 ps at WC and -38.6 ps at BC
+         (``make pnr UNIT=esm_cal_cor PNR_CORES=2``)
+       * ``esm_sinr_out``, ``flush`` to ``sinr_quiet``: setup -147.6 ps at
+         WC and -103.9 ps at BC, hold -26.6 ps at BC on the same path
+         (``make pnr UNIT=esm_sinr_out PNR_CORES=3``)
    * - Port clock of the unit layouts
      - weakness
      - Each unit layout times its ports against a virtual clock with one
