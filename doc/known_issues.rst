@@ -121,6 +121,11 @@ run.
        * ``esm_sinr_out``, ``flush`` to ``sinr_quiet``: setup -147.6 ps at
          WC and -103.9 ps at BC, hold -26.6 ps at BC on the same path
          (``make pnr UNIT=esm_sinr_out PNR_CORES=3``)
+       * ``esm_cal_run``, ``reg_dp_clear`` and ``sch_re_valid`` to
+         ``run_skip``: setup -189.7 ps at WC and -130.2 ps at BC. Hold at
+         BC misses by 40.6 ps on the registered output ``resp_wr_data``,
+         from the spread of the port clock (see the row below)
+         (``make pnr UNIT=esm_cal_run PNR_CORES=3``)
    * - Port clock of the unit layouts
      - weakness
      - Each unit layout times its ports against a virtual clock with one
