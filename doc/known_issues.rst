@@ -95,15 +95,30 @@ run.
        PARAMS=ENGINES=4,ENGINE_W=2`` left 339, 31 of them shorts, which
        the extraction refuses, so that layout reached no timing check (one
        attempt).
-   * - Layout of the detection tag delay line
+   * - Router violations at macro edges
      - missed target
-     - ``make pnr UNIT=esm_det_delay PARAMS=DELAY=248,WIDTH=43,DEPTH=256
-       PNR_UTILIZATION=0.2 PNR_CORES=2`` leaves 81 router DRC violations
-       (metal, corner and end-of-line spacing, no short), all on M4 along
-       the right edge of one of its two ``fakeram7_128x64`` macros, the best
-       of two attempts (102 with 17 shorts at 40% utilization). It meets
-       setup and hold at both corners and its routed netlist is proved
-       equal to the RTL.
+     - Three layouts of the detection engine's sub-units leave router DRC
+       violations, nearly all on M4 at the vertical edges of their RAM
+       macros. Each of the best attempts below has the macros placed with
+       the 2 um halo.
+
+       * ``esm_det_delay`` as the tag delay: 81 violations (metal, corner
+         and end-of-line spacing, no short) along the right edge of one of
+         its two ``fakeram7_128x64`` macros, the best of two attempts (102
+         with 17 shorts at 40% utilization). It meets setup and hold at
+         both corners and its routed netlist is proved equal to the RTL
+         (``make pnr UNIT=esm_det_delay PARAMS=DELAY=248,WIDTH=43,DEPTH=256
+         PNR_UTILIZATION=0.2 PNR_CORES=2``).
+       * ``esm_det_queue`` with 160 entries: 2,424 violations, 270 of them
+         shorts, with 18 ``fakeregfile_128x64`` macros on a 122 um core,
+         the best of two attempts (3,435 at 20% utilization on a 172 um
+         core). The extraction refuses the shorts, so no timing or
+         equivalence check ran (``make pnr UNIT=esm_det_queue
+         PARAMS=DEPTH=160,WIDTH=569,COUNT_W=8 PNR_CORES=3``).
+       * ``esm_det_queue`` with 129 entries: 1,727 violations, 152 of them
+         shorts, on the same macros and core, one attempt, with no timing
+         or equivalence check (``make pnr UNIT=esm_det_queue
+         PARAMS=DEPTH=129,WIDTH=569,COUNT_W=8 PNR_CORES=3``).
    * - Port paths of sub-unit layouts
      - missed target
      - The sub-units below pass a value from an input port to an output
@@ -113,7 +128,10 @@ run.
        parent's synthesis meets the clock. Each layout misses setup on
        that path alone, and hold only where the spread of the port clock
        adds to it. Every other check passes. The RTL of these units was
-       left as it is, so each has one attempt:
+       left as it is, so each has one attempt. The calibration and SINR
+       units were not changed because other work on them is open, and the
+       detection sub-units because a register on these paths moves the
+       solver's schedule, which needs its own change and tests:
 
        * ``esm_cal_cor``, ``solve_done`` to ``cor_busy``: setup -164.6 ps
          at WC and -119.5 ps at BC, hold -1.1 ps at WC and -38.6 ps at BC
@@ -126,6 +144,10 @@ run.
          BC misses by 40.6 ps on the registered output ``resp_wr_data``,
          from the spread of the port clock (see the row below)
          (``make pnr UNIT=esm_cal_run PNR_CORES=3``)
+       * ``esm_det_align``, ``cmb_re_part`` to ``pf_pop``: setup -235.9 ps
+         at WC and -159.1 ps at BC, hold -36.1 ps at BC on the same path
+         (``make pnr UNIT=esm_det_align PNR_CORES=3``). The pop takes the
+         head of the prefetch queue in the cycle of the first RE of a PRB.
    * - Port clock of the unit layouts
      - weakness
      - Each unit layout times its ports against a virtual clock with one
