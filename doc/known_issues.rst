@@ -57,14 +57,20 @@ run.
        must count such a grant without a word, as the SINR unit does.
    * - Layout, equivalence and gate-level runs
      - not run
-     - The block has no layout of its own. ``make pnr`` lays it out unit by unit. In
-       this run ``esm_ingest``, ``esm_rbslice``, ``esm_rbmux``,
-       ``esm_demap``, ``esm_calacc`` and ``esm_ldl_engine`` passed every
-       check, and so did ``esm_sched`` in its second layout, ``esm_regs``
-       missed timing, and
-       ``esm_sinr_engine`` and ``esm_sinr`` with four engines missed the
-       router DRC check (rows below). The other 21 entries of ``PNR_UNITS`` have not been laid
-       out, because the layouts queued behind other jobs on the machine.
+     - The block has no layout of its own. ``make pnr`` lays it out unit by
+       unit. ``esm_ingest``, ``esm_rbslice``, ``esm_rbmux``, ``esm_demap``,
+       ``esm_calacc``, ``esm_ldl_engine``, ``esm_sinr_log`` and the row
+       delay of ``esm_det_delay`` passed every check, and so did
+       ``esm_sched`` and ``esm_slice_bank`` in their second layouts.
+       ``esm_regs`` missed timing, the SINR engine and array, the tag delay
+       and both ``esm_det_queue`` entries missed the router DRC check, and
+       six sub-units missed on a path from an input to an output (rows
+       below). ``esm_ldl_norm`` passed every layout check, but its
+       equivalence check was stopped unfinished after 12 minutes, so it has
+       not passed. ``esm_ldl_fram``, ``esm_export``, ``esm_det_stage``,
+       ``esm_fft``, ``esm_cal_sweep``, ``esm_cal_pre``, ``esm_mf``,
+       ``esm_comb`` and ``esm_chest`` have not been laid out, because the
+       layouts waited for the machine's shared memory lock.
        The netlist of ``esm_top`` has had no gate-level run, because no
        whole-block netlist exists. The synthesized netlists of 12 units
        passed ``top_one_symbol`` in place of their RTL (``make gls``), and
