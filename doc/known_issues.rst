@@ -136,8 +136,9 @@ run.
        adds to it. Every other check passes. The RTL of these units was
        left as it is, so each has one attempt. The calibration and SINR
        units were not changed because other work on them is open, and the
-       detection sub-units because a register on these paths moves the
-       solver's schedule, which needs its own change and tests:
+       detection sub-units because a register on these paths delays a
+       queue pop, a slot lookup or a queue push by a cycle against the rest
+       of the engine's pipeline, which needs its own change and tests:
 
        * ``esm_cal_cor``, ``solve_done`` to ``cor_busy``: setup -164.6 ps
          at WC and -119.5 ps at BC, hold -1.1 ps at WC and -38.6 ps at BC
