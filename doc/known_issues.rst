@@ -62,15 +62,16 @@ run.
        ``esm_calacc``, ``esm_ldl_engine``, ``esm_sinr_log`` and the row
        delay of ``esm_det_delay`` passed every check, and so did
        ``esm_sched`` and ``esm_slice_bank`` in their second layouts.
-       ``esm_regs`` missed timing, the SINR engine and array, the tag delay
-       and both ``esm_det_queue`` entries missed the router DRC check, and
-       six sub-units missed on a path from an input to an output (rows
-       below). ``esm_ldl_norm`` passed every layout check, but its
-       equivalence check was stopped unfinished after 12 minutes, so it has
-       not passed. ``esm_ldl_fram``, ``esm_export``, ``esm_det_stage``,
-       ``esm_fft``, ``esm_cal_sweep``, ``esm_cal_pre``, ``esm_mf``,
-       ``esm_comb`` and ``esm_chest`` have not been laid out, because the
-       layouts waited for the machine's shared memory lock.
+       ``esm_regs`` and ``esm_ldl_fram`` missed timing, the SINR engine and
+       array, the tag delay, both ``esm_det_queue`` entries and
+       ``esm_export`` missed the router DRC check, and six sub-units missed
+       on a path from an input to an output (rows below). ``esm_ldl_norm``
+       passed every layout check, but its equivalence check was stopped
+       unfinished after 12 minutes, so it has not passed. ``esm_det_stage``
+       (see the synthesis README), ``esm_fft``, ``esm_cal_sweep``,
+       ``esm_cal_pre``, ``esm_mf``, ``esm_comb`` and ``esm_chest`` have not
+       been laid out, because the layouts waited for the machine's shared
+       memory lock.
        The netlist of ``esm_top`` has had no gate-level run, because no
        whole-block netlist exists. The synthesized netlists of 12 units
        passed ``top_one_symbol`` in place of their RTL (``make gls``), and
@@ -103,10 +104,9 @@ run.
        attempt).
    * - Router violations at macro edges
      - missed target
-     - Three layouts of the detection engine's sub-units leave router DRC
-       violations, nearly all on M4 at the vertical edges of their RAM
-       macros. Each of the best attempts below has the macros placed with
-       the 2 um halo.
+     - Four layouts leave router DRC violations, nearly all on M4 at the
+       vertical edges of their RAM macros. Each of the best attempts below
+       has the macros placed with the 2 um halo.
 
        * ``esm_det_delay`` as the tag delay: 81 violations (metal, corner
          and end-of-line spacing, no short) along the right edge of one of
@@ -125,6 +125,20 @@ run.
          shorts, on the same macros and core, one attempt, with no timing
          or equivalence check (``make pnr UNIT=esm_det_queue
          PARAMS=DEPTH=129,WIDTH=569,COUNT_W=8 PNR_CORES=3``).
+       * ``esm_export``: the router stopped with unrouted nets and 1,827
+         violations, 247 of them shorts, with 8 ``fakeregfile_128x64``
+         macros on a 135 um core, one attempt, with no timing or
+         equivalence check (``make pnr UNIT=esm_export PNR_CORES=3``).
+   * - Layout of esm_ldl_fram
+     - missed target
+     - ``make pnr UNIT=esm_ldl_fram PNR_CORES=3`` misses setup at WC by
+       89.2 ps from the row select register of the odd RAM array to the
+       factor read data ``ldl_fac_word``, and by 7.1 ps from the input
+       ``sinr_fac_rd_idx`` to a RAM macro (one attempt). The 651 um core
+       that its 60 macros need gives a clock tree of 428 ps at WC, while the
+       port clock captures at 226 ps, and the path takes 905 ps of its
+       1,017 ps budget, so the miss is the spread of the port clock. Every
+       other check passes and the routed netlist is proved equal to the RTL.
    * - Port paths of sub-unit layouts
      - missed target
      - The sub-units below pass a value from an input port to an output
