@@ -59,19 +59,19 @@ run.
      - not run
      - The block has no layout of its own. ``make pnr`` lays it out unit by
        unit. ``esm_ingest``, ``esm_rbslice``, ``esm_rbmux``, ``esm_demap``,
-       ``esm_calacc``, ``esm_ldl_engine``, ``esm_sinr_log`` and the row
-       delay of ``esm_det_delay`` passed every check, and so did
+       ``esm_calacc``, ``esm_ldl_engine``, ``esm_sinr_log``, the row
+       delay of ``esm_det_delay`` and one stage of the detection solver
+       (``esm_det_stage``) passed every check, and so did
        ``esm_sched`` and ``esm_slice_bank`` in their second layouts.
        ``esm_regs`` and ``esm_ldl_fram`` missed timing, the SINR engine and
        array, the tag delay, both ``esm_det_queue`` entries and
        ``esm_export`` missed the router DRC check, and six sub-units missed
        on a path from an input to an output (rows below). ``esm_ldl_norm``
        passed every layout check, but its equivalence check was stopped
-       unfinished after 12 minutes, so it has not passed. ``esm_det_stage``
-       (see the synthesis README), ``esm_fft``, ``esm_cal_sweep``,
-       ``esm_cal_pre``, ``esm_mf``, ``esm_comb`` and ``esm_chest`` have not
-       been laid out, because the layouts waited for the machine's shared
-       memory lock.
+       unfinished after 12 minutes, so it has not passed. ``esm_fft``,
+       ``esm_cal_sweep``, ``esm_cal_pre``, ``esm_mf``, ``esm_comb`` and
+       ``esm_chest`` have not been laid out, because the layouts waited for
+       the machine's shared memory lock.
        The netlist of ``esm_top`` has had no gate-level run, because no
        whole-block netlist exists. The synthesized netlists of 12 units
        passed ``top_one_symbol`` in place of their RTL (``make gls``), and
