@@ -70,14 +70,21 @@ run.
        must count such a grant without a word, as the SINR unit does.
    * - Layout, equivalence and gate-level runs
      - not run
-     - The block has no layout of its own. ``make pnr`` lays it out unit by unit. In
-       this run ``esm_ingest``, ``esm_rbslice``, ``esm_rbmux``,
-       ``esm_demap``, ``esm_calacc`` and ``esm_ldl_engine`` passed every
-       check, and so did ``esm_sched`` in its second layout, ``esm_regs``
-       missed timing, and
-       ``esm_sinr_engine`` and ``esm_sinr`` with four engines missed the
-       router DRC check (rows below). The other 21 entries of ``PNR_UNITS`` have not been laid
-       out, because the layouts queued behind other jobs on the machine.
+     - The block has no layout of its own. ``make pnr`` lays it out unit by
+       unit. ``esm_ingest``, ``esm_rbslice``, ``esm_rbmux``, ``esm_demap``,
+       ``esm_calacc``, ``esm_ldl_engine``, ``esm_sinr_log``, the row
+       delay of ``esm_det_delay`` and one stage of the detection solver
+       (``esm_det_stage``) passed every check, and so did
+       ``esm_sched`` and ``esm_slice_bank`` in their second layouts.
+       ``esm_regs`` and ``esm_ldl_fram`` missed timing, the SINR engine and
+       array, the tag delay, both ``esm_det_queue`` entries and
+       ``esm_export`` missed the router DRC check, and six sub-units missed
+       on a path from an input to an output (rows below). ``esm_ldl_norm``
+       passed every layout check, but its equivalence check was stopped
+       unfinished after 12 minutes, so it has not passed. ``esm_fft``,
+       ``esm_cal_sweep``, ``esm_cal_pre``, ``esm_mf``, ``esm_comb`` and
+       ``esm_chest`` have not been laid out, because the layouts waited for
+       the machine's shared memory lock.
        The netlist of ``esm_top`` has had no gate-level run, because no
        whole-block netlist exists. The synthesized netlists of 12 units
        passed ``top_one_symbol`` in place of their RTL (``make gls``), and
@@ -85,12 +92,19 @@ run.
        (see the synthesis README, Layout).
    * - Layout of esm_regs
      - missed target
-     - ``make pnr UNIT=esm_regs`` misses setup at WC by 178 ps on the pilot
-       table read to ``reg_pilot_rd_data`` and hold at BC by 143 ps on the
-       descriptor outputs, both at ports timed against the port clock over
-       a clock tree that spans about 230 ps on the 347 um die, and a
-       register path by 19 ps at WC. One layout attempt; the second, on a
-       smaller die, has not been run.
+     - Two layouts, both with every net routed, no router DRC violation and
+       the routed netlist proved equal to the RTL, miss timing. The best
+       figures are -178.1 ps of setup at WC on the pilot table read to
+       ``reg_pilot_rd_data`` (``make pnr UNIT=esm_regs``, 347 um core) and
+       -129.5 ps of hold at BC on the host read data ``s_axil_rdata``
+       (``make pnr UNIT=esm_regs PNR_UTILIZATION=0.6 PNR_CORES=2``, 280 um
+       core, which misses setup by 207.0 ps on the same pilot read and by
+       107.9 ps from ``sch_prb_rd_en`` to the PRB table's written flag).
+       About 195 ps of each port miss is the spread of the port clock over
+       the two corners, and the rest is logic. The pilot read takes 12 ps
+       more than its half period even without that spread. No register
+       stage was added to it, because the specification has the table
+       RAMs answer one cycle after the request.
    * - Layout of the SINR engine and array
      - missed target
      - ``make pnr UNIT=esm_sinr_engine PNR_UTILIZATION=0.3`` leaves 337
@@ -101,15 +115,94 @@ run.
        PARAMS=ENGINES=4,ENGINE_W=2`` left 339, 31 of them shorts, which
        the extraction refuses, so that layout reached no timing check (one
        attempt).
+   * - Router violations at macro edges
+     - missed target
+     - Four layouts leave router DRC violations, nearly all on M4 at the
+       vertical edges of their RAM macros. Each of the best attempts below
+       has the macros placed with the 2 um halo.
+
+       * ``esm_det_delay`` as the tag delay: 81 violations (metal, corner
+         and end-of-line spacing, no short) along the right edge of one of
+         its two ``fakeram7_128x64`` macros, the best of two attempts (102
+         with 17 shorts at 40% utilization). It meets setup and hold at
+         both corners and its routed netlist is proved equal to the RTL
+         (``make pnr UNIT=esm_det_delay PARAMS=DELAY=248,WIDTH=43,DEPTH=256
+         PNR_UTILIZATION=0.2 PNR_CORES=2``).
+       * ``esm_det_queue`` with 160 entries: 2,424 violations, 270 of them
+         shorts, with 18 ``fakeregfile_128x64`` macros on a 122 um core,
+         the best of two attempts (3,435 at 20% utilization on a 172 um
+         core). The extraction refuses the shorts, so no timing or
+         equivalence check ran (``make pnr UNIT=esm_det_queue
+         PARAMS=DEPTH=160,WIDTH=569,COUNT_W=8 PNR_CORES=3``).
+       * ``esm_det_queue`` with 129 entries: 1,727 violations, 152 of them
+         shorts, on the same macros and core, one attempt, with no timing
+         or equivalence check (``make pnr UNIT=esm_det_queue
+         PARAMS=DEPTH=129,WIDTH=569,COUNT_W=8 PNR_CORES=3``).
+       * ``esm_export``: the router stopped with unrouted nets and 1,827
+         violations, 247 of them shorts, with 8 ``fakeregfile_128x64``
+         macros on a 135 um core, one attempt, with no timing or
+         equivalence check (``make pnr UNIT=esm_export PNR_CORES=3``).
+   * - Layout of esm_ldl_fram
+     - missed target
+     - ``make pnr UNIT=esm_ldl_fram PNR_CORES=3`` misses setup at WC by
+       89.2 ps from the row select register of the odd RAM array to the
+       factor read data ``ldl_fac_word``, and by 7.1 ps from the input
+       ``sinr_fac_rd_idx`` to a RAM macro (one attempt). The 651 um core
+       that its 60 macros need gives a clock tree of 428 ps at WC, while the
+       port clock captures at 226 ps, and the path takes 905 ps of its
+       1,017 ps budget, so the miss is the spread of the port clock. Every
+       other check passes and the routed netlist is proved equal to the RTL.
+   * - Port paths of sub-unit layouts
+     - missed target
+     - The sub-units below pass a value from an input port to an output
+       port through logic. The half-period port budgets of ``esm.sdc``
+       leave such a path no time when the sub-unit is laid out alone,
+       whereas inside the parent unit it has the whole period and the
+       parent's synthesis meets the clock. Each layout misses setup on
+       that path alone, and hold only where the spread of the port clock
+       adds to it. Every other check passes. The RTL of these units was
+       left as it is, so each has one attempt. The calibration and SINR
+       units were not changed because other work on them is open, and the
+       detection sub-units because a register on these paths delays a
+       queue pop, a slot lookup or a queue push by a cycle against the rest
+       of the engine's pipeline, which needs its own change and tests:
+
+       * ``esm_cal_cor``, ``solve_done`` to ``cor_busy``: setup -164.6 ps
+         at WC and -119.5 ps at BC, hold -1.1 ps at WC and -38.6 ps at BC
+         (``make pnr UNIT=esm_cal_cor PNR_CORES=2``)
+       * ``esm_sinr_out``, ``flush`` to ``sinr_quiet``: setup -147.6 ps at
+         WC and -103.9 ps at BC, hold -26.6 ps at BC on the same path
+         (``make pnr UNIT=esm_sinr_out PNR_CORES=3``)
+       * ``esm_cal_run``, ``reg_dp_clear`` and ``sch_re_valid`` to
+         ``run_skip``: setup -189.7 ps at WC and -130.2 ps at BC. Hold at
+         BC misses by 40.6 ps on the registered output ``resp_wr_data``,
+         from the spread of the port clock (see the row below)
+         (``make pnr UNIT=esm_cal_run PNR_CORES=3``)
+       * ``esm_det_align``, ``cmb_re_part`` to ``pf_pop``: setup -235.9 ps
+         at WC and -159.1 ps at BC, hold -36.1 ps at BC on the same path
+         (``make pnr UNIT=esm_det_align PNR_CORES=3``). The pop takes the
+         head of the prefetch queue in the cycle of the first RE of a PRB.
+       * ``esm_det_factor``, ``finish_slot`` to ``finish_mask``: setup
+         -388.7 ps at WC and -235.1 ps at BC. Hold misses by 1.8 ps at WC
+         (``ldl_fac_word`` to a register) and by 46.7 ps at BC (the
+         registered output ``record_l``), port paths that the spread of the
+         port clock shortens (``make pnr UNIT=esm_det_factor PNR_CORES=3``).
+       * ``esm_det_output``, ``flush`` and ``live_count`` to
+         ``push_data``: setup -352.1 ps at WC and -228.7 ps at BC, and hold
+         -0.5 ps at BC on the registered output ``push_data``
+         (``make pnr UNIT=esm_det_output PNR_CORES=3``)
    * - Port clock of the unit layouts
      - weakness
-     - Each unit layout times its ports against a virtual clock that takes
-       the earliest arrival of the unit's own clock tree for a launch and
-       the latest for a capture, over both corners at once. On the large
-       dies that the port counts need, the tree spans 100 ps to 230 ps, so
-       port paths read worse than in a whole-block layout with one tree,
-       and the misses of ``esm_sched`` and ``esm_regs`` are partly this
-       spread.
+     - Each unit layout times its ports against a virtual clock with one
+       latency for both corners, from the earliest arrival of the unit's
+       own clock tree at BC to the latest at WC. The tree of ``esm_regs``
+       has 35 ps of skew at WC, yet its port clock spans 191 ps to 384 ps,
+       so every port path reads about 195 ps worse than in a whole-block
+       layout with one tree, and a smaller die does not help. The misses of
+       ``esm_sched`` and ``esm_regs`` are partly this spread. In
+       ``esm_regs`` the hold repair also stopped at its buffer limit. A
+       constraint mode per corner would give each corner its own port
+       latency, and the layout settings do not set that up yet.
    * - Reduced count of esm_ldl
      - not run
      - The LDL^H array has no layout at a reduced engine count, because its

@@ -4,7 +4,7 @@
 PNR_UNITS ?= \
 	esm_ingest esm_rbslice esm_rbmux esm_sched esm_demap esm_calacc esm_slice_bank \
 	esm_export esm_regs esm_fft esm_chest esm_mf esm_comb \
-	esm_cal_run esm_cal_solve esm_cal_cor \
+	esm_cal_run esm_cal_pre esm_cal_sweep esm_cal_cor \
 	esm_det_output esm_det_align esm_det_factor \
 	esm_det_queue:DEPTH=129,WIDTH=569,COUNT_W=8 esm_det_queue:DEPTH=160,WIDTH=569,COUNT_W=8 \
 	esm_det_delay:DELAY=120,WIDTH=64,DEPTH=128 esm_det_delay:DELAY=248,WIDTH=43,DEPTH=256 \
@@ -22,10 +22,11 @@ PNR_UTILIZATION ?= 0.4
 PNR_EQ_BUDGET ?= 3600
 PNR_CONFIG ?= syn/layout/config.mk
 PNR_FLOW_HOME ?= $(FLOW_HOME)
+PNR_MACRO_LEFS = $(addprefix $(PNR_FLOW_HOME)/platforms/asap7/lef/,$(addsuffix .lef,$(MACRO_NAMES)))
 
 # Each unit: synthesis with inner stages, layout, equivalence of the routed netlist
 PNR_ENV = PNR_CELL_LIBS="$(SYN_CELL_LIBS)" PNR_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
-	PNR_MACRO_NAMES="$(MACRO_NAMES)" \
+	PNR_MACRO_NAMES="$(MACRO_NAMES)" PNR_MACRO_LEFS="$(PNR_MACRO_LEFS)" \
 	PNR_DONT_USE="$(SYN_DONT_USE)" PNR_SDC=$(SYN_SDC) \
 	PNR_LISTS="$(BUILD_LIST) $(MACRO_STUBS)" PNR_CONFIG=$(PNR_CONFIG) \
 	PNR_FLOW_HOME=$(PNR_FLOW_HOME) PNR_CORES=$(PNR_CORES) \
