@@ -665,8 +665,10 @@ has 200 ps. The RE decode is kept off the clear enables of the valid bits and
 exponents, which it would otherwise reach through the arming condition.
 
 The stale report of kept corrections (about 450 registers, and a registered
-comparison of six bits per antenna) came after that run and has not been
-synthesized.
+comparison of six bits per antenna) came after that run. The unit with it
+was synthesized in the bottom-up ``make synth`` only (see "Whole block" in
+the synthesis README), where it meets the clock by the estimate of the
+layout with 12 ps of slack, with 259,193 cells and 40,941 registers.
 
 Checkers
 --------
