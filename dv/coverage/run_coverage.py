@@ -54,7 +54,7 @@ def read_unit_cover_tests():
     tests = []
     for line in TEST_LIST.read_text().splitlines():
         line = line.strip()
-        if not line or line.startswith("#"):
+        if not line or line.startswith(("#", "@")):
             continue
         name, command = line.split(None, 1)
         match = re.search(r"\bOUT=(\S+)", command)
