@@ -212,10 +212,11 @@ run.
    * - Cover points
      - weakness
      - ``make coverage`` (run in CI after ``make test``) merges the line and
-       branch coverage of the 28 tests that run under Verilator, 27 unit
+       branch coverage of the 29 tests that run under Verilator, 28 unit
        tests and ``top_one_symbol_vl``, and measured 97.4% of lines and
-       95.3% of branches against 90%, and it counted every one of the test
-       plan's 61 cover points over the 84 passing top-level tests. No second
+       95.9% of branches against 90%, and it counted every one of the test
+       plan's 68 cover points over the passing top-level and unit tests with
+       a cover file. No second
        top-level test runs under Verilator. ``tag_error`` is hit by
        ``top_tag_error``, which forces the tag of a slice whose antennas are
        all masked, and by ``top_tag_error_live``, which forces it on eight
@@ -224,13 +225,6 @@ run.
        The model places a tag fault on live symbols of the first slot only,
        so a tag error on a backlog RE or on a Gram word of a live slice is
        not run at the top level.
-       The seven
-       ``cal_`` points of the calibration unit checker were added after that
-       run, and ``make coverage`` has not been run with them. Only
-       ``python3 dv/coverage/run_coverage.py --points-only`` was run, after
-       ``make test TESTS='^(cal_|model_cal|top_cal)'``, and it counted each
-       of them (the other points were not hit there, because their
-       top-level tests were not run).
    * - Verilator top-level build time
      - weakness
      - The top testbench builds ``esm_slice`` as one hierarchical block,
@@ -242,8 +236,9 @@ run.
        cores shared with other jobs took 904 s, of which 834 s were the
        build (591 s for the compile of the top) and 69 s the run. The
        verilation of the top still runs on one core (25 s at a low load,
-       about 200 s in the loaded runs). A full ``bash .ci/run`` has not
-       been run with the hierarchical build. The block build relies on
+       about 200 s in the loaded runs). In the clean CI run on eight cores,
+       ``top_one_symbol_vl`` took 418 s beside seven other jobs, and it is
+       still the longest job of ``bash .ci/run``. The block build relies on
        ``dv/verilator/hier_verilator.sh``, which works around three limits
        of Verilator 5.052. It verilates the block without the testbench
        files, whose delays a block build refuses. It keeps the block's model

@@ -485,8 +485,14 @@ time.
 Results
 ~~~~~~~
 
-``make coverage COVERAGE_JOBS=2`` passes with 97.4% of lines (1,558 of
-1,600 points) and 95.5% of branches (1,649 of 1,726). It took 3 min 47 s,
+In the clean CI run of the README (``make coverage COVERAGE_REUSE=1`` after
+``VSIM_COVERAGE=1 make test``), coverage passed with 97.4% of lines (1,797
+of 1,845 points) and 95.9% of branches (1,911 of 1,992) over 29 coverage
+files, and every one of the 68 cover points was hit. The per-unit table
+below is from an earlier run on older sources, with fewer units and tests.
+
+That earlier ``make coverage COVERAGE_JOBS=2`` passed with 97.4% of lines
+(1,558 of 1,600 points) and 95.5% of branches (1,649 of 1,726). It took 3 min 47 s,
 because Verilator reused the builds of earlier runs. A run from a clean
 ``build`` folder builds every testbench as well, which the top testbench
 dominates. The "before" figures are those of the same RTL with the earlier

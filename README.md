@@ -96,27 +96,40 @@ lists every open point.
 You need Verilator 5, slang, SymbiYosys with Yices, Python 3 with NumPy and
 SciPy, and the team's synthesis and simulation tools, which are named in
 `tools/README.rst`. The test command is `make test`. CI runs `bash .ci/run`,
-which installs the Python packages and runs `make lint elab formal mutants test
-coverage`, ending with the closing line of the tests. A clean run took 69
-minutes on 8 cores (208 tests, 13 proofs, 46 planted faults of which 44
-were run and killed or proved equivalent, coverage passed), with the
-Verilator build of the top testbench the longest test (28 minutes). It has
-not been measured on two cores. `make coverage` reuses the Verilator builds of
-`make test`.
+which installs the Python packages, starts `make lint elab` in the
+background, runs the tests, the proofs and the planted faults from one job
+pool (`make test CHECKS=formal,mutants`, as many jobs at a time as `nproc`
+gives) and then merges the coverage that the Verilator tests of that pool
+wrote (`make coverage COVERAGE_REUSE=1`). It ends with the closing line of
+the tests. The top-level tests share one compiled image of the top
+testbench per build (`SIM_CACHE`, by default `build/sim_cache`) and one
+model run per case (`build/model_cache`). The test plan's "Run time in CI"
+gives the details.
+
+A clean run, from a fresh clone with `CI=true` and an empty `HOME`, ran 222
+tests, 13 proofs and 44 planted faults (the other 2 are waived) and passed
+coverage:
+
+| Cores | Run time | Longest job | Commit |
+| --- | --- | --- | --- |
+| 8 (`bash .ci/run` on an otherwise idle machine) | 23 minutes | `top_one_symbol_vl`, 418 s | `12121a9`. Its coverage step stopped on a fault of the coverage script, fixed in `6605981`, and passed in 1 s when run again on the same build folder |
+| 2 (`taskset -c 0,1 bash .ci/run`, so that `nproc` reports 2, with other jobs on the remaining cores) | MIN2 minutes | `top_one_symbol_vl`, SECS2 s | `6605981` |
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full and base builds |
 | `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make test` | every test of `dv/tests.list` (unit, model and top-level), ending with `N passed, N failed` |
+| `make test CHECKS=formal,mutants` | the same, with the proofs and the planted faults in the same job pool |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (combining tags, pre-pilot buffer release, bank swaps, the SINR reader's word order) |
 | `make mutants` | the 46 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree): 43 to be killed by their test, 1 proved equivalent, 2 waived |
-| `make coverage` | line and branch coverage of the tests that run under Verilator, per unit and in total, against 90%, and the test plan's cover points over the top-level tests that passed, failing on a point not hit |
+| `make coverage` | line and branch coverage of the tests that run under Verilator, per unit and in total, against 90%, and the test plan's cover points over the top-level tests that passed, failing on a point not hit. `COVERAGE_REUSE=1` merges the files of a `VSIM_COVERAGE=1 make test` run instead of running the tests |
 | `make synth UNIT=...` | synthesis of one unit at the slow corner against `syn/esm.sdc` |
 | `make synth`, `make synth BUILD=base` | bottom-up synthesis of `esm_top`: each unit once, then the top with timing models of the units, outside CI (`syn/README.rst`, Whole block) |
 | `make sim TB=... F=...` | one testbench in the simulator (`RANDOM_INIT=N` starts the design from a random state) |
 | `make pnr UNIT=...` | synthesis, layout and layout checks of one unit, and equivalence of its routed netlist with the RTL, outside CI (`syn/README.rst`, Layout) |
 | `make gls UNIT=...` | the shortest top-level case with one unit's synthesized netlist in place of its RTL, and that netlist started from X, outside CI |
+| `make equiv UNIT=... REF=...` | equivalence of one module with its sources at an earlier commit, both directions, outside CI (`syn/README.rst`, Equivalence with an earlier commit) |
 
 Every top-level test runs the bit-true model in `dv/model` on a case of
 `dv/tests/cases`, plays the generated port samples through `esm_top` and
@@ -137,7 +150,7 @@ compares every output beat and counter with the model.
 | SINR unit rate, 16 layers | one PRB per 24 cycles | 23.13 cycles per PRB | `make test TESTS=sinr_rate_s4` |
 | Clock, 491.52 MHz, slow corner, every unit synthesized alone | no negative slack | missed by `esm_sinr`, -7 ps on the current sources; every other unit met in its own run on the sources before the named widths, worst +1 ps (`esm_regs`) | `make synth UNIT=...` |
 | Clock of the whole block, bottom-up (units, then `esm_top` timed by the timing analyzer with the models that its `write_timing_model` writes of each unit) | no negative slack | full build missed: `esm_top` +207 ps, but `esm_sinr` -42 ps in its own run; 9.65 million cells, 1.73 million registers, 11,999 SRAM macros, 5.39 mm2. Base build met: `esm_top` +330 ps, worst unit +2 ps, 8.08 million cells | `make synth`, `make synth BUILD=base` |
-| Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl`, and the test plan's cover points over the top-level tests | at least 90%, every cover point hit | 97.4% of lines, 95.3% of branches, 61 of 61 cover points | `make coverage` |
+| Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl`, and the test plan's cover points over the top-level tests | at least 90%, every cover point hit | 97.4% of lines, 95.9% of branches, 68 of 68 cover points | `make coverage` |
 | Layout of units alone at WC and BC: every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all checks pass | 10 of the 24 units and sub-units laid out pass every check (among them `esm_sched` and `esm_slice_bank` in their second layouts, after their input-to-output paths were registered); `esm_regs` misses in two layouts (best -178 ps setup, -129 ps hold); six sub-units of detection, calibration and SINR miss on paths from an input through logic to an output; `esm_ldl_fram` misses setup by 89 ps; the detection queues and tag delay, `esm_export`, the SINR engine and the four-engine SINR array end with router violations at macro edges; `esm_ldl_norm` meets timing but its equivalence check was stopped; `esm_fft`, `esm_mf`, `esm_chest`, `esm_comb`, `esm_cal_pre`, `esm_cal_sweep` and the LDL^H array at a reduced count are not laid out (see `syn/README.rst`, Layout) | `make pnr UNIT=...` |
 | Unit netlists in `top_one_symbol`, and started from X | pass, every control output known after reset | 12 unit netlists pass `top_one_symbol`; 14 leave reset with every control output known; the `esm_top` netlist not run | `make gls UNIT=...` |
 
