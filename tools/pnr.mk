@@ -61,3 +61,15 @@ GLS_RUN = netlist=$(GLS_LAYOUT_NETLIST); \
 	GLS_MACRO_MODELS=$(MACRO_MODELS) GLS_CELL_MODELS="$(GLS_CELL_MODELS)" \
 	GLS_CHECKERS="$(CHECKERS)" GLS_TB_LIST=dv/tb/top.f \
 	bash tools/gls.sh $(UNIT) $$netlist $(GLS_OUT)
+
+# Gate-level runs of the whole-block netlist of a make synth run in GLS_SYNTH:
+# the netlist started from X, and the shortest top-level case for at most GLS_RUN_SECONDS
+GLS_SYNTH ?= build/synth
+GLS_MEMORY_KB ?= 14000000
+GLS_RUN_SECONDS ?= 1800
+GLS_BLOCK_OUT ?= build/gls/$(BUILD)/esm_top
+GLS_BLOCK_RUN = GLS_CASE=$(GLS_CASE) GLS_SEED=$(GLS_SEED) GLS_THREADS=$(GLS_THREADS) \
+	GLS_BUILD=$(BUILD) GLS_LIST=$(BUILD_LIST) GLS_MACRO_MODELS=$(MACRO_MODELS) \
+	GLS_CELL_MODELS="$(GLS_CELL_MODELS)" GLS_TB_LIST=dv/tb/top.f \
+	GLS_MEMORY_KB=$(GLS_MEMORY_KB) GLS_RUN_SECONDS=$(GLS_RUN_SECONDS) \
+	bash tools/gls_block.sh $(GLS_SYNTH) $(GLS_BLOCK_OUT)
