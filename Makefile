@@ -47,7 +47,7 @@ include tools/synth.mk
 include tools/pnr.mk
 include tools/equiv.mk
 
-.PHONY: lint elab sim vsim test synth mutants formal coverage pnr gls equiv
+.PHONY: lint elab sim vsim test synth mutants formal coverage pnr gls gls-block equiv
 
 # Lint each build with Verilator and slang
 lint: $(addprefix lint-,$(BUILDS))
@@ -138,6 +138,11 @@ pnr:
 gls:
 	@test -n "$(filter command line environment,$(origin UNIT))" || { echo "gls: set UNIT"; exit 1; }
 	@$(GLS_RUN)
+
+# Start the whole-block netlist of a make synth run from X, and run the shortest
+# top-level case on it (GLS_SYNTH, GLS_RUN_SECONDS). Outside CI.
+gls-block:
+	@$(GLS_BLOCK_RUN)
 
 # Prove UNIT equal to its sources at commit REF, with the modules of BOXES as
 # black boxes on both sides. Outside CI.

@@ -85,11 +85,22 @@ run.
        ``esm_cal_sweep``, ``esm_cal_pre``, ``esm_mf``, ``esm_comb`` and
        ``esm_chest`` have not been laid out, because the layouts waited for
        the machine's shared memory lock.
-       The netlist of ``esm_top`` has had no gate-level run, because no
-       whole-block netlist exists. The synthesized netlists of 12 units
-       passed ``top_one_symbol`` in place of their RTL (``make gls``), and
+       The whole-block netlist of ``esm_top`` has had no gate-level run
+       (see "Gate-level run of the whole netlist"). The synthesized
+       netlists of 12 units passed ``top_one_symbol`` in place of their RTL
+       (``make gls``), and
        those of 14 units left reset from X with every control output known
        (see the synthesis README, Layout).
+   * - Gate-level run of the whole netlist
+     - not run
+     - ``make gls-block`` could not simulate the full-build netlist of
+       ``esm_top`` (9.65 million cells). Within the 14 GB address-space
+       limit the simulator ran out of memory before the first cycle, at
+       11.5 GB resident, both for the start from X and for
+       ``top_one_symbol``. Elaboration alone took 6.9 GB. No cycle was simulated, so the rate of
+       the whole netlist and whether it finishes ``top_one_symbol`` in two
+       hours are not known, and its control outputs after reset have not
+       been checked (see the synthesis README, Whole-block netlist).
    * - Layout of esm_regs
      - missed target
      - Two layouts, both with every net routed, no router DRC violation and
