@@ -129,7 +129,7 @@ coverage:
 | `make sim TB=... F=...` | one testbench in the simulator (`RANDOM_INIT=N` starts the design from a random state) |
 | `make pnr UNIT=...` | synthesis, layout and layout checks of one unit, and equivalence of its routed netlist with the RTL, outside CI (`syn/README.rst`, Layout) |
 | `make gls UNIT=...` | the shortest top-level case with one unit's synthesized netlist in place of its RTL, and that netlist started from X, outside CI |
-| `make gls-block` | the whole-block netlist of a `make synth` run started from X, and the shortest top-level case on it, outside CI; it runs out of memory on this machine (`syn/README.rst`, gate-level runs) |
+| `make gls-block` | the whole-block netlist of a `make synth` run started from X, and the shortest top-level case on it, outside CI; it runs out of memory on this machine (`syn/README.rst`, Gate-level simulation) |
 | `make equiv UNIT=... REF=...` | equivalence of one module with its sources at an earlier commit, both directions, outside CI (`syn/README.rst`, Equivalence with an earlier commit) |
 
 Every top-level test runs the bit-true model in `dv/model` on a case of
