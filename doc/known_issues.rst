@@ -128,9 +128,9 @@ run.
        attempt).
    * - Router violations at macro edges
      - missed target
-     - Four layouts leave router DRC violations, nearly all on M4 at the
+     - Five layouts leave router DRC violations, nearly all on M4 at the
        vertical edges of their RAM macros. Each of the best attempts below
-       has the macros placed with the 2 um halo.
+       but that of ``esm_fft`` has the macros placed with the 2 um halo.
 
        * ``esm_det_delay`` as the tag delay: 81 violations (metal, corner
          and end-of-line spacing, no short) along the right edge of one of
@@ -153,6 +153,12 @@ run.
          violations, 247 of them shorts, with 8 ``fakeregfile_128x64``
          macros on a 135 um core, one attempt, with no timing or
          equivalence check (``make pnr UNIT=esm_export PNR_CORES=3``).
+       * ``esm_fft``: 320 violations, one of them a short on M5 and 313 on
+         M4, all in one column along the right edge of a mirrored
+         ``fakeregfile_128x64`` macro, with 186 macros on a 465 um core,
+         one attempt. The extraction refuses the short, so no timing,
+         halo or equivalence check ran (``make pnr UNIT=esm_fft
+         PNR_CORES=3``).
    * - Layout of esm_ldl_fram
      - missed target
      - ``make pnr UNIT=esm_ldl_fram PNR_CORES=3`` misses setup at WC by
