@@ -208,6 +208,10 @@ run.
          ``push_data``: setup -352.1 ps at WC and -228.7 ps at BC, and hold
          -0.5 ps at BC on the registered output ``push_data``
          (``make pnr UNIT=esm_det_output PNR_CORES=3``)
+       * ``esm_cal_pre``, ``sol_ref`` to ``pre_resp_rd_addr``: setup
+         -243.3 ps at WC and -180.1 ps at BC, hold -41.3 ps at WC and
+         -81.5 ps at BC on the same path
+         (``make pnr UNIT=esm_cal_pre PNR_CORES=3``)
    * - Port clock of the unit layouts
      - weakness
      - Each unit layout times its ports against a virtual clock with one
