@@ -99,7 +99,8 @@ results=$flow/results/asap7/$tag/base
 logs=$flow/logs/asap7/$tag/base
 if [ "$from" = equivalence ]; then
   [ -f "$results/6_final.v" ] || fail "no routed netlist to check"
-  sed -i '/^equivalence /d' "$times"
+  # Drop the earlier check's record, with the exit or signal line that time wrote above it
+  sed -i -e '/^Command /{N;/\nequivalence /d;}' -e '/^equivalence /d' "$times"
   sed -i '/^equivalence \|^reference \|^COMPLETED\|^FAILED/d' "$out/status.txt"
 else
   : > "$times"
