@@ -72,19 +72,17 @@ run.
      - not run
      - The block has no layout of its own. ``make pnr`` lays it out unit by
        unit. ``esm_ingest``, ``esm_rbslice``, ``esm_rbmux``, ``esm_demap``,
-       ``esm_calacc``, ``esm_ldl_engine``, ``esm_sinr_log``, the row
-       delay of ``esm_det_delay`` and one stage of the detection solver
+       ``esm_calacc``, ``esm_ldl_engine``, ``esm_ldl_norm``,
+       ``esm_sinr_log``, ``esm_cal_sweep``, ``esm_mf``, ``esm_comb``, the
+       row delay of ``esm_det_delay`` and one stage of the detection solver
        (``esm_det_stage``) passed every check, and so did
        ``esm_sched`` and ``esm_slice_bank`` in their second layouts.
        ``esm_regs`` and ``esm_ldl_fram`` missed timing, the SINR engine and
-       array, the tag delay, both ``esm_det_queue`` entries and
-       ``esm_export`` missed the router DRC check, and six sub-units missed
-       on a path from an input to an output (rows below). ``esm_ldl_norm``
-       passed every layout check, but its equivalence check was stopped
-       unfinished after 12 minutes, so it has not passed. ``esm_fft``,
-       ``esm_cal_sweep``, ``esm_cal_pre``, ``esm_mf``, ``esm_comb`` and
-       ``esm_chest`` have not been laid out, because the layouts waited for
-       the machine's shared memory lock.
+       array, the tag delay, both ``esm_det_queue`` entries, ``esm_export``,
+       ``esm_fft`` and ``esm_chest`` missed the router DRC check, and seven
+       sub-units missed on a path from an input to an output (rows below).
+       Every entry of ``PNR_UNITS`` has been laid out, and the logic of
+       ``esm_top`` outside its units has not.
        The whole-block netlist of ``esm_top`` has had no gate-level run
        (see "Gate-level run of the whole netlist"). The synthesized
        netlists of 12 units passed ``top_one_symbol`` in place of their RTL
@@ -128,9 +126,10 @@ run.
        attempt).
    * - Router violations at macro edges
      - missed target
-     - Five layouts leave router DRC violations, nearly all on M4 at the
+     - Six layouts leave router DRC violations, nearly all on M4 at the
        vertical edges of their RAM macros. Each of the best attempts below
-       but that of ``esm_fft`` has the macros placed with the 2 um halo.
+       but those of ``esm_fft`` and ``esm_chest`` has the macros placed
+       with the 2 um halo.
 
        * ``esm_det_delay`` as the tag delay: 81 violations (metal, corner
          and end-of-line spacing, no short) along the right edge of one of
@@ -159,6 +158,11 @@ run.
          one attempt. The extraction refuses the short, so no timing,
          halo or equivalence check ran (``make pnr UNIT=esm_fft
          PNR_CORES=3``).
+       * ``esm_chest``: the router stopped with unrouted nets and 1,174
+         violations, 166 of them shorts and 984 on M4, with 259 macros on
+         a 506 um core, one attempt. 1,168 lie within 1 um of a vertical
+         edge of a ``fakeregfile_128x64`` macro. No timing, halo or
+         equivalence check ran (``make pnr UNIT=esm_chest PNR_CORES=3``).
    * - Layout of esm_ldl_fram
      - missed target
      - ``make pnr UNIT=esm_ldl_fram PNR_CORES=3`` misses setup at WC by
