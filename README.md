@@ -113,7 +113,7 @@ coverage:
 | Cores | Run time | Longest job | Commit |
 | --- | --- | --- | --- |
 | 8 (`bash .ci/run` on an otherwise idle machine) | 23 minutes | `top_one_symbol_vl`, 418 s | `12121a9`. Its coverage step stopped on a fault of the coverage script, fixed in `6605981`, and passed in 1 s when run again on the same build folder |
-| 2 (`taskset -c 0,1 bash .ci/run`, so that `nproc` reports 2, with other jobs on the remaining cores) | MIN2 minutes | `top_one_symbol_vl`, SECS2 s | `6605981` |
+| 2 (`taskset -c 0,1 bash .ci/run`, so that `nproc` reports 2, with layouts on the other cores for most of the run) | 84 minutes | `top_one_symbol_vl`, 497 s | `6605981` |
 
 | Target | What it does |
 | --- | --- |
