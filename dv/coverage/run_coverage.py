@@ -20,13 +20,17 @@ COVER_POINTS = ROOT / "dv" / "coverage" / "cover_points.txt"
 DESIGN_PREFIX = "rtl/"
 
 
-def read_vsim_tests():
-    tests = []
+def test_lines():
+    # Name and command of every test line, without comments and job pool markers
     for line in TEST_LIST.read_text().splitlines():
         line = line.strip()
-        if not line or line.startswith(("#", "@")):
-            continue
-        name, command = line.split(None, 1)
+        if line and not line.startswith(("#", "@")):
+            yield line.split(None, 1)
+
+
+def read_vsim_tests():
+    tests = []
+    for name, command in test_lines():
         if re.search(r"\bmake\s+(-s\s+)?vsim\b", command):
             match = re.search(r"\bOUT=(\S+)", command)
             if not match:
@@ -38,11 +42,7 @@ def read_vsim_tests():
 def read_top_tests():
     # Tests of the top testbench and their output folders
     tests = []
-    for line in TEST_LIST.read_text().splitlines():
-        line = line.strip()
-        if not line or line.startswith(("#", "@")):
-            continue
-        name, command = line.split(None, 1)
+    for name, command in test_lines():
         match = re.search(r"\bOUT=(\S+)", command)
         if re.search(r"\bTB=tb_top\b", command) and match:
             tests.append((name, ROOT / match.group(1)))
@@ -52,11 +52,7 @@ def read_top_tests():
 def read_unit_cover_tests():
     # Unit tests whose output folder holds a cover file from their checker
     tests = []
-    for line in TEST_LIST.read_text().splitlines():
-        line = line.strip()
-        if not line or line.startswith(("#", "@")):
-            continue
-        name, command = line.split(None, 1)
+    for name, command in test_lines():
         match = re.search(r"\bOUT=(\S+)", command)
         if match and not re.search(r"\bTB=tb_top\b", command) and \
                 (ROOT / match.group(1) / "cover.txt").exists():
