@@ -573,8 +573,16 @@ run.
    * - Region refill while backlog is pending
      - weakness
      - The scheduler's unit tests never refill a region that still holds
-       backlog. The discard count of that case is covered by the formal
-       proof only.
+       backlog. At the top level ``top_backlog_discard`` does it under a
+       sink hold-off, checked by rule, and ``top_backlog_refill`` without
+       backpressure, where the discard count and every PRB that leaves come
+       from the model. The model's backlog schedule has no credit counter,
+       so it is exact only while the PRBs with layers in flight hold fewer
+       than 160 credits. A backlog PRB returns its 12 credits about 300
+       cycles after its launch, so a drain of more than 13 such PRBs back to
+       back waits for credits in the design and not in the model.
+       ``backlog_refill`` therefore gives layers to only ten of its 85 PRBs.
+       A refill that cuts a long drain of full PRBs has no exact prediction.
    * - Waived mutants
      - weakness
      - Two of the 30 planted faults are waived with reasons in

@@ -1176,6 +1176,14 @@ Tests
        70,000 cycles from the first beat: the second slot's pre-pilot
        symbols take the regions of the first slot's undrained backlog, which
        is discarded and counted
+   * - ``top_backlog_refill``
+     - ``backlog_refill``
+     - two slots of three pre-pilot data symbols and an occasion in the
+       last symbol, 85 PRBs of which ten carry layers, CP 0 of 67 samples,
+       no backpressure: the second slot's first symbol refills region 0
+       after PRBs 0 to 80 of the first slot's symbol 0 were launched, so
+       PRBs 78 to 80 leave and 81, 82 and 84 never do, and
+       ``BACKLOG_DISCARD`` reads 1, all from the model
    * - ``top_commit_codes``
      - ``commit_codes``
      - a sequence of refused commits with codes 2 to 7, 9 to 12 and 16 to
