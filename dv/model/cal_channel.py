@@ -31,6 +31,7 @@ class CalSettings:
         self.stepping = bool(config.get("stepping", True))
         self.skipped = [list(symbol) for symbol in config.get("skipped", [])]
         self.ref_unity = bool(config.get("ref_unity", False))
+        self.ctrl_writes = [dict(write) for write in config.get("ctrl_writes", [])]
 
     def run_groups(self):
         """G of a run: 0 and values above 16 count as 16."""
@@ -114,27 +115,63 @@ class CalChannel:
         return ratio / ratio[settings.ref][None, :]
 
 
+def restart_symbols(case, settings):
+    """Calibration symbols at which the radio starts its group cycle again after a host write of
+    CAL_CTRL: the anchor symbol of a write before it, or the next calibration symbol after the
+    anchor of a write while it is in flight."""
+    cal_symbols = [(slot_index, s) for slot_index in range(len(case.slot_numbers))
+                   for s in range(P.SYM_PER_SLOT) if case.symbol_types[s] == P.SYMT_CAL]
+    restarts = {}
+    for write in settings.ctrl_writes:
+        if not write.get("radio_restart", True):
+            continue
+        anchor = (int(write["slot"]), int(write["symbol"]))
+        if anchor not in cal_symbols:
+            raise ValueError(f"CAL_CTRL write anchored at slot {anchor[0]} symbol {anchor[1]}, "
+                             f"which is not a calibration symbol")
+        in_flight = int(write["offset"]) >= 0
+        index = cal_symbols.index(anchor) + int(in_flight)
+        if index < len(cal_symbols):
+            restarts[cal_symbols[index]] = in_flight
+    return restarts
+
+
 def run_schedule(case, settings):
     """(group, step, run) of every calibration symbol, keyed by (slot index, symbol). Every symbol
-    takes the next calibration symbol position, so the radio keeps its group cycle. A symbol listed
-    as skipped still sends its group, with run None, and the run numbers count the cycles that
-    are accumulated."""
+    takes the next calibration symbol position, so the radio keeps its group cycle, except that it
+    starts the cycle again after a host write of CAL_CTRL (see restart_symbols), which abandons
+    the cycle in progress. A symbol listed as skipped still sends its group, with run None, and
+    the run numbers count the cycles that are accumulated."""
     schedule = {}
     length = 4 * settings.run_groups()
     skipped = {tuple(symbol) for symbol in settings.skipped}
+    restarts = restart_symbols(case, settings)
     n = 0
     runs = 0
     lost = False
+    cycle = []
     for slot_index in range(len(case.slot_numbers)):
         for s in range(P.SYM_PER_SLOT):
             if case.symbol_types[s] != P.SYMT_CAL:
                 continue
+            # Drop the cycle that the write abandoned: a part cycle, or a whole one whose last
+            # symbol was in flight at the write
+            key = (slot_index, s)
+            if key in restarts and (n % length != 0 or restarts[key]):
+                if n % length == 0 and cycle and not lost:
+                    runs -= 1
+                for old in cycle:
+                    group, step, _ = schedule[old]
+                    schedule[old] = (group, step, None)
+                n = 0
             position = n % length
             if position == 0:
                 lost = False
+                cycle = []
             if (slot_index, s) in skipped:
                 lost = True
             schedule[(slot_index, s)] = (position // 4, position % 4, None if lost else runs)
+            cycle.append((slot_index, s))
             n += 1
             if position == length - 1 and not lost:
                 runs += 1

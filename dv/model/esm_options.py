@@ -192,6 +192,12 @@ def sweep_count(field):
 START_PASSES = 2
 COMMON_MODE_CYCLES = 620
 
+# A host write of CAL_CTRL must keep this far from the first RE and the end of every calibration
+# symbol, and the reads after it take at most READ_SPAN cycles, in which no symbol may end and no
+# solve may complete
+WRITE_MARGIN = 48
+READ_SPAN = 1500
+
 
 def solve_cycles(desc):
     """Nominal cycles of a solve from its start to evt_cal_done, after the solve schedule of the
@@ -264,6 +270,9 @@ class OptionModel:
         self.corrections = [[UNITY] * R.CAL_MAX_SUBBANDS for _ in range(P.NUM_ANT)]
         self.cor_sb_prbs = 0
         self.solved = False
+        self.ctrl_solved = False
+        self.skip_flag = False
+        self.ctrl_writes = []
         self.solves = []
         self.ended = []
         self.no_anchor = False
@@ -275,17 +284,59 @@ class OptionModel:
         self.counters = {"CAL_DONE": 0, "EXPORT_ABORT": 0, "EXPORT_ERR": 0, "SINR_DROP": 0}
 
     # Calibration runs
+    def symbol_span(self, readout):
+        """First-RE cycle and end cycle of a calibration symbol: the first RE is issued 24 cycles
+        after the readout start, and the symbol ends CAL_ADVANCE_DELAY cycles after its last RE."""
+        n_prb = self.model.slot_info[readout["slot"]]["n_prb"]
+        return readout["rs"] + 24, readout["rs"] + 24 * n_prb + 22 + R.CAL_ADVANCE_DELAY
+
+    def place_writes(self):
+        """Cycle of every host write of CAL_CTRL and the symbol in flight at it, if any."""
+        cal = [r for r in self.model.readouts if r["kind"] == P.KIND_CAL]
+        writes = []
+        for write in self.cal.ctrl_writes:
+            anchor = (int(write["slot"]), int(write["symbol"]))
+            readout = next((r for r in cal if (r["slot"], r["sym"]) == anchor), None)
+            if readout is None:
+                raise ValueError(f"CAL_CTRL write anchored at slot {anchor[0]} symbol {anchor[1]}, "
+                                 f"which is not a calibration symbol")
+            cycle = readout["rs"] + int(write["offset"])
+            value = int(write.get("value", (1 << R.REG_CAL_ENABLE_BIT)
+                                  | ((self.cal.groups & 0x1F) << R.REG_CAL_GROUPS_LSB)))
+            in_flight = None
+            for r in cal:
+                first, last = self.symbol_span(r)
+                if first - WRITE_MARGIN <= cycle <= last + WRITE_MARGIN:
+                    if not first + WRITE_MARGIN <= cycle <= last - WRITE_MARGIN:
+                        raise ValueError(f"CAL_CTRL write at cycle {cycle} is within {WRITE_MARGIN} "
+                                         f"cycles of the first RE ({first}) or the end ({last}) of "
+                                         f"calibration symbol {r['slot']}/{r['sym']}")
+                    in_flight = r
+                elif cycle < last <= cycle + READ_SPAN:
+                    raise ValueError(f"calibration symbol {r['slot']}/{r['sym']} ends at cycle "
+                                     f"{last}, inside the reads after the CAL_CTRL write at {cycle}")
+            if in_flight is None and int(write["offset"]) >= 0:
+                raise ValueError(f"CAL_CTRL write at cycle {cycle} has a positive offset but no "
+                                 f"symbol in flight")
+            writes.append({"cycle": cycle, "value": value, "in_flight": in_flight,
+                           "anchor": anchor})
+        return sorted(writes, key=lambda write: write["cycle"])
+
     def run_calibration(self):
         """Accumulate, read back and solve every completed run, in time order.
 
         Every calibration symbol advances the symbol position p modulo 4 G, accumulated or
         skipped. A run arms only at p = 0 and only once the solve of the run before it has started,
         so a run that completes while the solve before it still runs leaves its solve waiting and
-        the symbols up to the first p = 0 after that solve starts are skipped. Returns the solves
-        as ("solve", earliest finish, latest finish, run).
+        the symbols up to the first p = 0 after that solve starts are skipped. A host write of
+        CAL_CTRL clears p and SKIPPED and abandons a run that has begun (p above 0 or a symbol in
+        flight), and a symbol in flight at the write leaves p at 0. Returns the solves as
+        ("solve", earliest finish, latest finish, run) and the writes as ("ctrl", cycle, cycle,
+        write).
         """
         model, settings = self.model, self.cal
         length = 4 * settings.run_groups()
+        enable = True
         position = 0
         buffers = [[{"re": None, "im": None, "ok": False} for _ in range(2)]
                    for _ in range(P.NUM_SLICES)]
@@ -293,10 +344,38 @@ class OptionModel:
         events = []
         pending = None
         finish = None
-        for readout in model.readouts:
-            if readout["kind"] != P.KIND_CAL:
+
+        # Take symbols at their first RE and host writes at their cycle, in time order
+        writes = self.place_writes()
+        timeline = [(self.symbol_span(r)[0], 1, r) for r in model.readouts if r["kind"] == P.KIND_CAL]
+        timeline += [(write["cycle"], 0, write) for write in writes]
+        timeline.sort(key=lambda item: (item[0], item[1]))
+        for _, is_symbol, item in timeline:
+            if not is_symbol:
+                write = item
+                cut = write["in_flight"]
+                abandoned = run is not None and (position > 0 or cut is not None)
+                if abandoned:
+                    self.log(f"options: CAL_CTRL write at cycle {write['cycle']} abandons the run "
+                             f"begun at slot {run['first'][0]} symbol {run['first'][1]}, at run "
+                             f"symbol {position}")
+                    run = None
+                enable = bool((write["value"] >> R.REG_CAL_ENABLE_BIT) & 1)
+                groups = (write["value"] >> R.REG_CAL_GROUPS_LSB) & 0x1F
+                length = 4 * (16 if groups == 0 or groups > 16 else groups)
+                position = 0
+                self.skip_flag = False
+                write.update(abandoned=abandoned, skips=len(self.skipped))
+                self.ctrl_writes.append(write)
+                events.append(("ctrl", write["cycle"], write["cycle"], write))
                 continue
+            readout = item
             slot_index, s = readout["slot"], readout["sym"]
+            if not enable:
+                self.log(f"options: calibration symbol at slot {slot_index} symbol {s} ignored, "
+                         f"ENABLE is clear")
+                continue
+            cut = next((w for w in writes if w["in_flight"] is readout), None)
 
             # Arm at position 0 once the solve of the last completed run has started
             if position == 0 and run is None:
@@ -312,6 +391,7 @@ class OptionModel:
                 self.log(f"options: calibration symbol at slot {slot_index} symbol {s} skipped at "
                          f"position {position}, the solve before starts from cycle {pending[0]}")
                 self.skipped.append((slot_index, s))
+                self.skip_flag = True
                 position = (position + 1) % length
                 continue
 
@@ -334,9 +414,10 @@ class OptionModel:
                 run["words"][group] = [cal_readback(buffers[port][group % 2])
                                        for port in range(P.NUM_SLICES)]
 
-            # Close the run after its last symbol and place its solve
+            # Close the run after its last symbol and place its solve. A last symbol in flight at
+            # a write never ends the run, because the write abandons it first.
             position += 1
-            if position < length:
+            if position < length or cut is not None:
                 continue
             position = 0
             done = readout["end"] + R.CAL_ADVANCE_DELAY
@@ -388,6 +469,7 @@ class OptionModel:
         self.saturated_count += sum(sum(row) for row in result["saturated"])
         self.cor_sb_prbs = desc["cal_sb_prbs"]
         self.solved = True
+        self.ctrl_solved = True
         self.counters["CAL_DONE"] += 1
         self.solves.append(run)
 
@@ -436,13 +518,67 @@ class OptionModel:
         # One beat per cycle and a few cycles of readback per PRB
         return start + n_export * (P.NUM_SLICES * 8 + 8) + 64
 
+    def host_write(self, write, timed):
+        """State after a host write of CAL_CTRL, and the reads that the testbench makes right
+        after it: CAL_CTRL, CAL_STATUS, the calibration counters, STATUS and the first
+        corrections of every subband, with irq under a mask of the CAL_DONE status bit."""
+        cycle = write["cycle"]
+        for _, _, kind, payload in timed:
+            if kind == "solve" and payload["finish"][0] - WRITE_MARGIN <= cycle + READ_SPAN \
+                    and cycle - WRITE_MARGIN <= payload["finish"][1]:
+                raise ValueError(f"CAL_CTRL write at cycle {cycle} comes too close to the "
+                                 f"completion window {payload['finish'][0]} to "
+                                 f"{payload['finish'][1]} of a solve")
+        self.ctrl_solved = False
+        self.log(f"options: CAL_CTRL write of {write['value']:08x} at cycle {cycle}"
+                 f"{' during symbol %d/%d' % (write['in_flight']['slot'], write['in_flight']['sym']) if write['in_flight'] else ''}"
+                 f", {'abandons the run' if write['abandoned'] else 'no run begun'}, "
+                 f"{self.counters['CAL_DONE']} solves done")
+        busy = any(run["end"] <= cycle < run["finish"][0] for run in self.runs)
+        last = self.ended[-1]["result"] if self.ended else None
+        status = (last["excluded"] if last else 0) << R.REG_CAL_EXCLUDED_LSB
+        status |= int(busy) << R.REG_CAL_BUSY_BIT
+        status |= (len(self.solves) % 2) << R.REG_CAL_BUFFER_BIT
+        status |= int(self.solved) << R.REG_CAL_SOLVED_ANY_BIT
+        status |= int(self.no_anchor) << R.REG_CAL_NO_ANCHOR_BIT
+        control = write["value"] & ((1 << R.REG_CAL_ENABLE_BIT) | (0x1F << R.REG_CAL_GROUPS_LSB))
+        done = self.counters["CAL_DONE"]
+        reads = [(R.REG_CAL_CTRL, control, 0xFFFFFFFF, "CAL_CTRL"),
+                 (CAL_STATUS, status, 0xFFFFFFFF, "CAL_STATUS"),
+                 (R.REG_CNT_CAL_DONE, done, 0xFFFFFFFF, "CNT_CAL_DONE"),
+                 (R.REG_CNT_CAL_SKIP, write["skips"], 0xFFFFFFFF, "CNT_CAL_SKIP"),
+                 (R.REG_CNT_CAL_SAT, self.saturated_count, 0xFFFFFFFF, "CNT_CAL_SAT"),
+                 (R.REG_STATUS, int(done > 0) << R.REG_STATUS_CAL_DONE_BIT,
+                  1 << R.REG_STATUS_CAL_DONE_BIT, "STATUS")]
+        for b in range(max(self.cal.subbands, 1)):
+            for i in range(8):
+                address = CAL_COR_BASE + 8 * (64 * b + i)
+                re, im = self.corrections[i][b]
+                reads.append((address, re & 0xFFFFFFFF, 0xFFFFFFFF, f"CAL_COR_I_{i}_{b}"))
+                reads.append((address + 4, im & 0xFFFFFFFF, 0xFFFFFFFF, f"CAL_COR_Q_{i}_{b}"))
+        write.update(reads=reads, irq_mask=1 << R.REG_STATUS_CAL_DONE_BIT, irq=int(done > 0))
+
+    def ctrl_lines(self):
+        """cal_ctrl.txt: every host write of CAL_CTRL in cycles after the first slot strobe, each
+        followed by its reads and the irq it expects."""
+        lines = []
+        for write in self.ctrl_writes:
+            lines.append(f"write {write['cycle'] + P.SLOT_START_DELAY} {write['value']:08x}")
+            lines += [f"read {address:05x} {data:08x} {mask:08x} {name}"
+                      for address, data, mask, name in write["reads"]]
+            lines.append(f"irq {write['irq_mask']:08x} {write['irq']}")
+        return lines
+
     def expected_reads(self, counters):
         """(address, data, name) of the AXI4-Lite reads after the run."""
         reads = [(R.REG_STATUS, status_word(counters), "STATUS")]
         if self.cal.enabled:
-            reads.append((R.REG_CAL_CTRL, (1 << R.REG_CAL_ENABLE_BIT)
-                          | ((self.cal.groups & 0x1F) << R.REG_CAL_GROUPS_LSB)
-                          | (int(self.solved) << R.REG_CAL_SOLVED_BIT), "CAL_CTRL"))
+            control = ((1 << R.REG_CAL_ENABLE_BIT) | ((self.cal.groups & 0x1F) << R.REG_CAL_GROUPS_LSB))
+            if self.ctrl_writes:
+                control = self.ctrl_writes[-1]["value"] & ((1 << R.REG_CAL_ENABLE_BIT)
+                                                           | (0x1F << R.REG_CAL_GROUPS_LSB))
+            reads.append((R.REG_CAL_CTRL, control | (int(self.ctrl_solved) << R.REG_CAL_SOLVED_BIT),
+                          "CAL_CTRL"))
             reads += self.cal_reads()
         if self.export.enabled:
             reads += [(address, data, name) for (address, data), name in
@@ -474,7 +610,7 @@ class OptionModel:
         status |= self.open_position << R.REG_CAL_RUN_SYMBOL_LSB
         status |= (len(self.solves) % 2) << R.REG_CAL_BUFFER_BIT
         status |= int(self.solved) << R.REG_CAL_SOLVED_ANY_BIT
-        status |= int(bool(self.skipped)) << R.REG_CAL_SKIPPED_BIT
+        status |= int(self.skip_flag) << R.REG_CAL_SKIPPED_BIT
         status |= int(self.no_anchor) << R.REG_CAL_NO_ANCHOR_BIT
         reads.append((CAL_STATUS, status, "CAL_STATUS"))
         for half in range(2):
@@ -513,6 +649,11 @@ class OptionModel:
                         "excluded": run["result"]["excluded"]} for run in self.solves],
             "skipped": [list(symbol) for symbol in self.skipped],
             "open_run_symbol": getattr(self, "open_position", 0),
+            "ctrl_writes": [{"cycle": write["cycle"], "value": write["value"],
+                             "abandoned": write["abandoned"],
+                             "in_flight": ([write["in_flight"]["slot"], write["in_flight"]["sym"]]
+                                           if write["in_flight"] else None)}
+                            for write in self.ctrl_writes],
             "exports": self.exports, "export_beats": len(self.memory),
             "sinr_beats": len(self.sinr_beats)}
 
@@ -546,6 +687,9 @@ class OptionModel:
         timed.sort(key=lambda item: item[0])
         busy_until = None
         for early, late, kind, payload in timed:
+            if kind == "ctrl":
+                self.host_write(payload, timed)
+                continue
             if kind == "solve":
                 self.log(f"options: calibration solve of the run ending at slot {payload['last'][0]} "
                          f"symbol {payload['last'][1]}, done between cycles {early} and {late}")

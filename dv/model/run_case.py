@@ -81,6 +81,13 @@ def write_option_outputs(outdir, options, model):
         print(f"run_case: {len(options.exports)} exports, {len(options.memory)} memory beats", flush=True)
     if not (options.cal.enabled or options.export.enabled):
         return
+    ctrl_file = outdir / "cal_ctrl.txt"
+    if options.ctrl_writes:
+        write_lines(ctrl_file, options.ctrl_lines())
+        print(f"run_case: {len(options.ctrl_writes)} host writes of CAL_CTRL during the run",
+              flush=True)
+    elif ctrl_file.exists():
+        ctrl_file.unlink()
     reads = options.expected_reads(model.counters)
     write_lines(outdir / "expected_reads.txt",
                 [f"{address:05x} {data:08x} {name}" for address, data, name in reads])
