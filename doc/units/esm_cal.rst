@@ -699,7 +699,8 @@ makes one read at a time, and checks:
   flagged, and come from inputs that held in the cycle before the switch.
 
 ``esm_cal_run_chk`` checks that the broadcast does not change while a
-calibration symbol is in flight, that a run is armed only at ``p = 0``, that
+calibration symbol is in flight, except that a write of ``CAL_CTRL`` may
+send it idle, that a run is armed only at ``p = 0``, that
 ``p`` changes only at the end of a symbol, a write of ``CAL_CTRL`` or a
 datapath reset, that it never passes ``4 G - 1``, and that a readback request
 rises only after a cycle in which the precompute did not hold the response

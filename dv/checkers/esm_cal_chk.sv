@@ -293,11 +293,31 @@ module esm_cal_run_chk (
   assert property (pos <= last_pos)
   else $error("esm_cal_run_chk: position beyond the group cycle");
 
-  // The broadcast holds while a calibration symbol is in flight
+  // The broadcast holds while a calibration symbol is in flight. A write of CAL_CTRL that
+  // abandons the run sends it idle at once, and the slices ignore step and buffer while it is.
   assert_broadcast_stable :
-  assert property (symbol_busy && !advance |=> $stable(cal_run_step) && $stable(cal_run_buf) &&
-                   !$rose(cal_run_active))
-  else $error("esm_cal_run_chk: run state changed within a calibration symbol");
+  assert property (symbol_busy && !advance |=> !$rose(cal_run_active) &&
+                   ($fell(cal_run_active) ? $past(reg_cal_ctrl_write) :
+                    (!cal_run_active || ($stable(cal_run_step) && $stable(cal_run_buf)))))
+  else
+    $error(
+        "esm_cal_run_chk: run state changed within a calibration symbol: active %b to %b, step %0d to %0d, buffer %b to %b, CAL_CTRL write %b",
+        $past(
+            cal_run_active
+        ),
+        cal_run_active,
+        $past(
+            cal_run_step
+        ),
+        cal_run_step,
+        $past(
+            cal_run_buf
+        ),
+        cal_run_buf,
+        $past(
+            reg_cal_ctrl_write
+        )
+    );
 
   // The readback guard holds a request until the precompute has left the response RAM
   assert_guard_request :
