@@ -329,7 +329,19 @@ run.
        between runs. Back-to-back runs lose the whole next group cycle when
        the last group's readback or the solve's start comes after the next
        calibration symbol's first RE. No test measures how close runs at
-       real symbol spacing come to that.
+       real symbol spacing come to that. ``top_cal_rewrite`` writes
+       ``CAL_CTRL`` in the middle of two runs, once between symbols and once
+       with a symbol in flight, and compares the abandon with the model.
+   * - Calibration broadcast at an abandon
+     - weakness
+     - The specification says that the calibration broadcast is constant
+       while any RE of a symbol is in flight. The calibration unit's document
+       sends it idle at once when a write of ``CAL_CTRL`` abandons a run, and
+       ``top_cal_rewrite`` saw the buffer bit fall with the active flag
+       while a symbol was in flight. The run checker ``esm_cal_run_chk``
+       allows this now, since the slices ignore step and buffer while the
+       flag is low. No test shows that the rest of that symbol is not
+       accumulated, because an abandoned run is never solved.
    * - Common-mode factor with an unconnected island
      - weakness
      - Rows that reach the reference through no chain of valid pairs still

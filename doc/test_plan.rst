@@ -142,7 +142,9 @@ The cases of the calibration change map to these tests:
   step 0 and buffer 0, and ``ENABLE`` is set by a write in the cycle of a symbol's
   first RE, so that symbol is skipped and counted with ``SKIPPED`` set,
   and the run arms after it at position 0. Every write at the start of a
-  run that finds a run armed at position 0 must leave it armed;
+  run that finds a run armed at position 0 must leave it armed.
+  ``top_cal_rewrite`` writes ``CAL_CTRL`` at the top level in the middle
+  of a run, once between symbols and once with a symbol in flight;
 * the reference of kept corrections: ``cal_back_to_back_s5``,
   ``cal_control_s12`` and ``top_cal_fields`` (antenna 3) flag antennas
   whose corrections an earlier solve made against another reference, and
@@ -1069,6 +1071,20 @@ Tests
      - three runs whose slots carry other references, masks, sweeps,
        ``S`` and ``SB_PRBS``, each run's symbols arriving while the solve
        before it runs, so every solve must keep the fields it copied
+   * - ``top_cal_rewrite``
+     - ``cal_rewrite``
+     - runs of two groups, two subbands and 2 sweeps, and the host writes
+       ``CAL_CTRL`` with its own value twice: between symbols at position
+       4 of the second run, and while symbol 6 of the third slot is in
+       flight at position 4 of the fourth run. After each write the
+       testbench reads ``CAL_CTRL`` (``SOLVED`` cleared), ``CAL_STATUS``
+       (position 0, ``SKIPPED`` clear), the calibration counters, the
+       ``CAL_DONE`` status bit with ``irq`` under its mask and the
+       corrections of antennas 0 to 7, which the last solve made. Each
+       abandoned run is followed by a run armed at the next symbol, whose
+       solve replaces the corrections, and the radio starts its group cycle
+       again at that symbol. The final reads show ``SOLVED`` clear, since
+       the last write came after the last solve, and position 2
    * - ``top_export_occasions``
      - ``export_occasions``
      - several occasions, region ring wrapping, image and exponent entries

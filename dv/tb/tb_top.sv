@@ -788,6 +788,71 @@ module tb_top;
     host.write_ok(REG_IRQ_MASK, 32'h0);
   endtask
 
+  // Host writes of CAL_CTRL during the run, from cal_ctrl.txt of the case: each write at its
+  // cycle after the first strobe, then the reads and the irq that the model expects right after it
+  bit cal_writes_done = 1'b1;
+
+  task automatic cal_ctrl_writes();
+    int fd = $fopen({case_dir, "/cal_ctrl.txt"}, "r");
+    string line;
+    string kind;
+    int number = 0;
+    longint at;
+    bit [31:0] value;
+    bit [31:0] address;
+    bit [31:0] expected;
+    bit [31:0] mask;
+    string name;
+    logic [31:0] data;
+    logic [1:0] resp;
+    if (fd == 0) return;
+    while ($fgets(line, fd) > 0) begin
+      number++;
+      if ($sscanf(line, "%s", kind) != 1) continue;
+      if (kind == "write") begin
+        if ($sscanf(line, "write %d %h", at, value) != 2) begin
+          fail($sformatf("cal_ctrl.txt:%0d: unparsed line", number));
+          break;
+        end
+        if (longint'(sys.cycle) > strobe0 + at) begin
+          fail($sformatf("CAL_CTRL write due in cycle %0d comes late", strobe0 + at));
+        end
+        while (longint'(sys.cycle) < strobe0 + at) @(negedge clk);
+        host.write(REG_CAL_CTRL, value, resp);
+        $display("tb_top: CAL_CTRL written with %08h in cycle %0d, response %b", value, sys.cycle,
+                 resp);
+        if (resp !== 2'b00) fail($sformatf("CAL_CTRL write answered %b", resp));
+      end else if (kind == "read") begin
+        if ($sscanf(line, "read %h %h %h %s", address, expected, mask, name) != 4) begin
+          fail($sformatf("cal_ctrl.txt:%0d: unparsed line", number));
+          break;
+        end
+        host.read_ok(address[19:0], data);
+        if ((data & mask) !== (expected & mask)) begin
+          fail($sformatf("after the CAL_CTRL write %s reads %08h, expected %08h under mask %08h",
+                         name, data, expected, mask));
+        end
+      end else if (kind == "irq") begin
+        if ($sscanf(line, "irq %h %h", mask, expected) != 2) begin
+          fail($sformatf("cal_ctrl.txt:%0d: unparsed line", number));
+          break;
+        end
+        host.write_ok(REG_IRQ_MASK, mask);
+        wait_cycles(6);
+        if (irq !== expected[0]) begin
+          fail($sformatf("after the CAL_CTRL write irq is %b under mask %08h, expected %0d", irq,
+                         mask, expected[0]));
+        end
+        host.write_ok(REG_IRQ_MASK, 32'h0);
+        $display("tb_top: reads after the CAL_CTRL write done in cycle %0d", sys.cycle);
+      end else begin
+        fail($sformatf("cal_ctrl.txt:%0d: unknown line %s", number, kind));
+        break;
+      end
+    end
+    $fclose(fd);
+  endtask
+
   // Flags of the accepted layer beats
   always @(posedge clk) begin
     if (cover_hits != null && sys.rst_n === 1'b1 && layer.tvalid === 1'b1 && layer.tready === 1'b1) begin
@@ -959,6 +1024,15 @@ module tb_top;
         program_slots();
       join_none
     end
+    if (test == "normal") begin
+      cal_writes_done = 1'b0;
+      fork
+        begin
+          cal_ctrl_writes();
+          cal_writes_done = 1'b1;
+        end
+      join_none
+    end
 
     case (test)
       "soft_reset": soft_reset_test();
@@ -966,6 +1040,7 @@ module tb_top;
       default: ;
     endcase
     wait_end();
+    while (!cal_writes_done) @(negedge clk);
     option_env.wait_done();
 
     // Final checks
