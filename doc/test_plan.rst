@@ -1200,6 +1200,15 @@ Tests
        after PRBs 0 to 80 of the first slot's symbol 0 were launched, so
        PRBs 78 to 80 leave and 81, 82 and 84 never do, and
        ``BACKLOG_DISCARD`` reads 1, all from the model
+   * - ``top_no_factor_reset``
+     - ``no_factor_reset``
+     - a datapath reset 35,000 cycles after the first strobe, when the
+       first slot's output has left, clears the factor valid bits. The
+       second slot has no occasion and three data symbols, which must be
+       dropped without a beat and count 3 on ``NO_FACTOR``, compared
+       exactly with ``+exact_counters=NO_FACTOR`` although the other
+       counters of a reset test are only bounded. The third slot brings
+       an occasion again and is detected in full
    * - ``top_commit_codes``
      - ``commit_codes``
      - a sequence of refused commits with codes 2 to 7, 9 to 12 and 16 to

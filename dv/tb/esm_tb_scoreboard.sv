@@ -684,6 +684,8 @@ class esm_scoreboard;
   longint counter_read[string];
   // Counters that the testbench predicts itself
   bit own_counter[string];
+  // Counters that a reset test still compares exactly, because the model predicts them in full
+  bit exact_counter[string];
 
   // Read every counter of expected_counters.txt and compare it with the model. After a
   // reset in mid-traffic (exact clear) the model's value is an upper bound, and the
@@ -723,7 +725,7 @@ class esm_scoreboard;
       counter_read[name] = longint'(value);
       status_count[bit_index] += longint'(value);
       if (own_counter.exists(name)) continue;
-      if (!exact) begin
+      if (!exact && !exact_counter.exists(name)) begin
         if (bit_index inside {0, 2}) continue;
         compared++;
         if (longint'(value) > longint'(expected)) begin

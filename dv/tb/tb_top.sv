@@ -143,6 +143,7 @@ module tb_top;
   longint bank_poll = 64;
   bit bank_probe;
   bit recommit;
+  string exact_list;
 
   // Tag fault on one slice's link into the combining network
   bit fault_on;
@@ -944,6 +945,7 @@ module tb_top;
     if (fault_on && (fault_slice < 0 || fault_slice >= NUM_SLICES || fault_count < 1))
       $fatal(1, "tb_top: bad tag fault settings");
     recommit = $test$plusargs("recommit");
+    if ($value$plusargs("exact_counters=%s", text)) exact_list = text;
     if (!(test inside {"normal", "soft_reset", "hard_reset"}))
       $fatal(1, "tb_top: unknown +test=%s", test);
     $display(
@@ -969,6 +971,18 @@ module tb_top;
     board = new(cfg, sys, layer_beats);
     if (!board.load()) $fatal(1, "tb_top: FAIL, the expected beats cannot be read");
     if (fault_on) fault_expect();
+    while (exact_list != "") begin
+      int comma = exact_list.len();
+      for (int i = 0; i < exact_list.len(); i++) begin
+        if (exact_list[i] == ",") begin
+          comma = i;
+          break;
+        end
+      end
+      board.exact_counter[exact_list.substr(0, comma - 1)] = 1;
+      $display("tb_top: counter %s compared exactly", exact_list.substr(0, comma - 1));
+      exact_list = comma < exact_list.len() ? exact_list.substr(comma + 1, exact_list.len() - 1) : "";
+    end
     sink = new(layer, sys, rng, layer_beats);
     if (!sink.configure(backpressure)) $fatal(1, "tb_top: unknown +backpressure=%s", backpressure);
     option_env = new(sys, axi, sinr, OPT_SINR != 0, OPT_CAL != 0, OPT_EXPORT != 0);
