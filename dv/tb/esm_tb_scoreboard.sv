@@ -757,6 +757,9 @@ class esm_scoreboard;
       end
     end
     $fclose(fd);
+    foreach (exact_counter[name]) begin
+      if (!counter_read.exists(name)) error($sformatf("no counter %s to compare exactly", name));
+    end
     if (exact) $display("scoreboard: %0d counters compared", compared);
     else $display("scoreboard: %0d counters read, %0d bounded by the model", number, compared);
   endtask

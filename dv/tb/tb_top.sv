@@ -807,6 +807,11 @@ module tb_top;
     logic [31:0] data;
     logic [1:0] resp;
     if (fd == 0) return;
+    if (test != "normal") begin
+      fail($sformatf("cal_ctrl.txt is not played in a %s test", test));
+      $fclose(fd);
+      return;
+    end
     while ($fgets(line, fd) > 0) begin
       number++;
       if ($sscanf(line, "%s", kind) != 1) continue;
@@ -1038,15 +1043,13 @@ module tb_top;
         program_slots();
       join_none
     end
-    if (test == "normal") begin
-      cal_writes_done = 1'b0;
-      fork
-        begin
-          cal_ctrl_writes();
-          cal_writes_done = 1'b1;
-        end
-      join_none
-    end
+    cal_writes_done = 1'b0;
+    fork
+      begin
+        cal_ctrl_writes();
+        cal_writes_done = 1'b1;
+      end
+    join_none
 
     case (test)
       "soft_reset": soft_reset_test();
