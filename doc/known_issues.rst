@@ -334,14 +334,12 @@ run.
        with a symbol in flight, and compares the abandon with the model.
    * - Calibration broadcast at an abandon
      - weakness
-     - The specification says that the calibration broadcast is constant
-       while any RE of a symbol is in flight. The calibration unit's document
-       sends it idle at once when a write of ``CAL_CTRL`` abandons a run, and
-       ``top_cal_rewrite`` saw the buffer bit fall with the active flag
-       while a symbol was in flight. The run checker ``esm_cal_run_chk``
-       allows this now, since the slices ignore step and buffer while the
-       flag is low. No test shows that the rest of that symbol is not
-       accumulated, because an abandoned run is never solved.
+     - A write of ``CAL_CTRL`` that abandons a run clears the calibration
+       broadcast's active flag at once, also while a symbol is in flight
+       (specification, Calibration). ``top_cal_rewrite`` makes such a write
+       in mid-symbol and the run checker ``esm_cal_run_chk`` allows only
+       this change within a symbol. No test shows that the rest of that
+       symbol is not accumulated, because an abandoned run is never solved.
    * - Common-mode factor with an unconnected island
      - weakness
      - Rows that reach the reference through no chain of valid pairs still

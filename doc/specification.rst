@@ -799,7 +799,9 @@ The calibration unit broadcasts the step, the accumulation buffer (the
 group's parity) and an active flag to the slices. A symbol ends, and
 ``p`` and the broadcast advance, ``CAL_ADVANCE_DELAY`` (64) cycles after the
 last calibration RE of the symbol was issued, so they are constant while any
-RE of a symbol is in flight.
+RE of a symbol is in flight. A write of ``CAL_CTRL`` that abandons a run is
+the exception: it clears the active flag at once, also in mid-symbol, and the
+slices ignore the step and the buffer while the flag is clear.
 
 The subbands come from the descriptor's ``D_CAL`` register: ``S`` subbands
 (1 to 8) of ``SB_PRBS`` PRBs each, the last one possibly shorter, so PRB
