@@ -59,7 +59,8 @@ run_layout() {
   eval "area=($area_words)"
 
   # Place and route from the netlist, with the stock flow's own steps after synthesis.
-  # The virtual clock of the ports follows the clock tree from the floorplan on.
+  # The virtual clock of the ports follows the clock tree from the floorplan on, until
+  # the layout checks take it over.
   step "place and route, $PNR_CORES cores"
   rm -rf "$flow"
   mkdir -p "$results"
@@ -69,7 +70,8 @@ run_layout() {
     DESIGN_CONFIG="$root/$PNR_CONFIG" WORK_HOME="$flow" FLOW_HOME="$PNR_FLOW_HOME" \
     DESIGN_NAME="$unit" DESIGN_NICKNAME="$tag" \
     SYNTH_NETLIST_FILES="$results/1_2_yosys.v" OPENROAD_EXE="$(command -v laypnr)" \
-    NUM_CORES="$PNR_CORES" PRE_FLOORPLAN_TCL="$root/tools/pnr_align.tcl" "${area[@]}" \
+    NUM_CORES="$PNR_CORES" PRE_FLOORPLAN_TCL="$root/tools/pnr_align.tcl" \
+    PRE_LAYOUT_CHECKS_TCL="$root/tools/pnr_checks.tcl" "${area[@]}" \
     -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
     "$logs/6_report.log" "$results/6_final.v") > "$out/flow.log" 2>&1 \
     || { tail -n 20 "$out/flow.log"; fail "place and route did not complete"; }
