@@ -97,13 +97,72 @@ if {$macro_gap eq ""} {
 puts $checks "macro_halo_um $::env(MACRO_PLACE_HALO)"
 puts $checks "halo_faults $halo_faults"
 
-close $checks
+# Let the layout tool hand over the port clock, where it keeps one of its own
+if {[info exists ::env(PRE_LAYOUT_CHECKS_TCL)]} {
+  source $::env(PRE_LAYOUT_CHECKS_TCL)
+}
 
-# Report the worst setup and hold paths of each corner
+# Measure the rising edge of clk at the register clock pins of one corner, as
+# the soonest and the latest arrival
+proc tree_latency {corner} {
+  sta::redirect_string_begin
+  report_clock_latency -clock [get_clocks clk] -corner $corner -digits 2
+  set text [sta::redirect_string_end]
+  set section [string first "rise -> rise" $text]
+  if {$section < 0} {
+    error "checks: no rising edge in the clock latency report of $corner"
+  }
+  foreach line [split [string range $text $section end] "\n"] {
+    if {[regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency\s*$} $line -> early late]} {
+      return [list $early $late]
+    }
+  }
+  error "checks: no latency line in the clock latency report of $corner"
+}
+
+# Read back the source latency of clk_ports that the constraints now hold
+proc port_latency {} {
+  set sdc_file [file join $::env(REPORTS_DIR) layout_port_clock.sdc]
+  write_sdc $sdc_file
+  set sdc [open $sdc_file r]
+  set latency {}
+  foreach line [split [read $sdc] "\n"] {
+    if {[regexp {^set_clock_latency -source (?:-(early|late) )?(-?[0-9.]+) \[get_clocks \{clk_ports\}\]} \
+      $line -> edge value]} {
+      foreach side [expr {$edge eq "" ? {early late} : $edge}] {
+        dict set latency $side $value
+      }
+    }
+  }
+  close $sdc
+  file delete $sdc_file
+  return $latency
+}
+
+# Time each corner with the port clock at the latency of that corner's own tree.
+# The neighbouring units share the tree and the corner, so the soonest arrival
+# is the early and the latest the late latency of the port clock.
+set port_clock [get_clocks clk_ports]
 foreach corner $::env(CORNERS) {
+  lassign [tree_latency $corner] early late
+  unset_clock_latency -source $port_clock
+  set_clock_latency -source -early $early $port_clock
+  set_clock_latency -source -late $late $port_clock
+  puts $checks "port_clock_$corner $early $late"
   foreach {kind path_delay} {setup max hold min} {
     report_checks -corner $corner -path_delay $path_delay -group_path_count 1 \
       -sort_by_slack -format full_clock_expanded \
       > [file join $::env(REPORTS_DIR) layout_${kind}_${corner}.rpt]
   }
+
+  # Fail where the port clock did not keep the latency through the reports
+  set held [port_latency]
+  foreach {edge value} [list early $early late $late] {
+    if {![dict exists $held $edge] || abs([dict get $held $edge] - $value) > 0.01} {
+      close $checks
+      error "checks: clk_ports lost its $edge latency of $value ps at $corner"
+    }
+  }
 }
+
+close $checks

@@ -33,9 +33,14 @@ def read_checks(path):
             continue
         checks[key] = value
     for key in ("signal_nets", "open_nets", "cells", "macros", "core_um", "macro_gap_um",
-                "halo_faults"):
+                "halo_faults") + tuple(f"port_clock_{corner}" for corner in CORNERS):
         if key not in checks:
             raise ReportError(f"{path}: no {key} line")
+    for corner in CORNERS:
+        latency = checks[f"port_clock_{corner}"].split()
+        if len(latency) != 2:
+            raise ReportError(f"{path}: cannot parse the port clock of {corner}")
+        checks[f"port_clock_{corner}"] = [float(value) for value in latency]
     return checks
 
 
@@ -100,6 +105,7 @@ def unit_figures(out):
         "drc": read_drc(reports, logs),
         "equivalence": read_equivalence(out / "status.txt"),
         "times": read_times(out / "times.txt"),
+        "port_clock": {corner: checks[f"port_clock_{corner}"] for corner in CORNERS},
     }
     for corner in CORNERS:
         for kind in ("setup", "hold"):
@@ -150,6 +156,9 @@ def main():
               f"{figures['hold_WC']:>8.1f} {figures['hold_BC']:>8.1f} "
               f"{figures['equivalence']:>3} {layout_seconds / 60:>6.1f} m "
               f"{layout_kb / 1048576:>5.1f} G")
+        clocks = ", ".join(f"{corner} {figures['port_clock'][corner][0]:.1f} to "
+                           f"{figures['port_clock'][corner][1]:.1f} ps" for corner in CORNERS)
+        print(f"{'':34} port clock: {clocks}")
         for miss in misses(figures):
             print(f"{'':34} miss: {miss}")
             status = 1
