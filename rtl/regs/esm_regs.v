@@ -239,6 +239,8 @@ module esm_regs (
   wire [REG_DATA_W-1:0] prb_rd_data1;
   wire [PILOT_W-1:0] pilot_rd_data0;
   wire [PILOT_W-1:0] pilot_rd_data1;
+  wire [PILOT_W-1:0] sch_pilot_rd_data0;
+  wire [PILOT_W-1:0] sch_pilot_rd_data1;
   wire table_wr_done0;
   wire table_wr_done1;
   wire table_rd_grant0;
@@ -511,7 +513,12 @@ module esm_regs (
   reg  sch_prb_bank_s1;
   reg  sch_pilot_bank_s1;
 
-  esm_regs_tables u_tables0 (
+  // Bank that serves the scheduler's pilot read data from the next cycle on
+  wire sch_pilot_bank_next = sch_pilot_rd_en ? sch_pilot_rd_bank : sch_pilot_bank_s1;
+
+  esm_regs_tables #(
+      .SCH_PILOT_RESET_OWNER(1)
+  ) u_tables0 (
       .clk(clk),
       .rst_n(rst_n),
       .sch_prb_rd(sch_prb_rd_en && !sch_prb_rd_bank),
@@ -519,8 +526,10 @@ module esm_regs (
       .sch_pilot_rd(sch_pilot_rd_en && !sch_pilot_rd_bank),
       .sch_pilot_page(sch_pilot_rd_page),
       .sch_pilot_addr(sch_pilot_rd_addr),
+      .sch_pilot_owner_next(!sch_pilot_bank_next),
       .prb_rd_data(prb_rd_data0),
       .pilot_rd_data(pilot_rd_data0),
+      .sch_pilot_rd_data(sch_pilot_rd_data0),
       .wr_req(table_wr_req && active_q),
       .wr_pilot(wr_kind_q == WK_PILOT),
       .wr_page(wr_page_q),
@@ -543,7 +552,9 @@ module esm_regs (
       .layers_used(layers_used0)
   );
 
-  esm_regs_tables u_tables1 (
+  esm_regs_tables #(
+      .SCH_PILOT_RESET_OWNER(0)
+  ) u_tables1 (
       .clk(clk),
       .rst_n(rst_n),
       .sch_prb_rd(sch_prb_rd_en && sch_prb_rd_bank),
@@ -551,8 +562,10 @@ module esm_regs (
       .sch_pilot_rd(sch_pilot_rd_en && sch_pilot_rd_bank),
       .sch_pilot_page(sch_pilot_rd_page),
       .sch_pilot_addr(sch_pilot_rd_addr),
+      .sch_pilot_owner_next(sch_pilot_bank_next),
       .prb_rd_data(prb_rd_data1),
       .pilot_rd_data(pilot_rd_data1),
+      .sch_pilot_rd_data(sch_pilot_rd_data1),
       .wr_req(table_wr_req && !active_q),
       .wr_pilot(wr_kind_q == WK_PILOT),
       .wr_page(wr_page_q),
@@ -582,12 +595,12 @@ module esm_regs (
       sch_pilot_bank_s1 <= 1'b0;
     end else begin
       if (sch_prb_rd_en) sch_prb_bank_s1 <= sch_prb_rd_bank;
-      if (sch_pilot_rd_en) sch_pilot_bank_s1 <= sch_pilot_rd_bank;
+      sch_pilot_bank_s1 <= sch_pilot_bank_next;
     end
   end
 
   assign reg_prb_rd_data   = sch_prb_bank_s1 ? prb_rd_data1 : prb_rd_data0;
-  assign reg_pilot_rd_data = sch_pilot_bank_s1 ? pilot_rd_data1 : pilot_rd_data0;
+  assign reg_pilot_rd_data = sch_pilot_rd_data0 | sch_pilot_rd_data1;
 
   // Track the entries whose layer masks differ between the banks
   wire [DESC_W-1:0] shadow_desc = active_q ? reg_desc0 : reg_desc1;

@@ -1,6 +1,8 @@
 // PRB table and pilot RAM of one bank
 
-module esm_regs_tables (
+module esm_regs_tables #(
+    parameter integer SCH_PILOT_RESET_OWNER = 0
+) (
     clk,
     rst_n,
     sch_prb_rd,
@@ -8,8 +10,10 @@ module esm_regs_tables (
     sch_pilot_rd,
     sch_pilot_page,
     sch_pilot_addr,
+    sch_pilot_owner_next,
     prb_rd_data,
     pilot_rd_data,
+    sch_pilot_rd_data,
     wr_req,
     wr_pilot,
     wr_page,
@@ -58,8 +62,10 @@ module esm_regs_tables (
   input sch_pilot_rd;
   input [DESC_PAGE_W-1:0] sch_pilot_page;
   input [RE_W-1:0] sch_pilot_addr;
+  input sch_pilot_owner_next;
   output [REG_DATA_W-1:0] prb_rd_data;
   output [PILOT_W-1:0] pilot_rd_data;
+  output [PILOT_W-1:0] sch_pilot_rd_data;
   input wr_req;
   input wr_pilot;
   input [DESC_PAGE_W-1:0] wr_page;
@@ -99,8 +105,9 @@ module esm_regs_tables (
       !prb_wr_write;
   wire prb_ce = sch_prb_rd || serve_take || prb_wr_read || prb_wr_write || prb_rd_take;
   wire prb_we = !sch_prb_rd && prb_wr_write;
-  wire [PRB_W-1:0] prb_addr = sch_prb_rd ? sch_prb_addr :
-      (serve_take || prb_wr_read || prb_wr_write) ? wr_index[PRB_W-1:0] : rd_index[PRB_W-1:0];
+  wire other_wr_addr = serve_req || (rmw_state_q == RMW_READ) || (rmw_state_q == RMW_WRITE);
+  wire [PRB_W-1:0] other_addr = other_wr_addr ? wr_index[PRB_W-1:0] : rd_index[PRB_W-1:0];
+  wire [PRB_W-1:0] prb_addr = sch_prb_rd ? sch_prb_addr : other_addr;
 
   // Arbitrate the pilot RAM the same way
   wire pilot_wr_take = wr_req && wr_pilot && !wr_done && !sch_pilot_rd;
@@ -118,12 +125,17 @@ module esm_regs_tables (
   // Pad the written flags to the index range so that no read passes their end
   wire [(1<<PRB_W)-1:0] written_padded = {{((1 << PRB_W) - MAX_PRB) {1'b0}}, written_q};
 
-  // Read an entry never written since the hard reset as zero, whoever reads it
+  // Read an entry never written since the hard reset as zero, whoever reads it.
+  // The scheduler's entry is looked up beside the others' and picked last, so
+  // that its read strobe does not pass through the address multiplexer.
+  wire sch_entry_written = written_padded[sch_prb_addr];
+  wire other_entry_written = written_padded[other_addr];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_written_s1 <= 1'b0;
     end else if (prb_ce) begin
-      entry_written_s1 <= written_padded[prb_addr];
+      entry_written_s1 <= sch_prb_rd ? sch_entry_written : other_entry_written;
     end
   end
 
@@ -243,5 +255,33 @@ module esm_regs_tables (
   endgenerate
 
   assign pilot_rd_data = page_rd_data[pilot_page_s1];
+
+  // Register the scheduler's page and bank select one-hot with the request, so
+  // that its read data passes one AND-OR level to the port. A page read by the
+  // host also moves the select, as it moves pilot_page_s1.
+  localparam [PILOT_PAGES-1:0] FIRST_PAGE = {{(PILOT_PAGES - 1) {1'b0}}, 1'b1};
+  localparam [PILOT_PAGES-1:0] OWNER_RESET_PICK = (SCH_PILOT_RESET_OWNER != 0) ? FIRST_PAGE :
+      {PILOT_PAGES{1'b0}};
+  wire [DESC_PAGE_W-1:0] pilot_page_next = (pilot_ce && !pilot_we) ? pilot_page : pilot_page_s1;
+  reg [PILOT_PAGES-1:0] sch_pick_s1;
+  reg [PILOT_W-1:0] sch_pick_data;
+  integer pick_page;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_pick_s1 <= OWNER_RESET_PICK;
+    end else begin
+      sch_pick_s1 <= {PILOT_PAGES{sch_pilot_owner_next}} & (FIRST_PAGE << pilot_page_next);
+    end
+  end
+
+  always @(*) begin
+    sch_pick_data = {PILOT_W{1'b0}};
+    for (pick_page = 0; pick_page < PILOT_PAGES; pick_page = pick_page + 1) begin
+      sch_pick_data = sch_pick_data | ({PILOT_W{sch_pick_s1[pick_page]}} & page_rd_data[pick_page]);
+    end
+  end
+
+  assign sch_pilot_rd_data = sch_pick_data;
 
 endmodule
