@@ -5,6 +5,7 @@
 # Environment: EQ_CELL_LIBS, EQ_MACRO_LIBS, EQ_MACRO_NAMES, EQ_DONT_USE, EQ_SDC, EQ_LISTS,
 # EQ_BOXES (modules kept as black boxes on both sides), EQ_PARAMS (name=value,..),
 # EQ_THREADS, EQ_BUDGET (seconds), EQ_MODE (the mode of the job, replace by default),
+# EQ_RESET (an input held at its active level, as NAME=0, to compare from reset only),
 # EQ_REVERSE=1 for the other direction.
 #
 # gatesyn ref writes the module of commit REF as the golden design, gatesyn
@@ -54,6 +55,9 @@ if [ "${EQ_REVERSE:-}" = 1 ]; then
   golden_name="the work tree"
   candidate_name=$ref
   echo "direction reverse" >> "$out/status.txt"
+fi
+if [ -n "${EQ_RESET:-}" ]; then
+  echo "reset $EQ_RESET" >> "$out/status.txt"
 fi
 
 list_words=()
@@ -142,6 +146,10 @@ step "proof, budget $budget s"
   echo "clock: ['clk']"
   echo "hints: ['in/stages']"
   echo "budget_wall_s: $budget"
+  if [ -n "${EQ_RESET:-}" ]; then
+    echo "reset: {${EQ_RESET%%=*}: ${EQ_RESET#*=}}"
+    echo "reset_cycles: 1"
+  fi
 } > "$eq/job.yaml"
 start=$(date +%s)
 (cd "$eq" && timed equivalence eqcheck --config job.yaml) > "$eq/eqcheck.log" 2>&1
