@@ -165,14 +165,18 @@ run.
          equivalence check ran (``make pnr UNIT=esm_chest PNR_CORES=3``).
    * - Layout of esm_ldl_fram
      - missed target
-     - ``make pnr UNIT=esm_ldl_fram PNR_CORES=3`` misses setup at WC by
-       89.2 ps from the row select register of the odd RAM array to the
-       factor read data ``ldl_fac_word``, and by 7.1 ps from the input
-       ``sinr_fac_rd_idx`` to a RAM macro (one attempt). The 651 um core
-       that its 60 macros need gives a clock tree of 428 ps at WC, while the
-       port clock captures at 226 ps, and the path takes 905 ps of its
-       1,017 ps budget, so the miss is the spread of the port clock. Every
-       other check passes and the routed netlist is proved equal to the RTL.
+     - ``make pnr UNIT=esm_ldl_fram PNR_CORES=3``, with the port clock of
+       each corner at that corner's tree latency, misses setup at WC by
+       21.2 ps from the input ``sinr_fac_rd_idx`` to the chip enable of a
+       RAM macro (two attempts, the second on the same sources). The
+       input is launched at the latest arrival of the WC tree (454.0 ps,
+       a macro clock pin), and the path ends in 311 ps of gates and buffers
+       that carry the chip enable across the 651 um core that the 60 macros
+       need. A register on it would delay the SINR read past the cycle of
+       its grant. The factor read data path, which missed by 89.2 ps in the
+       first layout with one port clock latency for both corners, keeps
+       58.7 ps. Every other check passes and the routed netlist is proved
+       equal to the RTL.
    * - Port paths of sub-unit layouts
      - missed target
      - The sub-units below pass a value from an input port to an output
