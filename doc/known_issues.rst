@@ -222,16 +222,18 @@ run.
          (``make pnr UNIT=esm_cal_pre PNR_CORES=3``)
    * - Port clock of the unit layouts
      - weakness
-     - Each unit layout times its ports against a virtual clock with one
-       latency for both corners, from the earliest arrival of the unit's
-       own clock tree at BC to the latest at WC. The tree of ``esm_regs``
-       has 35 ps of skew at WC, yet its port clock spans 191 ps to 384 ps,
-       so every port path reads about 195 ps worse than in a whole-block
-       layout with one tree, and a smaller die does not help. The misses of
-       ``esm_sched`` and ``esm_regs`` are partly this spread. In
-       ``esm_regs`` the hold repair also stopped at its buffer limit. A
-       constraint mode per corner would give each corner its own port
-       latency, and the layout settings do not set that up yet.
+     - The layout checks time each corner with the port clock at that
+       corner's own tree latency, from the soonest to the latest arrival of
+       ``clk`` at the clock pins of that corner (``syn/README.rst``,
+       "Checks"). The flow's own timing repair still sees one port clock
+       latency for both corners, from the earliest arrival at BC to the
+       latest at WC, so it repairs port paths against a wider clock than
+       the checks use and spends hold buffers that they do not need. The
+       latest arrival includes the clock pins of the RAM macros, which can
+       sit at the end of the tree (80 ps after the soonest register of
+       ``esm_ldl_fram`` at WC), and inputs are launched at it. Rows of
+       "Layout results" above the second ``esm_sched`` row were checked
+       with the single latency and keep their figures.
    * - Reduced count of esm_ldl
      - not run
      - The LDL^H array has no layout at a reduced engine count, because its
