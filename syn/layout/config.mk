@@ -28,6 +28,10 @@ export PLACE_DENSITY ?= 0.60
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export MACRO_PLACE_HALO = 2 2
 
+# Move each placed macro so that its pins meet the router's vias at their
+# outer edge (see the script)
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/macro_pins.tcl
+
 # Margins of the timing repair
 export SETUP_SLACK_MARGIN ?= 0
 export HOLD_SLACK_MARGIN ?= 0
