@@ -99,21 +99,6 @@ run.
        the whole netlist and whether it finishes ``top_one_symbol`` in two
        hours are not known, and its control outputs after reset have not
        been checked (see the synthesis README, Whole-block netlist).
-   * - Layout of esm_regs
-     - missed target
-     - Two layouts, both with every net routed, no router DRC violation and
-       the routed netlist proved equal to the RTL, miss timing. The best
-       figures are -178.1 ps of setup at WC on the pilot table read to
-       ``reg_pilot_rd_data`` (``make pnr UNIT=esm_regs``, 347 um core) and
-       -129.5 ps of hold at BC on the host read data ``s_axil_rdata``
-       (``make pnr UNIT=esm_regs PNR_UTILIZATION=0.6 PNR_CORES=2``, 280 um
-       core, which misses setup by 207.0 ps on the same pilot read and by
-       107.9 ps from ``sch_prb_rd_en`` to the PRB table's written flag).
-       About 195 ps of each port miss is the spread of the port clock over
-       the two corners, and the rest is logic. The pilot read takes 12 ps
-       more than its half period even without that spread. No register
-       stage was added to it, because the specification has the table
-       RAMs answer one cycle after the request.
    * - Layout of the SINR engine and array
      - missed target
      - ``make pnr UNIT=esm_sinr_engine PNR_UTILIZATION=0.3`` leaves 337
@@ -228,10 +213,13 @@ run.
        "Checks"). The flow's own timing repair still sees one port clock
        latency for both corners, from the earliest arrival at BC to the
        latest at WC, so it repairs port paths against a wider clock than
-       the checks use and spends hold buffers that they do not need. The
-       latest arrival includes the clock pins of the RAM macros, which can
-       sit at the end of the tree (80 ps after the soonest register of
-       ``esm_ldl_fram`` at WC), and inputs are launched at it. Rows of
+       the checks use and spends hold buffers that they do not need. In
+       the third layout of ``esm_regs``, which passes every check, the hold
+       repair stopped at its buffer limit after 19,629 buffers at the clock
+       tree step and 23,647 after global routing. The latest arrival
+       includes the clock pins of the RAM macros, which can sit at the end
+       of the tree (80 ps after the soonest register of ``esm_ldl_fram`` at
+       WC), and inputs are launched at it. Rows of
        "Layout results" above the second ``esm_sched`` row were checked
        with the single latency and keep their figures.
    * - Reduced count of esm_ldl
