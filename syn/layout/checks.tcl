@@ -102,8 +102,8 @@ if {[info exists ::env(PRE_LAYOUT_CHECKS_TCL)]} {
   source $::env(PRE_LAYOUT_CHECKS_TCL)
 }
 
-# Measure the rising edge of clk at the register clock pins of one corner, as
-# the soonest and the latest arrival
+# Measure the rising edge of clk at the clock pins of the registers and RAM
+# macros of one corner, as the soonest and the latest arrival
 proc tree_latency {corner} {
   sta::redirect_string_begin
   report_clock_latency -clock [get_clocks clk] -corner $corner -digits 2
