@@ -148,20 +148,6 @@ run.
          a 506 um core, one attempt. 1,168 lie within 1 um of a vertical
          edge of a ``fakeregfile_128x64`` macro. No timing, halo or
          equivalence check ran (``make pnr UNIT=esm_chest PNR_CORES=3``).
-   * - Layout of esm_ldl_fram
-     - missed target
-     - ``make pnr UNIT=esm_ldl_fram PNR_CORES=3``, with the port clock of
-       each corner at that corner's tree latency, misses setup at WC by
-       21.2 ps from the input ``sinr_fac_rd_idx`` to the chip enable of a
-       RAM macro (two attempts, the second on the same sources). The
-       input is launched at the latest arrival of the WC tree (454.0 ps,
-       a macro clock pin), and the path ends in 311 ps of gates and buffers
-       that carry the chip enable across the 651 um core that the 60 macros
-       need. A register on it would delay the SINR read past the cycle of
-       its grant. The factor read data path, which missed by 89.2 ps in the
-       first layout with one port clock latency for both corners, keeps
-       58.7 ps. Every other check passes and the routed netlist is proved
-       equal to the RTL.
    * - Port paths of sub-unit layouts
      - missed target
      - The sub-units below pass a value from an input port to an output
@@ -219,7 +205,12 @@ run.
        tree step and 23,647 after global routing. The latest arrival
        includes the clock pins of the RAM macros, which can sit at the end
        of the tree (80 ps after the soonest register of ``esm_ldl_fram`` at
-       WC), and inputs are launched at it. Rows of
+       WC), and inputs are launched at it. The second layout of
+       ``esm_ldl_fram`` missed setup at WC by 21.2 ps from the input
+       ``sinr_fac_rd_idx``, launched there, to the chip enable of a RAM
+       macro, and the third, whose macros were moved onto routing tracks,
+       passed every check with 15.4 ps on its worst path, so that margin
+       depends on placement. Rows of
        "Layout results" above the second ``esm_sched`` row were checked
        with the single latency and keep their figures.
    * - Reduced count of esm_ldl
