@@ -99,21 +99,6 @@ run.
        the whole netlist and whether it finishes ``top_one_symbol`` in two
        hours are not known, and its control outputs after reset have not
        been checked (see the synthesis README, Whole-block netlist).
-   * - Layout of esm_regs
-     - missed target
-     - Two layouts, both with every net routed, no router DRC violation and
-       the routed netlist proved equal to the RTL, miss timing. The best
-       figures are -178.1 ps of setup at WC on the pilot table read to
-       ``reg_pilot_rd_data`` (``make pnr UNIT=esm_regs``, 347 um core) and
-       -129.5 ps of hold at BC on the host read data ``s_axil_rdata``
-       (``make pnr UNIT=esm_regs PNR_UTILIZATION=0.6 PNR_CORES=2``, 280 um
-       core, which misses setup by 207.0 ps on the same pilot read and by
-       107.9 ps from ``sch_prb_rd_en`` to the PRB table's written flag).
-       About 195 ps of each port miss is the spread of the port clock over
-       the two corners, and the rest is logic. The pilot read takes 12 ps
-       more than its half period even without that spread. No register
-       stage was added to it, because the specification has the table
-       RAMs answer one cycle after the request.
    * - Layout of the SINR engine and array
      - missed target
      - ``make pnr UNIT=esm_sinr_engine PNR_UTILIZATION=0.3`` leaves 337
@@ -163,16 +148,6 @@ run.
          a 506 um core, one attempt. 1,168 lie within 1 um of a vertical
          edge of a ``fakeregfile_128x64`` macro. No timing, halo or
          equivalence check ran (``make pnr UNIT=esm_chest PNR_CORES=3``).
-   * - Layout of esm_ldl_fram
-     - missed target
-     - ``make pnr UNIT=esm_ldl_fram PNR_CORES=3`` misses setup at WC by
-       89.2 ps from the row select register of the odd RAM array to the
-       factor read data ``ldl_fac_word``, and by 7.1 ps from the input
-       ``sinr_fac_rd_idx`` to a RAM macro (one attempt). The 651 um core
-       that its 60 macros need gives a clock tree of 428 ps at WC, while the
-       port clock captures at 226 ps, and the path takes 905 ps of its
-       1,017 ps budget, so the miss is the spread of the port clock. Every
-       other check passes and the routed netlist is proved equal to the RTL.
    * - Port paths of sub-unit layouts
      - missed target
      - The sub-units below pass a value from an input port to an output
@@ -218,16 +193,26 @@ run.
          (``make pnr UNIT=esm_cal_pre PNR_CORES=3``)
    * - Port clock of the unit layouts
      - weakness
-     - Each unit layout times its ports against a virtual clock with one
-       latency for both corners, from the earliest arrival of the unit's
-       own clock tree at BC to the latest at WC. The tree of ``esm_regs``
-       has 35 ps of skew at WC, yet its port clock spans 191 ps to 384 ps,
-       so every port path reads about 195 ps worse than in a whole-block
-       layout with one tree, and a smaller die does not help. The misses of
-       ``esm_sched`` and ``esm_regs`` are partly this spread. In
-       ``esm_regs`` the hold repair also stopped at its buffer limit. A
-       constraint mode per corner would give each corner its own port
-       latency, and the layout settings do not set that up yet.
+     - The layout checks time each corner with the port clock at that
+       corner's own tree latency, from the soonest to the latest arrival of
+       ``clk`` at the clock pins of that corner (``syn/README.rst``,
+       "Checks"). The flow's own timing repair still sees one port clock
+       latency for both corners, from the earliest arrival at BC to the
+       latest at WC, so it repairs port paths against a wider clock than
+       the checks use and spends hold buffers that they do not need. In
+       the third layout of ``esm_regs``, which passes every check, the hold
+       repair stopped at its buffer limit after 19,629 buffers at the clock
+       tree step and 23,647 after global routing. The latest arrival
+       includes the clock pins of the RAM macros, which can sit at the end
+       of the tree (80 ps after the soonest register of ``esm_ldl_fram`` at
+       WC), and inputs are launched at it. The second layout of
+       ``esm_ldl_fram`` missed setup at WC by 21.2 ps from the input
+       ``sinr_fac_rd_idx``, launched there, to the chip enable of a RAM
+       macro, and the third, whose macros were moved onto routing tracks,
+       passed every check with 15.4 ps on its worst path, so that margin
+       depends on placement. Rows of
+       "Layout results" above the second ``esm_sched`` row were checked
+       with the single latency and keep their figures.
    * - Reduced count of esm_ldl
      - not run
      - The LDL^H array has no layout at a reduced engine count, because its
