@@ -336,12 +336,19 @@ module esm_cal_cor_chk (
     input logic exp_cor_lock,
     input logic exp_cor_lock_buf,
     input logic exp_cor_rd_en,
-    input logic exp_cor_rd_buf
+    input logic exp_cor_rd_buf,
+    input logic switch_due,
+    input logic solve_cor_valid
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // The parent forms the switch from the due bit without the write enable
+  assert_switch_without_write :
+  assert property (switch_due |-> !solve_cor_valid)
+  else $error("esm_cal_cor_chk: correction written while the buffer switch is due");
 
   // A write goes to the buffer that is not current, never one the export holds or reads
   assert_write_target :
@@ -361,7 +368,9 @@ bind esm_cal_cor esm_cal_cor_chk u_esm_cal_cor_chk (
     .exp_cor_lock(exp_cor_lock),
     .exp_cor_lock_buf(exp_cor_lock_buf),
     .exp_cor_rd_en(exp_cor_rd_en),
-    .exp_cor_rd_buf(exp_cor_rd_buf)
+    .exp_cor_rd_buf(exp_cor_rd_buf),
+    .switch_due(switch_due),
+    .solve_cor_valid(solve_cor_valid)
 );
 
 // Common-mode correction of the sweeps

@@ -154,7 +154,7 @@ module esm_cal (
   wire [REG_CAL_EXCLUDED_W-1:0] solve_excluded;
   wire [ANT_W-1:0] solve_ref;
   wire [DESC_SB_PRBS_W-1:0] solve_sb_prbs;
-  wire cor_switch;
+  wire cor_switch_due;
   wire cor_switched;
   wire cor_busy;
   wire host_rd_valid;
@@ -310,7 +310,7 @@ module esm_cal (
       .cor_ready(cor_ready),
       .solve_done(solve_done),
       .solve_sb_prbs(solve_sb_prbs),
-      .cor_switch(cor_switch),
+      .cor_switch_due(cor_switch_due),
       .cor_switched(cor_switched),
       .cor_busy(cor_busy),
       .exp_cor_rd_en(exp_cor_rd_en),
@@ -328,6 +328,9 @@ module esm_cal (
       .cal_cor_solved(cal_cor_solved),
       .cal_cor_sb_prbs(cal_cor_sb_prbs)
   );
+
+  // Drop a buffer switch that meets a datapath reset, as the writer does
+  wire cor_switch = cor_switch_due && !reg_dp_clear;
 
   // Keep the results of the last solve that ended
   // They are taken at the edge that switches the buffer or ends a failed solve. A failed solve

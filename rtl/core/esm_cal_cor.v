@@ -12,7 +12,7 @@ module esm_cal_cor (
     cor_ready,
     solve_done,
     solve_sb_prbs,
-    cor_switch,
+    cor_switch_due,
     cor_switched,
     cor_busy,
     exp_cor_rd_en,
@@ -56,7 +56,7 @@ module esm_cal_cor (
   output cor_ready;
   input solve_done;
   input [DESC_SB_PRBS_W-1:0] solve_sb_prbs;
-  output cor_switch;
+  output cor_switch_due;
   output cor_switched;
   output cor_busy;
   input exp_cor_rd_en;
@@ -85,7 +85,10 @@ module esm_cal_cor (
   reg switched_q;
 
   wire target = ~current_q;
-  wire switch_now = finish_q && (state_q == WR_IDLE) && !solve_cor_valid;
+  // The solve writes nothing while the switch is due, so the due bit leaves without the write
+  // enable and without the datapath reset, which the parent applies to it.
+  wire switch_due = finish_q && (state_q == WR_IDLE);
+  wire switch_now = switch_due && !solve_cor_valid;
   wire target_locked = exp_cor_lock && (exp_cor_lock_buf == target);
   wire export_on_target = exp_cor_rd_en && (exp_cor_rd_buf == target);
 
@@ -233,10 +236,11 @@ module esm_cal_cor (
   end
 
   assign cor_ready = (state_q == WR_IDLE);
-  assign cor_switch = switch_now && !reg_dp_clear;
+  assign cor_switch_due = switch_due;
   assign cor_switched = switched_q;
-  // Count the done pulse as busy so that the next solve starts after the switch
-  assign cor_busy = (state_q != WR_IDLE) || finish_q || solve_done;
+  // The solve counts its own done pulse as busy, so this bit starts a cycle later. Taking the
+  // pulse in here would pass it from an input to an output without a register.
+  assign cor_busy = (state_q != WR_IDLE) || finish_q;
   assign cal_cor_rd_data = export_data_s2;
   assign host_rd_valid = host_valid_q;
   assign host_rd_data = host_data_q;

@@ -380,7 +380,8 @@ module esm_cal_solve (
   end
 
   assign solve_saturated = saturated_q;
-  assign solve_busy = (state_q != ST_IDLE) || pre_busy || sw_busy;
+  // Stay busy in the cycle of the done pulse, until the writer has taken it into its own busy bit
+  assign solve_busy = (state_q != ST_IDLE) || done_q || pre_busy || sw_busy;
   assign solve_resp_busy = (state_q == ST_PRE) || (state_q == ST_PRE_WAIT) || pre_busy;
   assign solve_done = done_q;
   // Report the failure at the edge that ends the solve
