@@ -132,9 +132,10 @@ module esm_cal_chk (
   assert property (disable iff (!rst_n || reg_dp_clear) solve_pending |=> !$rose(cal_run_active))
   else $error("esm_cal_chk: run armed while a solve waits");
 
-  // A skipped symbol belongs to no run and needs ENABLE
+  // A skipped symbol belongs to no run and needs ENABLE, the pulse following its first RE
   assert_skip_unarmed :
-  assert property (disable iff (!rst_n || reg_dp_clear) evt_cal_skip |-> !cal_run_active && reg_cal_enable)
+  assert property (disable iff (!rst_n || reg_dp_clear) evt_cal_skip |->
+                   $past(!cal_run_active && reg_cal_enable))
   else $error("esm_cal_chk: calibration symbol skipped while a run is armed or ENABLE is clear");
 
   // Saturated corrections are counted in one burst that begins with the done pulse
@@ -240,7 +241,7 @@ bind esm_cal esm_cal_chk u_esm_cal_chk (
     .cal_run_active(cal_run_active),
     .solve_start(solve_start),
     .solve_done(solve_done),
-    .evt_cal_skip(run_skip),
+    .evt_cal_skip(evt_cal_skip),
     .evt_cal_sat(evt_cal_sat),
     .reg_cal_enable(reg_cal_enable),
     .solve_busy(solve_busy),

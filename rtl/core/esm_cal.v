@@ -133,6 +133,7 @@ module esm_cal (
   wire [DESC_SB_PRBS_W-1:0] run_sb_prbs;
   wire [REG_CAL_RUN_SYMBOL_W-1:0] run_symbol;
   wire run_skip;
+  wire run_skipped;
   wire solve_resp_rd_en;
   wire [ADDR_W-1:0] solve_resp_rd_addr;
   wire [RESP_WORD_W-1:0] resp_rd_data0;
@@ -231,7 +232,8 @@ module esm_cal (
       .run_subbands(run_subbands),
       .run_sb_prbs(run_sb_prbs),
       .run_symbol(run_symbol),
-      .run_skip(run_skip)
+      .run_skip(run_skip),
+      .run_skipped(run_skipped)
   );
 
   // Bank the response RAM
@@ -419,22 +421,6 @@ module esm_cal (
     else sat_drain_q <= sat_left - {{(SAT_COUNT_W - 1) {1'b0}}, sat_pulse};
   end
 
-  // Hold the skip status until the next write of CAL_CTRL
-  // The skip pulse leaves the unit from a register, so no input reaches the event output.
-  reg skipped_q;
-  reg skip_pulse_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) skipped_q <= 1'b0;
-    else if (run_skip) skipped_q <= 1'b1;
-    else if (reg_cal_ctrl_write) skipped_q <= 1'b0;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) skip_pulse_q <= 1'b0;
-    else skip_pulse_q <= run_skip;
-  end
-
   // Answer the host window
   // Busy while a finished run waits for its solve, solves or writes its corrections
   wire busy = pending_q || solve_busy || cor_busy;
@@ -450,7 +436,7 @@ module esm_cal (
     status_word[REG_CAL_BUSY_BIT] = busy;
     status_word[REG_CAL_BUFFER_BIT] = cal_cor_buf;
     status_word[REG_CAL_SOLVED_ANY_BIT] = cal_cor_solved;
-    status_word[REG_CAL_SKIPPED_BIT] = skipped_q;
+    status_word[REG_CAL_SKIPPED_BIT] = run_skipped;
     status_word[REG_CAL_NO_ANCHOR_BIT] = no_anchor_q;
     if ((reg_cal_rd_word & ~11'd15) == W_VALID) begin
       window_word = {16'd0, shown_valid_q[reg_cal_rd_word[3:0]*NUM_SLICES+:NUM_SLICES]};
@@ -498,7 +484,7 @@ module esm_cal (
   assign cal_rd_data = register_valid_q ? register_data_q :
       {{(32 - COR_PART_W) {host_part[COR_PART_W-1]}}, host_part};
   assign evt_cal_done = cor_switched;
-  assign evt_cal_skip = skip_pulse_q;
+  assign evt_cal_skip = run_skip;
   assign evt_cal_sat = sat_pulse;
 
 endmodule

@@ -42,7 +42,8 @@ module esm_cal_run (
     run_subbands,
     run_sb_prbs,
     run_symbol,
-    run_skip
+    run_skip,
+    run_skipped
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -111,6 +112,7 @@ module esm_cal_run (
   output [DESC_SB_PRBS_W-1:0] run_sb_prbs;
   output [REG_CAL_RUN_SYMBOL_W-1:0] run_symbol;
   output run_skip;
+  output run_skipped;
 
   reg armed_q;
   reg [POS_W-1:0] pos_q;
@@ -193,7 +195,7 @@ module esm_cal_run (
   // The skip advances p like an accumulated symbol, so the next run still starts at the first
   // symbol of a group cycle.
   wire symbol_first = cal_re && !symbol_busy_q;
-  assign run_skip = symbol_first && reg_cal_enable && !armed_q && !reg_dp_clear;
+  wire skip = symbol_first && reg_cal_enable && !armed_q && !reg_dp_clear;
   wire [DESC_SUBBAND_W-1:0] subbands_used = (subbands_q > CAL_MAX_SUBBANDS[DESC_SUBBAND_W-1:0]) ?
       CAL_MAX_SUBBANDS[DESC_SUBBAND_W-1:0] :
       ((subbands_q == {DESC_SUBBAND_W{1'b0}}) ? {{(DESC_SUBBAND_W - 1) {1'b0}}, 1'b1} : subbands_q);
@@ -318,6 +320,22 @@ module esm_cal_run (
     end
   end
 
+  // Register the skip pulse and hold the skip status until the next write of CAL_CTRL
+  // Both leave the unit from registers, so the RE broadcast reaches no output through logic.
+  reg skip_q;
+  reg skipped_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) skip_q <= 1'b0;
+    else skip_q <= skip;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) skipped_q <= 1'b0;
+    else if (skip) skipped_q <= 1'b1;
+    else if (reg_cal_ctrl_write) skipped_q <= 1'b0;
+  end
+
   // Register the response words of this unit's requests
   wire rsp_take = rb_rsp_valid && (rb_rsp_kind == RB_KIND_CAL) && readback_busy_q;
 
@@ -415,5 +433,7 @@ module esm_cal_run (
   assign run_subbands = subbands_used;
   assign run_sb_prbs = sb_prbs_q;
   assign run_symbol = {1'b0, pos_q};
+  assign run_skip = skip_q;
+  assign run_skipped = skipped_q;
 
 endmodule
