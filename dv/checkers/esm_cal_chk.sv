@@ -459,3 +459,31 @@ bind esm_cal_solve esm_cal_solve_chk u_esm_cal_solve_chk (
     .subbands(subbands_q),
     .sb_prbs(sb_prbs_q)
 );
+
+// Precompute
+module esm_cal_pre_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic busy,
+    input logic [5:0] ref_copy,
+    input logic [5:0] sol_ref
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // The copy of the reference taken at the start matches the solve's for the whole precompute
+  assert_reference_copy :
+  assert property (busy |-> (ref_copy == sol_ref))
+  else $error("esm_cal_pre_chk: the reference changed during a precompute");
+
+endmodule
+
+bind esm_cal_pre esm_cal_pre_chk u_esm_cal_pre_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .busy(state_q != ST_IDLE),
+    .ref_copy(ref_q),
+    .sol_ref(sol_ref)
+);

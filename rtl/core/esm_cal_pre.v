@@ -103,6 +103,7 @@ module esm_cal_pre (
   reg [2:0] state_q;
   reg [10:0] count_q;
   reg [CAL_SB_W-1:0] band_q;
+  reg [ANT_W-1:0] ref_q;
   reg done_q;
 
   reg [D_W-1:0] denom_q[0:NUM_ANT-1];
@@ -138,11 +139,16 @@ module esm_cal_pre (
   wire pass2_read = pass23 && (block_index < blocks_used) && (count_q[2] == 1'b0);
   wire pass2_compute = pass23 && (block_index != 8'd0) && (block_index <= blocks_used);
 
+  // Copy the band and the reference antenna at the start
+  // The read address of pass 3 depends on the reference, which would otherwise pass from an
+  // input to an output through logic. The solve holds its copy for the whole solve, and the
+  // checker asserts that the two agree.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
       count_q <= 11'd0;
       band_q  <= {CAL_SB_W{1'b0}};
+      ref_q   <= {ANT_W{1'b0}};
       done_q  <= 1'b0;
     end else if (reg_dp_clear) begin
       state_q <= ST_IDLE;
@@ -157,6 +163,7 @@ module esm_cal_pre (
           if (pre_start) begin
             state_q <= ST_PASS1;
             band_q  <= pre_band;
+            ref_q   <= sol_ref;
           end
         end
         ST_PASS1: begin
@@ -206,7 +213,7 @@ module esm_cal_pre (
   // Pass 3 pairs every group G with the reference group K.
   reg [3:0] pair_g;
   reg [3:0] pair_k;
-  wire [3:0] ref_group = sol_ref[ANT_W-1:2];
+  wire [3:0] ref_group = ref_q[ANT_W-1:2];
   reg [3:0] pair_g_q;
   reg [3:0] pair_k_q;
   reg [3:0] next_g;
@@ -324,7 +331,7 @@ module esm_cal_pre (
       wire [5:0] rx_ant = {p1_rx_r1, LANE[1:0]};
       wire signed [2*MANT_W-1:0] product_i = mant_i_r2[slot] * mant_i_r2[slot];
       wire signed [2*MANT_W-1:0] product_q = mant_q_r2[slot] * mant_q_r2[slot];
-      wire start_column = sol_phase1[rx_ant] ? (tx_ant == sol_ref) : sol_phase1[tx_ant];
+      wire start_column = sol_phase1[rx_ant] ? (tx_ant == ref_q) : sol_phase1[tx_ant];
 
       // Register the operands, square and align to the slice's row exponent
       always @(posedge clk) begin
@@ -611,7 +618,7 @@ module esm_cal_pre (
   reg start_wr_c8;
   reg [5:0] start_row_c8;
   reg [Q_WORD_W-1:0] start_word_c8;
-  wire [1:0] ref_lane = sol_ref[1:0];
+  wire [1:0] ref_lane = ref_q[1:0];
   wire [2*Q_W-1:0] ref_entry = q_word_c8[ref_lane*2*Q_W+:2*Q_W];
   wire [5:0] row_c7 = sc_row_q[7];
   wire row_start_ref = sol_phase1[row_c7] && start_nonzero_q[row_c7];
