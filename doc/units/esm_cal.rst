@@ -670,10 +670,24 @@ was synthesized in the bottom-up ``make synth`` only (see "Whole block" in
 the synthesis README), where it meets the clock by the estimate of the
 layout with 12 ps of slack, with 259,193 cells and 40,941 registers.
 
+The run control ``esm_cal_run``, the correction writer ``esm_cal_cor`` and
+the precompute ``esm_cal_pre`` are laid out alone (see "Layout" in the
+synthesis README), where each port has half the period. No input of these
+sub-units reaches one of their outputs without a register, and the ports of
+the unit keep the same cycles:
+
+* ``esm_cal_run`` registers the skip pulse and holds ``CAL_STATUS.SKIPPED``
+  itself.
+* The solve counts the cycle of its done pulse in its own busy bit, so the
+  writer's busy bit leaves that pulse out. The writer sends its buffer switch
+  as a due bit, and the unit drops it in a cycle of ``reg_dp_clear``.
+* ``esm_cal_pre`` copies the reference antenna at its start, which sets the
+  response RAM addresses of pass 3.
+
 Checkers
 --------
 
-``dv/checkers/esm_cal_chk.sv`` binds five checkers. ``esm_cal_chk`` checks
+``dv/checkers/esm_cal_chk.sv`` binds six checkers. ``esm_cal_chk`` checks
 the readback request (held with its fields until the grant, dropped by a
 datapath reset, never made while a readback is outstanding), assumes that the
 multiplexer grants only a request and sends calibration words only after a
@@ -687,7 +701,7 @@ makes one read at a time, and checks:
 * that no run is armed while a solve waits, and that a waiting solve starts
   no earlier than the previous solve's buffer switch;
 * that a skipped symbol is reported only with ``reg_cal_enable`` set and no
-  run armed;
+  run armed in the cycle of its first RE;
 * that the ``evt_cal_sat`` pulses form one burst that begins with
   ``evt_cal_done``;
 * that a failed solve has written no correction, switches no buffer and
@@ -708,7 +722,10 @@ holds. ``esm_cal_solve_chk``
 checks that the solve's copies of the valid bits, the row exponents and the
 five descriptor fields do not change while it runs. ``esm_cal_cor_chk``
 checks that the writer never writes the current buffer or a buffer that the
-export holds or reads. ``esm_cal_sweep_chk`` checks that no row is in the
+export holds or reads, and that the solve offers no correction while the
+buffer switch is due, since the unit forms the switch without that write.
+``esm_cal_pre_chk`` checks that the precompute's copy of the reference
+equals the solve's while the precompute runs. ``esm_cal_sweep_chk`` checks that no row is in the
 pipeline while the rows are scaled by ``alpha``, that ``alpha`` arrives only
 while the sweep waits for it, and that it arrives within 64 cycles of that
 wait's start.
