@@ -188,17 +188,9 @@ run.
        queue pop, a slot lookup or a queue push by a cycle against the rest
        of the engine's pipeline, which needs its own change and tests:
 
-       * ``esm_cal_cor``, ``solve_done`` to ``cor_busy``: setup -164.6 ps
-         at WC and -119.5 ps at BC, hold -1.1 ps at WC and -38.6 ps at BC
-         (``make pnr UNIT=esm_cal_cor PNR_CORES=2``)
        * ``esm_sinr_out``, ``flush`` to ``sinr_quiet``: setup -147.6 ps at
          WC and -103.9 ps at BC, hold -26.6 ps at BC on the same path
          (``make pnr UNIT=esm_sinr_out PNR_CORES=3``)
-       * ``esm_cal_run``, ``reg_dp_clear`` and ``sch_re_valid`` to
-         ``run_skip``: setup -189.7 ps at WC and -130.2 ps at BC. Hold at
-         BC misses by 40.6 ps on the registered output ``resp_wr_data``,
-         from the spread of the port clock (see the row below)
-         (``make pnr UNIT=esm_cal_run PNR_CORES=3``)
        * ``esm_det_align``, ``cmb_re_part`` to ``pf_pop``: setup -235.9 ps
          at WC and -159.1 ps at BC, hold -36.1 ps at BC on the same path
          (``make pnr UNIT=esm_det_align PNR_CORES=3``). The pop takes the
@@ -212,10 +204,6 @@ run.
          ``push_data``: setup -352.1 ps at WC and -228.7 ps at BC, and hold
          -0.5 ps at BC on the registered output ``push_data``
          (``make pnr UNIT=esm_det_output PNR_CORES=3``)
-       * ``esm_cal_pre``, ``sol_ref`` to ``pre_resp_rd_addr``: setup
-         -243.3 ps at WC and -180.1 ps at BC, hold -41.3 ps at WC and
-         -81.5 ps at BC on the same path
-         (``make pnr UNIT=esm_cal_pre PNR_CORES=3``)
    * - Port clock of the unit layouts
      - weakness
      - Each unit layout times its ports against a virtual clock with one
