@@ -684,6 +684,9 @@ the unit keep the same cycles:
 * ``esm_cal_pre`` copies the reference antenna at its start, which sets the
   response RAM addresses of pass 3.
 
+Their second layouts pass every check, and the synthesis README gives their
+figures (Layout results).
+
 Checkers
 --------
 
@@ -725,10 +728,10 @@ checks that the writer never writes the current buffer or a buffer that the
 export holds or reads, and that the solve offers no correction while the
 buffer switch is due, since the unit forms the switch without that write.
 ``esm_cal_pre_chk`` checks that the precompute's copy of the reference
-equals the solve's while the precompute runs. ``esm_cal_sweep_chk`` checks that no row is in the
-pipeline while the rows are scaled by ``alpha``, that ``alpha`` arrives only
-while the sweep waits for it, and that it arrives within 64 cycles of that
-wait's start.
+equals the solve's while the precompute runs. ``esm_cal_sweep_chk`` checks
+that no row is in the pipeline while the rows are scaled by ``alpha``, that
+``alpha`` arrives only while the sweep waits for it, and that it arrives
+within 64 cycles of that wait's start.
 
 Tests
 -----
