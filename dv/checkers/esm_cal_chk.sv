@@ -132,9 +132,10 @@ module esm_cal_chk (
   assert property (disable iff (!rst_n || reg_dp_clear) solve_pending |=> !$rose(cal_run_active))
   else $error("esm_cal_chk: run armed while a solve waits");
 
-  // A skipped symbol belongs to no run and needs ENABLE
+  // A skipped symbol belongs to no run and needs ENABLE, the pulse following its first RE
   assert_skip_unarmed :
-  assert property (disable iff (!rst_n || reg_dp_clear) evt_cal_skip |-> !cal_run_active && reg_cal_enable)
+  assert property (disable iff (!rst_n || reg_dp_clear) evt_cal_skip |->
+                   $past(!cal_run_active && reg_cal_enable))
   else $error("esm_cal_chk: calibration symbol skipped while a run is armed or ENABLE is clear");
 
   // Saturated corrections are counted in one burst that begins with the done pulse
@@ -240,7 +241,7 @@ bind esm_cal esm_cal_chk u_esm_cal_chk (
     .cal_run_active(cal_run_active),
     .solve_start(solve_start),
     .solve_done(solve_done),
-    .evt_cal_skip(run_skip),
+    .evt_cal_skip(evt_cal_skip),
     .evt_cal_sat(evt_cal_sat),
     .reg_cal_enable(reg_cal_enable),
     .solve_busy(solve_busy),
@@ -356,12 +357,19 @@ module esm_cal_cor_chk (
     input logic exp_cor_lock,
     input logic exp_cor_lock_buf,
     input logic exp_cor_rd_en,
-    input logic exp_cor_rd_buf
+    input logic exp_cor_rd_buf,
+    input logic switch_due,
+    input logic solve_cor_valid
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // The parent forms the switch from the due bit without the write enable
+  assert_switch_without_write :
+  assert property (switch_due |-> !solve_cor_valid)
+  else $error("esm_cal_cor_chk: correction written while the buffer switch is due");
 
   // A write goes to the buffer that is not current, never one the export holds or reads
   assert_write_target :
@@ -381,7 +389,9 @@ bind esm_cal_cor esm_cal_cor_chk u_esm_cal_cor_chk (
     .exp_cor_lock(exp_cor_lock),
     .exp_cor_lock_buf(exp_cor_lock_buf),
     .exp_cor_rd_en(exp_cor_rd_en),
-    .exp_cor_rd_buf(exp_cor_rd_buf)
+    .exp_cor_rd_buf(exp_cor_rd_buf),
+    .switch_due(switch_due),
+    .solve_cor_valid(solve_cor_valid)
 );
 
 // Common-mode correction of the sweeps
@@ -468,4 +478,32 @@ bind esm_cal_solve esm_cal_solve_chk u_esm_cal_solve_chk (
     .sweeps(sweeps_q),
     .subbands(subbands_q),
     .sb_prbs(sb_prbs_q)
+);
+
+// Precompute
+module esm_cal_pre_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic busy,
+    input logic [5:0] ref_copy,
+    input logic [5:0] sol_ref
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // The copy of the reference taken at the start matches the solve's for the whole precompute
+  assert_reference_copy :
+  assert property (busy |-> (ref_copy == sol_ref))
+  else $error("esm_cal_pre_chk: the reference changed during a precompute");
+
+endmodule
+
+bind esm_cal_pre esm_cal_pre_chk u_esm_cal_pre_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .busy(state_q != ST_IDLE),
+    .ref_copy(ref_q),
+    .sol_ref(sol_ref)
 );
