@@ -37,7 +37,8 @@ Structure
    * - ``esm_sinr_log``
      - pipelined conversion of ``q_k`` to the dB code
    * - ``esm_sinr_out``
-     - beat queue, SINR stream, null beats, flush and quiet
+     - beat queue, SINR stream, null beats, flush, and the idle flag
+       behind ``sinr_quiet``
    * - ``esm_sinr_log_rom``
      - generated table ``LT`` (``rtl/tables/gen/gen_sinr_log.py``)
 
@@ -352,9 +353,17 @@ The flush is taken from a register, one cycle after ``reg_flush_req`` rises.
 From then on the reader starts no read and the collector takes no result. A
 beat on the stream stays valid until it is accepted, and beats not yet on
 the stream are discarded. If a packet is open after that, one null beat with
-the flush flag closes it. Then ``sinr_quiet`` is set. ``reg_dp_clear``
-clears every register of the unit, and no TVALID is raised while
-``rst_n`` or ``reg_dp_clear`` is asserted.
+the flush flag closes it. Then ``sinr_quiet`` is set, and it stays set while
+``reg_flush_req`` is held. ``reg_dp_clear`` clears every register of the
+unit, and no TVALID is raised while ``rst_n`` or ``reg_dp_clear`` is
+asserted.
+
+``sinr_quiet`` is the flush register ANDed with the idle flag of
+``esm_sinr_out`` (no beat on the stream, no packet open and the beat queue
+empty). The flag is formed from registers of ``esm_sinr_out`` alone, so that
+no input of that sub-unit reaches one of its outputs through logic. The
+half-period port budgets would leave such a path no time in a layout of the
+sub-unit alone (see the synthesis README, Paths that miss in layout).
 
 Verification
 ------------
@@ -378,9 +387,10 @@ and the unquantized regularization ``rho``, and must be within 0.5 dB.
 Codes whose float64 value is beyond the int16 range are counted and not
 compared. The checker ``esm_sinr_chk`` watches the stream (stable beat while
 held, no TVALID in reset or clear, TKEEP pairs, null beats, flush flag,
-floored flags only on kept layers, quiet) and the factor port (request held
-until granted, words requested in the order above, no read of a bank from
-the start of its rewrite until the new occasion's first record is counted).
+floored flags only on kept layers, quiet, and quiet held while the flush is
+requested) and the factor port (request held until granted, words requested
+in the order above, no read of a bank from the start of its rewrite until
+the new occasion's first record is counted).
 
 .. list-table::
    :header-rows: 1

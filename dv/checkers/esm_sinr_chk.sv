@@ -4,6 +4,7 @@ module esm_sinr_chk (
     input logic clk,
     input logic rst_n,
     input logic reg_dp_clear,
+    input logic reg_flush_req,
     input logic flush_q,
     input logic ldl_ready_start,
     input logic ldl_ready_bank,
@@ -80,6 +81,11 @@ module esm_sinr_chk (
   assert property (sinr_quiet |-> !m_sinr_tvalid && flush_q)
   else $error("esm_sinr_chk: sinr_quiet with a beat on the stream or without a flush");
 
+  // Quiet holds while the flush is requested
+  assert_quiet_held :
+  assert property (sinr_quiet && reg_flush_req |=> sinr_quiet)
+  else $error("esm_sinr_chk: sinr_quiet fell while the flush was requested");
+
   // Factor requests are held until granted, except at a bank rewrite or a flush
   assert_request_held :
   assert property (sinr_fac_rd_valid && !ldl_sinr_rd_ready |=>
@@ -140,6 +146,7 @@ bind esm_sinr esm_sinr_chk u_esm_sinr_chk (
     .clk(clk),
     .rst_n(rst_n),
     .reg_dp_clear(reg_dp_clear),
+    .reg_flush_req(reg_flush_req),
     .flush_q(flush_q),
     .ldl_ready_start(ldl_ready_start),
     .ldl_ready_bank(ldl_ready_bank),

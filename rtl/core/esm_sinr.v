@@ -708,6 +708,9 @@ module esm_sinr #(
 
   assign pushed = push_q;
 
+  // Output stage, quiet once the flush has emptied it
+  wire out_idle;
+
   esm_sinr_out #(
       .DEPTH  (OUT_DEPTH),
       .COUNT_W(OUT_COUNT_W)
@@ -728,7 +731,9 @@ module esm_sinr #(
       .m_sinr_tlast(m_sinr_tlast),
       .m_sinr_tvalid(m_sinr_tvalid),
       .m_sinr_tready(m_sinr_tready),
-      .sinr_quiet(sinr_quiet)
+      .idle(out_idle)
   );
+
+  assign sinr_quiet = flush_q && out_idle;
 
 endmodule

@@ -20,7 +20,7 @@ module esm_sinr_out #(
     m_sinr_tlast,
     m_sinr_tvalid,
     m_sinr_tready,
-    sinr_quiet
+    idle
 );
 
   // Shared include files declare more localparams than one unit uses
@@ -46,7 +46,7 @@ module esm_sinr_out #(
   output wire m_sinr_tlast;
   output wire m_sinr_tvalid;
   input wire m_sinr_tready;
-  output wire sinr_quiet;
+  output wire idle;
 
   // Beat queue, emptied one entry a cycle during a flush or clear
   wire [BEAT_W-1:0] head;
@@ -108,11 +108,14 @@ module esm_sinr_out #(
     if (accepted) last_user_q <= beat_q[BEAT_W-2-:SINR_TUSER_W];
   end
 
-  assign m_sinr_tdata  = beat_q[SINR_TDATA_W-1:0];
-  assign m_sinr_tkeep  = beat_q[SINR_TDATA_W+:SINR_TKEEP_W];
-  assign m_sinr_tuser  = beat_q[SINR_TDATA_W+SINR_TKEEP_W+:SINR_TUSER_W];
-  assign m_sinr_tlast  = beat_q[BEAT_W-1];
+  assign m_sinr_tdata = beat_q[SINR_TDATA_W-1:0];
+  assign m_sinr_tkeep = beat_q[SINR_TDATA_W+:SINR_TKEEP_W];
+  assign m_sinr_tuser = beat_q[SINR_TDATA_W+SINR_TKEEP_W+:SINR_TUSER_W];
+  assign m_sinr_tlast = beat_q[BEAT_W-1];
   assign m_sinr_tvalid = valid_q;
-  assign sinr_quiet    = flush && !valid_q && !open_q && empty;
+
+  // Report idle from registers alone. The parent ANDs it with its flush
+  // register, so that no input of this unit reaches an output through logic.
+  assign idle = !valid_q && !open_q && empty;
 
 endmodule

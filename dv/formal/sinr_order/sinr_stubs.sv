@@ -62,6 +62,6 @@ module esm_sinr_out #(
     output logic m_sinr_tlast,
     output logic m_sinr_tvalid,
     input logic m_sinr_tready,
-    output logic sinr_quiet
+    output logic idle
 );
 endmodule
