@@ -25,6 +25,25 @@ fail() {
   exit 1
 }
 
+# Name a simulator stop that is no result of the check: poppy's own out of
+# memory error, a SIGKILL (exit 137), which is what the kernel's out-of-memory
+# killer sends, or another signal. A restart note that mentions memory is no
+# stop, because poppy goes on with less memory per step.
+simulator_stop() {
+  local log=$1 status=$2 limit
+  limit=$(ulimit -v)
+  [ "$limit" = unlimited ] && limit="no address-space limit" || limit="address-space limit $limit kB"
+  if grep -q "^poppy: error: .*out of memory" "$log"; then
+    echo "the simulator ran out of memory ($limit, exit $status)"
+  elif [ "$status" -eq 137 ]; then
+    echo "the simulator was killed by SIGKILL, as for lack of memory ($limit, exit 137)"
+  elif [ "$status" -gt 128 ]; then
+    echo "the simulator ended on signal $((status - 128)) ($limit, exit $status)"
+  else
+    return 1
+  fi
+}
+
 [ -f "$netlist" ] || fail "no netlist $netlist"
 cell_words=()
 for model in $GLS_CELL_MODELS; do
@@ -40,6 +59,10 @@ poppy sim --timescale 1ns/1ps --top tb_xstart --seed "$GLS_SEED" --threads "$GLS
 xstart_status=$?
 grep -h "^xstart:" "$out/xstart.log" | sed "s/^/gls: $unit: /"
 echo "xstart exit $xstart_status" >> "$status_file"
+if stop=$(simulator_stop "$out/xstart.log" "$xstart_status"); then
+  case $stop in *memory*) echo "xstart out of memory" >> "$status_file" ;; esac
+  fail "start from X stopped: $stop"
+fi
 grep -q "^xstart: PASS" "$out/xstart.log" && [ "$xstart_status" -eq 0 ] \
   || fail "control outputs not known after reset (exit $xstart_status)"
 
@@ -81,6 +104,10 @@ seconds=$(( $(date +%s) - start ))
 last_cycle=$(grep -oE "ended in cycle [0-9]+" "$out/top.log" | tail -n 1 | awk '{print $4}')
 echo "top exit $top_status seconds $seconds last_cycle ${last_cycle:-none}" >> "$status_file"
 tail -n 3 "$out/top.log" | sed "s/^/gls: $unit: /"
+if stop=$(simulator_stop "$out/top.log" "$top_status"); then
+  case $stop in *memory*) echo "top out of memory" >> "$status_file" ;; esac
+  fail "$case_name stopped: $stop"
+fi
 [ "$top_status" -eq 0 ] || fail "$case_name failed with the netlist in place (exit $top_status)"
 step "$case_name passed in $seconds s, ${last_cycle:-an unknown number of} cycles"
 echo "COMPLETED" >> "$status_file"

@@ -51,7 +51,7 @@ step "start from X"
 )
 xstart_status=$?
 grep -hE "Elapsed|Maximum resident" "$out/xstart.time" | sed "s/^\s*/gls_block: start from X: /"
-if grep -q "out of memory" "$out/xstart/xstart.log"; then
+if grep -qx "xstart out of memory" "$out/xstart/status.txt"; then
   echo "xstart out of memory" >> "$status_file"
   step "start from X: the simulator ran out of memory (limit $memory_kb kB)"
 else
@@ -111,8 +111,8 @@ grep -hE "Elapsed|Maximum resident" "$out/top.time" | sed "s/^\s*/gls_block: $ca
 first=$(grep -m 1 "gls_progress: cycle" "$out/top.log")
 last=$(grep "gls_progress: cycle" "$out/top.log" | tail -n 1)
 echo "top exit $top_status first ${first:-none} last ${last:-none}" >> "$status_file"
-if grep -q "out of memory" "$out/top.log"; then
-  fail "$case_name: the simulator ran out of memory (limit $memory_kb kB) before the first cycle"
+if grep -q "poppy: error: .*out of memory" "$out/top.log" || [ "$top_status" -eq 137 ]; then
+  fail "$case_name: the simulator ran out of memory (limit $memory_kb kB) ${last:+after cycle ${last##* }}${last:-before the first cycle}"
 fi
 [ -n "$last" ] || fail "$case_name: no cycle reached (exit $top_status)"
 step "$case_name: from $first to $last"
