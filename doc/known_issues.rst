@@ -191,9 +191,6 @@ run.
        * ``esm_cal_cor``, ``solve_done`` to ``cor_busy``: setup -164.6 ps
          at WC and -119.5 ps at BC, hold -1.1 ps at WC and -38.6 ps at BC
          (``make pnr UNIT=esm_cal_cor PNR_CORES=2``)
-       * ``esm_sinr_out``, ``flush`` to ``sinr_quiet``: setup -147.6 ps at
-         WC and -103.9 ps at BC, hold -26.6 ps at BC on the same path
-         (``make pnr UNIT=esm_sinr_out PNR_CORES=3``)
        * ``esm_cal_run``, ``reg_dp_clear`` and ``sch_re_valid`` to
          ``run_skip``: setup -189.7 ps at WC and -130.2 ps at BC. Hold at
          BC misses by 40.6 ps on the registered output ``resp_wr_data``,

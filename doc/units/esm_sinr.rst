@@ -457,6 +457,10 @@ Results
      - missed, estimate -10 ps (weight-norm product part of an engine),
        191,328 um2
      - ``make synth UNIT=esm_sinr``
+   * - Layout of the output stage alone, with the port clock per corner
+     - every check passes, worst slack 521.9 ps setup at WC and 38.4 ps
+       hold at BC
+     - ``make pnr UNIT=esm_sinr_out PNR_CORES=3``
 
 With 34 engines the estimate times the logic inside each engine with the
 longer wires of the whole array, so the latest paths are inside the engines,
