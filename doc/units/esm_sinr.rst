@@ -356,7 +356,7 @@ the stream are discarded. If a packet is open after that, one null beat with
 the flush flag closes it. Then ``sinr_quiet`` is set, and it stays set while
 ``reg_flush_req`` is held. ``reg_dp_clear`` clears every register of the
 unit, and no TVALID is raised while ``rst_n`` or ``reg_dp_clear`` is
-asserted.
+asserted. TLAST is low from ``rst_n`` until the first beat.
 
 ``sinr_quiet`` is the flush register ANDed with the idle flag of
 ``esm_sinr_out`` (no beat on the stream, no packet open and the beat queue

@@ -29,6 +29,7 @@ module esm_sinr_out #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer BEAT_W = SINR_TDATA_W + SINR_TKEEP_W + SINR_TUSER_W + 1;
+  localparam integer PAYLOAD_W = BEAT_W - 1;
 
   input wire clk;
   input wire rst_n;
@@ -75,7 +76,8 @@ module esm_sinr_out #(
 
   // Output register and the packet state on the port
   reg valid_q;
-  reg [BEAT_W-1:0] beat_q;
+  reg [PAYLOAD_W-1:0] beat_q;
+  reg last_q;
   reg open_q;
   reg [SINR_TUSER_W-1:0] last_user_q;
   wire accepted = valid_q && m_sinr_tready;
@@ -93,7 +95,7 @@ module esm_sinr_out #(
     end else begin
       if (load || close_flush) valid_q <= 1'b1;
       else if (accepted) valid_q <= 1'b0;
-      if (accepted) open_q <= !beat_q[BEAT_W-1];
+      if (accepted) open_q <= !last_q;
     end
   end
 
@@ -103,15 +105,27 @@ module esm_sinr_out #(
   wire [SINR_TUSER_W-1:0] flush_user = (last_user_q & KEEP_FIELDS) | FLUSH_FLAG;
 
   always @(posedge clk) begin
-    if (load) beat_q <= head;
-    else if (close_flush) beat_q <= {1'b1, flush_user, {SINR_TKEEP_W{1'b0}}, {SINR_TDATA_W{1'b0}}};
-    if (accepted) last_user_q <= beat_q[BEAT_W-2-:SINR_TUSER_W];
+    if (load) beat_q <= head[PAYLOAD_W-1:0];
+    else if (close_flush) beat_q <= {flush_user, {SINR_TKEEP_W{1'b0}}, {SINR_TDATA_W{1'b0}}};
+    if (accepted) last_user_q <= beat_q[PAYLOAD_W-1-:SINR_TUSER_W];
+  end
+
+  // Keep TLAST in a register with reset, so that it is known before the
+  // first beat like the other control outputs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_q <= 1'b0;
+    end else if (load) begin
+      last_q <= head[BEAT_W-1];
+    end else if (close_flush) begin
+      last_q <= 1'b1;
+    end
   end
 
   assign m_sinr_tdata = beat_q[SINR_TDATA_W-1:0];
   assign m_sinr_tkeep = beat_q[SINR_TDATA_W+:SINR_TKEEP_W];
   assign m_sinr_tuser = beat_q[SINR_TDATA_W+SINR_TKEEP_W+:SINR_TUSER_W];
-  assign m_sinr_tlast = beat_q[BEAT_W-1];
+  assign m_sinr_tlast = last_q;
   assign m_sinr_tvalid = valid_q;
 
   // Report idle from registers alone. The parent ANDs it with its flush
