@@ -458,9 +458,13 @@ Results
        191,328 um2
      - ``make synth UNIT=esm_sinr``
    * - Layout of the output stage alone, with the port clock per corner
-     - every check passes, worst slack 521.9 ps setup at WC and 38.4 ps
+     - every check passes, worst slack 513.8 ps setup at WC and 40.7 ps
        hold at BC
      - ``make pnr UNIT=esm_sinr_out PNR_CORES=3``
+   * - Control outputs of the output stage's netlist known after a reset
+       from X
+     - TVALID and TLAST known in all 32 cycles
+     - ``make gls UNIT=esm_sinr_out GLS_TOP=0``
 
 With 34 engines the estimate times the logic inside each engine with the
 longer wires of the whole array, so the latest paths are inside the engines,
