@@ -163,9 +163,6 @@ run.
        queue pop, a slot lookup or a queue push by a cycle against the rest
        of the engine's pipeline, which needs its own change and tests:
 
-       * ``esm_sinr_out``, ``flush`` to ``sinr_quiet``: setup -147.6 ps at
-         WC and -103.9 ps at BC, hold -26.6 ps at BC on the same path
-         (``make pnr UNIT=esm_sinr_out PNR_CORES=3``)
        * ``esm_det_align``, ``cmb_re_part`` to ``pf_pop``: setup -235.9 ps
          at WC and -159.1 ps at BC, hold -36.1 ps at BC on the same path
          (``make pnr UNIT=esm_det_align PNR_CORES=3``). The pop takes the
