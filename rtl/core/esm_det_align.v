@@ -14,9 +14,8 @@ module esm_det_align (
     pf_head,
     pf_empty,
     pf_pop,
-    lookup_slot,
-    lookup_valid,
-    lookup_mask,
+    slot_valid,
+    slot_mask,
     out_valid,
     out_vec,
     out_slot,
@@ -35,6 +34,7 @@ module esm_det_align (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SLOT_IDX_W = 4;
+  localparam integer SLOTS = 1 << SLOT_IDX_W;
   localparam integer ELEMENTS = NUM_LAYERS;
   localparam integer VAL_W = 32;
   localparam integer ELEM_W = 2 * VAL_W;
@@ -63,9 +63,8 @@ module esm_det_align (
   input [PF_W-1:0] pf_head;
   input pf_empty;
   output pf_pop;
-  output [SLOT_IDX_W-1:0] lookup_slot;
-  input lookup_valid;
-  input [NUM_LAYERS-1:0] lookup_mask;
+  input [SLOTS-1:0] slot_valid;
+  input [SLOTS*NUM_LAYERS-1:0] slot_mask;
   output out_valid;
   output [VEC_W-1:0] out_vec;
   output [SLOT_IDX_W-1:0] out_slot;
@@ -149,6 +148,10 @@ module esm_det_align (
   reg backlog_drop_q;
   reg counted_q;
   reg [SYMBOL_ID_W-1:0] counted_symbol_q;
+
+  // Look up the flags of the slot
+  wire lookup_valid = slot_valid[slot_q];
+  wire [NUM_LAYERS-1:0] lookup_mask = slot_mask[slot_q*NUM_LAYERS+:NUM_LAYERS];
 
   wire pair_valid = part0_valid_q && re_accept && (cmb_re_part == 5'd1);
   wire slot_usable = found_q && lookup_valid;
@@ -351,7 +354,6 @@ module esm_det_align (
     slot_s6 <= slot_s5;
   end
 
-  assign lookup_slot = slot_q;
   assign out_valid = valid_s6;
   assign out_vec = vec_s6;
   assign out_slot = slot_s6;

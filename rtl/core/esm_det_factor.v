@@ -22,14 +22,11 @@ module esm_det_factor (
     scale_shifts,
     coef_wr_en,
     coef_wr_addr,
-    lookup_slot,
-    lookup_valid,
-    lookup_mask,
-    finish_slot,
-    finish_dmax,
-    finish_incomplete,
-    finish_mask,
-    finish_floored
+    slot_valid,
+    slot_mask,
+    slot_floored,
+    slot_incomplete,
+    slot_dmax
 );
 
   // Shared include files declare more localparams than one unit uses
@@ -77,14 +74,11 @@ module esm_det_factor (
   output [NUM_LAYERS*SHIFT_W-1:0] scale_shifts;
   output coef_wr_en;
   output [SLOT_IDX_W:0] coef_wr_addr;
-  input [SLOT_IDX_W-1:0] lookup_slot;
-  output lookup_valid;
-  output [NUM_LAYERS-1:0] lookup_mask;
-  input [SLOT_IDX_W-1:0] finish_slot;
-  output [EXP_W-1:0] finish_dmax;
-  output finish_incomplete;
-  output [NUM_LAYERS-1:0] finish_mask;
-  output finish_floored;
+  output [SLOTS-1:0] slot_valid;
+  output [SLOTS*NUM_LAYERS-1:0] slot_mask;
+  output [SLOTS-1:0] slot_floored;
+  output [SLOTS-1:0] slot_incomplete;
+  output [SLOTS*EXP_W-1:0] slot_dmax;
 
   // Slot constants, the coefficients sit in the stages
   reg slot_valid_q[0:SLOTS-1];
@@ -340,11 +334,19 @@ module esm_det_factor (
   assign scale_shifts = dshift_s3;
   assign coef_wr_en = wr_en_q;
   assign coef_wr_addr = wr_addr_q;
-  assign lookup_valid = slot_valid_q[lookup_slot];
-  assign lookup_mask = slot_mask_q[lookup_slot];
-  assign finish_dmax = slot_dmax_q[finish_slot];
-  assign finish_incomplete = slot_incomplete_q[finish_slot];
-  assign finish_mask = slot_mask_q[finish_slot];
-  assign finish_floored = slot_floored_q[finish_slot];
+
+  // Export the slot registers whole
+  // Each reader selects its slot behind its own register, so that no slot index passes through
+  // this unit to an output.
+  genvar slot_index;
+  generate
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
+      assign slot_valid[slot_index] = slot_valid_q[slot_index];
+      assign slot_mask[slot_index*NUM_LAYERS+:NUM_LAYERS] = slot_mask_q[slot_index];
+      assign slot_floored[slot_index] = slot_floored_q[slot_index];
+      assign slot_incomplete[slot_index] = slot_incomplete_q[slot_index];
+      assign slot_dmax[slot_index*EXP_W+:EXP_W] = slot_dmax_q[slot_index];
+    end
+  endgenerate
 
 endmodule

@@ -39,6 +39,7 @@ module esm_det_solve (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SLOT_IDX_W = 4;
+  localparam integer SLOTS = 1 << SLOT_IDX_W;
   localparam integer ELEMENTS = NUM_LAYERS;
   localparam integer VAL_W = 32;
   localparam integer ELEM_W = 2 * VAL_W;
@@ -144,14 +145,11 @@ module esm_det_solve (
   wire [NUM_LAYERS*SHIFT_W-1:0] scale_shifts;
   wire coef_wr_en;
   wire [SLOT_IDX_W:0] coef_wr_addr;
-  wire [SLOT_IDX_W-1:0] lookup_slot;
-  wire lookup_valid;
-  wire [NUM_LAYERS-1:0] lookup_mask;
-  wire [SLOT_IDX_W-1:0] last_slot;
-  wire signed [EXP_W-1:0] last_dmax;
-  wire last_incomplete;
-  wire [NUM_LAYERS-1:0] last_mask;
-  wire last_floored;
+  wire [SLOTS-1:0] slot_valid;
+  wire [SLOTS*NUM_LAYERS-1:0] slot_mask;
+  wire [SLOTS-1:0] slot_floored;
+  wire [SLOTS-1:0] slot_incomplete;
+  wire [SLOTS*EXP_W-1:0] slot_dmax;
   wire valid_s6;
   wire [VEC_W-1:0] vec_s6;
   wire [SLOT_IDX_W-1:0] slot_s6;
@@ -182,14 +180,11 @@ module esm_det_solve (
       .scale_shifts(scale_shifts),
       .coef_wr_en(coef_wr_en),
       .coef_wr_addr(coef_wr_addr),
-      .lookup_slot(lookup_slot),
-      .lookup_valid(lookup_valid),
-      .lookup_mask(lookup_mask),
-      .finish_slot(last_slot),
-      .finish_dmax(last_dmax),
-      .finish_incomplete(last_incomplete),
-      .finish_mask(last_mask),
-      .finish_floored(last_floored)
+      .slot_valid(slot_valid),
+      .slot_mask(slot_mask),
+      .slot_floored(slot_floored),
+      .slot_incomplete(slot_incomplete),
+      .slot_dmax(slot_dmax)
   );
 
   // Pair the RE words and bring them to the block exponent
@@ -207,9 +202,8 @@ module esm_det_solve (
       .pf_head(pf_head),
       .pf_empty(pf_empty),
       .pf_pop(pf_pop),
-      .lookup_slot(lookup_slot),
-      .lookup_valid(lookup_valid),
-      .lookup_mask(lookup_mask),
+      .slot_valid(slot_valid),
+      .slot_mask(slot_mask),
       .out_valid(valid_s6),
       .out_vec(vec_s6),
       .out_slot(slot_s6),
@@ -365,7 +359,11 @@ module esm_det_solve (
   reg sol_floored_q;
 
   wire signed [VEXP_W-1:0] last_exp = tag_delayed[VEXP_W-1:0];
-  assign last_slot = stage_slot[STAGES];
+  wire [SLOT_IDX_W-1:0] last_slot = stage_slot[STAGES];
+  wire signed [EXP_W-1:0] last_dmax = slot_dmax[last_slot*EXP_W+:EXP_W];
+  wire last_incomplete = slot_incomplete[last_slot];
+  wire [NUM_LAYERS-1:0] last_mask = slot_mask[last_slot*NUM_LAYERS+:NUM_LAYERS];
+  wire last_floored = slot_floored[last_slot];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) sol_valid_q <= 1'b0;
