@@ -95,12 +95,12 @@ module esm_det_align (
   reg prb_found_q;
   reg [SLOT_IDX_W-1:0] slot_q;
   reg found_q;
+  reg pf_pop_q;
 
   wire re_accept = cmb_re_valid && !flush;
   wire first_re = (cmb_re_tag[TAG_SC_LSB+:SC_IN_PRB_W] == {SC_IN_PRB_W{1'b0}});
   wire take_pf = re_accept && (cmb_re_part == {LINK_PART_W{1'b0}}) && first_re;
   wire pf_match = !pf_empty && (pf_head[TAG_W-1:0] == cmb_re_tag);
-  assign pf_pop = take_pf && !pf_empty;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,14 +109,21 @@ module esm_det_align (
       prb_slot_q <= {SLOT_IDX_W{1'b0}};
       slot_q <= {SLOT_IDX_W{1'b0}};
       found_q <= 1'b0;
+      pf_pop_q <= 1'b0;
     end else if (reg_dp_clear) begin
       part0_valid_q <= 1'b0;
       prb_found_q <= 1'b0;
       prb_slot_q <= {SLOT_IDX_W{1'b0}};
       slot_q <= {SLOT_IDX_W{1'b0}};
       found_q <= 1'b0;
+      pf_pop_q <= 1'b0;
     end else begin
       part0_valid_q <= re_accept && (cmb_re_part == {LINK_PART_W{1'b0}});
+
+      // Pop the prefetch queue one cycle after its head is taken, so that no input reaches the
+      // pop. Part 1 of the RE fills that cycle, so the head is not taken again before the pop.
+      pf_pop_q <= take_pf && !pf_empty;
+
       if (take_pf) begin
         prb_found_q <= pf_match;
         prb_slot_q <= pf_head[TAG_W+:SLOT_IDX_W];
@@ -354,6 +361,7 @@ module esm_det_align (
     slot_s6 <= slot_s5;
   end
 
+  assign pf_pop = pf_pop_q;
   assign out_valid = valid_s6;
   assign out_vec = vec_s6;
   assign out_slot = slot_s6;
