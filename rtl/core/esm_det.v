@@ -91,8 +91,12 @@ module esm_det (
   wire [NUM_LAYERS-1:0] sol_mask;
   wire sol_floored;
   wire drop_backlog_re;
+  wire live_write;
+  wire backlog_write;
   wire live_push;
   wire backlog_push;
+  wire live_pop;
+  wire backlog_pop;
   wire [QUEUE_W-1:0] push_data;
   wire live_valid;
   wire [QUEUE_W-1:0] live_head;
@@ -146,8 +150,9 @@ module esm_det (
       .sol_mask(sol_mask),
       .sol_floored(sol_floored),
       .live_count(live_count),
-      .live_push(live_push),
-      .backlog_push(backlog_push),
+      .live_pop(live_pop),
+      .live_write(live_write),
+      .backlog_write(backlog_write),
       .push_data(push_data),
       .evt_live_drop(evt_live_drop),
       .evt_out_sat(evt_out_sat)
@@ -163,8 +168,6 @@ module esm_det (
   reg null_q;
   reg quiet_q;
   reg [LAYER_TUSER_W-1:0] last_user_q;
-  wire live_pop;
-  wire backlog_pop;
 
   wire locked = open_q || hold_q;
   wire select_backlog = locked ? select_backlog_q : (!live_valid && backlog_valid);
@@ -217,6 +220,12 @@ module esm_det (
 
   assign live_pop = beat_taken && !select_backlog;
   assign backlog_pop = beat_taken && select_backlog;
+
+  // Hold back the queue writes while the flush is high
+  // The gate sits here rather than in the output unit, so that the unit has no path from an
+  // input to an output. The output unit ignores its write data during the flush.
+  assign live_push = live_write && !reg_flush_req;
+  assign backlog_push = backlog_write && !reg_flush_req;
 
   // Output queues
   esm_det_queue #(

@@ -13,8 +13,9 @@ module esm_det_output (
     sol_mask,
     sol_floored,
     live_count,
-    live_push,
-    backlog_push,
+    live_pop,
+    live_write,
+    backlog_write,
     push_data,
     evt_live_drop,
     evt_out_sat
@@ -59,8 +60,9 @@ module esm_det_output (
   input [NUM_LAYERS-1:0] sol_mask;
   input sol_floored;
   input [LIVE_COUNT_W-1:0] live_count;
-  output live_push;
-  output backlog_push;
+  input live_pop;
+  output live_write;
+  output backlog_write;
   output [QUEUE_W-1:0] push_data;
   output evt_live_drop;
   output evt_out_sat;
@@ -352,27 +354,36 @@ module esm_det_output (
   end
 
   // Write the queues, dropping the rest of an overflowing live symbol
+  // The queue writes and their data come from registers alone. The parent holds them back while
+  // the flush is high, and the live queue's full flag is found a cycle ahead from its count and
+  // this cycle's write and pop.
   reg dropping_q;
   reg [SYMBOL_ID_W-1:0] drop_symbol_q;
+  reg live_full_q;
   reg evt_drop_q;
   reg evt_sat_q;
 
-  wire beat_live = beat_valid_q && !beat_backlog_q && !flush;
+  wire beat_live = beat_valid_q && !beat_backlog_q;
   wire in_dropped_symbol = dropping_q && (drop_symbol_q == beat_symbol_q);
-  wire live_full = (live_count >= LIVE_LIMIT);
-  wire drop_now = beat_live && !in_dropped_symbol && live_full;
+  wire drop_beat = beat_live && !in_dropped_symbol && live_full_q;
+  wire drop_now = drop_beat && !flush;
   wire first_beat = (beat_user_q[LTU_SC_LSB+:SC_IN_PRB_W] == {SC_IN_PRB_W{1'b0}});
-  wire null_beat = drop_now && !first_beat;
+  wire null_beat = drop_beat && !first_beat;
+  wire live_written = live_write && !flush;
+  wire [LIVE_COUNT_W-1:0] live_count_next = live_count + {{(LIVE_COUNT_W - 1) {1'b0}}, live_written}
+      - {{(LIVE_COUNT_W - 1) {1'b0}}, live_pop};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dropping_q <= 1'b0;
       drop_symbol_q <= {SYMBOL_ID_W{1'b0}};
+      live_full_q <= 1'b0;
       evt_drop_q <= 1'b0;
       evt_sat_q <= 1'b0;
     end else if (reg_dp_clear) begin
       dropping_q <= 1'b0;
       drop_symbol_q <= {SYMBOL_ID_W{1'b0}};
+      live_full_q <= 1'b0;
       evt_drop_q <= 1'b0;
       evt_sat_q <= 1'b0;
     end else begin
@@ -380,15 +391,16 @@ module esm_det_output (
         dropping_q <= 1'b1;
         drop_symbol_q <= beat_symbol_q;
       end
-      evt_drop_q <= drop_now;
-      evt_sat_q  <= beat_valid_q && beat_sat_q;
+      live_full_q <= (live_count_next >= LIVE_LIMIT);
+      evt_drop_q  <= drop_now;
+      evt_sat_q   <= beat_valid_q && beat_sat_q;
     end
   end
 
   wire [LAYER_TUSER_W-1:0] null_user = beat_user_q | ({{(LAYER_TUSER_W - 1) {1'b0}}, 1'b1} << LTU_DROPPED_BIT);
 
-  assign live_push = beat_live && !in_dropped_symbol && (!live_full || null_beat);
-  assign backlog_push = beat_valid_q && beat_backlog_q && !flush;
+  assign live_write = beat_live && !in_dropped_symbol && (!live_full_q || null_beat);
+  assign backlog_write = beat_valid_q && beat_backlog_q;
   assign push_data = null_beat ? {1'b1, null_user, {NUM_LAYERS{1'b0}}, {LAYER_TDATA_W{1'b0}}} :
       {beat_last_q, beat_user_q, beat_mask_q, beat_data_q};
   assign evt_live_drop = evt_drop_q;
