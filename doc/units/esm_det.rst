@@ -107,7 +107,12 @@ holds.
 The prefetch tags also wait in a four-entry queue. When part 0 of an RE with
 subcarrier 0 arrives, the engine takes the next prefetch tag from the queue,
 and the RE uses that prefetch's slot if the tags are equal. The other REs of
-the PRB use the same slot.
+the PRB use the same slot. The queue is popped from a register in the cycle
+after the head is taken, the cycle of part 1, so a taken tag stays in the
+queue for one cycle more. No prefetch is refused for that, and the bound
+checkers of ``esm_det_align`` and ``esm_det_factor`` assert both rules (the
+head is not taken in the cycle of a pop, and the queue is never full when a
+prefetch arrives).
 
 The engine reads the factor record as follows (``esm_factor.vh``):
 
@@ -262,7 +267,10 @@ Live queue and drops
 ~~~~~~~~~~~~~~~~~~~~
 
 The live queue has 129 entries. A live beat is written only while fewer than
-128 entries are used. A live beat that finds 128 used is dropped, and so is
+128 entries are used. The output unit keeps that test in a register
+(``live_full_q``), set one cycle ahead from the queue's count and the write
+and pop of the cycle, and its checker asserts that the flag agrees with the
+count in every cycle. A live beat that finds 128 used is dropped, and so is
 every further live beat of the same symbol (slot and symbol number). The
 symbol is counted once on ``evt_live_drop``. If the dropped beat was not the
 first of its PRB, a null beat is written into the 129th entry: TKEEP zero,
@@ -297,7 +305,8 @@ Flush
 ~~~~~
 
 While ``reg_flush_req`` is high the engine takes no new REs or prefetches and
-writes no beats into the queues. The stream takes the flush from a register,
+writes no beats into the queues. The queue writes are gated in ``esm_det``
+itself, after the output unit. The stream takes the flush from a register,
 one cycle after ``reg_flush_req`` rises, so it can still present a queued beat
 in that cycle. A beat already presented stays valid until it is accepted. If a
 packet is open after that, the engine sends one null beat (TKEEP zero, TLAST,
@@ -415,18 +424,19 @@ Modules
    * - ``esm_det``
      - queues, arbiter, stream, flush and backlog credits
    * - ``esm_det_solve``
-     - stage chain, delay lines, PRB constants of each solution
+     - stage chain, delay lines, PRB constants of each solution (read from
+       the slot registers by the slot of the last stage)
    * - ``esm_det_factor``
      - prefetch requests and queue, record register, per-PRB constants,
-       slot registers
+       slot registers (given out whole, for every slot)
    * - ``esm_det_align``
-     - pairing of the RE words, drop decision, block exponent
+     - pairing of the RE words, slot lookup, drop decision, block exponent
    * - ``esm_det_stage``
      - one substitution or scaling stage
    * - ``esm_det_delay``
      - fixed delay line in a 1R1W RAM
    * - ``esm_det_output``
-     - PRB exponent, rounding and queue writes
+     - PRB exponent, rounding, queue writes and the live queue's full flag
    * - ``esm_det_queue``
      - output queue, a RAM with a three-entry register FIFO
    * - ``esm_det_regfifo``
@@ -441,6 +451,26 @@ macros, 238,985 um2). The latest path is a product stage of a complex
 multiplier in back stage 15 (``a_re_s1`` to ``re_re_high_s2``). Every
 stream output starts at a register, and the latest output path has 101 ps
 to spare.
+
+Several sub-units are laid out alone, where the port budgets leave a path
+from an input port through logic to an output port no time. Three sub-units
+avoid such a path as follows:
+
+* ``esm_det_factor`` gives out the slot registers of all 16 slots, and
+  each reader selects its slot itself: ``esm_det_align`` by its registered
+  slot, and ``esm_det_solve`` by the slot that leaves the last stage.
+* ``esm_det_align`` pops the prefetch queue from a register, one cycle
+  after the head is taken (see "Factor prefetch").
+* ``esm_det_output`` forms its queue writes and their data from registers
+  alone, with the live queue's full flag found a cycle ahead, and
+  ``esm_det`` holds the writes back during a flush.
+
+None of them is meant to change a port of ``esm_det`` in any cycle, and the
+latency is unchanged. The beat and event logs of ``det_random_s1``,
+``det_random_s2`` and ``det_colexp0_s3`` and the logs of
+``top_holdoff_drop`` and ``top_soft_reset`` (``make test``) are the same,
+cycle for cycle, before and after the change. The synthesis figures above
+were measured before it.
 
 Each delay line starts its write counter at its own address after reset and
 clear (``START``: the row for a forward line, 16 plus the row for a back
