@@ -199,19 +199,6 @@ run.
          BC misses by 40.6 ps on the registered output ``resp_wr_data``,
          from the spread of the port clock (see the row below)
          (``make pnr UNIT=esm_cal_run PNR_CORES=3``)
-       * ``esm_det_align``, ``cmb_re_part`` to ``pf_pop``: setup -235.9 ps
-         at WC and -159.1 ps at BC, hold -36.1 ps at BC on the same path
-         (``make pnr UNIT=esm_det_align PNR_CORES=3``). The pop takes the
-         head of the prefetch queue in the cycle of the first RE of a PRB.
-       * ``esm_det_factor``, ``finish_slot`` to ``finish_mask``: setup
-         -388.7 ps at WC and -235.1 ps at BC. Hold misses by 1.8 ps at WC
-         (``ldl_fac_word`` to a register) and by 46.7 ps at BC (the
-         registered output ``record_l``), port paths that the spread of the
-         port clock shortens (``make pnr UNIT=esm_det_factor PNR_CORES=3``).
-       * ``esm_det_output``, ``flush`` and ``live_count`` to
-         ``push_data``: setup -352.1 ps at WC and -228.7 ps at BC, and hold
-         -0.5 ps at BC on the registered output ``push_data``
-         (``make pnr UNIT=esm_det_output PNR_CORES=3``)
        * ``esm_cal_pre``, ``sol_ref`` to ``pre_resp_rd_addr``: setup
          -243.3 ps at WC and -180.1 ps at BC, hold -41.3 ps at WC and
          -81.5 ps at BC on the same path
