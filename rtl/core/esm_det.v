@@ -91,8 +91,8 @@ module esm_det (
   wire [NUM_LAYERS-1:0] sol_mask;
   wire sol_floored;
   wire drop_backlog_re;
-  wire live_write;
-  wire backlog_write;
+  wire live_push_request;
+  wire backlog_push_request;
   wire live_push;
   wire backlog_push;
   wire live_pop;
@@ -151,8 +151,8 @@ module esm_det (
       .sol_floored(sol_floored),
       .live_count(live_count),
       .live_pop(live_pop),
-      .live_write(live_write),
-      .backlog_write(backlog_write),
+      .live_push(live_push_request),
+      .backlog_push(backlog_push_request),
       .push_data(push_data),
       .evt_live_drop(evt_live_drop),
       .evt_out_sat(evt_out_sat)
@@ -224,8 +224,8 @@ module esm_det (
   // Hold back the queue writes while the flush is high
   // The gate sits here rather than in the output unit, so that the unit has no path from an
   // input to an output. The output unit ignores its write data during the flush.
-  assign live_push = live_write && !reg_flush_req;
-  assign backlog_push = backlog_write && !reg_flush_req;
+  assign live_push = live_push_request && !reg_flush_req;
+  assign backlog_push = backlog_push_request && !reg_flush_req;
 
   // Output queues
   esm_det_queue #(

@@ -14,8 +14,8 @@ module esm_det_output (
     sol_floored,
     live_count,
     live_pop,
-    live_write,
-    backlog_write,
+    live_push,
+    backlog_push,
     push_data,
     evt_live_drop,
     evt_out_sat
@@ -61,8 +61,8 @@ module esm_det_output (
   input sol_floored;
   input [LIVE_COUNT_W-1:0] live_count;
   input live_pop;
-  output live_write;
-  output backlog_write;
+  output live_push;
+  output backlog_push;
   output [QUEUE_W-1:0] push_data;
   output evt_live_drop;
   output evt_out_sat;
@@ -369,8 +369,8 @@ module esm_det_output (
   wire drop_now = drop_beat && !flush;
   wire first_beat = (beat_user_q[LTU_SC_LSB+:SC_IN_PRB_W] == {SC_IN_PRB_W{1'b0}});
   wire null_beat = drop_beat && !first_beat;
-  wire live_written = live_write && !flush;
-  wire [LIVE_COUNT_W-1:0] live_count_next = live_count + {{(LIVE_COUNT_W - 1) {1'b0}}, live_written}
+  wire live_pushed = live_push && !flush;
+  wire [LIVE_COUNT_W-1:0] live_count_next = live_count + {{(LIVE_COUNT_W - 1) {1'b0}}, live_pushed}
       - {{(LIVE_COUNT_W - 1) {1'b0}}, live_pop};
 
   always @(posedge clk or negedge rst_n) begin
@@ -399,8 +399,8 @@ module esm_det_output (
 
   wire [LAYER_TUSER_W-1:0] null_user = beat_user_q | ({{(LAYER_TUSER_W - 1) {1'b0}}, 1'b1} << LTU_DROPPED_BIT);
 
-  assign live_write = beat_live && !in_dropped_symbol && (!live_full_q || null_beat);
-  assign backlog_write = beat_valid_q && beat_backlog_q;
+  assign live_push = beat_live && !in_dropped_symbol && (!live_full_q || null_beat);
+  assign backlog_push = beat_valid_q && beat_backlog_q;
   assign push_data = null_beat ? {1'b1, null_user, {NUM_LAYERS{1'b0}}, {LAYER_TDATA_W{1'b0}}} :
       {beat_last_q, beat_user_q, beat_mask_q, beat_data_q};
   assign evt_live_drop = evt_drop_q;
