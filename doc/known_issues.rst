@@ -192,6 +192,17 @@ run.
          -243.3 ps at WC and -180.1 ps at BC, hold -41.3 ps at WC and
          -81.5 ps at BC on the same path
          (``make pnr UNIT=esm_cal_pre PNR_CORES=3``)
+   * - Gate-level run of esm_det_align
+     - weakness
+     - ``make gls UNIT=esm_det_align`` stops before the first cycle of its
+       top-level case, because ``esm_mask_chk``, which is bound to
+       ``esm_top``, names the internal signals ``pair_valid``,
+       ``slot_usable`` and ``lookup_mask`` of ``esm_det_align``, and the
+       netlist does not keep them. ``tools/gls.sh`` leaves out only the
+       checkers that are bound to the unit itself. The same target on the
+       sources before the change of the detection sub-units stops in the
+       same way on the first two names. The start from X passes (three
+       control outputs, none unknown).
    * - Port clock of the unit layouts
      - weakness
      - The layout checks time each corner with the port clock at that
