@@ -148,34 +148,17 @@ run.
          a 506 um core, one attempt. 1,168 lie within 1 um of a vertical
          edge of a ``fakeregfile_128x64`` macro. No timing, halo or
          equivalence check ran (``make pnr UNIT=esm_chest PNR_CORES=3``).
-   * - Port paths of sub-unit layouts
-     - missed target
-     - The sub-units below pass a value from an input port to an output
-       port through logic. The half-period port budgets of ``esm.sdc``
-       leave such a path no time when the sub-unit is laid out alone,
-       whereas inside the parent unit it has the whole period and the
-       parent's synthesis meets the clock. Each layout misses setup on
-       that path alone, and hold only where the spread of the port clock
-       adds to it. Every other check passes. The RTL of these units was
-       left as it is, so each has one attempt. The calibration and SINR
-       units were not changed because other work on them is open, and the
-       detection sub-units because a register on these paths delays a
-       queue pop, a slot lookup or a queue push by a cycle against the rest
-       of the engine's pipeline, which needs its own change and tests:
-
-       * ``esm_det_align``, ``cmb_re_part`` to ``pf_pop``: setup -235.9 ps
-         at WC and -159.1 ps at BC, hold -36.1 ps at BC on the same path
-         (``make pnr UNIT=esm_det_align PNR_CORES=3``). The pop takes the
-         head of the prefetch queue in the cycle of the first RE of a PRB.
-       * ``esm_det_factor``, ``finish_slot`` to ``finish_mask``: setup
-         -388.7 ps at WC and -235.1 ps at BC. Hold misses by 1.8 ps at WC
-         (``ldl_fac_word`` to a register) and by 46.7 ps at BC (the
-         registered output ``record_l``), port paths that the spread of the
-         port clock shortens (``make pnr UNIT=esm_det_factor PNR_CORES=3``).
-       * ``esm_det_output``, ``flush`` and ``live_count`` to
-         ``push_data``: setup -352.1 ps at WC and -228.7 ps at BC, and hold
-         -0.5 ps at BC on the registered output ``push_data``
-         (``make pnr UNIT=esm_det_output PNR_CORES=3``)
+   * - Gate-level run of esm_det_align
+     - weakness
+     - ``make gls UNIT=esm_det_align`` stops before the first cycle of its
+       top-level case, because ``esm_mask_chk``, which is bound to
+       ``esm_top``, names the internal signals ``pair_valid``,
+       ``slot_usable`` and ``lookup_mask`` of ``esm_det_align``, and the
+       netlist does not keep them. ``tools/gls.sh`` leaves out only the
+       checkers that are bound to the unit itself. The same target on the
+       sources before the change of the detection sub-units stops in the
+       same way on the first two names. The start from X passes (three
+       control outputs, none unknown).
    * - Port clock of the unit layouts
      - weakness
      - The layout checks time each corner with the port clock at that
