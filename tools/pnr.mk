@@ -10,7 +10,8 @@ PNR_UNITS ?= \
 	esm_det_delay:DELAY=120,WIDTH=64,DEPTH=128 esm_det_delay:DELAY=248,WIDTH=43,DEPTH=256 \
 	esm_det_stage:PIVOT=0,MODE=0,SIDE_W=4,PASS=65534 \
 	esm_ldl_engine esm_ldl_norm esm_ldl_fram \
-	esm_sinr_engine esm_sinr_out esm_sinr_log esm_sinr:ENGINES=4,ENGINE_W=2
+	esm_sinr_engine esm_sinr_out esm_sinr_log esm_sinr:ENGINES=4,ENGINE_W=2 \
+	esm_top
 
 # A unit named on the command line is laid out alone, with PARAMS
 PNR_SELECT = $(if $(filter command line environment,$(origin UNIT)),$(UNIT)$(if $(PARAMS),:$(PARAMS)),$(PNR_UNITS))
@@ -31,6 +32,13 @@ PNR_ENV = PNR_CELL_LIBS="$(SYN_CELL_LIBS)" PNR_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
 	PNR_LISTS="$(BUILD_LIST) $(MACRO_STUBS)" PNR_CONFIG=$(PNR_CONFIG) \
 	PNR_FLOW_HOME=$(PNR_FLOW_HOME) PNR_CORES=$(PNR_CORES) \
 	PNR_UTILIZATION=$(PNR_UTILIZATION) PNR_EQ_BUDGET=$(PNR_EQ_BUDGET)
+
+# esm_top is laid out as its own logic alone, with its units as black boxes
+PNR_OWN ?= esm_top
+PNR_BOXES ?= esm_regs esm_sched esm_slice esm_comb esm_ldl esm_det esm_sinr esm_cal \
+	esm_rbmux esm_export
+PNR_ENV += PNR_OWN="$(PNR_OWN)" PNR_BOXES="$(PNR_BOXES)"
+
 PNR_RUN = status=0; for entry in $(PNR_SELECT); do \
 	  unit=$${entry%%:*}; params=$$(echo "$$entry" | sed -n 's/^[^:]*://p'); \
 	  $(PNR_ENV) bash tools/pnr.sh $$unit "$$params" \

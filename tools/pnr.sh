@@ -5,7 +5,8 @@
 # Environment: PNR_CELL_LIBS, PNR_MACRO_LIBS, PNR_MACRO_NAMES, PNR_MACRO_LEFS, PNR_DONT_USE, PNR_SDC,
 # PNR_LISTS, PNR_CONFIG, PNR_FLOW_HOME, PNR_CORES, PNR_UTILIZATION, PNR_EQ_BUDGET, and
 # PNR_STOP=synthesis to stop after synthesis, PNR_FROM=equivalence to check an earlier
-# layout again.
+# layout again. A unit named in PNR_OWN is laid out as its own cells alone, with the
+# modules of PNR_BOXES as black boxes whose pins become ports of the layout.
 
 set -uo pipefail
 unit=$1
@@ -41,7 +42,7 @@ run_layout() {
   rm -rf "$out/syn"
   mkdir -p "$out/syn"
   timed synthesis gatesyn --run-record "$out/syn/run.json" --top "$unit" "${lib_words[@]}" \
-    "${dont_use_words[@]}" --sdc "$PNR_SDC" --same-polarity --threads "$PNR_CORES" \
+    "${dont_use_words[@]}" "${box_words[@]}" --sdc "$PNR_SDC" --same-polarity --threads "$PNR_CORES" \
     --stages "$out/syn/stages" -o "$out/syn/netlist.v" "${param_words[@]}" "${list_words[@]}" \
     > "$out/syn/synth.log" 2>&1 || { tail -n 20 "$out/syn/synth.log"; fail "synthesis did not complete"; }
   grep -h "FLOW-040" "$out/syn/synth.log" | sed "s/^/pnr: $unit: /"
@@ -49,10 +50,13 @@ run_layout() {
     echo "COMPLETED synthesis" >> "$out/status.txt"
     exit 0
   fi
+  if [ -n "$boxes" ]; then
+    split_boxes
+  fi
 
   # Size the die from the cell area and the port count
   step "floorplan"
-  area_words=$(python3 syn/layout/floorplan.py "$out/syn/netlist.v" "$unit" \
+  area_words=$(python3 syn/layout/floorplan.py "$layout_netlist" "$design" \
     $(printf -- "--lib %s " $PNR_CELL_LIBS $PNR_MACRO_LIBS) \
     $(printf -- "--lef %s " $PNR_MACRO_LEFS) \
     --utilization "$PNR_UTILIZATION") || fail "floorplan could not be sized"
@@ -63,11 +67,11 @@ run_layout() {
   step "place and route, $PNR_CORES cores"
   rm -rf "$flow"
   mkdir -p "$results"
-  cp "$out/syn/netlist.v" "$results/1_2_yosys.v"
+  cp "$layout_netlist" "$results/1_2_yosys.v"
   cp "$PNR_SDC" "$results/1_2_yosys.sdc"
   (cd "$flow" && timed layout make -f "$PNR_FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$root/$PNR_CONFIG" WORK_HOME="$flow" FLOW_HOME="$PNR_FLOW_HOME" \
-    DESIGN_NAME="$unit" DESIGN_NICKNAME="$tag" \
+    DESIGN_NAME="$design" DESIGN_NICKNAME="$tag" \
     SYNTH_NETLIST_FILES="$results/1_2_yosys.v" OPENROAD_EXE="$(command -v laypnr)" \
     NUM_CORES="$PNR_CORES" PRE_FLOORPLAN_TCL="$root/tools/pnr_align.tcl" "${area[@]}" \
     -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
@@ -75,6 +79,30 @@ run_layout() {
     || { tail -n 20 "$out/flow.log"; fail "place and route did not complete"; }
 
 }
+
+# Take the black boxes out of the netlist and keep the own cells for the layout
+split_boxes() {
+  step "own cells apart from the black boxes"
+  gatesyn json $(printf -- "--lib %s " $PNR_CELL_LIBS) --top "$unit" -o "$out/syn/netlist.json" \
+    "$out/syn/netlist.v" > "$out/syn/json.log" 2>&1 \
+    || { tail -n 20 "$out/syn/json.log"; fail "the netlist was not read"; }
+  python3 syn/layout/own_logic.py "$out/syn/netlist.json" "$unit" --boxes "$boxes" \
+    --module "$design" --own "$layout_netlist" --wrapper "$out/syn/wrapper.v" \
+    || fail "the own cells were not split from the black boxes"
+}
+
+boxes=
+design=$unit
+layout_netlist=$out/syn/netlist.v
+if [[ " ${PNR_OWN:-} " == *" $unit "* ]]; then
+  boxes=${PNR_BOXES:?names no module for the own cells of $unit}
+  design=${unit}_own
+  layout_netlist=$out/syn/own.v
+fi
+box_words=()
+for module in $boxes; do
+  box_words+=(--blackbox "$module")
+done
 
 lib_words=()
 for lib in $PNR_CELL_LIBS $PNR_MACRO_LIBS; do
@@ -118,7 +146,7 @@ for pair in ${params//,/ }; do
   ref_params+=(-G "$pair")
 done
 gatesyn ref --top "$unit" $(printf -- "--lib %s " $PNR_CELL_LIBS) \
-  $(printf -- "--blackbox %s " $PNR_MACRO_NAMES) -o "$eq/in/ref.v" \
+  $(printf -- "--blackbox %s " $PNR_MACRO_NAMES) "${box_words[@]}" -o "$eq/in/ref.v" \
   --findings "$eq/in/findings.txt" "${ref_params[@]}" "${list_words[@]}" > "$eq/ref.log" 2>&1 \
   || { tail -n 20 "$eq/ref.log"; fail "the reference was not written"; }
 if grep -Eq "^(z|latch|stop) " "$eq/in/findings.txt"; then
@@ -135,7 +163,8 @@ if [ "$x_findings" -gt 0 ]; then
     | sed "s/^/pnr: $unit: reference finding: /"
 fi
 echo "reference x findings $x_findings" >> "$out/status.txt"
-cp "$results/6_final.v" "$eq/in/net.v"
+# Put the black boxes back around the routed own cells
+cat "$results/6_final.v" ${boxes:+"$out/syn/wrapper.v"} > "$eq/in/net.v"
 cp -r "$out/syn/stages" "$eq/in/stages"
 {
   echo "input_paths:"
