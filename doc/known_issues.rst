@@ -81,8 +81,13 @@ run.
        array, the tag delay, both ``esm_det_queue`` entries, ``esm_export``,
        ``esm_fft`` and ``esm_chest`` missed the router DRC check, and seven
        sub-units missed on a path from an input to an output (rows below).
-       Every entry of ``PNR_UNITS`` has been laid out, and the logic of
-       ``esm_top`` outside its units has not.
+       Every entry of ``PNR_UNITS`` has been laid out. The logic of
+       ``esm_top`` outside its units (``make pnr UNIT=esm_top
+       PNR_CORES=3``, and with ``BUILD=base``) is proved equal to the RTL
+       with the units as black boxes and passes every check but setup,
+       which it misses by 332.8 ps at WC in the full build and by 168.0 ps
+       in the base build on the OR of the slices' busy bits, a path between
+       two units that the port budgets leave no time for.
        The whole-block netlist of ``esm_top`` has had no gate-level run
        (see "Gate-level run of the whole netlist"). The synthesized
        netlists of 12 units passed ``top_one_symbol`` in place of their RTL
