@@ -78,8 +78,9 @@ Every port of ``ports.md`` is present with the widths of the include files.
    * - ``slice_dbank_busy``, ``ldl_dbank_busy``, ``cal_dbank_busy``
      - in
      - 2 each
-     - descriptor banks held by the slices (OR of all sixteen), the LDL^H
-       engine and the calibration unit, one bit per bank
+     - descriptor banks held by the slices (OR of all sixteen, registered
+       in ``esm_top``), the LDL^H engine and the calibration unit, one bit
+       per bank
    * - ``sch_bank_release``, ``sch_release_bank``
      - out
      - 1
@@ -424,13 +425,23 @@ request that will still read that bank:
 
 The detection engine, the SINR unit and the export unit read no descriptor
 field. The busy bits of the units outside the scheduler are registered once
-in ``esm_sched_bank``. Because each unit raises its bit no later than the
-cycle in which the previous unit of the chain drops its own, the one-cycle
-lag cannot miss a read. ``sch_bank_release`` pulses with ``sch_release_bank``
-set to the retiring bank two cycles after the last busy bit of a unit
-outside the scheduler drops, or one cycle after the scheduler's own last
-busy bit drops. A datapath clear forgets the retiring bank, because the
-register file releases it itself.
+in ``esm_sched_bank``. The OR of the sixteen slices' bits is registered
+before that in ``esm_top``, so that no path runs from one unit through the
+top level's logic into another, and the slices' bits reach the release
+decision two cycles late. The lag cannot miss a read. A slice raises its bit
+in the cycle after a symbol window or an RE of the bank, and the scheduler's
+own bits hold the bank for far longer than two cycles after each of them:
+the timeline for at least the rest of the symbol, the launch window for
+more than 100 cycles after its last RE, and the link for an RE word until
+the combining network has passed it on. The LDL^H engine and the
+calibration unit raise their bits no later than the cycle in which the
+previous unit of the chain drops its own, so their one-cycle lag cannot
+miss a read either. ``sch_bank_release`` pulses with ``sch_release_bank``
+set to the retiring bank three cycles after the last busy bit of the slices
+drops, two cycles after that of the LDL^H engine or the calibration unit,
+or one cycle after the scheduler's own last busy bit drops. A datapath
+clear forgets the retiring bank, because the register file releases it
+itself.
 
 Without backlog, the scheduler alone releases the retiring bank 27 cycles
 after the last RE of its last symbol (``sched_release``). The last RE word
@@ -508,6 +519,11 @@ released bank to its release. ``dv/checkers/esm_slice_bank_chk.sv`` asserts
 that every demapper pilot output of a bank falls inside the RE span of
 ``esm_slice_bank`` and every estimator H word inside its pilot span, which
 checks the spans against the real pipeline.
+``dv/checkers/esm_slice_release_chk.sv``, bound to ``esm_top``, asserts on
+the OR of the slices' bits before its register that a released bank is low
+in the cycle of its release and in the two cycles before, which the
+two-cycle lag leaves to the scheduler's own bits, and that it stays low
+until the bank is active again.
 
 ``dv/checkers/esm_hbank_chk.sv``, bound to ``esm_top``, keeps per H and
 factor bank the slot of the occasion it holds, taken from the first

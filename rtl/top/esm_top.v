@@ -283,6 +283,7 @@ module esm_top (
   wire [1:0] ldl_dbank_busy;
   wire [1:0] cal_dbank_busy;
   reg [1:0] slice_dbank_busy;
+  reg [1:0] slice_dbank_busy_q;
   integer busy_slice;
 
   // H and factor bank readers
@@ -292,12 +293,28 @@ module esm_top (
   wire [1:0] export_hbank_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Merge the busy bits of the slices
   always @(*) begin
     slice_dbank_busy = 2'b00;
     for (busy_slice = 0; busy_slice < NUM_SLICES; busy_slice = busy_slice + 1) begin
       slice_dbank_busy = slice_dbank_busy | slice_dbank_busy_all[2*busy_slice+:2];
     end
   end
+
+  // Register the merged busy bits
+  // The OR lies between two units, and each unit's layout takes half the cycle at its ports, so
+  // the OR is given a cycle of its own. The scheduler's own busy bits stay high for more than two
+  // cycles after every symbol window and RE, which covers the extra cycle of lag.
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      slice_dbank_busy_q <= 2'b00;
+    end else if (reg_dp_clear) begin
+      slice_dbank_busy_q <= 2'b00;
+    end else begin
+      slice_dbank_busy_q <= slice_dbank_busy;
+    end
+  end
+
   wire sch_prb_rd_en;
   wire sch_prb_rd_bank;
   wire [PRB_W-1:0] sch_prb_rd_addr;
@@ -596,7 +613,7 @@ module esm_top (
       .reg_desc1          (reg_desc1),
       .reg_active_bank    (reg_active_bank),
       .reg_swap           (reg_swap),
-      .slice_dbank_busy   (slice_dbank_busy),
+      .slice_dbank_busy   (slice_dbank_busy_q),
       .ldl_dbank_busy     (ldl_dbank_busy),
       .cal_dbank_busy     (cal_dbank_busy),
       .sch_bank_release   (sch_bank_release),
