@@ -168,6 +168,36 @@ echo "reference x findings $x_findings" >> "$out/status.txt"
 # Put the black boxes back around the routed own cells
 cat "$results/6_final.v" ${boxes:+"$out/syn/wrapper.v"} > "$eq/in/net.v"
 cp -r "$out/syn/stages" "$eq/in/stages"
+# The own cells sit in the instance u_own of the routed side, and the reset synchronizer among
+# them drives the clears of the other own registers, which eqcheck's control rule accepts only
+# for registers paired with the golden's. Give the golden's own registers the routed names and
+# pair every register by name.
+if [ -n "$boxes" ]; then
+  python3 - "$eq/in/ref.v" "$eq/in/stages/ladder.txt" <<'EOF' || fail "the own registers of the reference were not renamed"
+import re
+import sys
+
+ref, ladder = sys.argv[1:3]
+names = set()
+for line in open(ladder):
+    fields = line.rstrip("\n").split("\t")
+    if line.startswith("#") or fields[0] == "stage" or len(fields) < 3:
+        continue
+    names.add(re.sub(r"\[\d+\]$", "", fields[0]))
+text = open(ref).read()
+for name in sorted(names, key=len, reverse=True):
+    routed = "\\u_own." + name + " "
+    if re.fullmatch(r"[A-Za-z_][A-Za-z0-9_$]*", name):
+        pattern = r"(?<![\w$\\.])" + re.escape(name) + r"(?![\w$])"
+    else:
+        pattern = re.escape("\\" + name + " ")
+    text, count = re.subn(pattern, lambda match: routed, text)
+    if count == 0:
+        sys.exit(f"pnr: register {name} is not named in the reference")
+    print(f"pnr: reference register {name} renamed {routed.strip()} ({count} places)")
+open(ref, "w").write(text)
+EOF
+fi
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
@@ -180,6 +210,11 @@ cp -r "$out/syn/stages" "$eq/in/stages"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
   echo "hints: ['in/stages']"
+  if [ -n "$boxes" ]; then
+    echo "registers: paired"
+    echo "polarity: either"
+    echo "controls: plain"
+  fi
   echo "budget_wall_s: $PNR_EQ_BUDGET"
 } > "$eq/job.yaml"
 (cd "$eq" && timed equivalence eqcheck --config job.yaml) > "$eq/eqcheck.log" 2>&1
