@@ -126,43 +126,34 @@ run.
        attempt).
    * - Router violations at macro edges
      - missed target
-     - Six layouts leave router DRC violations, nearly all on M4 at the
-       vertical edges of their RAM macros. Each of the best attempts below
-       but those of ``esm_fft`` and ``esm_chest`` has the macros placed
-       with the 2 um halo.
+     - The layout now moves every placed macro so that the outer edge of
+       its pins lies on an M5 track (see the synthesis README, Router
+       violations at macro pins). Before that step the router dropped
+       vias just inside the pins of ``fakeregfile_128x64`` macros whose
+       edge lay off that phase, and their patches shorted the macro's own
+       supply stripes. With it, ``esm_det_delay`` as the tag delay passes
+       every check (``make pnr UNIT=esm_det_delay
+       PARAMS=DELAY=248,WIDTH=43,DEPTH=256 PNR_CORES=3``), and no layout
+       below has a violation on M4. Two units still miss:
 
-       * ``esm_det_delay`` as the tag delay: 81 violations (metal, corner
-         and end-of-line spacing, no short) along the right edge of one of
-         its two ``fakeram7_128x64`` macros, the best of two attempts (102
-         with 17 shorts at 40% utilization). It meets setup and hold at
-         both corners and its routed netlist is proved equal to the RTL
-         (``make pnr UNIT=esm_det_delay PARAMS=DELAY=248,WIDTH=43,DEPTH=256
-         PNR_UTILIZATION=0.2 PNR_CORES=2``).
-       * ``esm_det_queue`` with 160 entries: 2,424 violations, 270 of them
-         shorts, with 18 ``fakeregfile_128x64`` macros on a 122 um core,
-         the best of two attempts (3,435 at 20% utilization on a 172 um
-         core). The extraction refuses the shorts, so no timing or
-         equivalence check ran (``make pnr UNIT=esm_det_queue
-         PARAMS=DEPTH=160,WIDTH=569,COUNT_W=8 PNR_CORES=3``).
-       * ``esm_det_queue`` with 129 entries: 1,727 violations, 152 of them
-         shorts, on the same macros and core, one attempt, with no timing
-         or equivalence check (``make pnr UNIT=esm_det_queue
-         PARAMS=DEPTH=129,WIDTH=569,COUNT_W=8 PNR_CORES=3``).
-       * ``esm_export``: the router stopped with unrouted nets and 1,827
-         violations, 247 of them shorts, with 8 ``fakeregfile_128x64``
-         macros on a 135 um core, one attempt, with no timing or
-         equivalence check (``make pnr UNIT=esm_export PNR_CORES=3``).
-       * ``esm_fft``: 320 violations, one of them a short on M5 and 313 on
-         M4, all in one column along the right edge of a mirrored
-         ``fakeregfile_128x64`` macro, with 186 macros on a 465 um core,
-         one attempt. The extraction refuses the short, so no timing,
-         halo or equivalence check ran (``make pnr UNIT=esm_fft
-         PNR_CORES=3``).
-       * ``esm_chest``: the router stopped with unrouted nets and 1,174
-         violations, 166 of them shorts and 984 on M4, with 259 macros on
-         a 506 um core, one attempt. 1,168 lie within 1 um of a vertical
-         edge of a ``fakeregfile_128x64`` macro. No timing, halo or
-         equivalence check ran (``make pnr UNIT=esm_chest PNR_CORES=3``).
+       * ``esm_det_queue`` with 160 entries: 63 violations (no short) on
+         M5, V4 and V5, all within 0.12 um of the pin edge of one of its 18
+         macros. It meets setup and hold at both corners and its routed
+         netlist is proved equal to the RTL (``make pnr UNIT=esm_det_queue
+         PARAMS=DEPTH=160,WIDTH=569,COUNT_W=8 PNR_CORES=3``), the best of
+         four attempts (2,424 and 3,435 before the step, 127 at 20%
+         utilization with it).
+       * ``esm_det_queue`` with 129 entries: 69 violations at the same
+         places, 5 of them shorts on M5 and M6, which the extraction
+         refuses, so no timing or equivalence check ran (``make pnr
+         UNIT=esm_det_queue PARAMS=DEPTH=129,WIDTH=569,COUNT_W=8
+         PNR_CORES=3``), the better of two attempts (1,727 before the
+         step).
+
+       The macro placer packs the 18 macros of ``esm_det_queue`` in rows
+       whose pin edges face channels of 2.2 um to 2.8 um, without rows for
+       cells, and the vias of neighbouring pins crowd the M5 track at the
+       pin edge.
    * - Layout of esm_ldl_fram
      - missed target
      - ``make pnr UNIT=esm_ldl_fram PNR_CORES=3``, with the port clock of
