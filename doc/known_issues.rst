@@ -83,11 +83,10 @@ run.
        sub-units missed on a path from an input to an output (rows below).
        Every entry of ``PNR_UNITS`` has been laid out. The logic of
        ``esm_top`` outside its units (``make pnr UNIT=esm_top
-       PNR_CORES=3``, and with ``BUILD=base``) is proved equal to the RTL
-       with the units as black boxes and passes every check but setup,
-       which it misses by 332.8 ps at WC in the full build and by 168.0 ps
-       in the base build on the OR of the slices' busy bits, a path between
-       two units that the port budgets leave no time for.
+       PNR_CORES=3``, and with ``BUILD=base``) passes every check in its
+       second layouts, with the units as black boxes, since the OR of the
+       slices' busy bits, a path between two units that missed setup by
+       332.8 ps and 168.0 ps at WC in the first, was registered in the RTL.
        The whole-block netlist of ``esm_top`` has had no gate-level run
        (see "Gate-level run of the whole netlist"). The synthesized
        netlists of 12 units passed ``top_one_symbol`` in place of their RTL
