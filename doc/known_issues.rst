@@ -134,7 +134,7 @@ run.
        supply stripes. With it, ``esm_det_delay`` as the tag delay passes
        every check (``make pnr UNIT=esm_det_delay
        PARAMS=DELAY=248,WIDTH=43,DEPTH=256 PNR_CORES=3``), and no layout
-       below has a violation on M4. Two units still miss:
+       made with it has a violation on M4. These units still miss:
 
        * ``esm_det_queue`` with 160 entries: 63 violations (no short) on
          M5, V4 and V5, all within 0.12 um of the pin edge of one of its 18
@@ -149,11 +149,17 @@ run.
          UNIT=esm_det_queue PARAMS=DEPTH=129,WIDTH=569,COUNT_W=8
          PNR_CORES=3``), the better of two attempts (1,727 before the
          step).
+       * ``esm_chest``: the router stopped with unrouted nets and 1,174
+         violations, 166 of them shorts and 984 on M4, with 259 macros on
+         a 506 um core, one attempt, before the step. 1,168 lie within
+         1 um of a vertical edge of a ``fakeregfile_128x64`` macro. No
+         timing, halo or equivalence check ran (``make pnr UNIT=esm_chest
+         PNR_CORES=3``).
 
        The macro placer packs the 18 macros of ``esm_det_queue`` in rows
-       whose pin edges face channels of 2.2 um to 2.8 um, without rows for
-       cells, and the vias of neighbouring pins crowd the M5 track at the
-       pin edge.
+       whose pin edges face channels mostly 2.2 um to 3.1 um wide, without
+       rows for cells, and the vias of neighbouring pins crowd the M5 track
+       at the pin edge.
    * - Layout of esm_ldl_fram
      - missed target
      - ``make pnr UNIT=esm_ldl_fram PNR_CORES=3``, with the port clock of
