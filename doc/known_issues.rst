@@ -76,11 +76,18 @@ run.
        ``esm_sinr_log``, ``esm_cal_sweep``, ``esm_mf``, ``esm_comb``, the
        row delay of ``esm_det_delay`` and one stage of the detection solver
        (``esm_det_stage``) passed every check, and so did
-       ``esm_sched`` and ``esm_slice_bank`` in their second layouts.
-       ``esm_regs`` and ``esm_ldl_fram`` missed timing, the SINR engine and
-       array, the tag delay, both ``esm_det_queue`` entries, ``esm_export``,
-       ``esm_fft`` and ``esm_chest`` missed the router DRC check, and seven
-       sub-units missed on a path from an input to an output (rows below).
+       ``esm_sched`` and ``esm_slice_bank`` in their second layouts, and
+       the tag delay of ``esm_det_delay`` with the macro pins on the M5
+       tracks. ``esm_regs`` and ``esm_ldl_fram`` missed timing, the SINR
+       engine and array, both ``esm_det_queue`` entries and ``esm_chest``
+       missed the router DRC check, and seven sub-units missed on a path
+       from an input to an output (rows below). ``esm_fft`` and
+       ``esm_export`` route clean and meet timing, but their equivalence
+       checks ended without an answer (exit 2): that of ``esm_fft`` after
+       866 s, finding no relation between the registers without a named
+       reset, and that of ``esm_export`` with 12 compare points undecided
+       at the end of its 3,600 s budget (the synthesis README, Layout
+       results).
        Every entry of ``PNR_UNITS`` has been laid out, and the logic of
        ``esm_top`` outside its units has not.
        The whole-block netlist of ``esm_top`` has had no gate-level run
@@ -149,12 +156,12 @@ run.
          UNIT=esm_det_queue PARAMS=DEPTH=129,WIDTH=569,COUNT_W=8
          PNR_CORES=3``), the better of two attempts (1,727 before the
          step).
-       * ``esm_chest``: the router stopped with unrouted nets and 1,174
-         violations, 166 of them shorts and 984 on M4, with 259 macros on
-         a 506 um core, one attempt, before the step. 1,168 lie within
-         1 um of a vertical edge of a ``fakeregfile_128x64`` macro. No
-         timing, halo or equivalence check ran (``make pnr UNIT=esm_chest
-         PNR_CORES=3``).
+       * ``esm_chest``: 2 violations, both end-of-line keep-outs on M5 at
+         the pin edge of a ``fakeregfile_128x64`` macro, with 259 macros on
+         a 506 um core. It meets setup and hold at both corners and its
+         routed netlist is proved equal to the RTL (``make pnr
+         UNIT=esm_chest PNR_CORES=3``), the better of two attempts (1,174
+         and unrouted nets before the step).
 
        The macro placer packs the 18 macros of ``esm_det_queue`` in rows
        whose pin edges face channels mostly 2.2 um to 3.1 um wide, without
