@@ -141,7 +141,9 @@ run.
        supply stripes. With it, ``esm_det_delay`` as the tag delay passes
        every check (``make pnr UNIT=esm_det_delay
        PARAMS=DELAY=248,WIDTH=43,DEPTH=256 PNR_CORES=3``), and no layout
-       made with it has a violation on M4. These units still miss:
+       made with it has a violation on M4. ``esm_export`` and ``esm_fft``
+       route clean with it (their equivalence checks are in the row on
+       layout runs above). These units still miss:
 
        * ``esm_det_queue`` with 160 entries: 63 violations (no short) on
          M5, V4 and V5, all within 0.12 um of the pin edge of one of its 18
@@ -166,7 +168,8 @@ run.
        The macro placer packs the 18 macros of ``esm_det_queue`` in rows
        whose pin edges face channels mostly 2.2 um to 3.1 um wide, without
        rows for cells, and the vias of neighbouring pins crowd the M5 track
-       at the pin edge.
+       at the pin edge. The SINR engine and array have not been laid out
+       with the step.
    * - Layout of esm_ldl_fram
      - missed target
      - ``make pnr UNIT=esm_ldl_fram PNR_CORES=3``, with the port clock of
