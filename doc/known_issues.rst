@@ -123,7 +123,9 @@ run.
        supply stripes. With it, ``esm_det_delay`` as the tag delay passes
        every check (``make pnr UNIT=esm_det_delay
        PARAMS=DELAY=248,WIDTH=43,DEPTH=256 PNR_CORES=3``), and no layout
-       below has a violation on M4. Two units still miss:
+       made with it has a violation on M4. ``esm_export`` and ``esm_fft``
+       route clean with it (their equivalence checks are in the row on
+       layout runs above). These units still miss:
 
        * ``esm_det_queue`` with 160 entries: 63 violations (no short) on
          M5, V4 and V5, all within 0.12 um of the pin edge of one of its 18
@@ -138,11 +140,18 @@ run.
          UNIT=esm_det_queue PARAMS=DEPTH=129,WIDTH=569,COUNT_W=8
          PNR_CORES=3``), the better of two attempts (1,727 before the
          step).
+       * ``esm_chest``: 2 violations, both end-of-line keep-outs on M5 at
+         the pin edge of a ``fakeregfile_128x64`` macro, with 259 macros on
+         a 506 um core. It meets setup and hold at both corners and its
+         routed netlist is proved equal to the RTL (``make pnr
+         UNIT=esm_chest PNR_CORES=3``), the better of two attempts (1,174
+         and unrouted nets before the step).
 
        The macro placer packs the 18 macros of ``esm_det_queue`` in rows
-       whose pin edges face channels of 2.2 um to 2.8 um, without rows for
-       cells, and the vias of neighbouring pins crowd the M5 track at the
-       pin edge.
+       whose pin edges face channels mostly 2.2 um to 3.1 um wide, without
+       rows for cells, and the vias of neighbouring pins crowd the M5 track
+       at the pin edge. The SINR engine and array have not been laid out
+       with the step.
    * - Gate-level run of esm_det_align
      - weakness
      - ``make gls UNIT=esm_det_align`` stops before the first cycle of its
