@@ -416,9 +416,18 @@ engine's go strobe is registered in the cycle before. Each engine then counts
 the grid phase itself from its go strobe, for its request slots.
 
 The engine count is the parameter ``ENGINES`` (42, with ``ENGINE_W`` = 6),
-which exists for synthesis trials such as ``make synth UNIT=esm_ldl
-PARAMS=ENGINES=2,ENGINE_W=1``. The rate of one PRB per 24 cycles needs all
-42 engines, so every other count is for timing and area only.
+which exists for synthesis and layout trials such as ``make pnr
+UNIT=esm_ldl PARAMS=ENGINES=4,ENGINE_W=2``. ``ENGINE_W`` must hold every
+engine number. Each group compares the engine number against its size with
+one bit more than ``ENGINE_W``, so a group that holds all ``2^ENGINE_W``
+engines (four engines at ``ENGINE_W`` = 2) loads as the others do. The rate
+of one PRB per 24 cycles needs all 42 engines. A smaller array keeps the
+latency of each PRB, but it hands each PRB to the next engine in turn
+whether or not that engine is idle, so PRBs must then arrive about 1,000
+cycles divided by the engine count apart. The bound checker fails a PRB
+that is handed to a busy engine. At four engines a spacing of 240 cycles
+failed it and 252 cycles passed. ``ldl_four_s7`` runs the unit testbench
+at four engines with PRBs 288 cycles apart.
 
 Reciprocal unit
 ~~~~~~~~~~~~~~~

@@ -301,13 +301,19 @@ module esm_ldl #(
       localparam integer COUNT = (ENGINES - FIRST < GROUP_SIZE) ? ENGINES - FIRST : GROUP_SIZE;
       localparam integer LAST = FIRST + COUNT - 1;
       localparam [ENGINE_W-1:0] FIRST_ID = FIRST[ENGINE_W-1:0];
-      localparam [ENGINE_W-1:0] COUNT_ID = COUNT[ENGINE_W-1:0];
+      localparam [ENGINE_W:0] COUNT_ID = COUNT[ENGINE_W:0];
 
       // Copy the broadcast fields for this group only, so that no two
-      // groups hold the same registers
-      wire load_here = load_valid && (load_engine - FIRST_ID < COUNT_ID);
-      wire start_here = start_valid && (start_engine - FIRST_ID < COUNT_ID);
-      wire resp_here = resp_valid && (resp_engine - FIRST_ID < COUNT_ID);
+      // groups hold the same registers.
+      // The group size takes one bit more than an engine number, because a
+      // group of 2^ENGINE_W engines (four engines at ENGINE_W = 2) would
+      // otherwise compare against zero and never load.
+      wire [ENGINE_W-1:0] load_offset = load_engine - FIRST_ID;
+      wire [ENGINE_W-1:0] start_offset = start_engine - FIRST_ID;
+      wire [ENGINE_W-1:0] resp_offset = resp_engine - FIRST_ID;
+      wire load_here = load_valid && ({1'b0, load_offset} < COUNT_ID);
+      wire start_here = start_valid && ({1'b0, start_offset} < COUNT_ID);
+      wire resp_here = resp_valid && ({1'b0, resp_offset} < COUNT_ID);
       reg [LINK_PART_W-1:0] load_addr_q;
       reg [LDL_LOAD_W-1:0] load_data_q;
       reg [LDL_PIVOT_W-1:0] start_floor_q;

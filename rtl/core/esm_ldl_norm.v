@@ -135,7 +135,8 @@ module esm_ldl_norm #(
   localparam signed [WIDE_W-1:0] ENTRY_MAX = (1 << (LDL_ENTRY_W - 1)) - 1;
   localparam signed [WIDE_W-1:0] WIDE_ONE = 1;
   localparam signed [WIDE_W-1:0] ENTRY_MIN = -(1 << (LDL_ENTRY_W - 1));
-  localparam [ENGINE_W-1:0] LAST_ENGINE = ENGINES - 1;
+  localparam integer LAST_NUMBER = ENGINES - 1;
+  localparam [ENGINE_W-1:0] LAST_ENGINE = LAST_NUMBER[ENGINE_W-1:0];
 
   // Row and column of upper-triangle entry n
   function [POSITION_W-1:0] entry_position;
