@@ -8,6 +8,7 @@ OUT ?= build/sim
 TB ?=
 F ?=
 SIMARGS ?=
+TB_PARAMS ?=
 TESTS ?=
 PROOFS ?=
 CHECKS ?=
@@ -76,7 +77,7 @@ elab-%:
 	  $(SYN_LINT) --top $$top -f rtl/esm_$*.f -f $(MACRO_STUBS) 2>&1 || exit 1; \
 	done
 
-# Run one testbench: TB, F, SEED, BUILD, SIMARGS and OUT
+# Run one testbench: TB, F, SEED, BUILD, SIMARGS, TB_PARAMS (name=value parameters of TB) and OUT
 sim:
 	@test -n "$(TB)" -a -n "$(F)" || { echo "sim: set TB and F"; exit 1; }
 	@mkdir -p $(OUT)
@@ -89,7 +90,7 @@ vsim:
 	@mkdir -p $(OUT)
 	@set -o pipefail; \
 	verilator --binary --timing --assert --timescale 1ns/1ps -j $(VSIM_JOBS) \
-	  $(if $(VSIM_COVERAGE),--coverage-line) $(VSIM_FLAGS) \
+	  $(if $(VSIM_COVERAGE),--coverage-line) $(VSIM_FLAGS) $(addprefix -G,$(TB_PARAMS)) \
 	  --top-module $(TB) -Mdir $(OUT)/verilator -o sim \
 	  -f $(BUILD_LIST) -f $(MACRO_MODELS) $(CHECKERS) -f $(F) 2>&1 | tee $(OUT)/build.log
 	@set -o pipefail; $(OUT)/verilator/sim +verilator+seed+$(SEED) \

@@ -225,10 +225,10 @@ def cmd_gen(args):
                 time += grid_wait(time)
             prbs.append(prb)
             times.append(time)
-            time += 24 if spacing == "back" else int(rng.integers(24, 70))
+            time += args.spacing if spacing == "back" else int(rng.integers(args.spacing, args.spacing + 46))
         if cut:
             # Clear while the engines still hold the occasion, after its last Gram word
-            clear_cycle = time - 24 + PARTS + 3
+            clear_cycle = time - args.spacing + PARTS + 3
             time = clear_cycle + 16 + 40
         elif any(later[0] == hbank for later in plan[occasion + 1:]):
             # Leave the reader time to finish the bank before it is written again
@@ -548,6 +548,9 @@ def main():
     parser.add_argument("--on-grid", action="store_true",
                         help="drive every PRB so that its engine starts without waiting for the grid")
     parser.add_argument("--again", type=int, default=0, help="PRBs of a last occasion that writes bank 0 again")
+    parser.add_argument("--spacing", type=int, default=GRID_PERIOD,
+                        help="cycles between PRBs, and the shortest gap of the second occasion; "
+                        "an array of fewer engines needs about 1,000 cycles over the engine count")
     args = parser.parse_args()
     if args.command == "gen":
         cmd_gen(args)

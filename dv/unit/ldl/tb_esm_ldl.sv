@@ -2,7 +2,10 @@
 
 `timescale 1ns / 1ps
 
-module tb_esm_ldl;
+module tb_esm_ldl #(
+    parameter int ENGINES  = 42,
+    parameter int ENGINE_W = 6
+);
 
   `include "esm_params.vh"
   `include "esm_tag.vh"
@@ -54,7 +57,10 @@ module tb_esm_ldl;
   wire evt_floor;
   wire [1:0] ldl_dbank_busy;
 
-  esm_ldl dut (
+  esm_ldl #(
+      .ENGINES (ENGINES),
+      .ENGINE_W(ENGINE_W)
+  ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .reg_dp_clear(reg_dp_clear),
