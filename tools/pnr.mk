@@ -9,7 +9,7 @@ PNR_UNITS ?= \
 	esm_det_queue:DEPTH=129,WIDTH=569,COUNT_W=8 esm_det_queue:DEPTH=160,WIDTH=569,COUNT_W=8 \
 	esm_det_delay:DELAY=120,WIDTH=64,DEPTH=128 esm_det_delay:DELAY=248,WIDTH=43,DEPTH=256 \
 	esm_det_stage:PIVOT=0,MODE=0,SIDE_W=4,PASS=65534 \
-	esm_ldl_engine esm_ldl_norm esm_ldl_fram \
+	esm_ldl_engine esm_ldl_norm esm_ldl_fram esm_ldl:ENGINES=4,ENGINE_W=2 \
 	esm_sinr_engine esm_sinr_out esm_sinr_log esm_sinr:ENGINES=4,ENGINE_W=2
 
 # A unit named on the command line is laid out alone, with PARAMS
