@@ -229,11 +229,19 @@ run.
        constraint mode per corner would give each corner its own port
        latency, and the layout settings do not set that up yet.
    * - Reduced count of esm_ldl
-     - not run
-     - The LDL^H array has no layout at a reduced engine count, because its
-       engine count is a local parameter of ``esm_ldl``. The detection
-       solver's 31 stages follow from ``NUM_LAYERS`` in the same way, so one
-       stage is laid out alone.
+     - missed target
+     - ``make pnr UNIT=esm_ldl PARAMS=ENGINES=4,ENGINE_W=2 PNR_CORES=3``
+       misses setup at WC in its second attempt, by 148.5 ps from the input
+       ``sinr_fac_rd_prb`` to the chip enable of a factor RAM macro and by
+       55.8 ps from the row select register ``row_s1`` to the output
+       ``ldl_fac_word``. Both are port paths of the factor RAM, whose 60
+       macros set the 699 um die (see "Paths that miss in layout" in the
+       synthesis README). It routes without a violation, meets hold at both
+       corners and setup at BC, and its routed netlist is proved equal to
+       the RTL. The first attempt left 307 router violations, 300 of them
+       along one edge of an engine's register-file macro. The detection
+       solver's 31 stages follow from ``NUM_LAYERS`` and cannot be reduced
+       by a parameter, so one stage is laid out alone.
    * - Cover points
      - weakness
      - ``make coverage`` (run in CI after ``make test``) merges the line and
