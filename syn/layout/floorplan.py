@@ -57,36 +57,59 @@ def read_sizes(paths):
 
 
 def read_netlist(path, top, areas):
-    port_bits = 0
-    area = 0.0
-    missing = set()
-    masters = set()
-    inside = False
+    # Read the ports of every module and the masters of its instances
+    ports = {}
+    instances = {}
+    module = None
     for line in Path(path).read_text().splitlines():
         if line.startswith("module "):
-            inside = line.split()[1].split("(")[0] == top
+            module = line.split()[1].split("(")[0]
+            ports[module] = 0
+            instances[module] = []
             continue
-        if not inside:
+        if module is None:
             continue
         if line.startswith("endmodule"):
-            inside = False
+            module = None
             continue
         match = PORT.match(line)
         if match:
             width = 1
             if match.group(2) is not None:
                 width = abs(int(match.group(2)) - int(match.group(3))) + 1
-            port_bits += width * len(match.group(4).split(","))
+            ports[module] += width * len(match.group(4).split(","))
             continue
         match = INSTANCE.match(line)
         if match and match.group(1) not in ("assign", "wire", "module"):
-            master = match.group(1)
-            masters.add(master)
+            instances[module].append(match.group(1))
+    if top not in instances:
+        return 0, 0.0, set(), set()
+
+    # Add up the cells of the top, through the modules that synthesis kept
+    missing = set()
+    masters = set()
+    totals = {}
+
+    def module_area(name, path):
+        if name in totals:
+            return totals[name]
+        if name in path:
+            fail(f"module {name} instantiates itself")
+        area = 0.0
+        for master in instances[name]:
             if master in areas:
                 area += areas[master]
+                masters.add(master)
+            elif master in instances:
+                area += module_area(master, path + (name,))
             else:
                 missing.add(master)
-    return port_bits, area, missing, masters
+                masters.add(master)
+        totals[name] = area
+        return area
+
+    area = module_area(top, ())
+    return ports[top], area, missing, masters
 
 
 def main():
