@@ -114,16 +114,6 @@ run.
        more than its half period even without that spread. No register
        stage was added to it, because the specification has the table
        RAMs answer one cycle after the request.
-   * - Layout of the SINR engine and array
-     - missed target
-     - ``make pnr UNIT=esm_sinr_engine PNR_UTILIZATION=0.3`` leaves 337
-       router DRC violations (metal and end-of-line spacing, no short), the
-       best of two attempts (410 with one short at 40% utilization). It
-       meets setup and hold at both corners and its routed netlist is
-       proved equal to the RTL. ``make pnr UNIT=esm_sinr
-       PARAMS=ENGINES=4,ENGINE_W=2`` left 339, 31 of them shorts, which
-       the extraction refuses, so that layout reached no timing check (one
-       attempt).
    * - Router violations at macro edges
      - missed target
      - Six layouts leave router DRC violations, nearly all on M4 at the
