@@ -103,16 +103,6 @@ run.
        the whole netlist and whether it finishes ``top_one_symbol`` in two
        hours are not known, and its control outputs after reset have not
        been checked (see the synthesis README, Whole-block netlist).
-   * - Layout of the SINR engine and array
-     - missed target
-     - ``make pnr UNIT=esm_sinr_engine PNR_UTILIZATION=0.3`` leaves 337
-       router DRC violations (metal and end-of-line spacing, no short), the
-       best of two attempts (410 with one short at 40% utilization). It
-       meets setup and hold at both corners and its routed netlist is
-       proved equal to the RTL. ``make pnr UNIT=esm_sinr
-       PARAMS=ENGINES=4,ENGINE_W=2`` left 339, 31 of them shorts, which
-       the extraction refuses, so that layout reached no timing check (one
-       attempt).
    * - Router violations at macro edges
      - missed target
      - The layout now moves every placed macro so that the outer edge of
@@ -186,11 +176,19 @@ run.
        "Layout results" above the second ``esm_sched`` row were checked
        with the single latency and keep their figures.
    * - Reduced count of esm_ldl
-     - not run
-     - The LDL^H array has no layout at a reduced engine count, because its
-       engine count is a local parameter of ``esm_ldl``. The detection
-       solver's 31 stages follow from ``NUM_LAYERS`` in the same way, so one
-       stage is laid out alone.
+     - missed target
+     - ``make pnr UNIT=esm_ldl PARAMS=ENGINES=4,ENGINE_W=2 PNR_CORES=3``
+       misses setup at WC in its second attempt, by 148.5 ps from the input
+       ``sinr_fac_rd_prb`` to the chip enable of a factor RAM macro and by
+       55.8 ps from the row select register ``row_s1`` to the output
+       ``ldl_fac_word``. Both are port paths of the factor RAM, whose 60
+       macros set the 699 um die (see "Paths that miss in layout" in the
+       synthesis README). It routes without a violation, meets hold at both
+       corners and setup at BC, and its routed netlist is proved equal to
+       the RTL. The first attempt left 307 router violations, 300 of them
+       along one edge of an engine's register-file macro. The detection
+       solver's 31 stages follow from ``NUM_LAYERS`` and cannot be reduced
+       by a parameter, so one stage is laid out alone.
    * - Cover points
      - weakness
      - ``make coverage`` (run in CI after ``make test``) merges the line and
