@@ -69,30 +69,28 @@ run.
        starts in its bank is not performed and returns no word, so a reader
        must count such a grant without a word, as the SINR unit does.
    * - Layout, equivalence and gate-level runs
-     - not run
+     - missed target
      - The block has no layout of its own. ``make pnr`` lays it out unit by
-       unit. ``esm_ingest``, ``esm_rbslice``, ``esm_rbmux``, ``esm_demap``,
-       ``esm_calacc``, ``esm_ldl_engine``, ``esm_ldl_norm``,
-       ``esm_sinr_log``, ``esm_cal_sweep``, ``esm_mf``, ``esm_comb``, the
-       row delay of ``esm_det_delay`` and one stage of the detection solver
-       (``esm_det_stage``) passed every check, and so did
-       ``esm_sched`` and ``esm_slice_bank`` in their second layouts.
-       ``esm_regs`` and ``esm_ldl_fram`` missed timing, the SINR engine and
-       array, the tag delay, both ``esm_det_queue`` entries, ``esm_export``,
-       ``esm_fft`` and ``esm_chest`` missed the router DRC check, and seven
-       sub-units missed on a path from an input to an output (rows below).
-       Every entry of ``PNR_UNITS`` has been laid out. The logic of
-       ``esm_top`` outside its units (``make pnr UNIT=esm_top
-       PNR_CORES=3``, and with ``BUILD=base``) passes every check in its
-       second layouts, with the units as black boxes, since the OR of the
-       slices' busy bits, a path between two units that missed setup by
-       332.8 ps and 168.0 ps at WC in the first, was registered in the RTL.
-       The whole-block netlist of ``esm_top`` has had no gate-level run
-       (see "Gate-level run of the whole netlist"). The synthesized
-       netlists of 12 units passed ``top_one_symbol`` in place of their RTL
-       (``make gls``), and
-       those of 14 units left reset from X with every control output known
-       (see the synthesis README, Layout).
+       unit, and 28 of the 34 entries of ``PNR_UNITS`` pass every check in
+       their latest layout (see the synthesis README, Layout results),
+       ``esm_top``'s own logic and both arrays at four engines among them.
+       Six miss, each after two attempts or more: both ``esm_det_queue``
+       entries and ``esm_chest`` on router violations at macro pins (see
+       "Router violations at macro edges"), ``esm_ldl`` at four engines on
+       setup (see "Reduced count of esm_ldl"), and ``esm_fft`` and
+       ``esm_export``, which route clean and meet timing but whose
+       equivalence checks ended without an answer (exit 2): that of
+       ``esm_fft`` after 866 s, finding no relation between the registers
+       without a named reset, and that of ``esm_export`` with 12 compare
+       points undecided at the end of its 3,600 s budget. ``esm_ingest`` was
+       laid out with a parameter that it no longer has. The whole-block
+       netlist of ``esm_top`` has had no gate-level run (see "Gate-level run
+       of the whole netlist"). The synthesized netlists of 11 units passed
+       ``top_one_symbol`` in place of their RTL (``make gls``), those of
+       ``esm_cal_run`` and ``esm_cal_cor`` before their latest change, and
+       those of
+       15 units left reset from X with every control output known (see the
+       synthesis README, Gate-level simulation).
    * - Gate-level run of the whole netlist
      - not run
      - ``make gls-block`` could not simulate the full-build netlist of
@@ -115,7 +113,8 @@ run.
        PARAMS=DELAY=248,WIDTH=43,DEPTH=256 PNR_CORES=3``), and no layout
        made with it has a violation on M4. ``esm_export`` and ``esm_fft``
        route clean with it (their equivalence checks are in the row on
-       layout runs above). These units still miss:
+       layout runs above). These units still miss, and stay as they are
+       after these attempts:
 
        * ``esm_det_queue`` with 160 entries: 63 violations (no short) on
          M5, V4 and V5, all within 0.12 um of the pin edge of one of its 18
@@ -140,8 +139,8 @@ run.
        The macro placer packs the 18 macros of ``esm_det_queue`` in rows
        whose pin edges face channels mostly 2.2 um to 3.1 um wide, without
        rows for cells, and the vias of neighbouring pins crowd the M5 track
-       at the pin edge. The SINR engine and array have not been laid out
-       with the step.
+       at the pin edge. The SINR engine and the SINR and LDL^H arrays at four
+       engines route without a violation with the step.
    * - Gate-level run of esm_det_align
      - weakness
      - ``make gls UNIT=esm_det_align`` stops before the first cycle of its
@@ -157,8 +156,8 @@ run.
      - weakness
      - The layout checks time each corner with the port clock at that
        corner's own tree latency, from the soonest to the latest arrival of
-       ``clk`` at the clock pins of that corner (``syn/README.rst``,
-       "Checks"). The flow's own timing repair still sees one port clock
+       ``clk`` at the clock pins of that corner (see the synthesis README,
+       Checks). The flow's own timing repair still sees one port clock
        latency for both corners, from the earliest arrival at BC to the
        latest at WC, so it repairs port paths against a wider clock than
        the checks use and spends hold buffers that they do not need. In
