@@ -977,7 +977,8 @@ module tb_top;
     if (!board.load()) $fatal(1, "tb_top: FAIL, the expected beats cannot be read");
     if (fault_on) fault_expect();
     while (exact_list != "") begin
-      int comma = exact_list.len();
+      int comma;
+      comma = exact_list.len();
       for (int i = 0; i < exact_list.len(); i++) begin
         if (exact_list[i] == ",") begin
           comma = i;
