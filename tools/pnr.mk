@@ -21,6 +21,9 @@ PNR_ROOT ?= build/pnr
 PNR_CORES ?= 4
 PNR_UTILIZATION ?= 0.4
 PNR_EQ_BUDGET ?= 3600
+# Units whose routed netlist is compared with the RTL from reset, with PNR_EQ_RESET held for one clock
+PNR_EQ_RESET ?= rst_n=0
+PNR_EQ_FROM_RESET ?= esm_fft
 PNR_CONFIG ?= syn/layout/config.mk
 PNR_FLOW_HOME ?= $(FLOW_HOME)
 PNR_MACRO_LEFS = $(addprefix $(PNR_FLOW_HOME)/platforms/asap7/lef/,$(addsuffix .lef,$(MACRO_NAMES)))
@@ -31,7 +34,8 @@ PNR_ENV = PNR_CELL_LIBS="$(SYN_CELL_LIBS)" PNR_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
 	PNR_DONT_USE="$(SYN_DONT_USE)" PNR_SDC=$(SYN_SDC) \
 	PNR_LISTS="$(BUILD_LIST) $(MACRO_STUBS)" PNR_CONFIG=$(PNR_CONFIG) \
 	PNR_FLOW_HOME=$(PNR_FLOW_HOME) PNR_CORES=$(PNR_CORES) \
-	PNR_UTILIZATION=$(PNR_UTILIZATION) PNR_EQ_BUDGET=$(PNR_EQ_BUDGET)
+	PNR_UTILIZATION=$(PNR_UTILIZATION) PNR_EQ_BUDGET=$(PNR_EQ_BUDGET) \
+	PNR_EQ_RESET=$(PNR_EQ_RESET) PNR_EQ_FROM_RESET="$(PNR_EQ_FROM_RESET)"
 
 # esm_top is laid out as its own logic alone, with its units as black boxes
 PNR_OWN ?= esm_top

@@ -3,7 +3,8 @@
 #
 # Usage: tools/pnr.sh UNIT PARAMS OUT
 # Environment: PNR_CELL_LIBS, PNR_MACRO_LIBS, PNR_MACRO_NAMES, PNR_MACRO_LEFS, PNR_DONT_USE, PNR_SDC,
-# PNR_LISTS, PNR_CONFIG, PNR_FLOW_HOME, PNR_CORES, PNR_UTILIZATION, PNR_EQ_BUDGET, and
+# PNR_LISTS, PNR_CONFIG, PNR_FLOW_HOME, PNR_CORES, PNR_UTILIZATION, PNR_EQ_BUDGET,
+# PNR_EQ_RESET (NAME=0) with PNR_EQ_FROM_RESET (the units checked from that reset), and
 # PNR_STOP=synthesis to stop after synthesis, PNR_FROM=equivalence to check an earlier
 # layout again. A unit named in PNR_OWN is laid out as its own cells alone, with the
 # modules of PNR_BOXES as black boxes whose pins become ports of the layout.
@@ -168,6 +169,35 @@ echo "reference x findings $x_findings" >> "$out/status.txt"
 # Put the black boxes back around the routed own cells
 cat "$results/6_final.v" ${boxes:+"$out/syn/wrapper.v"} > "$eq/in/net.v"
 cp -r "$out/syn/stages" "$eq/in/stages"
+# The stage netlists instantiate the macros without defining them, and eqcheck leaves out
+# every stage with an undefined module. Append the black boxes of the reference to each.
+python3 - "$eq/in/ref.v.boxes" "$eq/in/stages" <<'PY' || fail "the stages were not given the black boxes"
+import gzip
+import pathlib
+import re
+import sys
+
+boxes_path, stages = sys.argv[1:3]
+boxes_file = pathlib.Path(boxes_path)
+text = boxes_file.read_text() if boxes_file.exists() else ""
+boxes = {}
+for match in re.finditer(r"(\(\*\s*blackbox\s*\*\)\s*)?module\s+([^\s(#;]+).*?endmodule\n?", text, re.S):
+    boxes[match.group(2)] = match.group(0)
+count = 0
+for path in sorted(pathlib.Path(stages).rglob("*")):
+    packed = path.name.endswith(".v.gz")
+    if not (packed or path.suffix == ".v"):
+        continue
+    body = gzip.decompress(path.read_bytes()).decode() if packed else path.read_text()
+    defined = set(re.findall(r"^\s*module\s+([^\s(#;]+)", body, re.M))
+    extra = "".join("\n" + boxes[name] for name in boxes if name not in defined)
+    if not extra:
+        continue
+    with (gzip.open(path, "ab") if packed else open(path, "ab")) as stage:
+        stage.write(extra.encode())
+    count += 1
+print(f"pnr: {len(boxes)} black boxes appended to {count} stage netlists")
+PY
 # The own cells sit in the instance u_own of the routed side, and the reset synchronizer among
 # them drives the clears of the other own registers, which eqcheck's control rule accepts only
 # for registers paired with the golden's. Give the golden's own registers the routed names and
@@ -215,11 +245,17 @@ fi
     echo "polarity: either"
     echo "controls: plain"
   fi
+  if [[ " ${PNR_EQ_FROM_RESET:-} " == *" $unit "* ]]; then
+    echo "equivalence from reset $PNR_EQ_RESET" >> "$out/status.txt"
+    echo "reset: {${PNR_EQ_RESET%%=*}: ${PNR_EQ_RESET#*=}}"
+    echo "reset_cycles: 1"
+  fi
   echo "budget_wall_s: $PNR_EQ_BUDGET"
 } > "$eq/job.yaml"
 (cd "$eq" && timed equivalence eqcheck --config job.yaml) > "$eq/eqcheck.log" 2>&1
 eq_status=$?
 echo "equivalence exit $eq_status" >> "$out/status.txt"
+grep -h "ladder left out\|ladder has passed" "$eq/eqcheck.log" | sort -u | cut -c1-160 | sed "s/^/pnr: $unit: /"
 grep -h "Verdict" "$eq/eqcheck.log" | sed "s/^.*Verdict/pnr: $unit: verdict/" | cut -c1-160
 [ "$eq_status" -eq 0 ] || fail "the routed netlist was not proved equal to the RTL (exit $eq_status)"
 echo "COMPLETED" >> "$out/status.txt"
