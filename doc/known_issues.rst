@@ -78,9 +78,15 @@ run.
        (``esm_det_stage``) passed every check, and so did
        ``esm_sched`` and ``esm_slice_bank`` in their second layouts.
        ``esm_regs`` and ``esm_ldl_fram`` missed timing, the SINR engine and
-       array, the tag delay, both ``esm_det_queue`` entries, ``esm_export``,
-       ``esm_fft`` and ``esm_chest`` missed the router DRC check, and seven
-       sub-units missed on a path from an input to an output (rows below).
+       array, the tag delay, both ``esm_det_queue`` entries and
+       ``esm_chest`` missed the router DRC check, and seven sub-units missed
+       on a path from an input to an output (rows below). ``esm_export`` and
+       ``esm_fft`` route clean with the macro pins on the M5 tracks, and
+       after two attempts at their equivalence checks both pass every
+       check: ``esm_export`` with exit 0 after 12 s (``make pnr
+       UNIT=esm_export PNR_CORES=2 PNR_EQ_BUDGET=1200``), and ``esm_fft``,
+       compared from reset, with exit 0 after 195 s (``PNR_FROM=equivalence
+       make pnr UNIT=esm_fft PNR_CORES=2``).
        Every entry of ``PNR_UNITS`` has been laid out. The logic of
        ``esm_top`` outside its units (``make pnr UNIT=esm_top
        PNR_CORES=3``, and with ``BUILD=base``) passes every check in its
