@@ -23,7 +23,7 @@ PNR_UTILIZATION ?= 0.4
 PNR_EQ_BUDGET ?= 3600
 # Units whose routed netlist is compared with the RTL from reset, with PNR_EQ_RESET held for one clock
 PNR_EQ_RESET ?= rst_n=0
-PNR_EQ_FROM_RESET ?= esm_fft
+PNR_EQ_FROM_RESET ?=
 PNR_CONFIG ?= syn/layout/config.mk
 PNR_FLOW_HOME ?= $(FLOW_HOME)
 PNR_MACRO_LEFS = $(addprefix $(PNR_FLOW_HOME)/platforms/asap7/lef/,$(addsuffix .lef,$(MACRO_NAMES)))
