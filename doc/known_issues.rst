@@ -84,9 +84,9 @@ run.
        ``esm_fft`` route clean with the macro pins on the M5 tracks, and
        after two attempts at their equivalence checks both pass every
        check: ``esm_export`` with exit 0 after 12 s (``make pnr
-       UNIT=esm_export PNR_CORES=2 PNR_EQ_BUDGET=1200``), and ``esm_fft``,
-       compared from reset, with exit 0 after 195 s (``PNR_FROM=equivalence
-       make pnr UNIT=esm_fft PNR_CORES=2``).
+       UNIT=esm_export PNR_CORES=2 PNR_EQ_BUDGET=1200``) and ``esm_fft``
+       with exit 0 after 101 s (``PNR_FROM=equivalence make pnr
+       UNIT=esm_fft PNR_CORES=2``).
        Every entry of ``PNR_UNITS`` has been laid out. The logic of
        ``esm_top`` outside its units (``make pnr UNIT=esm_top
        PNR_CORES=3``, and with ``BUILD=base``) passes every check in its
