@@ -71,26 +71,20 @@ run.
    * - Layout, equivalence and gate-level runs
      - missed target
      - The block has no layout of its own. ``make pnr`` lays it out unit by
-       unit, and 28 of the 34 entries of ``PNR_UNITS`` pass every check in
+       unit, and 30 of the 34 entries of ``PNR_UNITS`` pass every check in
        their latest layout (see the synthesis README, Layout results),
        ``esm_top``'s own logic and both arrays at four engines among them.
-       Six miss, each after two attempts or more: both ``esm_det_queue``
+       Four miss, each after two attempts or more: both ``esm_det_queue``
        entries and ``esm_chest`` on router violations at macro pins (see
-       "Router violations at macro edges"), ``esm_ldl`` at four engines on
-       setup (see "Reduced count of esm_ldl"), and ``esm_fft`` and
-       ``esm_export``, which route clean and meet timing but whose
-       equivalence checks ended without an answer (exit 2): that of
-       ``esm_fft`` after 866 s, finding no relation between the registers
-       without a named reset, and that of ``esm_export`` with 12 compare
-       points undecided at the end of its 3,600 s budget. ``esm_ingest`` was
-       laid out with a parameter that it no longer has. The whole-block
-       netlist of ``esm_top`` has had no gate-level run (see "Gate-level run
-       of the whole netlist"). The synthesized netlists of 11 units passed
+       "Router violations at macro edges"), and ``esm_ldl`` at four engines
+       on setup (see "Reduced count of esm_ldl"). ``esm_ingest`` was laid
+       out with a parameter that it no longer has. The whole-block netlist
+       of ``esm_top`` has had no gate-level run (see "Gate-level run of the
+       whole netlist"). The synthesized netlists of 11 units passed
        ``top_one_symbol`` in place of their RTL (``make gls``), those of
        ``esm_cal_run`` and ``esm_cal_cor`` before their latest change, and
-       those of
-       15 units left reset from X with every control output known (see the
-       synthesis README, Gate-level simulation).
+       those of 15 units left reset from X with every control output known
+       (see the synthesis README, Gate-level simulation).
    * - Gate-level run of the whole netlist
      - not run
      - ``make gls-block`` could not simulate the full-build netlist of
@@ -112,8 +106,7 @@ run.
        every check (``make pnr UNIT=esm_det_delay
        PARAMS=DELAY=248,WIDTH=43,DEPTH=256 PNR_CORES=3``), and no layout
        made with it has a violation on M4. ``esm_export`` and ``esm_fft``
-       route clean with it (their equivalence checks are in the row on
-       layout runs above). These units still miss, and stay as they are
+       route clean with it and pass every check. These units still miss, and stay as they are
        after these attempts:
 
        * ``esm_det_queue`` with 160 entries: 63 violations (no short) on
