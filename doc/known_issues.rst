@@ -80,11 +80,13 @@ run.
        on setup (see "Reduced count of esm_ldl"). ``esm_ingest`` was laid
        out with a parameter that it no longer has. The whole-block netlist
        of ``esm_top`` has had no gate-level run (see "Gate-level run of the
-       whole netlist"). The synthesized netlists of 11 units passed
-       ``top_one_symbol`` in place of their RTL (``make gls``), those of
-       ``esm_cal_run`` and ``esm_cal_cor`` before their latest change, and
-       those of 15 units left reset from X with every control output known
-       (see the synthesis README, Gate-level simulation).
+       whole netlist"). The synthesized netlists of 18 units passed
+       ``top_one_symbol`` in place of their RTL (``make gls``), and those
+       of 24 units left reset from X with every control output known (see
+       the synthesis README, Gate-level simulation). The start from X
+       fails on ``esm_fft`` and ``esm_sinr_engine``, because it finds no
+       control output among their port names, so ``top_one_symbol`` has
+       not been run on their netlists.
    * - Gate-level run of the whole netlist
      - not run
      - ``make gls-block`` could not simulate the full-build netlist of
