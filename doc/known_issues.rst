@@ -82,11 +82,11 @@ run.
        of ``esm_top`` has had no gate-level run (see "Gate-level run of the
        whole netlist"). The synthesized netlists of 18 units passed
        ``top_one_symbol`` in place of their RTL (``make gls``), and those
-       of 24 units left reset from X with every control output known (see
-       the synthesis README, Gate-level simulation). The start from X
-       fails on ``esm_fft`` and ``esm_sinr_engine``, because it finds no
-       control output among their port names, so ``top_one_symbol`` has
-       not been run on their netlists.
+       of 26 units left reset from X with every control output known (see
+       the synthesis README, Gate-level simulation), ``esm_fft`` and
+       ``esm_sinr_engine`` among them. ``top_one_symbol`` was not finished
+       on the netlists of ``esm_fft`` and ``esm_sinr_engine``, and cannot
+       take those of units instantiated with parameters.
    * - Gate-level run of the whole netlist
      - not run
      - ``make gls-block`` could not simulate the full-build netlist of

@@ -7,7 +7,7 @@ import sys
 from pathlib import Path
 
 PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?([^;]+);")
-CONTROL = re.compile(r"(valid|ready|last|irq|interrupt|intr|push|pop|busy|grant|accept|_en)$|"
+CONTROL = re.compile(r"(valid|ready|last|irq|interrupt|intr|push|pop|busy|grant|accept|_en|_ok|idle|done|close)$|"
                      r"^evt_|"
                      r"^m_axi_(awvalid|wvalid|bready|arvalid|rready|wlast|awlen|awsize|awburst)$")
 
