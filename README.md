@@ -106,13 +106,14 @@ testbench per build (`SIM_CACHE`, by default `build/sim_cache`) and one
 model run per case (`build/model_cache`). The test plan's "Run time in CI"
 gives the details.
 
-A clean run, from a fresh clone with `CI=true` and an empty `HOME`, ran 222
-tests, 13 proofs and 44 planted faults (the other 2 are waived) and passed
-coverage:
+Clean runs, from a fresh clone with `CI=true` and an empty `HOME`, ran 222
+tests (226 from `eaa69d7` on), 13 proofs and 44 planted faults (the other 2
+are waived) and passed coverage:
 
 | Cores | Run time | Longest job | Commit |
 | --- | --- | --- | --- |
 | 8 (`bash .ci/run` on an otherwise idle machine) | 23 minutes | `top_one_symbol_vl`, 418 s | `12121a9`. Its coverage step stopped on a fault of the coverage script, fixed in `6605981`, and passed in 1 s when run again on the same build folder |
+| 8 (`bash .ci/run`, with gate-level runs on four of the cores for most of the run) | 33 minutes | `top_one_symbol_vl`, 480 s | `eaa69d7` |
 | 2 (`taskset -c 0,1 bash .ci/run`, so that `nproc` reports 2, with layouts on the other cores for most of the run) | 84 minutes | `top_one_symbol_vl`, 497 s | `6605981` |
 
 | Target | What it does |
