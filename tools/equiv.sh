@@ -130,6 +130,8 @@ step "candidate netlist of $candidate_name"
   "${param_words[@]}" "${list_words[@]}") > "$out/synth.log" 2>&1 \
   || { tail -n 20 "$out/synth.log"; fail "the candidate was not synthesized"; }
 [ -s "$eq/in/net.v" ] || fail "the candidate netlist is missing"
+python3 tools/stage_boxes.py "$eq/in/ref.v.boxes" "$eq/in/stages" | sed "s/^/equiv: $unit: /" \
+  || fail "the stages were not given the black boxes"
 
 # Prove the candidate equal to the golden design
 step "proof, budget $budget s"
@@ -156,6 +158,7 @@ start=$(date +%s)
 status=$?
 seconds=$(( $(date +%s) - start ))
 echo "equivalence exit $status $seconds s" >> "$out/status.txt"
+grep -h "ladder left out\|ladder has passed" "$eq/eqcheck.log" | sort -u | cut -c1-160 | sed "s/^/equiv: $unit: /"
 grep -h "Verdict" "$eq/eqcheck.log" | sed "s/^.*Verdict/equiv: $unit: verdict/" | cut -c1-160
 step "eqcheck exit $status after $seconds s"
 [ "$status" -eq 0 ] || fail "$candidate_name not proved equal to $golden_name (exit $status)"

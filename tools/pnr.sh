@@ -169,35 +169,9 @@ echo "reference x findings $x_findings" >> "$out/status.txt"
 # Put the black boxes back around the routed own cells
 cat "$results/6_final.v" ${boxes:+"$out/syn/wrapper.v"} > "$eq/in/net.v"
 cp -r "$out/syn/stages" "$eq/in/stages"
-# The stage netlists instantiate the macros without defining them, and eqcheck leaves out
-# every stage with an undefined module. Append the black boxes of the reference to each.
-python3 - "$eq/in/ref.v.boxes" "$eq/in/stages" <<'PY' || fail "the stages were not given the black boxes"
-import gzip
-import pathlib
-import re
-import sys
-
-boxes_path, stages = sys.argv[1:3]
-boxes_file = pathlib.Path(boxes_path)
-text = boxes_file.read_text() if boxes_file.exists() else ""
-boxes = {}
-for match in re.finditer(r"(\(\*\s*blackbox\s*\*\)\s*)?module\s+([^\s(#;]+).*?endmodule\n?", text, re.S):
-    boxes[match.group(2)] = match.group(0)
-count = 0
-for path in sorted(pathlib.Path(stages).rglob("*")):
-    packed = path.name.endswith(".v.gz")
-    if not (packed or path.suffix == ".v"):
-        continue
-    body = gzip.decompress(path.read_bytes()).decode() if packed else path.read_text()
-    defined = set(re.findall(r"^\s*module\s+([^\s(#;]+)", body, re.M))
-    extra = "".join("\n" + boxes[name] for name in boxes if name not in defined)
-    if not extra:
-        continue
-    with (gzip.open(path, "ab") if packed else open(path, "ab")) as stage:
-        stage.write(extra.encode())
-    count += 1
-print(f"pnr: {len(boxes)} black boxes appended to {count} stage netlists")
-PY
+# Give the stage netlists the black boxes that they instantiate
+python3 tools/stage_boxes.py "$eq/in/ref.v.boxes" "$eq/in/stages" | sed "s/^/pnr: $unit: /" \
+  || fail "the stages were not given the black boxes"
 # The own cells sit in the instance u_own of the routed side, and the reset synchronizer among
 # them drives the clears of the other own registers, which eqcheck's control rule accepts only
 # for registers paired with the golden's. Give the golden's own registers the routed names and
