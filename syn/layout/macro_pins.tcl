@@ -1,5 +1,7 @@
 # Macro pins on the track grid
 
+source [file join [file dirname [info script]] macro_sides.tcl]
+
 # Move each macro sideways, by less than half a track, so that the outer edge
 # of its pins on the horizontal layer lies on a track of the vertical layer
 # above. The router reaches such a pin with a via at its outer edge. Off that
@@ -23,25 +25,7 @@ proc snap_macro_pins {pin_layer_name track_layer_name} {
     }
 
     # Find the side of the signal pins in the master
-    set width [$master getWidth]
-    set pin_side ""
-    foreach mterm [$master getMTerms] {
-      if {[$mterm getSigType] in {POWER GROUND}} {
-        continue
-      }
-      foreach mpin [$mterm getMPins] {
-        foreach box [$mpin getGeometry] {
-          if {[$box getTechLayer] ne $pin_layer} {
-            continue
-          }
-          if {[$box xMin] == 0} {
-            set pin_side left
-          } elseif {[$box xMax] == $width} {
-            set pin_side right
-          }
-        }
-      }
-    }
+    set pin_side [dict get [macro_pin_side $master $pin_layer] side]
     if {$pin_side eq ""} {
       continue
     }
