@@ -160,10 +160,20 @@ module esm_sinr_group #(
     end
   end
 
+  // Reset the close flag, which leaves the group as a control output
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_close <= 1'b0;
+    end else begin
+      for (source = 0; source < COUNT; source = source + 1) begin
+        if (view_ptr == FIRST[ENGINE_W-1:0] + source[ENGINE_W-1:0]) res_close <= engine_close[source];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     for (source = 0; source < COUNT; source = source + 1) begin
       if (view_ptr == FIRST[ENGINE_W-1:0] + source[ENGINE_W-1:0]) begin
-        res_close    <= engine_close[source];
         res_prb      <= engine_prb[source*PRB_W+:PRB_W];
         res_mask     <= engine_mask[source*NUM_LAYERS+:NUM_LAYERS];
         res_floored  <= engine_floored[source*NUM_LAYERS+:NUM_LAYERS];
