@@ -43,9 +43,18 @@ PNR_BOXES ?= esm_regs esm_sched esm_slice esm_comb esm_ldl esm_det esm_sinr esm_
 	esm_rbmux esm_export
 PNR_ENV += PNR_OWN="$(PNR_OWN)" PNR_BOXES="$(PNR_BOXES)"
 
+# An entry of PNR_ENTRY_UTILIZATION (syn/layout/units.mk) sets its own utilization, unless
+# PNR_UTILIZATION is given on the command line
+include syn/layout/units.mk
+PNR_UTILIZATION_SET = $(filter command line environment,$(origin PNR_UTILIZATION))
+
 PNR_RUN = status=0; for entry in $(PNR_SELECT); do \
 	  unit=$${entry%%:*}; params=$$(echo "$$entry" | sed -n 's/^[^:]*://p'); \
-	  $(PNR_ENV) bash tools/pnr.sh $$unit "$$params" \
+	  utilization=$(PNR_UTILIZATION); \
+	  for setting in $(if $(PNR_UTILIZATION_SET),,$(PNR_ENTRY_UTILIZATION)); do \
+	    if [ "$${setting%=*}" = "$$entry" ]; then utilization=$${setting/*=/}; fi; \
+	  done; \
+	  $(PNR_ENV) PNR_UTILIZATION=$$utilization bash tools/pnr.sh $$unit "$$params" \
 	    $(PNR_ROOT)/$(BUILD)/$$(echo "$$entry" | sed 's/:/_/; s/=//g; s/,/_/g') || status=1; \
 	done; \
 	python3 syn/layout/report.py $(addprefix $(PNR_ROOT)/$(BUILD)/,$(foreach entry,$(PNR_SELECT),$(call pnr_tag,$(entry)))) \
