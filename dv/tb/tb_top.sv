@@ -141,6 +141,7 @@ module tb_top;
   longint latency_limit;
   longint spread_limit;
   longint bank_poll = 64;
+  longint progress_every = 20000;
   bit bank_probe;
   bit recommit;
   string exact_list;
@@ -867,6 +868,15 @@ module tb_top;
     $fclose(fd);
   endtask
 
+  // Print the cycle count every progress_every cycles and flush it at once, because the
+  // simulator buffers its output to a pipe and a run that stops advancing must show in its log
+  always @(negedge clk) begin
+    if (progress_every > 0 && sys.cycle != 0 && longint'(sys.cycle) % progress_every == 0) begin
+      $display("tb_top: cycle %0d", sys.cycle);
+      $fflush();
+    end
+  end
+
   // Flags of the accepted layer beats
   always @(posedge clk) begin
     if (cover_hits != null && sys.rst_n === 1'b1 && layer.tvalid === 1'b1 && layer.tready === 1'b1) begin
@@ -942,6 +952,7 @@ module tb_top;
     if ($value$plusargs("latency_limit=%d", value)) latency_limit = value;
     if ($value$plusargs("spread_limit=%d", value)) spread_limit = value;
     if ($value$plusargs("bank_poll=%d", value)) bank_poll = value;
+    if ($value$plusargs("progress=%d", value)) progress_every = value;
     if ($value$plusargs("reset_slot=%d", value)) reset_slot = value;
     if ($value$plusargs("reset_offset=%d", value)) reset_offset = value;
     bank_probe = $test$plusargs("bank_probe");
