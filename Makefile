@@ -85,15 +85,24 @@ sim:
 
 # Run one testbench through Verilator, with the same variables, VSIM_FLAGS (options and
 # configuration files) and VSIM_COVERAGE=1 for line and branch coverage in OUT/coverage.dat
+#
+# The unit testbenches keep one build per testbench and options in VSIM_CACHE, which every
+# test of the same build runs under a lock. Verilator skips a build whose sources and outputs
+# are unchanged. The top testbench builds in OUT, because its hierarchical build has a
+# launcher of its own (dv/verilator/hier_verilator.sh).
+VSIM_CACHE ?= build/vsim_cache
+vsim_key = $(shell echo '$(F) $(BUILD_LIST) $(TB_PARAMS) $(VSIM_FLAGS) $(VSIM_COVERAGE)' | md5sum | cut -c1-12)
+VSIM_DIR = $(if $(and $(VSIM_CACHE),$(filter-out tb_top,$(TB))),$(VSIM_CACHE)/$(TB)_$(vsim_key),$(OUT)/verilator)
+
 vsim:
 	@test -n "$(TB)" -a -n "$(F)" || { echo "vsim: set TB and F"; exit 1; }
-	@mkdir -p $(OUT)
-	@set -o pipefail; \
+	@mkdir -p $(OUT) $(VSIM_DIR)
+	@set -o pipefail; flock $(VSIM_DIR)/.lock \
 	verilator --binary --timing --assert --timescale 1ns/1ps -j $(VSIM_JOBS) \
 	  $(if $(VSIM_COVERAGE),--coverage-line) $(VSIM_FLAGS) $(addprefix -G,$(TB_PARAMS)) \
-	  --top-module $(TB) -Mdir $(OUT)/verilator -o sim \
+	  --top-module $(TB) -Mdir $(VSIM_DIR) -o sim \
 	  -f $(BUILD_LIST) -f $(MACRO_MODELS) $(CHECKERS) -f $(F) 2>&1 | tee $(OUT)/build.log
-	@set -o pipefail; $(OUT)/verilator/sim +verilator+seed+$(SEED) \
+	@set -o pipefail; $(VSIM_DIR)/sim +verilator+seed+$(SEED) \
 	  $(if $(VSIM_COVERAGE),+verilator+coverage+file+$(OUT)/coverage.dat) \
 	  $(SIMARGS) 2>&1 | tee $(OUT)/sim.log
 
