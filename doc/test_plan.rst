@@ -1316,8 +1316,8 @@ Tests
 
 The version 3 seeds are the longest random tests. On the shared machine, at a
 load average near 40 on 8 cores, ``make test TESTS=top_random_v3 JOBS=2``
-took 404 s for s16, 456 s for s10, 694 s for c4_s1 and 779 s for 4096_s7.
-At a load average near 25, c4_s5 took 168 s and ``top_commit_codes`` 257 s.
+took 404 s for s16, 456 s for s10,
+694 s for c4_s1 and 779 s for 4096_s7. At a load average near 25, c4_s5 took 168 s and ``top_commit_codes`` 257 s.
 
 Formal proofs
 -------------
@@ -1431,6 +1431,28 @@ The results are those of ``make formal``, which ran the eleven proofs in
 were added later and ran alone (``make formal PROOFS=sinr_order``) in under
 10 seconds each.
 
+``issue_prove`` is the longest proof, and it keeps ``smtbmc bitwuzla``
+because no other engine was faster. Its base case, a bounded check of 50
+steps, takes most of the time, and the induction step about 20 s. On one
+core (``taskset -c 1 python3 dv/formal/run_proofs -j 1 --proofs
+'^issue_prove$'``) the proof passed in 221 s. The same ``.sby`` file with
+only the engine line changed (``taskset -c N sby -f issue.sby prove``)
+gave the following. The two runs that were stopped had already taken longer
+than the bitwuzla proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Engine
+     - Result on one core
+   * - ``smtbmc yices``
+     - pass, depth 50, in 351 s
+   * - ``smtbmc boolector``
+     - stopped after 220 s at step 34 of the base case
+   * - ``abc pdr``
+     - stopped after 876 s (430 s of CPU time on a shared core), undecided
+
 The RE buffer property is proved in three parts that meet at the
 interfaces of the sub-modules. The launch proof gives the assumptions of the
 other two (launches 24 cycles apart, one kind of launch per cycle, a take only
@@ -1465,13 +1487,85 @@ Run time in CI
 
 ``bash .ci/run`` starts ``make lint elab`` in the background and runs the
 tests, the proofs and the planted faults from one job pool
-(``make test CHECKS=formal,mutants``). The ``@formal`` and ``@mutants``
-lines of ``dv/tests.list`` mark where the proofs and the planted faults join
-the queue, after the two longest tests, so that no core waits while a long
-job runs alone. ``make test`` runs as many jobs at a time as ``nproc``
-reports. The coverage step then merges the files that the Verilator tests
-wrote in the same run (``make coverage COVERAGE_REUSE=1``) and builds
-nothing again.
+(``make test CHECKS=formal,mutants``). ``make test`` runs as many jobs at a
+time as ``nproc`` reports. The coverage step then merges the files that the
+Verilator tests wrote in the same run (``make coverage COVERAGE_REUSE=1``)
+and builds nothing again.
+
+``dv/run_tests`` starts the longest jobs first, so that the pool does not
+end on one long job while the other cores wait. The order comes from
+``dv/job_times.tsv``, which holds the seconds that each job took when it
+last passed. A job that the table does not name is placed as if it took the
+median time of the table. New jobs are mostly short unit tests, and a long
+one placed there still starts in the first half of the run. With
+``--list-order``, or without the table, the jobs start in the order of
+``dv/tests.list``, where the ``@formal`` and ``@mutants`` lines mark where
+the proofs and the planted faults join the queue.
+
+The table is generated, so it should not be edited by hand. You can write
+it from the output of a run, or merge the jobs that passed in a run of your
+own into it::
+
+   python3 dv/run_tests --record-times dv/job_times.tsv --from-log build/ci_test.log
+   python3 dv/run_tests --tests '^top_' --record-times dv/job_times.tsv
+
+The committed table was written from the output of the CI run of commit
+``ba465b3`` on 8 cores, so its times include the load of eight jobs at a
+time.
+
+A top-level simulation prints ``tb_top: cycle N`` every 20,000 cycles and
+flushes the line at once (``+progress=N`` sets another interval, and 0
+turns the line off). ``dv/run_tests`` reads the log of every job while the
+job runs. A job whose printed cycle count has not changed for
+``--stall-seconds`` (300 s by default, 0 turns the check off) is stopped and
+reported as stalled, with the last cycle it printed. A slow simulation still
+moves its count, so it is never stopped for being slow. The stall clock
+starts at the first count, so the model run and the compile before it are
+bounded only by the time-out of 3,600 s per job. Jobs that print no cycle
+count (unit tests, model checks, proofs and planted faults) are judged by
+that time-out alone, because a proof or a Verilator build can be silent for
+minutes without being stuck.
+
+A stalled job is run once more, with ``SIM_CACHE`` set empty, so that the
+simulator compiles an image for that run alone and neither reads nor writes
+``build/sim_cache``. The log of the first attempt is kept as
+``build/test/NAME.stall.log``. The result line of the job notes the stall,
+and the line ``Run again:`` just before the closing line names every job
+that was run again, the cycle of its stall and the kept log. A second stall
+fails the job. A watchdog, a failed check, a crash or a time-out fails the
+job at once and is never run again. A zero-time loop in the testbench or in
+the design stalls the same way on every attempt, so it still fails.
+
+One stall was seen so far. In a clean CI run on 8 cores,
+``top_soft_reset_export`` printed the strobe of slot 7 (cycle 63,485) within
+a minute of its start and then nothing for 25 minutes at full CPU, while
+alone it passes in 31 s. Its cause was not found. What was checked:
+
+* No ``forever`` or ``while`` loop of ``dv/tb`` can run without time
+  passing. Each waits for a clock edge or a mailbox, or ends after a
+  bounded count. The test draws all its stimulus from its seed, it passed
+  in every run listed below, and the logs of the 34 runs that were compared
+  are the same line for line.
+* The simulator buffers its output when it writes to a pipe, so the last
+  line in the log of a stopped run can lie well before the cycle where the
+  run stopped. The progress line is flushed for that reason.
+* The simulator writes the shared image to a temporary file and links it
+  into place, and at the end of every run it writes a second file beside
+  the image in the same way. Each file is replaced whole, but the pair is
+  not locked. Runs that start together on an empty cache compile an image
+  each, and after four of them the folder held an image from one compile
+  and the second file from another. Runs started on such a pair passed.
+  The rerun after a stall compiles its own image to keep this out of the
+  second attempt.
+* The simulator starts one thread for every core it may run on, so eight
+  jobs on 8 cores run 64 simulator threads.
+* The stall did not come back in 79 runs of the test, alone and with 4 to
+  8 copies at once on 2 or 3 cores, with an empty and a filled cache, with
+  busy loops on the same cores and with the simulations stopped and resumed
+  at random, nor in the CI run of commit ``ba465b3``, where the test passed
+  in 116.5 s. Those runs were held to 2 or 3 cores, so each simulation had
+  2 or 3 threads instead of 8, although eight copies on 3 cores gave
+  8 threads a core, as a CI run does.
 
 Three things keep a top-level test short:
 
@@ -1489,6 +1583,29 @@ Three things keep a top-level test short:
 * The model keeps its linear algebra on one thread
   (``OPENBLAS_NUM_THREADS=1``), so that parallel tests do not compete for
   cores.
+
+The long top-level tests were examined for a shorter form that keeps
+their rows, and none was shortened. The top-level tests play about 16.0
+million cycles (counted from the slot lengths of their cases).
+``top_commit_codes`` needs a slot for each of its 13 refused commits, for
+the accepted commit that ``+recommit`` repeats and for the first slot, and
+its slots are already 1024 points at cadence 1. A refused size change such
+as the one of ``top_slot_1024c1_rejected`` still plays the active
+4096-point descriptor, and the other ``top_slot_`` tests need both sizes and
+cadences of their transition, as do ``top_gap_size_change``,
+``top_mask_rule``, ``top_no_factor_reset`` and the reset and backlog tests of
+two slots. Shorter forms of eight other tests were run and passed: three
+slots instead of five for ``top_bank_backlog_drain``, one slot with a run of
+3 groups instead of two slots with 4 for ``top_cal_dead_antenna``,
+``top_cal_missed_symbol`` and ``top_cal_saturated``, and smaller generator
+budgets for ``top_random_v2_2048_s40``, ``top_random_v2_cal_s51``,
+``top_random_v3_s10`` and ``top_random_v3_s16``. Together they would have
+saved 614,400 cycles, under 4% of the suite, while dropping the cadence-2
+slot of four random seeds, four transmitting antennas of each calibration
+test and two retiring-bank probes, so they were not kept. A one-slot
+export case is refused at commit (at most two occasions in a slot), so the
+export tests keep their two slots, and ``top_cal_chains`` needs about 50,000
+cycles after its run for the solve.
 
 No test was merged into another. The tests that share a case or a
 testbench were compared and each checks something that the others do not:
