@@ -68,42 +68,38 @@ run.
        grant or in the next cycle, so a reader must count such a grant
        without a word, as the SINR unit does.
    * - Layout, equivalence and gate-level runs
-     - missed target
+     - weakness
      - The block has no layout of its own. ``make pnr`` lays it out unit by
-       unit, and 33 of the 34 entries of ``PNR_UNITS`` pass every check in
-       their latest layout (see the synthesis README, Layout results),
+       unit, and all 34 entries of ``PNR_UNITS`` pass every check in their
+       latest layout (see the synthesis README, Layout results),
        ``esm_top``'s own logic, both arrays at four engines and both
-       entries of ``esm_det_queue`` among them. One misses after two
-       attempts: ``esm_ldl`` at four engines, on setup with the earlier
-       factor RAM and in routing with its registered ports (see "Reduced
-       count of esm_ldl"). The whole-block netlist of ``esm_top``
-       has had no gate-level run (see "Gate-level run of the whole netlist").
-       ``make gls`` now synthesizes a netlist for each parameter set of a unit
-       and places it at the instances of that set, so the units instantiated
-       with parameters take part in ``top_one_symbol`` too. In the latest round
-       the netlists of 24 units passed ``top_one_symbol`` in place of their
+       entries of ``esm_det_queue`` among them. The whole-block netlist of
+       ``esm_top`` has had no gate-level run (see "Gate-level run of the
+       whole netlist"). ``make gls`` synthesizes a netlist for each
+       parameter set of a unit and places it at the instances of that set.
+       The netlists of 33 units pass ``top_one_symbol`` in place of their
        RTL: ``esm_regs``, ``esm_sched``, ``esm_ingest``, ``esm_fft``,
        ``esm_mf``, ``esm_calacc``, ``esm_rbslice``, ``esm_comb``,
        ``esm_ldl_norm``, ``esm_ldl_fram``, ``esm_det_factor``,
        ``esm_det_align``, ``esm_det_stage``, ``esm_det_delay``,
        ``esm_det_output``, ``esm_det_queue``, ``esm_det_regfifo``,
-       ``esm_sinr_engine``, ``esm_sinr_out``, ``esm_sinr_log``,
-       ``esm_cal_run``, ``esm_cal_cor``, ``esm_rbmux`` and ``esm_export``,
-       and so did those of ``esm_demap``, ``esm_chest``, ``esm_slice_bank``,
+       ``esm_sinr_engine``, ``esm_sinr_group``, ``esm_sinr_out``,
+       ``esm_sinr_log``, ``esm_cal_run``, ``esm_cal_cor``, ``esm_rbmux``,
+       ``esm_export``, ``esm_demap``, ``esm_chest``, ``esm_slice_bank``,
        ``esm_ldl_engine``, ``esm_ldl_recip``, ``esm_cal_sweep``,
-       ``esm_cal_solve`` and ``esm_cal_pre``. Every unit changed by the
-       deeper SINR engine, the registered factor RAM ports, the calibration
-       events register and the reset read-back flags was run again on those
-       sources (see the synthesis README, Gate-level simulation).
-       ``esm_ldl_merge`` is combinational and has no gate-level run, and
-       the run of ``esm_sinr_group`` was stopped unfinished. ``esm_det_stage`` passed with
-       three of its 31 netlists in place, one of each mode. All 31 at once were
-       stopped by the time limit at cycle 34,000, and have no result. Every
-       unit's netlists left reset from X with every control output known, but
-       for ``esm_det_delay``, which has no control output. The read-back ok
-       flags of ``esm_rbmux`` and ``esm_rbslice`` were unknown after reset
-       until they were given a reset, after which both units pass the start
-       from X.
+       ``esm_cal_solve`` and ``esm_cal_pre``. ``esm_ldl_merge`` is
+       combinational and has no gate-level run. ``esm_det_stage`` passed
+       with three of its 31 netlists in place, one of each mode, because all
+       31 at once were stopped by the time limit at cycle 34,000.
+       ``esm_sinr_group`` passed with the netlist of ``g_group[1]`` alone
+       (753 cycles/s). All five of its netlists at once reached cycle 31,000
+       of 67,441 and were then stopped by the kernel for lack of memory
+       (8.1 GB resident) while a synthesis ran beside them. Every unit's
+       netlists leave reset from X with every control output known, but for
+       ``esm_det_delay``, which has no control output. The read-back ok
+       flags of ``esm_rbmux`` and ``esm_rbslice`` and the close flag of the
+       SINR group result were unknown after reset until they were given a
+       reset.
    * - Gate-level run of the whole netlist
      - not run
      - ``make gls-block`` could not simulate the full-build netlist of
@@ -122,15 +118,20 @@ run.
        edges 2 um to 3 um apart and no rows of cells between them, or where
        many nets cross the macros (see the synthesis README, Router
        violations at macro pins). The layout moves every placed macro onto
-       the track phase, and two units have settings of their own. ``esm_det_queue`` places its 18 macros in
-       facing columns across channels of 18.6 um with rows of cells, and
-       both entries pass every check (``make pnr UNIT=esm_det_queue
-       PARAMS=DEPTH=160,WIDTH=569,COUNT_W=8 PNR_CORES=3`` and the same with
-       ``DEPTH=129``). ``esm_chest`` keeps the macro placer with a halo of
+       the track phase, and four units have settings of their own.
+       ``esm_det_queue`` and ``esm_ldl`` place their macros in facing
+       columns with rows of cells in the channels, and their entries pass
+       every check (``make pnr UNIT=esm_det_queue
+       PARAMS=DEPTH=160,WIDTH=569,COUNT_W=8 PNR_CORES=2``, the same with
+       ``DEPTH=129``, and see "Layout margin of esm_ldl"). The SINR array
+       at four engines is laid out at 30% utilization
+       (``syn/layout/units.mk``), because at 40% it left 5 violations at the
+       pin edges of two engines' ``fakeregfile_128x64`` macros. ``esm_chest`` keeps the macro placer with a halo of
        4 um at the sides of the macros, where the pins lie, and passes
        every check (``make pnr UNIT=esm_chest PNR_CORES=3``) with 9.9 ps of
        setup at WC and 0.6 ps of hold at BC left, where the 2 um halo had
-       left 38.9 ps and 7.5 ps with 2 violations. Every other unit keeps the 2 um halo. A
+       left 38.9 ps and 7.5 ps with 2 violations. Every other unit keeps the
+       2 um halo and 40% utilization. A
        unit whose macro count or placement changes can meet the same
        violations again and then needs settings of its own.
    * - Gate-level run of esm_det_align
@@ -172,32 +173,26 @@ run.
        PNR_CORES=3``). Rows of
        "Layout results" above the second ``esm_sched`` row were checked
        with the single latency and keep their figures.
-   * - Reduced count of esm_ldl
-     - missed target
+   * - Layout margin of esm_ldl
+     - weakness
      - ``make pnr UNIT=esm_ldl PARAMS=ENGINES=4,ENGINE_W=2 PNR_CORES=3``
-       misses setup at WC in its second attempt, by 148.5 ps from the input
-       ``sinr_fac_rd_prb`` to the chip enable of a factor RAM macro and by
-       55.8 ps from the row select register ``row_s1`` to the output
-       ``ldl_fac_word``. Both are port paths of the factor RAM, whose 60
-       macros set the 699 um die (see "Paths that miss in layout" in the
-       synthesis README). It routes without a violation, meets hold at both
-       corners and setup at BC, and its routed netlist is proved equal to
-       the RTL. The first attempt left 307 router violations, 300 of them
-       along one edge of an engine's register-file macro. The detection
-       solver's 31 stages follow from ``NUM_LAYERS`` and cannot be reduced
-       by a parameter, so one stage is laid out alone. The factor RAM now
-       registers its read requests and its detection word (see "Paths that
-       miss in layout" in the synthesis README), which closes both paths in
-       synthesis (11 ps) and in the layout of ``esm_ldl_fram`` alone. Two
-       layouts of the array at four engines on these sources did not route.
-       The first was stopped in the seventh iteration of detailed routing
-       with about 4,600 violations left. The second ended with 5,235
-       violations and unrouted nets, 5,067 of them within 50 um of one point
-       (about 612 um, 320 um), at the pin edges of the factor RAM's
-       256 x 256 macros, which the macro placer left about 20 um apart there.
-       So no timing or equivalence check ran. The best figure stays that of
-       the second attempt on the earlier sources. The miss blocks the
-       release.
+       passes every check with the unit's 155 macros in facing columns, one
+       set of columns per macro master with channels sized from the pin
+       count of the facing edges (see "Router violations at macro pins" in
+       the synthesis README). The margins are thin: 5.2 ps of setup at WC,
+       on the path from the input ``cmb_gram_part`` to a diagonal register
+       of the normalizer, which carries about 600 ps of hold buffers that
+       the flow's repair added against the port clock of both corners, and
+       10.0 ps of hold at BC. Two earlier layouts on these sources did not
+       route (5,235 violations at the factor RAM's macro pins in the second),
+       and one on the earlier factor RAM missed setup at WC by 148.5 ps.
+       The share of vertical tracks behind the channel width (half of them)
+       is a judgement, and only the channels that the 700 um die leaves
+       (39.4 um for the factor RAM, 32.6 um at least) were laid out. The
+       die is sized from the cell area, not from the columns, so a larger
+       unit can stop at macro placement with the width it needs. The
+       detection solver's 31 stages follow from ``NUM_LAYERS`` and cannot
+       be reduced by a parameter, so one stage is laid out alone.
    * - Cover points
      - weakness
      - ``make coverage`` (run in CI after ``make test``) merges the line and
@@ -228,6 +223,32 @@ run.
        tests, the proof of ``M39`` takes 468 s, and the deeper SINR engine
        adds about 76,000 registers to every full-build simulation. No run
        on two cores of an otherwise idle machine has been made.
+   * - Simulator stall in CI
+     - weakness
+     - In one clean CI run on eight cores, ``top_soft_reset_export`` printed
+       its slot strobe for slot 7 in cycle 63,485 and then nothing for 25
+       minutes at full CPU, where alone it passes in about 30 s. The cause
+       was not found: 79 runs of the test, alone, eight at a time on three
+       cores, under extra load and with the shared compiled image cold,
+       warm or mismatched, all passed with identical logs, and the
+       testbench has no loop without a time step. The simulator starts a
+       thread per core for every job, writes the image and its link file
+       without a lock between them, and can restart a run after an
+       internal fault, and any of these may be involved. ``make test`` now
+       bounds such a stall: ``tb_top`` prints its cycle count every 20,000
+       cycles, and the runner stops a simulation whose count stays for
+       300 s, runs it once more without the shared image and fails it if it
+       stalls again (see the test plan, Run time in CI). A stall before the
+       first count, or in a unit test, which prints no count, still waits
+       for the 3,600 s time-out.
+   * - SINR stream in the gate-level runs
+     - weakness
+     - ``make gls`` runs ``top_one_symbol``, which does not compare the SINR
+       stream, and passes no option to the testbench. The SINR results of a
+       SINR netlist were compared with the model only in a run by hand of
+       the ``g_group[0]`` netlist of ``esm_sinr_group`` on the case of
+       ``top_sinr_one_symbol`` (all 4 beats equal), on the sources before
+       the group's close flag was given a reset.
    * - Verilator top-level build time
      - weakness
      - The top testbench builds ``esm_slice`` as one hierarchical block,

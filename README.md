@@ -105,8 +105,11 @@ gives) and then merges the coverage that the Verilator tests of that pool
 wrote (`make coverage COVERAGE_REUSE=1`). It ends with the closing line of
 the tests. The top-level tests share one compiled image of the top
 testbench per build (`SIM_CACHE`, by default `build/sim_cache`) and one
-model run per case (`build/model_cache`). The test plan's "Run time in CI"
-gives the details.
+model run per case (`build/model_cache`). Jobs start longest first by the
+times in `dv/job_times.tsv`, and a top-level simulation whose printed cycle
+count stays unchanged for 300 s is stopped, run once more without the
+shared image and failed if it stalls again. The test plan's "Run time in
+CI" gives the details.
 
 Clean runs, from a fresh clone with `CI=true` and an empty `HOME`, ran 222
 tests (226 from `eaa69d7` on, 232 from `8e58efd` on), 13 proofs and 44
