@@ -256,7 +256,8 @@ Control registers
    * - ``0x000``
      - ``ID``
      - 0 OPT_SINR, 1 OPT_CAL, 2 OPT_EXPORT (options of the build), 15:8
-       version ``0x01``, 31:16 block ID ``0xE5A7``
+       version ``0x10`` (release 1.0, major in 15:12 and minor in 11:8),
+       31:16 block ID ``0xE5A7``
      - options
      - read-only
    * - ``0x004``

@@ -72,7 +72,7 @@
 #define ESM_REG_ID_BLOCK_LSB 16
 #define ESM_REG_ID_BLOCK_W 16
 #define ESM_REG_ID_BLOCK_VALUE 0xE5A7u
-#define ESM_REG_ID_VERSION_VALUE 0x01u
+#define ESM_REG_ID_VERSION_VALUE 0x10u
 
 /* BANK_STATUS fields and shadow states */
 #define ESM_REG_BANK_ACTIVE_BIT 0

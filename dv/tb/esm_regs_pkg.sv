@@ -71,7 +71,7 @@ package esm_regs_pkg;
   localparam integer REG_ID_BLOCK_LSB = 16;
   localparam integer REG_ID_BLOCK_W = 16;
   localparam [15:0] REG_ID_BLOCK_VALUE = 16'hE5A7;
-  localparam [7:0] REG_ID_VERSION_VALUE = 8'h01;
+  localparam [7:0] REG_ID_VERSION_VALUE = 8'h10;
 
   // BANK_STATUS fields and shadow states
   localparam integer REG_BANK_ACTIVE_BIT = 0;
