@@ -28,10 +28,10 @@ export PLACE_DENSITY ?= 0.60
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export MACRO_PLACE_HALO = 2 2
 
-# Place the macros of the detector queue and of the LDL^H unit in columns
-# whose pin edges face each other across channels with rows of cells (see
-# the script)
-ifneq ($(filter esm_det_queue esm_ldl,$(DESIGN_NAME)),)
+# Place the macros of the detector queue, the LDL^H unit and the register
+# file in columns whose pin edges face each other across channels with rows
+# of cells (see the script)
+ifneq ($(filter esm_det_queue esm_ldl esm_regs,$(DESIGN_NAME)),)
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macro_columns.tcl
 endif
 
