@@ -21,7 +21,8 @@ run.
        engine. The engine array met it only after every path of an engine
        had over 100 ps alone, at a cost of 43% more registers in the unit
        (185,330 from 129,839) and 8% more area. Runs of nearly the same text differ by
-       tens of picoseconds, and the layout has not been run. These figures
+       tens of picoseconds, and the unit is laid out only at four engines
+       (see "Layout margin of esm_ldl"). These figures
        come from the sources before the factor RAM registered its read
        ports. On the registered ports the unit step of ``make synth`` meets
        the clock with 3 ps, and the synthesis step of ``make pnr
@@ -35,7 +36,8 @@ run.
      - ``make synth UNIT=esm_sinr`` meets 2,034 ps with 4 ps of slack, on
        the halves joined with the cross terms in the complex multiplier of
        an engine, and the unit step of ``make synth`` with 8 ps in its
-       first run and 11 ps in the run of the whole block, on the square
+       first run, 11 ps in the run of the whole block and 14 ps in the run
+       on the sources with the reset close flag of the SINR group, on the square
        pairs to a square half (the next endpoints have 20 ps or more). Synthesis trades the time that a path does not need for area,
        so these figures are where it stopped and not the limit of the
        pipeline. The clock was met only after the engine was no longer kept
@@ -118,12 +120,16 @@ run.
        edges 2 um to 3 um apart and no rows of cells between them, or where
        many nets cross the macros (see the synthesis README, Router
        violations at macro pins). The layout moves every placed macro onto
-       the track phase, and four units have settings of their own.
-       ``esm_det_queue`` and ``esm_ldl`` place their macros in facing
-       columns with rows of cells in the channels, and their entries pass
-       every check (``make pnr UNIT=esm_det_queue
+       the track phase, and five units have settings of their own.
+       ``esm_det_queue``, ``esm_ldl`` and ``esm_regs`` place their macros in
+       facing columns with rows of cells in the channels, and their entries
+       pass every check (``make pnr UNIT=esm_det_queue
        PARAMS=DEPTH=160,WIDTH=569,COUNT_W=8 PNR_CORES=2``, the same with
-       ``DEPTH=129``, and see "Layout margin of esm_ldl"). The SINR array
+       ``DEPTH=129``, ``make pnr UNIT=esm_regs PNR_CORES=4``, and see
+       "Layout margin of esm_ldl"). ``esm_regs`` keeps 2.0 ps of hold at BC.
+       Its layout with the macro placer stopped in global routing on the
+       release sources, where an earlier one had passed, so these margins
+       move with small changes of the RTL. The SINR array
        at four engines is laid out at 30% utilization
        (``syn/layout/units.mk``), because at 40% it left 5 violations at the
        pin edges of two engines' ``fakeregfile_128x64`` macros. ``esm_chest`` keeps the macro placer with a halo of
@@ -209,20 +215,6 @@ run.
        The model places a tag fault on live symbols of the first slot only,
        so a tag error on a backlog RE or on a Gram word of a live slice is
        not run at the top level.
-   * - CI time on two cores
-     - missed target
-     - The CI run on two cores must stay under 120 minutes. The run on
-       ``8e58efd`` (``taskset -c 0,1 bash .ci/run``), with synthesis,
-       layout and gate-level runs on the other six cores for its first 70
-       minutes, passed 243 of its 290 jobs in 101 minutes and was stopped
-       there. The 47 jobs left, many of them top-level tests of 60 to 180
-       s, would have taken about 45 minutes more at its pace, so the run is
-       not shown to fit. Those 47 jobs then passed on the later sources
-       (``make test`` of their names). ``top_one_symbol_vl`` took 810 s in it against 497
-       s in the earlier 84-minute run. Since that run the suite gained six
-       tests, the proof of ``M39`` takes 468 s, and the deeper SINR engine
-       adds about 76,000 registers to every full-build simulation. No run
-       on two cores of an otherwise idle machine has been made.
    * - Simulator stall in CI
      - weakness
      - In one clean CI run on eight cores, ``top_soft_reset_export`` printed

@@ -1510,7 +1510,7 @@ own into it::
    python3 dv/run_tests --tests '^top_' --record-times dv/job_times.tsv
 
 The committed table was written from the output of the CI run of commit
-``ba465b3`` on 8 cores, so its times include the load of eight jobs at a
+``260aafa`` on 2 cores (``taskset -c 0,1 bash .ci/run``), two jobs at a
 time.
 
 A top-level simulation prints ``tb_top: cycle N`` every 20,000 cycles and
@@ -1623,3 +1623,57 @@ testbench were compared and each checks something that the others do not:
 * The nine ``model_accuracy_`` tests are one condition each (channel kind
   and SNR) of the accuracy target. Each runs in about 2 s, and keeping them
   apart reports the failing condition by name.
+
+The unit tests that run the same testbench under Verilator with the same
+options (three of ``tb_esm_cal``, two each of ``tb_esm_fft``,
+``tb_esm_export``, ``tb_esm_mf`` and ``tb_esm_sched``) share one build in
+``build/vsim_cache``, made under a lock by the first of them. Verilator
+skips the build for the others, because its sources and outputs are
+unchanged. The top testbench keeps its build in the test's own folder,
+because its hierarchical build has a launcher of its own.
+
+Earlier CI runs
+~~~~~~~~~~~~~~~
+
+These runs were made before the proof of ``M39`` moved to the Yosys
+equivalence passes, the jobs were ordered by their times and the Verilator
+builds were shared. Each ran from a fresh clone with ``CI=true`` and an
+empty ``HOME``. They ran 222 tests (226 from ``eaa69d7`` on, 232 from
+``8e58efd`` on), 13 proofs and 44 planted faults (45 from ``8e58efd`` on,
+and 2 waived) and passed coverage, except the last, which did not finish.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 20 35
+
+   * - Cores
+     - Run time
+     - Longest job
+     - Commit
+   * - 8 (``bash .ci/run`` on an otherwise idle machine)
+     - 23 minutes
+     - ``top_one_symbol_vl``, 418 s
+     - ``12121a9``. Its coverage step stopped on a fault of the coverage
+       script, fixed in ``6605981``, and passed in 1 s when run again on the
+       same build folder
+   * - 8 (``bash .ci/run``, with gate-level runs on four of the cores for
+       most of the run)
+     - 33 minutes
+     - ``top_one_symbol_vl``, 480 s
+     - ``eaa69d7``
+   * - 2 (``taskset -c 0,1 bash .ci/run``, with layouts on the other cores
+       for most of the run)
+     - 84 minutes
+     - ``top_one_symbol_vl``, 497 s
+     - ``6605981``
+   * - 2 (``taskset -c 0,1 bash .ci/run``, with synthesis, layout and
+       gate-level runs on the other six cores for its first 70 minutes)
+     - not finished: 243 of its 290 jobs passed in 101 minutes, none
+       failed, and it was stopped there. The 47 jobs left then passed on
+       ``5f7dec6`` (``make test`` of their names, eight at a time)
+     - ``top_one_symbol_vl``, 810 s
+     - ``8e58efd``
+   * - 8 (``bash .ci/run``, with synthesis and layout runs on the machine)
+     - 31 minutes, every job passed
+     - ``mutant_M39``, 829 s
+     - ``ba465b3``
