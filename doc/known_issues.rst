@@ -73,7 +73,9 @@ run.
      - weakness
      - The block has no layout of its own. ``make pnr`` lays it out unit by
        unit, and all 34 entries of ``PNR_UNITS`` pass every check in their
-       latest layout (see the synthesis README, Layout results),
+       latest layout, on the release sources for every entry whose RTL
+       changed since its earlier layout (see the synthesis README, Layout
+       results),
        ``esm_top``'s own logic, both arrays at four engines and both
        entries of ``esm_det_queue`` among them. The whole-block netlist of
        ``esm_top`` has had no gate-level run (see "Gate-level run of the
@@ -204,9 +206,9 @@ run.
      - ``make coverage`` (run in CI after ``make test``) merges the line and
        branch coverage of the 29 tests that run under Verilator, 28 unit
        tests and ``top_one_symbol_vl``, and measured 97.4% of lines and
-       95.9% of branches against 90%, and it counted every one of the test
-       plan's 68 cover points over the passing top-level and unit tests with
-       a cover file. No second
+       95.8% of branches against 90% in the CI runs of ``260aafa`` and
+       ``b64a4db``, and it counted every one of the test plan's 73 cover
+       points over the passing top-level and unit tests with a cover file. No second
        top-level test runs under Verilator. ``tag_error`` is hit by
        ``top_tag_error``, which forces the tag of a slice whose antennas are
        all masked, and by ``top_tag_error_live``, which forces it on eight
@@ -439,7 +441,11 @@ run.
        counters are upper bounds. The random cases run without the float
        reference. In random calibration cases the calibration symbols that
        arrive do not follow the run's group order, so only bit-true agreement
-       is checked. Version 3 draws no calibration runs.
+       is checked. Version 3 draws no calibration runs. The case of
+       ``top_random_v2_cal_s51`` ends with ``CAL_DONE`` at 0, so it checks
+       the calibration symbols, accumulation and register reads of a run
+       but reaches no solve. The solves are checked by the directed
+       calibration tests.
    * - Backlog credits and the layer mask
      - weakness
      - The detection engine takes the layer mask of a data RE from its

@@ -539,10 +539,11 @@ time.
 Results
 ~~~~~~~
 
-In the clean CI run of the README (``make coverage COVERAGE_REUSE=1`` after
-``VSIM_COVERAGE=1 make test``), coverage passed with 97.4% of lines (1,797
-of 1,845 points) and 95.9% of branches (1,911 of 1,992) over 29 coverage
-files, and every one of the 68 cover points was hit. The per-unit table
+In the CI runs of the README on 2 and 8 cores (``make coverage
+COVERAGE_REUSE=1`` after ``VSIM_COVERAGE=1 make test``), coverage passed
+with 97.4% of lines (1,850 of 1,899 points) and 95.8% of branches (1,939
+of 2,024) over 29 coverage files, and every one of the 73 cover points was
+hit. The per-unit table
 below is from an earlier run on older sources, with fewer units and tests.
 
 That earlier ``make coverage COVERAGE_JOBS=2`` passed with 97.4% of lines

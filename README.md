@@ -5,7 +5,8 @@ TDD radio ASIC of a 64T64R base station. It takes time-domain samples from the
 deframer on sixteen four-antenna ports and delivers regularized zero-forcing
 layer estimates, one resource element of 16 layers per beat, to the demapper.
 The RTL is Verilog-2005 and the testbench SystemVerilog, for one clock at
-491.52 MHz on ASAP7.
+491.52 MHz on ASAP7. This is release 1.0, and the ID register reads
+version `0x10`.
 
 ```
  s_ant0..15 ──► ┌──────────────── slice (x16) ─────────────────┐
@@ -111,17 +112,26 @@ count stays unchanged for 300 s is stopped, run once more without the
 shared image and failed if it stalls again. The test plan's "Run time in
 CI" gives the details.
 
-Clean runs, from a fresh clone with `CI=true` and an empty `HOME`, ran 222
-tests (226 from `eaa69d7` on, 232 from `8e58efd` on), 13 proofs and 44
-planted faults (45 from `8e58efd` on; the other 2 are waived) and passed
-coverage, except the last run below, which did not finish:
+The CI figures below come from `bash .ci/run` on a fresh clone with
+`CI=true` and an empty `HOME`, with nothing else running on the machine.
+Each run passed its 232 tests, 13 proofs and 45 planted faults (2 more are
+waived), lint, elaboration and coverage.
 
-| Cores | Run time | Longest job | Commit |
-| --- | --- | --- | --- |
-| 8 (`bash .ci/run` on an otherwise idle machine) | 23 minutes | `top_one_symbol_vl`, 418 s | `12121a9`. Its coverage step stopped on a fault of the coverage script, fixed in `6605981`, and passed in 1 s when run again on the same build folder |
-| 8 (`bash .ci/run`, with gate-level runs on four of the cores for most of the run) | 33 minutes | `top_one_symbol_vl`, 480 s | `eaa69d7` |
-| 2 (`taskset -c 0,1 bash .ci/run`, so that `nproc` reports 2, with layouts on the other cores for most of the run) | 84 minutes | `top_one_symbol_vl`, 497 s | `6605981` |
-| 2 (`taskset -c 0,1 bash .ci/run`, with synthesis, layout and gate-level runs on the other six cores for its first 70 minutes) | not finished: 243 of its 290 jobs passed in 101 minutes, none failed, and it was stopped there; the 47 jobs left were then run on the later commit `5f7dec6` (`make test` of their names, eight at a time) and all passed | `top_one_symbol_vl`, 810 s | `8e58efd` |
+| Cores | Run time | Job pool, job time | Outside the pool | Commit |
+| --- | --- | --- | --- | --- |
+| 2 (`taskset -c 0,1 bash .ci/run`) | 70 minutes | 4,207 s, 140 minutes of job time | installs 2 s, lint and elaboration 0 s after the pool, coverage merge 1 s | `260aafa` |
+| 8 (`bash .ci/run`) | 19 minutes | 1,143 s | installs 2 s, lint and elaboration 0 s after the pool, coverage merge 1 s | `b64a4db` |
+
+The ten longest jobs of the 2-core run were `top_one_symbol_vl` (492 s),
+`proof_issue_prove` (321 s), `top_commit_codes` (182 s),
+`top_slot_1024c4_4096c1` (149 s), `top_slot_4096c1_1024c4` (148 s),
+`top_slot_1024c2_rejected` (147 s), `top_slot_1024c1_rejected` (147 s),
+`top_full_4096` (116 s), `top_random_v2_cal_s51` (114 s) and
+`proof_backlog_prove` (113 s). `.ci/run` prints this list and the time of
+each step outside the pool. The test plan's "Run time in CI" keeps the
+earlier runs. The 2-core run was made before the version of the ID
+register, the job order and the placement of the register file's macros
+changed, and the 8-core run on the final sources.
 
 | Target | What it does |
 | --- | --- |
@@ -158,10 +168,10 @@ compares every output beat and counter with the model.
 | Float64 sweeps from the start that reach the calibration target, same conditions | at most the default of 8 | 4 with the common-mode correction (217 without) | `make test TESTS=model_cal_sweeps` |
 | SINR unit rate, 16 layers | one PRB per 24 cycles | 21.80 cycles per PRB | `make test TESTS=sinr_rate_s4` |
 | Clock, 491.52 MHz, slow corner, every unit synthesized alone | no negative slack | met by every unit; of the units changed for closure `esm_sinr` +4 ps, `esm_cal` +1 ps, `esm_regs` +3 ps, `esm_ldl_fram` +38 ps; the other units in their own runs on earlier sources | `make synth UNIT=...` |
-| Clock of the whole block, bottom-up (units, then `esm_top` timed by the timing analyzer with the models that its `write_timing_model` writes of each unit) | no negative slack | met in both builds. Full build: worst unit `esm_det` 0 ps in its estimate (`esm_sched` +2, `esm_ldl` +3), `esm_top` +168 ps in its estimate and +207 ps in the timing analyzer; 9.85 million cells, 1.81 million registers, 11,999 SRAM macros, 5.42 mm2. Base build: `esm_top` +292 ps and +333 ps, 8.16 million cells. The reset pins of the top's own registers are not timed before layout (`syn/README.rst`, Whole block) | `make synth`, `make synth BUILD=base` |
-| Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl`, and the test plan's cover points over the top-level tests | at least 90%, every cover point hit | 97.4% of lines, 95.9% of branches, 68 of 68 cover points | `make coverage` |
-| Layout of units alone at WC and BC: every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all checks pass | 33 of the 34 entries of `PNR_UNITS` pass every check in their latest layout, among them `esm_top`'s own logic, `esm_regs`, `esm_fft`, `esm_export`, `esm_ldl_fram`, `esm_chest`, `esm_ingest`, both entries of `esm_det_queue` and the SINR array at four engines. `esm_ldl` at four engines misses: on the earlier factor RAM by 148.5 ps of setup on a port path, and with the registered factor RAM ports its two layouts did not route (5,235 violations at the factor RAM's macro pins in the second), see `syn/README.rst`, Layout | `make pnr UNIT=...` |
-| Unit netlists in `top_one_symbol`, and started from X | pass, every control output known after reset | the netlists of all 32 units of the gate-level table pass `top_one_symbol` in place of their RTL (`esm_det_stage` with 3 of its 31 netlists, `esm_det_align` without the checker that names its internals), and 31 leave reset with every control output known (`esm_det_delay` has no control output); `esm_ldl_merge` (combinational) and `esm_sinr_group` not run; the whole `esm_top` netlist not run, out of memory at 11.5 GB resident within a 14 GB limit before its first cycle | `make gls UNIT=...`, `make gls-block` |
+| Clock of the whole block, bottom-up (units, then `esm_top` timed by the timing analyzer with the models that its `write_timing_model` writes of each unit) | no negative slack | met in both builds on the current sources. Full build: worst unit `esm_det` 0 ps in its estimate (`esm_sched` +2, `esm_ldl` +3, `esm_sinr` +14), `esm_top` +168 ps in its estimate and +207 ps in the timing analyzer; 9.85 million cells, 1.81 million registers, 11,999 SRAM macros, 5.42 mm2. Base build: `esm_top` +315 ps and +356 ps, 8.16 million cells. The reset pins of the top's own registers are not timed before layout (`syn/README.rst`, Whole block) | `make synth`, `make synth BUILD=base` |
+| Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl`, and the test plan's cover points over the top-level tests | at least 90%, every cover point hit | 97.4% of lines, 95.8% of branches, 73 of 73 cover points | `make coverage` |
+| Layout of units alone at WC and BC: every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all checks pass | all 34 entries of `PNR_UNITS` pass every check in their latest layout, among them `esm_top`'s own logic, `esm_regs`, `esm_fft`, `esm_export`, `esm_ldl_fram`, `esm_chest`, `esm_ingest` and both entries of `esm_det_queue`. `esm_ldl` at four engines passes with its macros in facing columns (setup +5.2 ps at WC, hold +10.0 ps at BC), `esm_regs` with its macros in facing columns (+48.0 ps and +2.0 ps), the SINR engine with +147.5 ps and +14.9 ps, and the SINR array at four engines, at 30% utilization, with +169.4 ps and +16.5 ps. The entries whose RTL changed since their earlier layouts were laid out again on the release sources (`syn/README.rst`, Layout) | `make pnr UNIT=...` |
+| Unit netlists in `top_one_symbol`, and started from X | pass, every control output known after reset | the netlists of all 33 units of the gate-level table pass `top_one_symbol` in place of their RTL (`esm_det_stage` with 3 of its 31 netlists, `esm_sinr_group` with 1 of its 5, `esm_det_align` without the checker that names its internals), and 32 leave reset with every control output known (`esm_det_delay` has no control output); `esm_ldl_merge` (combinational) not run; the whole `esm_top` netlist not run, out of memory at 11.5 GB resident within a 14 GB limit before its first cycle | `make gls UNIT=...`, `make gls-block` |
 
 The accuracy figures compare the bit-true model with the float64 reference,
 and every top-level test checks that the RTL matches the bit-true model beat
