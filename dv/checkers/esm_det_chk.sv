@@ -25,6 +25,8 @@ module esm_det_chk (
     input logic open_q
 );
 
+  `include "esm_params.vh"
+
   localparam int MASK_LSB = 512;
 
   // AXI4-Stream: a presented beat stays until it is taken
@@ -52,16 +54,17 @@ module esm_det_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_layer_tvalid && m_layer_tkeep == '0 |-> m_layer_tlast && (m_layer_tuser[37] || m_layer_tuser[38]));
 
-  // Queue limits: live beats up to 128, the null beat in the spare entry
+  // Queue limits: live beats up to the live depth, the null beat in the spare entry
   a_live_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live_push && push_data[MASK_LSB+:16] != '0 |-> live_count < 8'd128);
+      live_push && push_data[MASK_LSB+:16] != '0 |-> live_count < LIVE_QUEUE_DEPTH);
 
   a_live_spare :
-  assert property (@(posedge clk) disable iff (!rst_n) live_push |-> live_count < 8'd129);
+  assert property (@(posedge clk) disable iff (!rst_n) live_push |-> live_count < LIVE_QUEUE_DEPTH + 1);
 
   a_backlog_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) backlog_push |-> backlog_count < 8'd160);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      backlog_push |-> backlog_count < BACKLOG_QUEUE_DEPTH);
 
   a_one_queue :
   assert property (@(posedge clk) disable iff (!rst_n) !(live_push && backlog_push));

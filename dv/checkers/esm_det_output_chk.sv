@@ -7,9 +7,12 @@ module esm_det_output_chk (
     input logic live_full_q
 );
 
+  `include "esm_params.vh"
+
   // The full flag, found a cycle ahead, matches the live queue's count
   a_live_full :
-  assert property (@(posedge clk) disable iff (!rst_n) live_full_q == (live_count >= 8'd128));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_full_q == (live_count >= LIVE_QUEUE_DEPTH));
 
 endmodule
 

@@ -64,5 +64,7 @@ localparam integer GRAM_ENTRIES = 136;
 localparam integer LINK_LANES = 8;
 
 // Output queues
-localparam integer LIVE_QUEUE_DEPTH = 128;
+// The live queue takes 256 cycles of hold-off that start behind a backlog packet with live beats
+// already queued. Up to 139 live beats arrive in that time, so the queue holds 12 PRBs.
+localparam integer LIVE_QUEUE_DEPTH = 144;
 localparam integer BACKLOG_QUEUE_DEPTH = 160;
