@@ -24,6 +24,8 @@ module esm_cal_chk (
     input logic resp_wr_en,
     input logic solve_resp_rd_en,
     input logic solve_pending,
+    input logic run_waiting,
+    input logic busy,
     input logic cal_run_active,
     input logic solve_start,
     input logic solve_done,
@@ -220,6 +222,16 @@ module esm_cal_chk (
   assert property (cor_switch |-> $stable(solve_flagged) && $stable(solve_ref))
   else $error("esm_cal_chk: buffer switched before the stale set settled");
 
+  // BUSY covers a completed run from its last symbol to the end of its solve without a gap
+  assert_busy_handover :
+  assert property (disable iff (!rst_n || reg_dp_clear) $fell(run_waiting) |-> solve_pending)
+  else $error("esm_cal_chk: a completed run left the readback wait without a pending solve");
+
+  assert_busy_falls_at_end :
+  assert property (disable iff (!rst_n || reg_dp_clear)
+                   $fell(busy) |-> $past(!run_waiting && !solve_pending))
+  else $error("esm_cal_chk: BUSY fell before the solve of a completed run started");
+
 endmodule
 
 bind esm_cal esm_cal_chk u_esm_cal_chk (
@@ -246,6 +258,8 @@ bind esm_cal esm_cal_chk u_esm_cal_chk (
     .resp_wr_en(resp_wr_en),
     .solve_resp_rd_en(solve_resp_rd_en),
     .solve_pending(pending_q),
+    .run_waiting(run_waiting),
+    .busy(busy),
     .cal_run_active(cal_run_active),
     .solve_start(solve_start),
     .solve_done(solve_done),

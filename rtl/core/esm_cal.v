@@ -127,6 +127,7 @@ module esm_cal (
   wire resp_wr_bank;
   wire [ADDR_W-1:0] resp_wr_addr;
   wire [RESP_WORD_W-1:0] resp_wr_data;
+  wire run_waiting;
   wire run_complete;
   wire [PAIRS-1:0] run_valid;
   wire [X_ENTRIES*X_W-1:0] run_xmax;
@@ -229,6 +230,7 @@ module esm_cal (
       .resp_wr_bank(resp_wr_bank),
       .resp_wr_addr(resp_wr_addr),
       .resp_wr_data(resp_wr_data),
+      .run_waiting(run_waiting),
       .run_complete(run_complete),
       .run_valid(run_valid),
       .run_xmax(run_xmax),
@@ -437,8 +439,10 @@ module esm_cal (
   end
 
   // Answer the host window
-  // Busy while a finished run waits for its solve, solves or writes its corrections
-  wire busy = pending_q || solve_busy || cor_busy;
+  // Busy from the end of a run's last symbol until its corrections are written
+  // A finished run first waits for its last readback, then for the solver, and the two flags
+  // hand over in one edge.
+  wire busy = run_waiting || pending_q || solve_busy || cor_busy;
   reg [31:0] status_word;
   reg [31:0] window_word;
   reg register_valid_q;

@@ -34,6 +34,7 @@ module esm_cal_run (
     resp_wr_bank,
     resp_wr_addr,
     resp_wr_data,
+    run_waiting,
     run_complete,
     run_valid,
     run_xmax,
@@ -104,6 +105,7 @@ module esm_cal_run (
   output resp_wr_bank;
   output [RESP_ADDR_W-1:0] resp_wr_addr;
   output [RESP_WORD_W-1:0] resp_wr_data;
+  output run_waiting;
   output run_complete;
   output [PAIRS-1:0] run_valid;
   output [X_ENTRIES*X_W-1:0] run_xmax;
@@ -429,6 +431,7 @@ module esm_cal_run (
   assign cal_rb_req = request_q;
   assign cal_rb_req_buf = request_buf_q;
   assign cal_rb_req_words = request_words_q;
+  assign run_waiting = complete_wait_q;
   assign run_complete = complete_q;
   assign run_valid = valid_q;
   assign run_mask = mask_q;
