@@ -6,7 +6,7 @@ PNR_UNITS ?= \
 	esm_export esm_regs esm_fft esm_chest esm_mf esm_comb \
 	esm_cal_run esm_cal_pre esm_cal_sweep esm_cal_cor \
 	esm_det_output esm_det_align esm_det_factor \
-	esm_det_queue:DEPTH=129,WIDTH=569,COUNT_W=8 esm_det_queue:DEPTH=160,WIDTH=569,COUNT_W=8 \
+	esm_det_queue:DEPTH=145,WIDTH=569,COUNT_W=8 esm_det_queue:DEPTH=160,WIDTH=569,COUNT_W=8 \
 	esm_det_delay:DELAY=120,WIDTH=64,DEPTH=128 esm_det_delay:DELAY=248,WIDTH=43,DEPTH=256 \
 	esm_det_stage:PIVOT=0,MODE=0,SIDE_W=4,PASS=65534 \
 	esm_ldl_engine esm_ldl_norm esm_ldl_fram esm_ldl:ENGINES=4,ENGINE_W=2 \
