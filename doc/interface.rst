@@ -343,8 +343,10 @@ Control registers
      - 0
      - write 1 to clear
 
-In the base build the calibration and export registers (``CAL_EVENTS``
-included) and the calibration window read as zero and take writes with OKAY and no effect.
+In the base build ``CAL_CTRL``, ``EXPORT_CTRL`` to ``EXPORT_POS``,
+``CAL_EVENTS`` and the calibration window read as zero and take writes with
+OKAY and no effect. The event counters of the left-out units are not among
+them. They read as zero and, like every counter, answer writes with SLVERR.
 
 Calibration window
 ~~~~~~~~~~~~~~~~~~
@@ -491,7 +493,9 @@ units that the build leaves out read as zero.
    * - ``0x300 + 4a``
      - ``CNT_SAT_BASE``, antenna ``a``
      - 1
-     - input sample saturated at the gain
+     - input sample saturated at the gain. Only the body samples of a
+       matched symbol whose type is not empty count. CP samples and samples
+       outside a matched symbol do not.
 
 ``STATUS`` bit 15 (DP_DONE) is set when a datapath reset completes. A status
 bit is set by any event of its class and stays set until software writes 1 to
@@ -518,7 +522,8 @@ shadow bank only, and only while it is writable.
      - 0
    * - ``0x004``
      - ``D_CARRIER``
-     - 8:0 NPRB, 27:16 FIRST_BIN
+     - 8:0 NPRB (1 to 273), 27:16 FIRST_BIN. An NPRB above 273 is
+       forbidden and is not checked by the commit.
      - 0
    * - ``0x008``
      - ``D_NOISE_SCALE``
@@ -614,6 +619,9 @@ bank 1 is writable.
    * - ``BANK_CMD`` = 3
      - any
      - SLVERR, nothing changes
+   * - ``BANK_CMD`` = 0
+     - any
+     - OKAY, nothing changes
    * - ``slot_strobe``
      - committed
      - the shadow becomes active (``reg_swap``), the old active bank becomes
@@ -814,9 +822,10 @@ Requests that meet
      - the export reads, and the host read waits (the answer still comes
        within 32 cycles)
    * - any request while ``rst_n`` is low
-     - not accepted: every READY and VALID is low; the first request can be
-       accepted in the first cycle after ``rst_n`` rises, and a transfer in
-       flight at the reset is dropped
+     - not accepted, because every READY and VALID is low. A transfer in
+       flight at the reset is dropped. The specification's "Clock, reset and
+       builds" section gives the clock edge at which each port can accept a
+       transfer after ``rst_n`` rises.
 
 Datapath reset
 ~~~~~~~~~~~~~~

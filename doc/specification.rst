@@ -19,11 +19,33 @@ Clock, reset and builds
 -----------------------
 
 The block has one clock, ``clk``, at 491.52 MHz (2,034 ps), and one
-asynchronous active-low reset, ``rst_n``, released through a reset
-synchronizer. While ``rst_n`` is asserted and for the synchronizer's two cycles
-after it is released, every READY and VALID output is low, so no port accepts
-a transfer. The memory behind the AXI4 master must be reset with ``rst_n``,
-because a burst cut by the hard reset cannot be completed.
+asynchronous active-low reset, ``rst_n``, released through a two-stage reset
+synchronizer (``esm_rst_sync``). While ``rst_n`` is asserted every READY and
+VALID output is low, so no port accepts a transfer. The memory behind the
+AXI4 master must be reset with ``rst_n``, because a burst cut by the hard
+reset cannot be completed.
+
+Number the rising edges of ``clk`` from 1, starting with the first edge at
+which ``rst_n`` is high. The synchronized reset is released after edge 2, and
+the ports come up as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Port
+     - First transfer
+   * - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``
+     - rise after edge 3, so a request presented from edge 1 on is accepted
+       at edge 4
+   * - ``m_axi_bready``
+     - rises after edge 3 in the full build and stays low in the base build
+   * - ``slot_strobe``
+     - a strobe can be accepted at edge 3
+   * - ``m_layer_tvalid``, ``m_sinr_tvalid``, ``m_axi_awvalid``,
+       ``m_axi_wvalid``, ``s_axil_bvalid``, ``s_axil_rvalid``
+     - low until the block has a beat or a response to send, which it has
+       only after an accepted strobe or request
 
 Three localparams in the build include file ``esm_build.vh`` enable the SINR
 unit, the calibration unit and the export unit. Two builds ship. The full
@@ -108,6 +130,10 @@ Units
 filter. ``esm_top`` contains the register file, the scheduler, sixteen slices,
 the combining network, the LDL^H engine, the detection engine and the
 options.
+
+``esm_skid`` (``rtl/common``) is a two-entry skid buffer with a
+registered input ready. It is kept in both file lists and is not used in this
+release.
 
 What passes between the units
 -----------------------------
@@ -633,7 +659,8 @@ Memories and banks
      -
 
 The H RAM bank and factor bank of an occasion are chosen by the occasion's
-``hbank`` bit, which alternates with every occasion, across slots too. A bank
+``hbank`` bit, which alternates with every occasion, across slots too. The
+first occasion after the hard reset or a datapath reset uses bank 0. A bank
 is rewritten only after its backlog, SINR and export readers are done or have
 been aborted and counted. The writers never wait, because the antenna path
 never stalls, so each reader aborts by its own rule:
@@ -1147,7 +1174,8 @@ Error cases
        carries zeros and a cleared ok flag for it. Each later symbol without
        a marker counts on its own.
      - MISALIGN (per slice)
-   * - Input sample saturates at the gain
+   * - Body sample of a matched symbol whose type is not empty saturates
+       at the gain
      - Saturated to the 16-bit range
      - SAT (per antenna)
    * - Early slot strobe

@@ -197,9 +197,12 @@ AXI4-Lite channels
 The write address and write data are captured in two holding registers, in
 either order. ``awready`` and ``wready`` are high while their holding register
 is empty, so one write is outstanding at a time. The read address has its own
-holding register, and reads run independently of writes. While ``rst_n`` is
-low every READY and VALID output is low, and READY rises in the first cycle
-after ``rst_n`` is released.
+holding register, and reads run independently of writes. The unit's
+``rst_n`` is the synchronized reset of ``esm_top``. While it is low every
+READY and VALID output is low. A register (``live_q``) rises at the first
+rising edge of ``clk`` after that reset is released and enables the three
+READY outputs, so a request presented while the reset is low is accepted at
+the second edge after the release.
 
 Write timing
 ~~~~~~~~~~~~
