@@ -44,8 +44,9 @@ First review
        into a live window, so the live symbol is dropped while backlog
        survives. 128 credits also cap the drain rate.
      - serious
-     - Separate live queue (128 beats) and credit-based backlog queue (160
-       beats), arbiter at packet boundaries, live first.
+     - Separate live queue, sized for the 256-cycle skid budget (144
+       beats), and credit-based backlog queue (160 beats), arbiter at packet
+       boundaries, live first.
      - ``top_holdoff_backlog``, ``top_holdoff_drop``, ``top_holdoff_budget``
    * - DR-4
      - Software rewrites a committed shadow after a passing commit, and an

@@ -382,12 +382,13 @@ The calibration unit answers reads of the window at ``REG_CAL_BASE`` within
      - ``CAL_STATUS``
      - 15:0 EXCLUDED (antenna pairs left out of the last solve that ended
        for an invalid direction), 22:16 RUN_SYMBOL (the calibration symbol
-       position ``p``, 0 to ``4 G - 1``), 24 BUSY (a completed run waits for
-       its solve, or a solve is running), 25 BUFFER (current correction
-       buffer), 26 SOLVED_ANY (a solve has completed since the hard reset),
-       27 SKIPPED (read-only copy of ``CAL_EVENTS.SKIPPED``), 28 NO_ANCHOR
-       (the last solve that ended failed because the reference had no valid
-       pair), 29 SILENT_REF (the last solve that ended failed because the
+       position ``p``, 0 to ``4 G - 1``), 24 BUSY (a completed run waits
+       for its last readback or its solve, or its solve runs, as the
+       specification's "Calibration" section gives), 25 BUFFER (current
+       correction buffer), 26 SOLVED_ANY (a solve has completed since the
+       hard reset), 27 SKIPPED (read-only copy of ``CAL_EVENTS.SKIPPED``),
+       28 NO_ANCHOR (the last solve that ended failed because the reference
+       had no valid pair), 29 SILENT_REF (the last solve that ended failed because the
        reference was silent in a subband)
    * - ``0x0904C``, ``0x09050``
      - ``CAL_SATURATED0``, ``CAL_SATURATED1``

@@ -590,11 +590,22 @@ least one layer is one packet of 12 beats, TLAST on the beat of subcarrier
 11. Within a symbol, REs leave in subcarrier order. Live and backlog packets
 interleave only at packet boundaries.
 
-The live queue holds 128 beats (the skid budget, 256 cycles of hold-off at
-the live rate) and is used by live beats alone. The backlog queue holds at
-least 160 beats and is credit-based, so backpressure stalls the backlog issue
-and never drops it. The output arbiter switches between the queues only after
-a TLAST beat and serves the live queue first.
+The skid budget of the layer stream is 256 cycles. A single hold-off of up
+to 256 cycles, with TREADY high whenever a beat is presented before and after
+it, must lose no live beat at any phase of the PRB bursts, also when it
+begins inside a backlog packet. The live queue is used by live beats alone
+and holds 144 beats (12 PRBs) for this budget, plus the entry of the null
+beat (below). The detection engine writes the 12 live beats of a PRB on
+consecutive cycles, one PRB every 24 cycles, so 11 PRBs (132 beats) arrive
+within 256 cycles of a PRB's first beat. A backlog packet that is open when
+the hold-off starts delays the live beats behind it by up to 12 more cycles,
+and the queue presents a beat three cycles after its write, so up to 139 live
+beats can wait.
+
+The backlog queue holds at least 160 beats and is credit-based, so
+backpressure stalls the backlog issue and never drops it. The output arbiter
+switches between the queues only after a TLAST beat and serves the live queue
+first.
 
 When a live beat finds the live queue full, that beat and the rest of its
 symbol are dropped, the symbol is counted once, and the next symbol starts
@@ -655,7 +666,7 @@ Memories and banks
      - swap only at a slot strobe
    * - Output queues
      - esm_det
-     - live 128 beats (plus the null-beat entry), backlog 160 beats
+     - live 144 beats (plus the null-beat entry), backlog 160 beats
      -
 
 The H RAM bank and factor bank of an occasion are chosen by the occasion's
@@ -853,7 +864,8 @@ the write's cycle included) leaves ``p`` at 0. Calibration symbols while
 
 A calibration run is armed only at ``p = 0``, while ``ENABLE`` is set, no
 calibration symbol is in flight and no completed run's solve waits. A
-completed run waits from its last symbol until its solve starts (see below).
+completed run waits from its last symbol until its solve starts, first for
+the readback of its last group and then for the solver (see below).
 A symbol is in flight from the cycle of its first RE, so a run never arms in
 the cycle of a symbol's first RE. The run then takes the ``4 G`` symbols
 ``p = 0`` to ``4 G - 1``, so run symbol ``n`` is always symbol ``n`` of the
@@ -882,6 +894,12 @@ abandons a run, so software can rewrite ``CAL_CTRL`` with its own value or
 acknowledge ``CAL_EVENTS`` in the middle of a run. A run whose last symbol
 has ended is complete, and from then on only a datapath reset stops it or
 its solve.
+
+``CAL_STATUS.BUSY`` rises when the last symbol of a run ends, in the cycle in
+which ``RUN_SYMBOL`` returns to 0, and stays high until the run's solve has
+ended, which for a completed solve includes the correction write. It covers
+both waits of the completed run and the solve without a gap, so you can poll
+BUSY for 0 to find the end of a solve. A datapath reset clears it.
 
 The calibration unit broadcasts the step, the accumulation buffer (the
 group's parity) and an active flag to the slices. A symbol ends, and

@@ -204,6 +204,15 @@ Once the last symbol of a run has ended, neither ``reg_cal_enable`` nor
 ``reg_cal_ctrl_change`` affects the run: the readback of its last group
 completes and its solve runs or waits as usual.
 
+``CAL_STATUS.BUSY`` is the OR of four flags. The run unit's wait output
+``run_waiting`` (``complete_wait_q``) is set when the last symbol of a run
+ends and cleared when the run is reported complete after its last readback.
+``pending_q`` is set in that same edge and cleared when the solve starts, and
+``solve_busy`` and ``cor_busy`` cover the solve and the correction write. The
+wait hands over to ``pending_q`` in one edge, and the solve leaves its idle
+state in the edge at which ``pending_q`` falls, so BUSY has no gap from the
+end of the run's last symbol to the end of its solve.
+
 A run that completes while the previous solve is still sweeping leaves its
 solve waiting, and while a solve waits no new run is armed, which keeps the
 waiting solve's responses from being overwritten. This only happens with
@@ -736,6 +745,8 @@ makes one read at a time, and checks:
 * that the response RAM is never written during the precompute;
 * that no run is armed while a solve waits, and that a waiting solve starts
   no earlier than the previous solve's buffer switch;
+* that ``run_waiting`` hands over to ``pending_q`` in one edge, and that
+  BUSY falls only after the solve of a completed run has started;
 * that a skipped symbol is reported only with ``reg_cal_enable`` set and no
   run armed in the cycle of its first RE;
 * that the ``evt_cal_sat`` pulses form one burst that begins with

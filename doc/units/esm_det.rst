@@ -269,15 +269,17 @@ cycle, in PRB bursts of 12.
 Live queue and drops
 ~~~~~~~~~~~~~~~~~~~~
 
-The live queue has 129 entries. A live beat is written only while fewer than
-128 entries are used. The output unit keeps that test in a register
-(``live_full_q``), set one cycle ahead from the queue's count and the write
-and pop of the cycle, and its checker asserts that the flag agrees with the
-count in every cycle. A live beat that finds 128 used is dropped, and so is
-every further live beat of the same symbol (slot and symbol number). The
-symbol is counted once on ``evt_live_drop``. If the dropped beat was not the
-first of its PRB, a null beat is written into the 129th entry: TKEEP zero,
-TDATA zero, TLAST, the dropped flag and the TUSER fields of the dropped beat.
+The live queue has 145 entries, ``LIVE_QUEUE_DEPTH`` (144) beats for the
+skid budget of the specification plus one for the null beat. A live beat is
+written only while fewer than 144 entries are used. The output unit keeps
+that test in a register (``live_full_q``), set one cycle ahead from the
+queue's count and the write and pop of the cycle, and its checker asserts
+that the flag agrees with the count in every cycle. A live beat that finds
+144 used is dropped, and so is every further live beat of the same symbol
+(slot and symbol number). The symbol is counted once on ``evt_live_drop``. If
+the dropped beat was not the first of its PRB, a null beat is written into
+the 145th entry: TKEEP zero, TDATA zero, TLAST, the dropped flag and the
+TUSER fields of the dropped beat.
 The next symbol starts normally.
 
 Backlog queue
@@ -456,7 +458,7 @@ flops. The record register (the 12 L
 words and the ``D^-1`` word, 6,272 bits) is a plain register, written once per
 prefetch and copied to the stage RAMs before the next record arrives. The
 hold RAM (2 x 16 entries of the vector, exponent, tag and flags),
-the live queue (129 beats) and the backlog queue (160 beats) use the RAM
+the live queue (145 entries) and the backlog queue (160 beats) use the RAM
 wrappers. A queue entry holds TDATA, the layer mask, TUSER and TLAST, and
 the queue keeps its next beats in a three-entry register FIFO so it can give
 one beat per cycle. Added up, the steps bring RE ``j`` of a PRB to
