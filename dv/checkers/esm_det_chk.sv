@@ -57,14 +57,14 @@ module esm_det_chk (
   // Queue limits: live beats up to the live depth, the null beat in the spare entry
   a_live_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live_push && push_data[MASK_LSB+:16] != '0 |-> live_count < LIVE_QUEUE_DEPTH);
+      live_push && push_data[MASK_LSB+:16] != '0 |-> live_count < 8'(LIVE_QUEUE_DEPTH));
 
   a_live_spare :
-  assert property (@(posedge clk) disable iff (!rst_n) live_push |-> live_count < LIVE_QUEUE_DEPTH + 1);
+  assert property (@(posedge clk) disable iff (!rst_n) live_push |-> live_count < 8'(LIVE_QUEUE_DEPTH + 1));
 
   a_backlog_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      backlog_push |-> backlog_count < BACKLOG_QUEUE_DEPTH);
+      backlog_push |-> backlog_count < 8'(BACKLOG_QUEUE_DEPTH));
 
   a_one_queue :
   assert property (@(posedge clk) disable iff (!rst_n) !(live_push && backlog_push));

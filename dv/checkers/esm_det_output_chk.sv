@@ -12,7 +12,7 @@ module esm_det_output_chk (
   // The full flag, found a cycle ahead, matches the live queue's count
   a_live_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live_full_q == (live_count >= LIVE_QUEUE_DEPTH));
+      live_full_q == (live_count >= 8'(LIVE_QUEUE_DEPTH)));
 
 endmodule
 
