@@ -592,15 +592,16 @@ interleave only at packet boundaries.
 
 The skid budget of the layer stream is 256 cycles. A single hold-off of up
 to 256 cycles, with TREADY high whenever a beat is presented before and after
-it, must lose no live beat at any phase of the PRB bursts, also when it
-begins inside a backlog packet. The live queue is used by live beats alone
-and holds 144 beats (12 PRBs) for this budget, plus the entry of the null
-beat (below). The detection engine writes the 12 live beats of a PRB on
-consecutive cycles, one PRB every 24 cycles, so 11 PRBs (132 beats) arrive
-within 256 cycles of a PRB's first beat. A backlog packet that is open when
-the hold-off starts delays the live beats behind it by up to 12 more cycles,
-and the queue presents a beat three cycles after its write, so up to 139 live
-beats can wait.
+it, must lose no live beat at any phase of the PRB bursts. The live queue is
+used by live beats alone and holds 144 beats (12 PRBs) for this budget, plus
+the entry of the null beat (below). The detection engine writes the 12 live
+beats of a PRB on consecutive cycles, one PRB every 24 cycles, so 11 PRBs
+(132 beats) arrive within 256 cycles of a PRB's first beat. The queue also
+covers a hold-off that begins inside a backlog packet with live beats
+already queued behind it, which an earlier short hold-off can bring about.
+That packet delays the live beats by up to 12 more cycles, and the queue
+presents a beat three cycles after its write, so up to 139 live beats can
+wait.
 
 The backlog queue holds at least 160 beats and is credit-based, so
 backpressure stalls the backlog issue and never drops it. The output arbiter
