@@ -65,7 +65,11 @@ tests for the rules that the top-level tests reach only rarely.
      - substitution against scipy.linalg.solve_triangular, TKEEP, TUSER and
        TLAST, live overflow with the null beat, backlog credit, arbiter
        boundaries, flush sequence, random backpressure, each RAM delay line
-       against a ring of its past inputs
+       against a ring of its past inputs, and the skid budget
+       (``det_budget_s4``): hold-offs of 256 cycles that start when a given
+       beat is presented (first beat of a PRB, mid-PRB, between bursts, and
+       inside a backlog packet with a live burst due one cycle later) lose
+       no beat, and one of 400 cycles drops and counts its symbol
    * - Calibration accumulator and slice readback
      - exact sums with exponents, all four steps, both buffers, one to eight
        subbands, ok flags, int24 normalization, FIFO pops with gaps, H reads

@@ -10,6 +10,7 @@ import sys
 KIND_BACKLOG = 1
 TARGET_COND = 1000.0
 TARGET_LSB = 2.0
+OUTPUT_LATENCY = 288
 
 
 def field(value, lsb, width):
@@ -22,18 +23,84 @@ def signed(value, width):
 
 def parse_log(path):
     beats, events, marks = [], [], {}
-    for line in open(path):
+    marks["trigger"], marks["hold"] = {}, {}
+    for number, line in enumerate(open(path), 1):
         parts = line.split()
         if parts[0] == "BEAT":
             beats.append(dict(cycle=int(parts[1]), data=int(parts[2], 16), keep=int(parts[3], 16),
                               user=int(parts[4], 16), last=int(parts[5])))
         elif parts[0] == "EVT":
             events.append(parts[2])
-        elif parts[0] in ("QUIET", "CLEARED"):
+        elif parts[0] in ("QUIET", "CLEARED", "START"):
             marks[parts[0]] = int(parts[1])
+        elif parts[0] == "TRIGGER":
+            marks["trigger"][int(parts[1])] = int(parts[2])
+        elif parts[0] == "HOLD":
+            marks["hold"][int(parts[1])] = (int(parts[2]), int(parts[3]))
         elif parts[0] == "SUMMARY":
             marks["summary"] = parts[1:]
+        else:
+            raise SystemExit(f"check_det: FAIL (line {number} of {path} not understood: {line.strip()})")
     return beats, events, marks
+
+
+def beat_key(user):
+    """Symbol, PRB, subcarrier and backlog flag of a beat."""
+    return (field(user, 10, 4), field(user, 14, 9), field(user, 23, 4), field(user, 39, 1))
+
+
+def check_holdoffs(holdoffs, expect, beats, marks, delivered, errors):
+    """Each hold-off took its trigger, held TREADY low for its length and let the trigger beat go."""
+    taken = {}
+    for beat in beats:
+        taken.setdefault(beat_key(beat["user"]), beat["cycle"])
+    for index, holdoff in enumerate(holdoffs):
+        name = holdoff["case"]
+        key = (holdoff["symbol"] & 0xF, holdoff["prb_index"], holdoff["sc"], holdoff["backlog"])
+        if index not in marks["trigger"] or index not in marks["hold"]:
+            errors.append(f"hold-off {name}: never triggered or never ended")
+            continue
+        trigger = marks["trigger"][index]
+        start, last = marks["hold"][index]
+        if start != trigger + holdoff["after"] or last - start + 1 != holdoff["length"]:
+            errors.append(f"hold-off {name}: cycles {start} to {last} after trigger {trigger}")
+        inside = [b["cycle"] for b in beats if start <= b["cycle"] <= last]
+        if inside:
+            errors.append(f"hold-off {name}: {len(inside)} beats taken while TREADY was low")
+        wanted = last + 1 if holdoff["after"] == 0 else trigger
+        if taken.get(key) != wanted:
+            errors.append(f"hold-off {name}: trigger beat taken in cycle {taken.get(key)}, "
+                          f"expected {wanted}")
+        message = (f"hold-off {name} of {holdoff['length']} cycles, from cycle {start} to {last}, "
+                   f"trigger symbol {holdoff['symbol']} PRB {holdoff['prb_index']} sc {holdoff['sc']} "
+                   f"backlog {holdoff['backlog']}")
+
+        # A backlog packet that is open during the hold-off with a live symbol behind it
+        if "live_symbol" in holdoff:
+            live = [p for p in expect if p["sym"] == holdoff["live_symbol"] and p["kind"] == 0]
+            first_live = (holdoff["live_symbol"] & 0xF, live[0]["prb"], 0, 0)
+            backlog_first = taken.get(key[:2] + (0, 1))
+            backlog_last = taken.get(key[:2] + (11, 1))
+            if "START" not in marks:
+                errors.append(f"hold-off {name}: no start mark in the log")
+                continue
+            due = marks["START"] + live[0]["part1"] + OUTPUT_LATENCY
+            if backlog_first is None or backlog_last is None or first_live not in taken:
+                errors.append(f"hold-off {name}: backlog packet or first live beat missing")
+            else:
+                lead = due - backlog_first
+                message += f", backlog beat 0 taken {lead} cycles before the live burst was due"
+                if taken[first_live] <= backlog_last:
+                    errors.append(f"hold-off {name}: live beat left before the backlog packet ended")
+                low, high = holdoff.get("lead", (None, None))
+                if low is not None and not low <= lead <= high:
+                    errors.append(f"hold-off {name}: backlog beat 0 taken {lead} cycles before the "
+                                  f"live burst was due, expected {low} to {high}")
+        for sym in sorted({holdoff["symbol"], holdoff.get("live_symbol", holdoff["symbol"])}):
+            prbs = [p for p in expect if p["sym"] == sym]
+            sent = sum(n for (kind, s), n in delivered.items() if s == sym)
+            message += f", symbol {sym}: {sent} of {len(prbs)} PRBs out"
+        print("check_det: " + message)
 
 
 def expected_beats(prb):
@@ -59,7 +126,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True)
     args = parser.parse_args()
-    expect = json.load(open(os.path.join(args.dir, "det_expect.json")))["prbs"]
+    expected = json.load(open(os.path.join(args.dir, "det_expect.json")))
+    expect = expected["prbs"]
+    holdoffs = expected.get("holdoffs", [])
     beats, events, marks = parse_log(os.path.join(args.dir, "det_beats.log"))
     errors = []
     worst = 0.0
@@ -108,7 +177,7 @@ def main():
             if len(nulls) != 1 or packet[-1] is not null:
                 errors.append(f"symbol {sym} PRB {prb_index}: null beat not last")
             flag = "dropped" if field(null["user"], 38, 1) else "flush" if field(null["user"], 37, 1) else ""
-            wanted = {"overflow": "dropped", "flush": "flush"}.get(prb["special"], "?")
+            wanted = {"overflow": "dropped", "flush": "flush"}.get(prb["special"], "none")
             if flag != wanted:
                 errors.append(f"symbol {sym} PRB {prb_index}: null beat flag {flag or 'none'}, "
                               f"expected {wanted}")
@@ -161,12 +230,14 @@ def main():
                             errors.append(f"symbol {sym} PRB {prb_index} sc {sc}: inactive layer {l} not zero")
                         continue
                     ref = res["x"][l][c] / 2.0**exp
-                    if abs(ref) > 32767:
+                    # Compare with the float64 value clipped to int16, because a value within
+                    # half an LSB outside the range still rounds to a representable one
+                    bound = tolerance(prb, res, exp)
+                    err = abs(out - min(max(ref, -32768.0), 32767.0))
+                    ok = err <= bound
+                    if ref > 32767 + bound or ref < -32768 - bound:
                         ok = out == (32767 if ref > 0 else -32768)
                         err = 0.0
-                    else:
-                        err = abs(out - ref)
-                        ok = err <= tolerance(prb, res, exp)
                     worst = max(worst, err)
                     if prb["cond"] <= TARGET_COND:
                         worst_low = max(worst_low, err)
@@ -190,14 +261,18 @@ def main():
             errors.append(f"symbol {key[1]}: {len(remaining)} PRBs missing")
     counts = {name: events.count(name) for name in ("live_drop", "no_factor", "credit", "out_sat")}
     backlog_beats = sum(1 for b in beats if field(b["user"], 39, 1))
-    if counts["live_drop"] != 1:
-        errors.append(f"{counts['live_drop']} live drop events, expected 1")
-    if counts["no_factor"] != 1:
-        errors.append(f"{counts['no_factor']} no-factor events, expected 1")
+    specials = {(p["kind"], p["sym"]): p["special"] for p in expect}
+    overflows = sum(1 for special in specials.values() if special == "overflow")
+    missing_factor = sum(1 for special in specials.values() if special == "nofactor")
+    if counts["live_drop"] != overflows:
+        errors.append(f"{counts['live_drop']} live drop events, expected {overflows}")
+    if counts["no_factor"] != missing_factor:
+        errors.append(f"{counts['no_factor']} no-factor events, expected {missing_factor}")
     if counts["credit"] != backlog_beats:
         errors.append(f"{counts['credit']} credits for {backlog_beats} backlog beats")
-    if "QUIET" not in marks:
+    if "flush" in specials.values() and "QUIET" not in marks:
         errors.append("no quiet mark in the log")
+    check_holdoffs(holdoffs, expect, beats, marks, delivered, errors)
 
     print(f"check_det: worst error {worst_low:.3f} LSB at condition numbers up to {TARGET_COND:.0f} "
           f"(limit {TARGET_LSB:.0f}), {worst_high:.3f} LSB above (largest {high_cond:.0f})")

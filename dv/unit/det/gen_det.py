@@ -11,6 +11,7 @@ import scipy.linalg
 LAYERS = 16
 KIND_LIVE, KIND_BACKLOG = 0, 1
 RE_LEAD = 48
+BUDGET = 256
 
 
 PEAK_BITS = 28
@@ -125,17 +126,52 @@ def make_tag(kind, slot, sym, prb, sc, hbank):
     return (sc | (prb << 4) | (sym << 13) | (kind << 17) | (slot << 20) | (hbank << 31))
 
 
+def budget_plan():
+    """Symbols and sink hold-offs of the skid budget case.
+
+    With TREADY high a backlog packet has left before the next live burst is
+    written, so the backlog_open case first holds the stream for 35 cycles on
+    a one-PRB live symbol. The backlog PRB behind it is then presented one
+    cycle before the next live burst is due and takes the arbiter."""
+    settle = 900
+    symbols = [
+        dict(kind=KIND_LIVE, count=20, gap=settle),
+        dict(kind=KIND_LIVE, count=20, gap=settle),
+        dict(kind=KIND_LIVE, count=20, gap=settle),
+        dict(kind=KIND_LIVE, count=1, gap=settle),
+        dict(kind=KIND_BACKLOG, count=1, gap=0),
+        dict(kind=KIND_LIVE, count=20, gap=0),
+        dict(kind=KIND_BACKLOG, count=1, gap=settle),
+        dict(kind=KIND_LIVE, count=20, gap=0),
+        dict(kind=KIND_LIVE, count=20, gap=settle, special="overflow"),
+    ]
+
+    # Hold-offs: trigger symbol (plan index), PRB position, subcarrier, delay after the trigger, length
+    holdoffs = [
+        dict(case="prb_start", sym=0, prb=4, sc=0, after=0, length=BUDGET),
+        dict(case="mid_prb", sym=1, prb=4, sc=6, after=0, length=BUDGET),
+        dict(case="between_bursts", sym=2, prb=4, sc=11, after=6, length=BUDGET),
+        dict(case="position", sym=3, prb=0, sc=0, after=0, length=35),
+        dict(case="backlog_open", sym=4, prb=0, sc=1, after=0, length=BUDGET, live=5, lead=(1, 2)),
+        dict(case="backlog_natural", sym=6, prb=0, sc=1, after=0, length=BUDGET, live=7),
+        dict(case="past_budget", sym=8, prb=2, sc=0, after=0, length=400),
+    ]
+    return symbols, holdoffs
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--case", choices=["random", "column_exp0"], default="random",
-                        help="column_exp0: every factor has one L column with exponent 0")
+    parser.add_argument("--case", choices=["random", "column_exp0", "budget"], default="random",
+                        help="column_exp0: every factor has one L column with exponent 0, "
+                        "budget: sink hold-offs against the live queue's skid budget")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
 
     # Symbols: (kind, PRB count, ready probability, special)
+    budget = args.case == "budget"
     plan = [
         (KIND_LIVE, 6, 0.8, None),
         (KIND_LIVE, 2, 0.8, "nofactor"),
@@ -146,6 +182,10 @@ def main():
         (KIND_LIVE, 3, 0.9, "flush"),
         (KIND_LIVE, 2, 0.9, "after"),
     ]
+    holdoffs = []
+    if budget:
+        symbols, holdoffs = budget_plan()
+        plan = [(entry["kind"], entry["count"], 1.0, entry.get("special")) for entry in symbols]
     slot = int(rng.integers(0, 1024))
     cycle_events = {}
     ready = {}
@@ -153,19 +193,29 @@ def main():
     records = []
     t = 20
     flush_at = None
+    symbol_prbs = []
     for sym_index, (kind, count, ready_p, special) in enumerate(plan):
         sym = sym_index + 1
+        if budget:
+            t += symbols[sym_index]["gap"]
         if special == "flush":
             t += 400
         if special == "after":
             flush_at = t + RE_LEAD
             t += RE_LEAD + 40
         start = t
+        # Give a budget symbol distinct PRBs in ascending order so every trigger is unique
+        if budget:
+            indices = sorted(int(v) for v in rng.choice(273, count, replace=False))
+        symbol_prbs.append([])
         for n in range(count):
-            prb = int(rng.integers(0, 273))
+            prb = indices[n] if budget else int(rng.integers(0, 273))
+            symbol_prbs[-1].append(prb)
             hbank = int(rng.integers(0, 2))
             choice = rng.random()
-            if n == 1 and sym_index == 0:
+            if budget:
+                mask = 0xFFFF if choice < 0.4 else int(rng.integers(1, 2**16))
+            elif n == 1 and sym_index == 0:
                 mask = 0
             elif n == 2 and sym_index == 0:
                 mask = 1 << int(rng.integers(0, 16))
@@ -231,9 +281,11 @@ def main():
             norm_x = float(np.max(np.sum(np.abs(upper_inv), axis=1)))
             prbs.append(dict(norm_z=norm_z, norm_x=norm_x, dmax=dmax, kind=kind, slot=slot, sym=sym, prb=prb, mask=mask, floored=floored,
                              fac_incomplete=fac_incomplete, valid=valid, cond=factor["cond"],
-                             special=special or "", res=res))
+                             special=special or "", res=res, part1=pf_cycle + RE_LEAD + 1))
             t += 24
         end = t + RE_LEAD + 24
+        if budget:
+            continue
         for cyc in range(start, end + 300):
             ready.setdefault(cyc, ready_p)
         if special == "overflow":
@@ -242,13 +294,15 @@ def main():
             t = end + 400
         t += 30
     total = t + 700
+    if budget:
+        total = t + 900
 
     lines = []
     for cyc in range(total):
         event = cycle_events.get(cyc, {})
         pf = event.get("pf")
         re = event.get("re")
-        ready_bit = 1 if rng.random() < ready.get(cyc, 0.9) else 0
+        ready_bit = 1 if budget or rng.random() < ready.get(cyc, 0.9) else 0
         flush_mark = 1 if cyc == flush_at else 0
         fields = [
             1 if pf is not None else 0, pf or 0,
@@ -261,11 +315,28 @@ def main():
         handle.write(f"{len(records)}\n")
         for record in records:
             handle.write(" ".join(f"{word:x}" for word in record) + "\n")
+    # Resolve the hold-off triggers to TUSER fields for the testbench
+    for holdoff in holdoffs:
+        holdoff["symbol"] = holdoff["sym"] + 1
+        holdoff["prb_index"] = symbol_prbs[holdoff["sym"]][holdoff["prb"]]
+        holdoff["backlog"] = int(plan[holdoff["sym"]][0] == KIND_BACKLOG)
+        if "live" in holdoff:
+            holdoff["live_symbol"] = holdoff["live"] + 1
+    with open(os.path.join(args.out, "det_holdoffs.txt"), "w") as handle:
+        handle.write(f"{len(holdoffs)}\n")
+        for holdoff in holdoffs:
+            handle.write("%d %d %d %d %d %d\n" % (holdoff["symbol"], holdoff["prb_index"], holdoff["sc"],
+                                                 holdoff["backlog"], holdoff["after"],
+                                                 holdoff["length"]))
     with open(os.path.join(args.out, "det_expect.json"), "w") as handle:
-        json.dump(dict(prbs=prbs), handle)
+        json.dump(dict(prbs=prbs, holdoffs=holdoffs), handle)
     conds = [p["cond"] for p in prbs if p["mask"]]
     if args.case == "column_exp0":
         print("gen_det: every factor with two or more layers has one L column with exponent 0")
+    for holdoff in holdoffs:
+        print(f"gen_det: hold-off {holdoff['case']} of {holdoff['length']} cycles, "
+              f"{holdoff['after']} cycles after symbol {holdoff['symbol']} PRB {holdoff['prb_index']} "
+              f"sc {holdoff['sc']} (backlog {holdoff['backlog']}) is presented")
     print(f"gen_det: {len(prbs)} PRBs in {len(plan)} symbols, {total} cycles, "
           f"largest factor condition number {max(conds):.0f}, written to {args.out}")
 

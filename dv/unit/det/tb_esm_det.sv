@@ -5,6 +5,7 @@
 module tb_esm_det;
 
   localparam int WATCHDOG = 200000;
+  localparam int MAX_HOLDOFFS = 32;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -161,8 +162,105 @@ module tb_esm_det;
     end
   end
 
-  // Drive the sink ready from the script unless the flush sequence owns it
-  always @(*) m_layer_tready = override_ready ? override_value : script_ready;
+  // Sink hold-offs from det_holdoffs.txt, taken in file order
+  int hold_count = 0;
+  int hold_table[MAX_HOLDOFFS][6];
+  int hold_peak[MAX_HOLDOFFS];
+  int hold_index = 0;
+  int hold_cycle = 0;
+  int hold_start = 0;
+  int hold_end = 0;
+  int hold_started = -1;
+  bit hold_armed = 1'b0;
+  bit hold_pending = 1'b0;
+  int hold_symbol, hold_prb, hold_sc, hold_backlog, hold_after, hold_length;
+  logic hold_trigger;
+  logic hold_low;
+
+  task automatic load_holdoffs(string path);
+    int fd;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("tb_esm_det: no hold-off file, TREADY from the script alone");
+      return;
+    end
+    void'($fscanf(fd, "%d", hold_count));
+    if (hold_count > MAX_HOLDOFFS) $fatal(1, "%0d hold-offs, at most %0d", hold_count, MAX_HOLDOFFS);
+    for (int h = 0; h < hold_count; h++) begin
+      for (int f = 0; f < 6; f++) begin
+        if ($fscanf(fd, "%d", hold_table[h][f]) != 1) $fatal(1, "hold-off line %0d unreadable", h);
+      end
+      hold_peak[h] = 0;
+    end
+    $fclose(fd);
+
+    // Arm the first trigger while the engine is still in reset
+    if (hold_count > 0) begin
+      hold_symbol = hold_table[0][0];
+      hold_prb = hold_table[0][1];
+      hold_sc = hold_table[0][2];
+      hold_backlog = hold_table[0][3];
+      hold_after = hold_table[0][4];
+      hold_length = hold_table[0][5];
+      hold_armed = 1'b1;
+    end
+  endtask
+
+  // Match the armed trigger against the presented beat
+  always @(*) begin
+    hold_trigger = hold_armed && m_layer_tvalid && m_layer_tuser[13:10] == hold_symbol[3:0]
+        && m_layer_tuser[22:14] == hold_prb[8:0] && m_layer_tuser[26:23] == hold_sc[3:0]
+        && m_layer_tuser[39] == hold_backlog[0];
+    hold_low = (hold_pending && hold_cycle >= hold_start && hold_cycle < hold_end)
+        || (hold_trigger && hold_after == 0);
+  end
+
+  // Start, end and log each hold-off
+  always @(posedge clk) begin
+    if (rst_n) begin
+      hold_cycle <= hold_cycle + 1;
+      if (hold_trigger) begin
+        hold_armed <= 1'b0;
+        hold_pending <= 1'b1;
+        hold_start <= hold_cycle + hold_after;
+        hold_end <= hold_cycle + hold_after + hold_length;
+        $display("tb_esm_det: hold-off %0d triggered in cycle %0d by symbol %0d PRB %0d sc %0d backlog %0d",
+                 hold_index, hold_cycle, hold_symbol, hold_prb, hold_sc, hold_backlog);
+        $fdisplay(log_fd, "TRIGGER %0d %0d", hold_index, hold_cycle);
+        if (hold_after == 0) begin
+          $display("tb_esm_det: hold-off %0d of %0d cycles starts in cycle %0d", hold_index,
+                   hold_length, hold_cycle);
+          hold_started = hold_index;
+        end
+      end
+      if (hold_pending && hold_after > 0 && hold_cycle == hold_start) begin
+        $display("tb_esm_det: hold-off %0d of %0d cycles starts in cycle %0d", hold_index,
+                 hold_length, hold_cycle);
+        hold_started = hold_index;
+      end
+      if (hold_pending && hold_cycle == hold_end - 1) begin
+        $display("tb_esm_det: hold-off %0d ends in cycle %0d, TREADY follows the script from cycle %0d",
+                 hold_index, hold_cycle, hold_end);
+        $fdisplay(log_fd, "HOLD %0d %0d %0d", hold_index, hold_start, hold_cycle);
+        hold_pending <= 1'b0;
+        hold_index <= hold_index + 1;
+        if (hold_index + 1 < hold_count) begin
+          hold_symbol <= hold_table[hold_index+1][0];
+          hold_prb <= hold_table[hold_index+1][1];
+          hold_sc <= hold_table[hold_index+1][2];
+          hold_backlog <= hold_table[hold_index+1][3];
+          hold_after <= hold_table[hold_index+1][4];
+          hold_length <= hold_table[hold_index+1][5];
+          hold_armed <= 1'b1;
+        end
+      end
+      if (hold_started >= 0 && int'(u_dut.u_live_queue.count) > hold_peak[hold_started])
+        hold_peak[hold_started] = int'(u_dut.u_live_queue.count);
+    end
+  end
+
+  // Drive the sink ready from the script and the hold-offs unless the flush sequence owns it
+  always @(*) m_layer_tready = override_ready ? override_value : script_ready && !hold_low;
 
   // Run the datapath reset sequence with a packet open
   task automatic flush_sequence();
@@ -215,6 +313,7 @@ module tb_esm_det;
     logic [447:0] lanes;
     if (!$value$plusargs("DIR=%s", dir)) dir = "build/test/det_s1";
     factors.load({dir, "/det_factors.txt"});
+    load_holdoffs({dir, "/det_holdoffs.txt"});
     log_fd = $fopen({dir, "/det_beats.log"}, "w");
     fd = $fopen({dir, "/det_cycles.txt"}, "r");
     if (fd == 0 || log_fd == 0) $fatal(1, "cannot open the files in %s", dir);
@@ -233,6 +332,7 @@ module tb_esm_det;
       if (count != 10) $fatal(1, "script line %0d unreadable", c);
       if (flush_mark[0]) flush_sequence();
       #0.2;
+      if (c == 0) $fdisplay(log_fd, "START %0d", cycle);
       sch_pf_valid = pf_valid[0];
       sch_pf_tag = pf_tag;
       cmb_re_valid = re_valid[0];
@@ -255,6 +355,17 @@ module tb_esm_det;
     $fclose(log_fd);
     $display("tb_esm_det: %0d beats, %0d credits, %0d live drops, %0d no-factor, %0d sat", beats,
              credits, live_drops, no_factor, out_sat);
+    for (int h = 0; h < hold_count; h++) begin
+      if (h < hold_index)
+        $display("tb_esm_det: hold-off %0d, peak live queue count %0d up to the next hold-off", h,
+                 hold_peak[h]);
+      else begin
+        $error("hold-off %0d (symbol %0d PRB %0d sc %0d backlog %0d) never %s", h, hold_table[h][0],
+               hold_table[h][1], hold_table[h][2], hold_table[h][3],
+               h == hold_index && hold_pending ? "ended" : "triggered");
+        errors++;
+      end
+    end
     if (factors.next != factors.records) begin
       $error("%0d factor reads for %0d records", factors.next, factors.records);
       errors++;
