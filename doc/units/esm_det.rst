@@ -696,3 +696,11 @@ the AXI4-Stream rules, the queue limits, the arbiter rule, the prefetch
 spacing that the slot reuse needs, the pairing of part 0 and part 1, and the
 reset order that the registered flush and clear rely on (``det_quiet`` high
 when ``reg_dp_clear`` rises, no beat during the clear).
+
+The budget case (``gen_det.py --case budget``) keeps TREADY high except for
+hold-offs that start in the cycle in which a chosen beat is presented, listed
+in ``det_holdoffs.txt``. Hold-offs of 256 cycles from the first beat of a
+PRB, from a mid-PRB beat, between two bursts and inside a backlog packet
+that opened just before a live burst must lose no beat, and one of 400
+cycles must drop and count its symbol. A trigger that never fires fails the
+test.
