@@ -201,7 +201,19 @@ The cases of the calibration change map to these tests:
   reference that transmits nothing gives a zero denominator too, but it is
   a silent reference, whose solve fails, so the zero denominator now comes
   from links that a search of the model found, with a reference that is
-  not silent.
+  not silent;
+* ``CAL_STATUS.BUSY`` without a gap from the end of a run's last symbol to
+  the end of its solve: ``top_cal_busy`` plays two runs of one group, with
+  one subband in slot 0 and two in slot 1, and reads ``CAL_STATUS`` back to
+  back (``+cal_busy_poll=2``) from the start of slot 0 until both solves have
+  ended. From the first read in which ``RUN_SYMBOL`` has left 3, every read
+  must show BUSY until a read shows the solve's reports changed, and that
+  read and the later ones must show it clear. BUSY must also be clear
+  before each run ends. The test fails unless it sees both run ends and both
+  solve ends with answers at most 64 cycles apart around them. With one
+  group no pair is valid in both directions, so both solves fail with
+  ``NO_ANCHOR``, and antenna 9 is masked in slot 1 so that the second
+  solve's end changes ``EXCLUDED``. A completed solve is not polled.
 
 Cover points
 ------------

@@ -6,6 +6,8 @@ class esm_axil_host;
   esm_rng rng;
   semaphore write_lock;
   semaphore read_lock;
+  // Reads waiting for read_lock, so that a polling loop can let them go first
+  int reads_waiting;
   // Longest random wait before BREADY and RREADY
   int max_delay = 2;
   int timeout = 20000;
@@ -94,7 +96,9 @@ class esm_axil_host;
     int waited = 0;
     int delay;
     data = 'x;
+    reads_waiting++;
     read_lock.get();
+    reads_waiting--;
     vif.araddr  = address;
     vif.arprot  = 3'b000;
     vif.arvalid = 1'b1;

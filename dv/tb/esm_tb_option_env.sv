@@ -13,6 +13,7 @@ class esm_option_env;
   esm_sinr_board sinr_board;
   esm_export_check export_check;
   esm_option_checks checks;
+  esm_cal_poll cal_poll;
   mailbox #(esm_beat) sinr_beats;
 
   // Options of the build
@@ -127,6 +128,14 @@ class esm_option_env;
     end
     if (!memory.configure()) $fatal(1, "options: FAIL, bad memory settings");
 
+    // CAL_STATUS poll
+    if ($value$plusargs("cal_busy_poll=%d", value)) begin
+      if (!opt_cal || test != "normal" || value < 1)
+        $fatal(1, "options: FAIL, +cal_busy_poll needs the calibration unit and a normal test");
+      cal_poll = new(sys, host, int'(value));
+      if (!cal_poll.load(case_dir)) $fatal(1, "options: FAIL, the CAL_STATUS poll cannot start");
+    end
+
     // SINR stream
     check_sinr = opt_sinr && sinr_file;
     sinr_board = new(cfg, sys, sinr_beats);
@@ -162,6 +171,14 @@ class esm_option_env;
   endfunction
 
   task run();
+    if (cal_poll != null) begin
+      fork
+        begin
+          while (!radio.started && !cal_poll.stop) @(negedge sys.clk);
+          cal_poll.run();
+        end
+      join_none
+    end
     if (check_sinr) sinr_board.run();
   endtask
 
@@ -255,6 +272,24 @@ class esm_option_env;
   task wait_done();
     if (check_sinr || check_export) wait_streams();
     if (opt_cal && test == "normal") wait_calibration();
+    if (cal_poll != null) wait_poll();
+  endtask
+
+  // Wait for the CAL_STATUS poll to follow every run to its solve's end
+  task wait_poll();
+    longint started = longint'(sys.cycle);
+    while (!cal_poll.finished && longint'(sys.cycle) - started < option_wait) @(negedge sys.clk);
+    if (!cal_poll.finished) begin
+      cal_poll.stop = 1;
+      while (!cal_poll.finished) @(negedge sys.clk);
+    end
+    if (cal_poll.runs_seen != cal_poll.runs_wanted ||
+        cal_poll.solves_seen != cal_poll.runs_wanted) begin
+      fail($sformatf("the CAL_STATUS poll saw %0d run ends and %0d solve ends of %0d runs",
+                     cal_poll.runs_seen, cal_poll.solves_seen, cal_poll.runs_wanted));
+    end
+    $display("options: CAL_STATUS answers at most %0d cycles apart around the run ends and solves",
+             cal_poll.widest_gap);
   endtask
 
   task wait_streams();
@@ -372,6 +407,7 @@ class esm_option_env;
   endtask
 
   function int error_count();
-    return errors + memory.errors + sinr_board.errors + export_check.errors + checks.errors;
+    return errors + memory.errors + sinr_board.errors + export_check.errors + checks.errors +
+        (cal_poll != null ? cal_poll.errors : 0);
   endfunction
 endclass
