@@ -725,8 +725,12 @@ one task per device.
        leaves TVALID low. Data and TUSER are random while TVALID is low.
    * - Sink
      - Records every layer beat with its cycle. Backpressure is none, random
-       (TREADY high in a given percentage of cycles) or one hold-off of N
-       cycles that starts after beat B.
+       (TREADY high in a given percentage of cycles), one hold-off of N
+       cycles that starts after beat B, or hold-offs started by triggers. A
+       trigger names the symbol, PRB, subcarrier and backlog flag of a beat
+       in TUSER (the slot too, if given), and its hold-off starts in the
+       cycle in which that beat is presented, or a given number of cycles
+       later. The sink prints the start and end of every hold-off.
    * - Host
      - AXI4-Lite master using the names of ``esm_regs_pkg``. It plays the
        case's register list, every write of which must return OKAY, checks
@@ -763,7 +767,13 @@ Plusargs
    * - ``+seed=N``
      - seed of the testbench's own random choices (default 1)
    * - ``+backpressure=MODE``
-     - ``none`` (default), ``random:P`` or ``holdoff:N:B``
+     - ``none`` (default), ``random:P``, ``holdoff:N:B`` or
+       ``trigger:LIST``. ``LIST`` holds comma-separated triggers
+       ``N@FIELDS``, a hold-off of N cycles at the beat that the
+       dot-separated fields select: ``symS``, ``prbP`` and ``scC``
+       (required), ``slotL``, ``backlog`` (a backlog beat, otherwise a live
+       one) and ``afterD`` (start D cycles after the beat), for example
+       ``256@sym11.prb12.sc11.after6``
    * - ``+watchdog=N``
      - cycles without a beat before the test fails
    * - ``+test=NAME``
@@ -803,15 +813,41 @@ no backpressure, the packets must come in exactly the model's order.
 Otherwise the live packets and the backlog packets must each come in the
 model's order, and they may interleave at packet boundaries.
 
-A hold-off shorter than 232 cycles (116 beats at the live rate, one PRB burst
-below the 128-beat live queue) must not drop anything. With a longer hold-off
-a live symbol may be cut. The beats that came must then be the start of the
-symbol, a packet cut inside must end with a null beat (TKEEP zero, TDATA zero,
-TLAST, dropped flag, slot, symbol and PRB of the packet), and nothing more of
-the symbol may follow. ``LIVE_DROP`` must equal the number of live symbols
-cut, and ``BACKLOG_DISCARD`` lies between the model's count and the model's
-count plus the backlog symbols cut. Every other counter must equal the
-model's.
+A single hold-off of up to 256 cycles, with TREADY high whenever a beat is
+presented before and after it, must not drop anything. This is the skid
+budget of the specification, and the 144-beat live queue holds the 11 PRBs
+(132 beats) that the detection engine writes in 256 cycles. With a longer
+hold-off, or with ``+allow_drops``, a live symbol may be cut. The beats that
+came must then be the start of the symbol, a packet cut inside must end with
+a null beat (TKEEP zero, TDATA zero, TLAST, dropped flag, slot, symbol and PRB
+of the packet), and nothing more of the symbol may follow. ``LIVE_DROP`` must
+equal the number of live symbols cut, and ``BACKLOG_DISCARD`` lies between
+the model's count and the model's count plus the backlog symbols cut. Every
+other counter must equal the model's.
+
+``top_holdoff_phases`` checks the budget at its limit. Its case has 48 PRBs
+of 8 layers and three data symbols ahead of the pilots, and the sink holds
+off for exactly 256 cycles five times, each in a different live symbol, with
+TREADY high in every other cycle. The hold-offs start at these points:
+
+* the first beat of PRB 12 of symbol 7 and of PRB 0 of symbol 13;
+* the beat of subcarrier 6 of PRB 12 of symbol 9;
+* six cycles after the last beat of PRB 12 of symbol 11, in the gap before
+  the next PRB;
+* the second beat of PRB 10 of backlog symbol 2, the last backlog packet
+  that the design sends before the first live PRB of symbol 5.
+
+Every beat is compared with the model and ``LIVE_DROP`` must read zero. The
+test fails if a trigger never matches, and a backlog trigger also fails
+unless live beats follow the held packet without a pause. In ``make test
+TESTS=^top_holdoff`` the sink took 252 to 264 beats back to back after each
+live hold-off, which means that about 126 to 132 live beats had waited.
+After the backlog hold-off it took 203 beats, 11 of them backlog. Fewer
+live beats wait there, because the first live PRB of symbol 5 came 89 cycles
+after the first beat of the held packet. The backlog packet was found from a
+run, because the model's backlog schedule does not follow the backlog
+credits. The same test run with
+``LIVE_QUEUE_DEPTH`` set to 128 cut symbols 7, 11 and 13.
 
 At the end of every test the host also checks that each STATUS bit is set
 exactly when its counters are not zero, that ``irq`` follows STATUS under a
@@ -1034,6 +1070,9 @@ Tests
      - ``top_pre_pilot3``
      - hold-off of 10,000 cycles from the first beat, during the backlog
        drain
+   * - ``top_holdoff_phases``
+     - ``top_holdoff_phases``
+     - five hold-offs of exactly 256 cycles at set beats, no drop allowed
    * - ``top_soft_reset``
      - ``top_two_slots``
      - datapath reset with the sink stalled

@@ -1029,7 +1029,7 @@ module tb_top;
     // Rules of the scoreboard
     board.strict_order = cfg.order_exact && sink.mode == "none" && test == "normal";
     board.drops_allowed = $test$plusargs("allow_drops") ||
-        (sink.mode == "holdoff" && sink.holdoff_cycles >= 232);
+        sink.longest_holdoff() > SKID_BUDGET_CYCLES;
     board.flush_allowed = test == "soft_reset";
     board.latency_limit = latency_limit;
     board.spread_limit = spread_limit;
@@ -1038,6 +1038,10 @@ module tb_top;
     if (board.strict_order) $display("tb_top: live and backlog packets in the model's order");
     else $display("tb_top: live and backlog packets each in order, interleaving free");
     if (board.drops_allowed) $display("tb_top: live drops allowed, counted from the stream");
+    if (sink.longest_holdoff() > 0) begin
+      $display("tb_top: longest sink hold-off %0d cycles, skid budget %0d cycles",
+               sink.longest_holdoff(), SKID_BUDGET_CYCLES);
+    end
 
     fork
       sink.run();
@@ -1094,6 +1098,7 @@ module tb_top;
     option_env.finish(keep_slot);
     check_status();
     if (fault_on) fault_check();
+    errors += sink.trigger_failures();
     option_env.base_checks();
     count_cover();
     errors += board.errors + host.errors + option_env.error_count();
