@@ -47,7 +47,8 @@ First review
      - Separate live queue, sized for the 256-cycle skid budget (144
        beats), and credit-based backlog queue (160 beats), arbiter at packet
        boundaries, live first.
-     - ``top_holdoff_backlog``, ``top_holdoff_drop``, ``top_holdoff_budget``
+     - ``top_holdoff_backlog``, ``top_holdoff_drop``, ``top_holdoff_budget``,
+       ``top_holdoff_phases``, ``det_budget_s4``
    * - DR-4
      - Software rewrites a committed shadow after a passing commit, and an
        unchecked descriptor becomes active at the strobe.
