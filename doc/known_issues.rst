@@ -73,7 +73,7 @@ run.
      - weakness
      - The block has no layout of its own. ``make pnr`` lays it out unit by
        unit, and all 34 entries of ``PNR_UNITS`` pass every check in their
-       latest layout, on the release sources for every entry whose RTL
+       latest layout, on the current sources for every entry whose RTL
        changed since its earlier layout (see the synthesis README, Layout
        results),
        ``esm_top``'s own logic, both arrays at four engines and both
@@ -127,7 +127,7 @@ run.
        facing columns with rows of cells in the channels, and their entries
        pass every check (``make pnr UNIT=esm_det_queue
        PARAMS=DEPTH=160,WIDTH=569,COUNT_W=8 PNR_CORES=2``, the same with
-       ``DEPTH=129``, ``make pnr UNIT=esm_regs PNR_CORES=4``, and see
+       ``DEPTH=145``, ``make pnr UNIT=esm_regs PNR_CORES=4``, and see
        "Layout margin of esm_ldl"). ``esm_regs`` keeps 2.0 ps of hold at BC.
        Its layout with the macro placer stopped in global routing on the
        release sources, where an earlier one had passed, so these margins
@@ -488,6 +488,47 @@ run.
        in the PRB table check, so it is checked like a written zero. Pilot
        entries that were never written still hold whatever the RAM held, and
        no commit check looks at them.
+   * - Slot strobe before the first commit
+     - weakness
+     - A slot strobe after the hard reset and before the first commit starts
+       a timeline from the active bank's zeros, cadence 0 included. The
+       specification does not say what that timeline does, and no test
+       plays such a strobe.
+   * - NPRB above 273
+     - weakness
+     - The interface forbids an NPRB above 273, but commit code 5 checks
+       only ``12 NPRB <= N``, so a descriptor with NPRB 274 to 341 is
+       accepted at 4096 points, while the PRB table, H RAM and factor RAM
+       hold 273 PRBs.
+   * - ENABLE cleared as a run ends
+     - weakness
+     - A ``CAL_CTRL`` write that clears ENABLE in the very cycle in which
+       the last symbol of a run ends abandons the run, so it never
+       completes and BUSY never rises. From the next cycle on, as the
+       specification states, only a datapath reset stops a completed run.
+       No test writes ``CAL_CTRL`` in that cycle.
+   * - Skid budget tests
+     - weakness
+     - The live queue holds 144 beats for a worst case of 139, a hold-off
+       of 256 cycles that begins inside a backlog packet with live beats
+       already queued behind it, which needs an earlier short hold-off. Only
+       the detection unit test ``det_budget_s4`` builds that case (138 live
+       beats in the queue at its peak). At the top level
+       ``top_holdoff_phases`` reaches about 132, and its backlog hold-off
+       about 96, because without an earlier hold-off the last backlog
+       packet leaves well before the next live burst. Its backlog trigger
+       was chosen from a run of the design, because the model's backlog
+       schedule does not follow the credits, so a change of the backlog
+       pacing makes the test fail rather than pass without the case.
+   * - BUSY across a completed solve
+     - weakness
+     - ``top_cal_busy`` polls ``CAL_STATUS`` back to back through two runs of
+       one group, whose solves fail with ``NO_ANCHOR``, because one group
+       gives no pair that is valid in both directions. BUSY across the
+       sweeps and the correction write of a completed solve is not polled.
+       The checker ``esm_cal_chk`` asserts in every calibration test that
+       the readback wait hands over to the pending solve in one edge and
+       that BUSY falls only after the solve has started.
    * - Estimator input rate
      - weakness
      - Smoothing reads the raw estimates of PRB P+3 one cycle after they are
@@ -559,7 +600,8 @@ run.
        cycles, with ``L_N`` from the specification's table. A reset test
        holds the beats before the reset and those of the slots kept after
        it. ``make test`` over the 85 top-level tests other than
-       ``top_one_symbol_vl`` held 55 of them to the window, every held beat
+       ``top_one_symbol_vl`` that existed before ``top_holdoff_phases`` and
+       ``top_cal_busy`` held 55 of them to the window, every held beat
        6 cycles before to 5 after its due cycle at 1024, 2048 and 4096
        points, the offsets that the specification derives for RE 11 and
        RE 0 of a PRB. Twenty-two tests draw layer backpressure and only
@@ -573,9 +615,10 @@ run.
        ``+spread_limit`` checks (latency less ``2k``) mixes the readout
        offsets of different FFT sizes in a case of several sizes (6,155
        cycles in ``top_random_v3_4096_s9_ready``), so it is only meaningful
-       for a case of one size. The testbench's sink cannot hold off backlog
-       beats alone, so no test shows a held backlog packet delaying the live
-       beats behind it, which the specification allows.
+       for a case of one size. ``top_holdoff_phases`` holds a backlog
+       packet with live beats behind it, which the specification allows,
+       but like every test with layer backpressure it only reports the
+       latency.
    * - Scheduler proof in parts
      - weakness
      - The proof that the pre-pilot buffer releases each element once is
