@@ -50,8 +50,9 @@ Built and tested in the full and base builds:
   seed table with Newton steps, pivot floor, double-banked factor RAM with
   reset-cleared valid bits);
 - the detection engine (forward and back substitution at one RE every two
-  cycles, PRB peak exponent, 16-bit rounding, live and backlog queues with the
-  null beat that closes a cut packet, flush at a datapath reset);
+  cycles, PRB peak exponent, 16-bit rounding, a live queue of 144 beats for
+  the 256-cycle skid budget and a credit-based backlog queue, the null beat
+  that closes a cut packet, flush at a datapath reset);
 - the slot scheduler (central timeline, lockstep RE issue, paced backlog drain
   outside the live and pilot windows) and the register file (AXI4-Lite,
   descriptor banks with commit checks including the transition check,
@@ -160,6 +161,7 @@ compares every output beat and counter with the model.
 | --- | --- | --- | --- |
 | Latency, 4096 points, 273 PRBs, 16 layers, last beat after the symbol's last sample | at most 17,700 cycles | 15,252 cycles | `make test TESTS=top_full_4096` |
 | Latency spread across REs and symbols | at most 32 cycles | 11 cycles; every live beat 6 cycles before to 5 after `T_s + L_N + 2k`, the offsets that the specification derives from the unit latencies, in the top-level tests held to the window, at 1024, 2048 and 4096 points | `make test TESTS=top_full_4096`; `make test TESTS=^top_` |
+| Sink hold-off that loses no live beat | 256 cycles, the specification's skid budget | no beat lost in hold-offs of exactly 256 cycles at the first beat of a PRB, a mid-PRB beat, between bursts and in a backlog packet, at 48 PRBs of 8 layers; in the unit test also behind a backlog packet with 138 live beats queued | `make test TESTS=top_holdoff_phases`, `make test TESTS=det_budget_s4` |
 | Factor readiness, 16 layers | at most 2,500 cycles | 1,196 cycles (from the issue of the PRB's last pilot RE) | `make test TESTS=top_full_4096` |
 | Detection accuracy, condition number 1,000, 35 dB SNR, worst layer, bit-true model against float64 | at least 40 dB below signal | 64.3 dB | `make test TESTS=model_accuracy_cond1000_35` |
 | Detection accuracy, i.i.d. and correlated channels, 10 to 35 dB SNR | at least 40 dB | 74.9 dB or better | `make test TESTS=model_accuracy` |
@@ -170,7 +172,7 @@ compares every output beat and counter with the model.
 | Clock, 491.52 MHz, slow corner, every unit synthesized alone | no negative slack | met by every unit; of the units changed for closure `esm_sinr` +4 ps, `esm_cal` +1 ps, `esm_regs` +3 ps, `esm_ldl_fram` +38 ps; the other units in their own runs on earlier sources | `make synth UNIT=...` |
 | Clock of the whole block, bottom-up (units, then `esm_top` timed by the timing analyzer with the models that its `write_timing_model` writes of each unit) | no negative slack | met in both builds on the current sources. Full build: worst unit `esm_det` 0 ps in its estimate (`esm_sched` +2, `esm_ldl` +3, `esm_sinr` +14), `esm_top` +168 ps in its estimate and +207 ps in the timing analyzer; 9.85 million cells, 1.81 million registers, 11,999 SRAM macros, 5.42 mm2. Base build: `esm_top` +315 ps and +356 ps, 8.16 million cells. The reset pins of the top's own registers are not timed before layout (`syn/README.rst`, Whole block) | `make synth`, `make synth BUILD=base` |
 | Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl`, and the test plan's cover points over the top-level tests | at least 90%, every cover point hit | 97.4% of lines, 95.8% of branches, 73 of 73 cover points | `make coverage` |
-| Layout of units alone at WC and BC: every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all checks pass | all 34 entries of `PNR_UNITS` pass every check in their latest layout, among them `esm_top`'s own logic, `esm_regs`, `esm_fft`, `esm_export`, `esm_ldl_fram`, `esm_chest`, `esm_ingest` and both entries of `esm_det_queue`. `esm_ldl` at four engines passes with its macros in facing columns (setup +5.2 ps at WC, hold +10.0 ps at BC), `esm_regs` with its macros in facing columns (+48.0 ps and +2.0 ps), the SINR engine with +147.5 ps and +14.9 ps, and the SINR array at four engines, at 30% utilization, with +169.4 ps and +16.5 ps. The entries whose RTL changed since their earlier layouts were laid out again on the release sources (`syn/README.rst`, Layout) | `make pnr UNIT=...` |
+| Layout of units alone at WC and BC: every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all checks pass | all 34 entries of `PNR_UNITS` pass every check in their latest layout, among them `esm_top`'s own logic, `esm_regs`, `esm_fft`, `esm_export`, `esm_ldl_fram`, `esm_chest`, `esm_ingest` and both entries of `esm_det_queue`. `esm_ldl` at four engines passes with its macros in facing columns (setup +5.2 ps at WC, hold +10.0 ps at BC), `esm_regs` with its macros in facing columns (+48.0 ps and +2.0 ps), the SINR engine with +147.5 ps and +14.9 ps, and the SINR array at four engines, at 30% utilization, with +169.4 ps and +16.5 ps. The entries whose RTL changed since their earlier layouts were laid out again on the current sources (`syn/README.rst`, Layout) | `make pnr UNIT=...` |
 | Unit netlists in `top_one_symbol`, and started from X | pass, every control output known after reset | the netlists of all 33 units of the gate-level table pass `top_one_symbol` in place of their RTL (`esm_det_stage` with 3 of its 31 netlists, `esm_sinr_group` with 1 of its 5, `esm_det_align` without the checker that names its internals), and 32 leave reset with every control output known (`esm_det_delay` has no control output); `esm_ldl_merge` (combinational) not run; the whole `esm_top` netlist not run, out of memory at 11.5 GB resident within a 14 GB limit before its first cycle | `make gls UNIT=...`, `make gls-block` |
 
 The accuracy figures compare the bit-true model with the float64 reference,
