@@ -27,9 +27,10 @@ run.
        ports. On the registered ports the unit step of ``make synth`` meets
        the clock with 3 ps, and the synthesis step of ``make pnr
        UNIT=esm_ldl PARAMS=ENGINES=4,ENGINE_W=2 PNR_CORES=3`` with 11 ps at
-       four engines. In the same runs of ``make synth`` and ``make synth
-       BUILD=base`` the unit step of ``esm_det`` meets it with 0 ps and
-       that of ``esm_sched`` with 2 ps, so these units have no margin in
+       four engines. In the latest runs of ``make synth`` and ``make synth
+       BUILD=base`` the unit step of ``esm_det`` meets it with 9 ps (0 ps in
+       the run before its live queue was deepened) and that of
+       ``esm_sched`` with 2 ps, so these units have little or no margin in
        the estimate either.
    * - Clock margin of esm_sinr
      - weakness

@@ -170,7 +170,7 @@ compares every output beat and counter with the model.
 | Float64 sweeps from the start that reach the calibration target, same conditions | at most the default of 8 | 4 with the common-mode correction (217 without) | `make test TESTS=model_cal_sweeps` |
 | SINR unit rate, 16 layers | one PRB per 24 cycles | 21.80 cycles per PRB | `make test TESTS=sinr_rate_s4` |
 | Clock, 491.52 MHz, slow corner, every unit synthesized alone | no negative slack | met by every unit; of the units changed for closure `esm_sinr` +4 ps, `esm_cal` +1 ps, `esm_regs` +3 ps, `esm_ldl_fram` +38 ps; the other units in their own runs on earlier sources | `make synth UNIT=...` |
-| Clock of the whole block, bottom-up (units, then `esm_top` timed by the timing analyzer with the models that its `write_timing_model` writes of each unit) | no negative slack | met in both builds on the current sources. Full build: worst unit `esm_det` 0 ps in its estimate (`esm_sched` +2, `esm_ldl` +3, `esm_sinr` +14), `esm_top` +168 ps in its estimate and +207 ps in the timing analyzer; 9.85 million cells, 1.81 million registers, 11,999 SRAM macros, 5.42 mm2. Base build: `esm_top` +315 ps and +356 ps, 8.16 million cells. The reset pins of the top's own registers are not timed before layout (`syn/README.rst`, Whole block) | `make synth`, `make synth BUILD=base` |
+| Clock of the whole block, bottom-up (units, then `esm_top` timed by the timing analyzer with the models that its `write_timing_model` writes of each unit) | no negative slack | met in both builds on the current sources. Full build: worst unit `esm_sched` +2 ps in its estimate (`esm_ldl` +3, `esm_det` +9, `esm_sinr` +14), `esm_top` +168 ps in its estimate and +207 ps in the timing analyzer; 9.84 million cells, 1.81 million registers, 11,999 SRAM macros, 5.42 mm2. Base build: `esm_top` +315 ps and +356 ps, 8.15 million cells. The reset pins of the top's own registers are not timed before layout (`syn/README.rst`, Whole block) | `make synth`, `make synth BUILD=base` |
 | Line and branch coverage, unit tests under Verilator and `top_one_symbol_vl`, and the test plan's cover points over the top-level tests | at least 90%, every cover point hit | 97.4% of lines, 95.8% of branches, 73 of 73 cover points | `make coverage` |
 | Layout of units alone at WC and BC: every net routed, no router DRC violation, no negative setup or hold slack, routed netlist equal to the RTL | all checks pass | all 34 entries of `PNR_UNITS` pass every check in their latest layout, among them `esm_top`'s own logic, `esm_regs`, `esm_fft`, `esm_export`, `esm_ldl_fram`, `esm_chest`, `esm_ingest` and both entries of `esm_det_queue`. `esm_ldl` at four engines passes with its macros in facing columns (setup +5.2 ps at WC, hold +10.0 ps at BC), `esm_regs` with its macros in facing columns (+48.0 ps and +2.0 ps), the SINR engine with +147.5 ps and +14.9 ps, and the SINR array at four engines, at 30% utilization, with +169.4 ps and +16.5 ps. The entries whose RTL changed since their earlier layouts were laid out again on the current sources (`syn/README.rst`, Layout) | `make pnr UNIT=...` |
 | Unit netlists in `top_one_symbol`, and started from X | pass, every control output known after reset | the netlists of all 33 units of the gate-level table pass `top_one_symbol` in place of their RTL (`esm_det_stage` with 3 of its 31 netlists, `esm_sinr_group` with 1 of its 5, `esm_det_align` without the checker that names its internals), and 32 leave reset with every control output known (`esm_det_delay` has no control output); `esm_ldl_merge` (combinational) not run; the whole `esm_top` netlist not run, out of memory at 11.5 GB resident within a 14 GB limit before its first cycle | `make gls UNIT=...`, `make gls-block` |
