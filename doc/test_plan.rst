@@ -1566,8 +1566,17 @@ own into it::
    python3 dv/run_tests --tests '^top_' --record-times dv/job_times.tsv
 
 The committed table was written from the output of the CI run of commit
-``260aafa`` on 2 cores (``taskset -c 0,1 bash .ci/run``), two jobs at a
+``6d921f9`` on 2 cores (``taskset -c 0,1 bash .ci/run``), two jobs at a
 time.
+
+That run took 79 minutes, with 4,745 s in the job pool and 158 minutes of
+job time. The run of ``260aafa`` took 70 minutes, 4,207 s and 140 minutes
+on the same machine kind. The three jobs added since then
+(``top_holdoff_phases``, ``top_cal_busy`` and ``det_budget_s4``) account
+for 97 s of job time. The rest of the difference lies in jobs whose sources
+did not change, among them ``proof_issue_prove`` (451 s against 321 s) and
+the planted faults, so the same jobs ran about 12% slower in this run.
+Both runs stay under the 90 minutes set for 2 cores.
 
 A top-level simulation prints ``tb_top: cycle N`` every 20,000 cycles and
 flushes the line at once (``+progress=N`` sets another interval, and 0
@@ -1691,12 +1700,13 @@ because its hierarchical build has a launcher of its own.
 Earlier CI runs
 ~~~~~~~~~~~~~~~
 
-These runs were made before the proof of ``M39`` moved to the Yosys
-equivalence passes, the jobs were ordered by their times and the Verilator
-builds were shared. Each ran from a fresh clone with ``CI=true`` and an
-empty ``HOME``. They ran 222 tests (226 from ``eaa69d7`` on, 232 from
-``8e58efd`` on), 13 proofs and 44 planted faults (45 from ``8e58efd`` on,
-and 2 waived) and passed coverage, except the last, which did not finish.
+All but the last of these runs were made before the proof of ``M39`` moved
+to the Yosys equivalence passes, the jobs were ordered by their times and
+the Verilator builds were shared. Each ran from a fresh clone with
+``CI=true`` and an empty ``HOME``. They ran 222 tests (226 from ``eaa69d7``
+on, 232 from ``8e58efd`` on), 13 proofs and 44 planted faults (45 from
+``8e58efd`` on, and 2 waived) and passed coverage, except the run of
+``8e58efd``, which did not finish.
 
 .. list-table::
    :header-rows: 1
@@ -1733,3 +1743,7 @@ and 2 waived) and passed coverage, except the last, which did not finish.
      - 31 minutes, every job passed
      - ``mutant_M39``, 829 s
      - ``ba465b3``
+   * - 2 (``taskset -c 0,1 bash .ci/run`` on an otherwise idle machine)
+     - 70 minutes, 4,207 s in the job pool, every job passed
+     - ``top_one_symbol_vl``, 492 s
+     - ``260aafa``

@@ -115,24 +115,26 @@ CI" gives the details.
 
 The CI figures below come from `bash .ci/run` on a fresh clone with
 `CI=true` and an empty `HOME`, with nothing else running on the machine.
-Each run passed its 232 tests, 13 proofs and 45 planted faults (2 more are
-waived), lint, elaboration and coverage.
+Each run passed its tests (235 in the 2-core run, 232 in the 8-core run),
+13 proofs and 45 planted faults (2 more are waived), lint, elaboration and
+coverage.
 
 | Cores | Run time | Job pool, job time | Outside the pool | Commit |
 | --- | --- | --- | --- | --- |
-| 2 (`taskset -c 0,1 bash .ci/run`) | 70 minutes | 4,207 s, 140 minutes of job time | installs 2 s, lint and elaboration 0 s after the pool, coverage merge 1 s | `260aafa` |
+| 2 (`taskset -c 0,1 bash .ci/run`) | 79 minutes | 4,745 s, 158 minutes of job time | installs 1 s, lint and elaboration 0 s after the pool, coverage merge 1 s | `6d921f9` |
 | 8 (`bash .ci/run`) | 19 minutes | 1,143 s | installs 2 s, lint and elaboration 0 s after the pool, coverage merge 1 s | `b64a4db` |
 
-The ten longest jobs of the 2-core run were `top_one_symbol_vl` (492 s),
-`proof_issue_prove` (321 s), `top_commit_codes` (182 s),
-`top_slot_1024c4_4096c1` (149 s), `top_slot_4096c1_1024c4` (148 s),
-`top_slot_1024c2_rejected` (147 s), `top_slot_1024c1_rejected` (147 s),
-`top_full_4096` (116 s), `top_random_v2_cal_s51` (114 s) and
-`proof_backlog_prove` (113 s). `.ci/run` prints this list and the time of
-each step outside the pool. The test plan's "Run time in CI" keeps the
-earlier runs. The 2-core run was made before the version of the ID
-register, the job order and the placement of the register file's macros
-changed, and the 8-core run on the final sources.
+The ten longest jobs of the 2-core run were `top_one_symbol_vl` (486 s),
+`proof_issue_prove` (451 s), `top_commit_codes` (238 s),
+`top_slot_1024c4_4096c1` (198 s), `top_slot_1024c2_rejected` (141 s),
+`top_cal_position` (139 s), `top_random_v3_4096_s9_ready` (138 s),
+`top_random_v2_2048_s40` (137 s), `top_random_v3_c4_s5` (136 s) and
+`top_random_v3_4096_s7` (124 s). `.ci/run` prints this list and the time of
+each step outside the pool. The three tests of the skid budget and of
+BUSY (`top_holdoff_phases`, `top_cal_busy` and `det_budget_s4`) took 97 s of
+job time in it. The test plan's "Run time in CI" keeps the earlier runs and
+compares this one with them. The 8-core run was made before the live
+queue, the BUSY wait and their tests changed.
 
 | Target | What it does |
 | --- | --- |
