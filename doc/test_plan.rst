@@ -1747,3 +1747,7 @@ on, 232 from ``8e58efd`` on), 13 proofs and 44 planted faults (45 from
      - 70 minutes, 4,207 s in the job pool, every job passed
      - ``top_one_symbol_vl``, 492 s
      - ``260aafa``
+   * - 8 (``bash .ci/run`` on an otherwise idle machine)
+     - 19 minutes, 1,143 s in the job pool, every job passed
+     - not recorded
+     - ``b64a4db``

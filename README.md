@@ -115,14 +115,13 @@ CI" gives the details.
 
 The CI figures below come from `bash .ci/run` on a fresh clone with
 `CI=true` and an empty `HOME`, with nothing else running on the machine.
-Each run passed its tests (235 in the 2-core run, 232 in the 8-core run),
-13 proofs and 45 planted faults (2 more are waived), lint, elaboration and
-coverage.
+Each run passed its 235 tests, 13 proofs and 45 planted faults (2 more are
+waived), lint, elaboration and coverage.
 
 | Cores | Run time | Job pool, job time | Outside the pool | Commit |
 | --- | --- | --- | --- | --- |
 | 2 (`taskset -c 0,1 bash .ci/run`) | 79 minutes | 4,745 s, 158 minutes of job time | installs 1 s, lint and elaboration 0 s after the pool, coverage merge 1 s | `6d921f9` |
-| 8 (`bash .ci/run`) | 19 minutes | 1,143 s | installs 2 s, lint and elaboration 0 s after the pool, coverage merge 1 s | `b64a4db` |
+| 8 (`bash .ci/run`) | 20 minutes | 1,208 s | installs 2 s, lint and elaboration 0 s after the pool, coverage merge 1 s | `57397db` |
 
 The ten longest jobs of the 2-core run were `top_one_symbol_vl` (486 s),
 `proof_issue_prove` (451 s), `top_commit_codes` (238 s),
@@ -133,8 +132,9 @@ The ten longest jobs of the 2-core run were `top_one_symbol_vl` (486 s),
 each step outside the pool. The three tests of the skid budget and of
 BUSY (`top_holdoff_phases`, `top_cal_busy` and `det_budget_s4`) took 97 s of
 job time in it. The test plan's "Run time in CI" keeps the earlier runs and
-compares this one with them. The 8-core run was made before the live
-queue, the BUSY wait and their tests changed.
+compares this one with them. The sources of the 8-core run differ from
+those of the 2-core run only in documents and in the job order that was
+written from the 2-core run.
 
 | Target | What it does |
 | --- | --- |
