@@ -59,10 +59,10 @@ class esm_holdoff_trigger;
   endfunction
 
   function bit selects(logic [LAYER_TUSER_W-1:0] tuser);
-    if (slot >= 0 && int'(tuser[LTU_SLOT_LSB+:LTU_SYM_LSB-LTU_SLOT_LSB]) != slot) return 0;
-    if (int'(tuser[LTU_SYM_LSB+:LTU_PRB_LSB-LTU_SYM_LSB]) != symbol) return 0;
-    if (int'(tuser[LTU_PRB_LSB+:LTU_SC_LSB-LTU_PRB_LSB]) != prb) return 0;
-    if (int'(tuser[LTU_SC_LSB+:LTU_EXP_LSB-LTU_SC_LSB]) != subcarrier) return 0;
+    if (slot >= 0 && int'(tuser[LTU_SLOT_LSB+:SLOT_W]) != slot) return 0;
+    if (int'(tuser[LTU_SYM_LSB+:SYM_W]) != symbol) return 0;
+    if (int'(tuser[LTU_PRB_LSB+:PRB_W]) != prb) return 0;
+    if (int'(tuser[LTU_SC_LSB+:SC_IN_PRB_W]) != subcarrier) return 0;
     return tuser[LTU_BACKLOG_BIT] == backlog;
   endfunction
 endclass
